@@ -1,0 +1,734 @@
+=====================
+tmg interface manual
+=====================
+
+tmg is a timed sequencer and signal processor for superconducting-qubit
+control. Hardware threads compute operations ahead of time. Every operation
+that touches an output or readout lane carries a 48-bit timestamp, and the
+lane releases it so that it takes effect at exactly that sample, or flags it
+late and drops it. This manual specifies what is seen at the ports and
+registers of ``tmg_top``. It is written so that a bit-accurate model and the
+tests can be built from it alone.
+
+Builds
+======
+
+Both builds are parameter sets of ``tmg_top``.
+
+============== ========================================= ======= =======
+parameter      meaning                                   large   small
+============== ========================================= ======= =======
+``N_OUT``      output lanes                              8       2
+``N_RO``       readout lanes                             2       1
+``N_THR``      hardware threads                          8       4
+``IMEM_DEPTH`` instruction memory, in 128-bit bundles    4096    1024
+============== ========================================= ======= =======
+
+Every output lane has 16 frames, two pulse slots and 32 KiB of waveform
+memory in two banks. Every readout lane has eight tones and a weight memory
+of 1,024 rows.
+
+Ports
+=====
+
+The block has one clock, ``clk`` (320 MHz in the reference flow), and one
+active-low reset, ``rst_n``. The reset is asserted asynchronously and is
+released inside the block through a reset synchronizer, so the first cycle
+in which the block accepts anything is the second rising edge after
+``rst_n`` rises. All other inputs except ``trig_i`` are synchronous to
+``clk``.
+
+======================== ====== ============================ ===========================================
+port                     dir    width                        description
+======================== ====== ============================ ===========================================
+``clk``                  in     1                            clock
+``rst_n``                in     1                            asynchronous reset, active low
+``s_axil_*``             slave  32-bit data, 16-bit address  AXI4-Lite register port
+``s_axi_*``              slave  128-bit data, 32-bit addr.   AXI4 memory port, 4-bit IDs
+``m_axis_tdata``         out    128                          result record
+``m_axis_tvalid``        out    1                            AXI4-Stream valid
+``m_axis_tready``        in     1                            AXI4-Stream ready
+``m_axis_tlast``         out    1                            always 1, one record per transfer
+``dac_data_o[L]``        out    N_OUT x 128                  eight 16-bit samples per output lane
+``adc_data_i[R]``        in     N_RO x 56                    four 14-bit samples per readout lane
+``trig_i``               in     4                            asynchronous trigger inputs
+``sync_i``               in     1                            synchronous timebase load strobe
+``timebase_o``           out    48                           current timebase
+``irq_o``                out    1                            interrupt, level, active high
+======================== ====== ============================ ===========================================
+
+The AXI4-Lite port carries ``awaddr``, ``awprot``, ``awvalid``, ``awready``,
+``wdata``, ``wstrb``, ``wvalid``, ``wready``, ``bresp``, ``bvalid``,
+``bready``, ``araddr``, ``arprot``, ``arvalid``, ``arready``, ``rdata``,
+``rresp``, ``rvalid`` and ``rready``. The AXI4 port carries the same
+channels with ``awid``, ``awlen``, ``awsize``, ``awburst``, ``wlast``,
+``bid``, ``arid``, ``arlen``, ``arsize``, ``arburst``, ``rid`` and
+``rlast`` added. Lock, cache, QoS, region and user signals are not present.
+
+While ``rst_n`` is low and in the cycle after it rises, every ready and
+valid output of the block is low, so no port accepts or offers a transfer
+while the logic behind it is in reset.
+
+Time
+====
+
+Time is counted in DAC samples of 1/2.56 GHz. The timebase is a 48-bit
+counter that advances by 8 every cycle, so its low three bits are always
+zero. It is 0 after reset and is visible on ``timebase_o``.
+
+The word of a time t is t with its low three bits cleared, and the sample
+offset is t[2:0]. A word W corresponds to the cycle in which ``timebase_o``
+equals W.
+
+* In the cycle in which ``timebase_o`` equals X, ``dac_data_o[L]`` carries
+  samples X to X+7 of lane L, sample X+j in bits [16j+15:16j].
+* In the cycle in which ``timebase_o`` equals X, ``adc_data_i[R]`` must
+  carry the ADC samples taken at X, X+2, X+4 and X+6, sample X+2j in bits
+  [14j+13:14j].
+
+Samples and ADC values are two's complement.
+
+The host loads the timebase with the value in ``TB_LOAD`` (low three bits
+ignored), either at once or at the next ``sync_i`` pulse after arming. With
+``TB_CTRL.LOAD_NOW`` the value appears on ``timebase_o`` in the second cycle
+after the register write handshake. With ``TB_CTRL.ARM_SYNC``, if ``sync_i``
+is high in a cycle in which the block is armed, ``timebase_o`` equals the
+load value in the next cycle and the block disarms. Chips that share the
+clock and ``sync_i`` therefore load identical timebases. Queued operations
+are always judged against the current timebase, so a load can make queued
+entries late or keep them waiting.
+
+Program model
+=============
+
+Threads
+-------
+
+Each of the ``N_THR`` threads has sixteen 32-bit registers ``r0`` to
+``r15``, a program counter, a 48-bit time register T, a 48-bit event time
+M, a pending-event count of 4 bits and a state.
+
+======== ======= ===================================================================
+state    code    meaning
+======== ======= ===================================================================
+IDLE     0       never started, or stopped by abort
+RUNNING  1       issuing bundles
+WAITING  2       asleep in ``wait`` or in a result branch
+WOKEN    3       running after a wake, until its first timed operation or next sleep
+HALTED   4       executed ``halt``
+FAULTED  5       executed an illegal bundle
+======== ======= ===================================================================
+
+Writing 1 to ``CTRL.RUN`` starts every thread whose ``THREAD_EN`` bit is set
+and whose state is IDLE, HALTED or FAULTED. A started thread begins at its
+``THREAD_START`` address with every register reading zero until it is first
+written, T = 0, M = 0, a pending count of zero and no outstanding
+acquisitions. A thread already RUNNING, WAITING or WOKEN is not affected.
+The sequencer is running while any thread is RUNNING, WAITING or WOKEN.
+
+Bundles
+-------
+
+A bundle is 128 bits and holds one control operation in bits [127:80] and
+one timed operation in bits [79:0]. Bundle n of the program is at byte
+address 16n of the instruction memory, bit 0 of the bundle in bit 0 of the
+first byte.
+
+Control field, bundle bits [127:80]:
+
+============ ============ =============================================
+bundle bits  field        use
+============ ============ =============================================
+[127:123]    ``op``       control opcode
+[122:119]    ``rd``       destination register
+[118:115]    ``rs1``      first source register
+[114]        ``imm_sel``  second operand is the immediate
+[113:112]    reserved     ignored
+[111:80]     ``imm``      32-bit immediate, or ``rs2`` in ``imm[3:0]``
+============ ============ =============================================
+
+The second operand ``src2`` of an ALU or time operation is ``imm`` when
+``imm_sel`` is 1 and register ``imm[3:0]`` when it is 0. For branches,
+``src2`` is ``imm[15:0]`` sign-extended when ``imm_sel`` is 1 and register
+``imm[3:0]`` when it is 0, and the target bundle address is ``imm[27:16]``.
+
+=============== ===== ==================================================================
+operation       code  effect
+=============== ===== ==================================================================
+``nop``         0     none
+``add``         1     rd = rs1 + src2
+``sub``         2     rd = rs1 - src2
+``and``         3     rd = rs1 & src2
+``or``          4     rd = rs1 | src2
+``xor``         5     rd = rs1 ^ src2
+``sll``         6     rd = rs1 << src2[4:0]
+``srl``         7     rd = rs1 >> src2[4:0], logical
+``sra``         8     rd = rs1 >> src2[4:0], arithmetic
+``mov``         9     rd = src2
+``slt``         10    rd = 1 if rs1 < src2 signed, else 0
+``sltu``        11    rd = 1 if rs1 < src2 unsigned, else 0
+``seq``         12    rd = 1 if rs1 == src2, else 0
+``beq``         16    branch if rs1 == src2
+``bne``         17    branch if rs1 != src2
+``blt``         18    branch if rs1 < src2, signed
+``bge``         19    branch if rs1 >= src2, signed
+``bltu``        20    branch if rs1 < src2, unsigned
+``bgeu``        21    branch if rs1 >= src2, unsigned
+``jmp``         22    branch always
+``brr``         23    result branch: branch if the latest state bit of readout lane
+                      ``rs1[3]``, tone ``rs1[2:0]`` equals ``imm[0]``
+``wait``        24    consume one pending event, or sleep until one arrives
+``tnow``        25    T = timebase + sign-extended src2
+``tadd``        26    T = T + sign-extended src2
+``tfromm``      27    T = M + sign-extended src2
+``tabs``        28    T = zero-extended src2
+``halt``        30    stop the thread (state HALTED)
+``wide``        31    no control operation; bits [119:80] hold the phase of a ``frame``
+=============== ===== ==================================================================
+
+The timebase used by ``tnow`` is the value of ``timebase_o`` in the cycle in
+which the bundle is dispatched. Arithmetic is modulo 2^32 for registers and
+modulo 2^48 for T. Branch targets are absolute bundle addresses.
+
+Timed field, bundle bits [79:0]:
+
+============ ============= =================================================
+bundle bits  field         use
+============ ============= =================================================
+[79:76]      ``op``        timed opcode
+[75:72]      ``lane``      0 to 7 output lane, 8 + R readout lane R
+[71]         ``base_m``    time base is M when 1, T when 0
+[70]         ``off_sel``   offset is register ``offset[3:0]`` when 1
+[69:52]      ``offset``    signed 18-bit offset in samples
+[51:0]       payload       depends on the opcode
+============ ============= =================================================
+
+The time of a timed operation is t = base + offset modulo 2^48, where the
+offset is the 18-bit field sign-extended, or the register named by
+``offset[3:0]`` taken as a signed 32-bit value. The base is T or M as they
+stand after every older bundle of the thread.
+
+=============== ===== ==================================================================
+operation       code  payload
+=============== ===== ==================================================================
+``nop``         0     none
+``play``        1     [51:48] frame, [47:32] amplitude, [31] amplitude from register
+                      ``amplitude[3:0]`` (its low 16 bits), [29:22] envelope row,
+                      [21:18] interpolation minus one, [15:0] length in samples
+``frame``       2     [51:48] frame, [39:0] frequency; the phase is in bundle bits
+                      [119:80] and the control opcode must be ``wide``
+``freq``        3     [51:48] frame, [39:0] frequency
+``phase``       4     [51:48] frame, [39:0] phase
+``vz``          5     [51:48] frame, [47] value from register ``[3:0]``, [39:0] phase step
+``acquire``     6     [51:44] tone mask, [43:34] weight start row, [33] no-wake,
+                      [15:0] length in words
+``timer``       7     none; arms the issuing thread's timer at t
+=============== ===== ==================================================================
+
+For ``vz`` from a register, the phase step is the register value in phase
+bits [39:8] with bits [7:0] zero. Payload bits not listed are reserved and
+ignored.
+
+A bundle is illegal, and has no effect, when any of the following holds:
+
+* the control opcode is 13 to 15 or 29;
+* the timed opcode is 8 or above;
+* the control opcode is ``wide`` and the timed opcode is not ``frame``, or
+  the timed opcode is ``frame`` and the control opcode is not ``wide``;
+* a ``play`` names a lane that is not an output lane of the build;
+* ``frame``, ``freq``, ``phase`` or ``vz`` names a lane that is neither an
+  output lane nor a readout lane of the build, or names frame 8 or above on
+  a readout lane;
+* an ``acquire`` names a lane that is not a readout lane of the build, or
+  has a tone mask of zero or a length of zero;
+* a ``play`` has a length of zero;
+* a branch or ``jmp`` target is ``IMEM_DEPTH`` or above;
+* a ``brr`` names a readout lane that is not in the build;
+* a ``wait`` or ``brr`` bundle has a timed operation other than ``nop``.
+
+An illegal bundle puts its thread in the FAULTED state and sets the
+thread's ``ILLEGAL`` fault. Nothing of it, and nothing of any later bundle
+of that thread, reaches a register, a queue or a timer.
+
+Events, wait and result branches
+--------------------------------
+
+Event sources are numbered as follows, and ``THREAD_WAKE`` has one bit per
+source.
+
+=========== ======================================
+source      event
+=========== ======================================
+8R + k      result of tone k on readout lane R
+16 + i      rising edge on ``trig_i[i]``
+20          the thread's own timer
+=========== ======================================
+
+Every event whose source bit is set in a thread's wake mask adds one to
+that thread's pending count, with two exceptions. A result of an
+``acquire`` whose no-wake bit is set is not posted to the thread that
+issued it, and a timer is only posted to its own thread. Several events in
+one cycle add their number. The count saturates at 15. An event that finds
+the count at 15 is lost and sets the thread's ``EVENT_OVERFLOW`` fault. The
+thread keeps running.
+
+Each thread also records the time of the latest event posted to it. For a
+result it is the result time M of the window, for a timer it is the armed
+time t, and for a trigger it is the value of ``timebase_o`` when the
+synchronized edge is seen (two to three cycles after the edge). When
+several events are posted in one cycle, the latest time among them is
+recorded.
+
+``wait`` with a nonzero count decrements it and loads M with the recorded
+time. With a zero count the thread sleeps (WAITING) until an event is
+posted, then decrements the count, loads M and becomes WOKEN. An event that
+arrives in the cycle in which the thread's ``wait`` is examined is counted,
+and the ``wait`` completes either in that cycle or in the next.
+
+An ``acquire`` adds one to an outstanding count per tone in its mask, kept
+per thread, readout lane and tone. The result of that tone, or the drop of
+the acquisition, subtracts one. ``brr`` waits (WAITING) while the issuing
+thread has an outstanding acquisition on its tone. When the count is zero
+it reads the latest state bit of the tone, loads M with the time of that
+result, and branches. A ``brr`` that slept becomes WOKEN when it resolves.
+A ``brr`` on a tone that never produced a result reads 0 with a time of 0.
+At most seven acquisitions per thread and tone can be outstanding, and an
+eighth waits to issue.
+
+``wait`` and ``brr`` never resolve while an older bundle of the same thread
+is still in flight, so a ``wait`` on a path that is later found to be
+mispredicted never consumes an event.
+
+The timer of a thread is armed by ``timer`` at time t and fires in the cycle
+in which ``timebase_o`` reaches the word of t, or in the next cycle if that
+word has already passed. Arming again replaces the previous time.
+
+Scheduling
+----------
+
+Each thread has a share s of 0 to 64 issue slots per aligned 64-cycle
+window. Windows are counted from reset and from each abort. The shares in
+force during a window are those accepted before its first cycle. Each
+thread has a charge counter c that is zero at the start of every window.
+
+At window cycle k, a thread is *owed* while c < ceil(s (k + 1) / 64). A
+thread is *eligible* when it is RUNNING or WOKEN, the head of its
+instruction window is available, its timed operation has room in its lane
+queue (see below), and, for an ``acquire``, none of its tones is at seven
+outstanding. Each cycle the scheduler dispatches one bundle, from the first
+non-empty class below.
+
+1. eligible WOKEN threads with c < s, lowest thread number first;
+2. eligible owed threads, in round-robin order;
+3. eligible threads with c < s, in round-robin order;
+4. any eligible thread, in round-robin order.
+
+A dispatch by a thread with c < s adds one to c. Because the shares sum to
+at most 64, a thread that stays eligible through a window issues at least s
+bundles in it. A bundle that holds only ``wait`` or only ``brr`` (with a
+``nop`` timed operation) completes in the scheduler without taking a
+dispatch slot, and any number of threads can complete such bundles in one
+cycle. A WOKEN thread returns to RUNNING when it dispatches a bundle with a
+timed operation other than ``nop``.
+
+Control flow follows a static prediction. Unconditional branches and
+backward branches are predicted taken, forward branches not taken. A
+mispredicted branch discards the younger bundles of its own thread, which
+then have no effect. Other threads are not affected.
+
+A WOKEN thread with c < s dispatches its first bundle within 4 cycles of
+the event that woke it, unless more than four threads wake in the same
+cycle (see Known limits).
+
+Lane queues
+===========
+
+Every output and readout lane has a 32-entry timestamp queue. Entries are
+kept in order of time, then thread number, then insertion. Each queue
+reserves two entries for every thread of the build and shares the rest. A
+thread's timed operation can issue to a lane only while the thread has fewer
+than two entries there, or the shared part has room, counting entries in
+flight. A thread that fills a lane far ahead therefore never locks another
+thread out of it.
+
+Insertion is ``INSERT_DELAY`` = 2 cycles after dispatch. An entry with time
+t has word W and release cycle R, the cycle in which ``timebase_o`` equals
+W - 128 (16 cycles before its word). The queue releases nothing before R.
+From R on it releases up to two head entries per cycle, in queue order. The
+release slack S is 3. An entry is *late* when it is inserted in or after
+its release cycle, or is still in the queue after cycle R + 3. A timed
+operation dispatched in the cycle in which ``timebase_o`` equals X is
+therefore on time when W >= X + 152 and late when W < X + 152, provided the
+queue is not backed up. Up to 2(n + 3) entries can fall in any n
+consecutive words of one lane and all be released on time.
+
+A late entry is dropped, sets the lane's ``LATE`` fault and mutes the lane,
+except that a late frame operation still updates its frame. A late
+``acquire`` is dropped and clears its outstanding marks.
+
+Output lanes
+============
+
+Frames
+------
+
+Each output lane has 16 frames. A frame holds a 40-bit frequency F (signed,
+turns per sample, so a frequency f in hertz is F = round(f / 2.56e9 x
+2^40)), a 40-bit phase P in turns and a 48-bit reference time t_ref. All
+are zero after reset and abort. The phase of a frame at sample s is
+
+   phi(s) = P + F x (s - t_ref)   modulo 2^40
+
+where s - t_ref is taken modulo 2^48 and only the low 40 bits of the
+product are kept. Frame operations at time t change the frame as follows.
+
+============ =============================================================
+operation    new state
+============ =============================================================
+``frame``    F = frequency, P = phase, t_ref = t
+``freq``     P = phi(t) with the old state, t_ref = t, F = frequency
+``phase``    P = phase, t_ref = t
+``vz``       P = P + step, F and t_ref unchanged
+============ =============================================================
+
+``freq`` is therefore phase-continuous, and ``vz`` is an exact phase step.
+A frame operation takes effect at sample t. Samples before t use the state
+before it and samples from t on use the state after it. Several frame
+operations on one frame at one time apply in queue order. Frames keep their
+state without toggling while idle.
+
+Pulses and slots
+----------------
+
+``play`` at time t starts a pulse of N = length samples at sample t on its
+frame, from envelope row A, with interpolation L = interpolation minus one
+plus 1 (1 to 16) and amplitude a. Each output lane has two slots. The lane
+processes its entries in queue order. A ``play`` takes the lowest-numbered
+slot that is free at sample t, where a slot whose previous pulse ends
+before sample t is free. A slot is busy from the pulse's first sample
+through its last, t + N - 1.
+
+A frame operation at time t on frame f *retunes* every slot that is playing
+a pulse on frame f at sample t, at that sample. A retune by an operation
+that comes after the ``play`` in queue order at the pulse's own start sample
+also counts. A pulse start and a retune are each a *change* of the slot.
+
+The lane raises its ``COLLISION`` fault and mutes when any of the following
+holds. The offending ``play`` is dropped, and frame state is updated as
+usual.
+
+* a ``play`` finds both slots busy at its first sample;
+* a slot would take a third change within one word;
+* a ``play`` would start on a slot less than 32 samples after the first
+  sample of the previous pulse on that slot (the envelope spacing rule).
+
+Envelope memory and banks
+-------------------------
+
+Each output lane has two 16 KiB waveform banks. A bank holds 4,096 points
+of 32 bits, point p at byte 4p of the bank, I in bits [15:0] and Q in bits
+[31:16], as signed 16-bit values. Sixteen points form a row, so a bank has
+256 rows. A pulse reads its envelope from the lane's active bank. Its
+points are e[k] = point (16A + k) modulo 4096.
+
+The host selects a bank by writing ``BANK_SEL``. When the request differs
+from the active bank, a swap is pending, and it takes effect at the first
+word in which both slots of the lane are idle in all eight samples. A pulse
+always reads the bank that was active at its first sample.
+
+Output sample
+-------------
+
+For sample s of lane L, each busy slot plays pulse sample n = s - t of its
+pulse. With p = n div L and r = n mod L, the interpolated point is, for I
+and Q separately,
+
+   v = e[p] + (((e[p+1] - e[p]) x W(L, r) + 2^14) >> 15)
+
+where the difference is a 17-bit signed value, >> is an arithmetic shift,
+and W(L, r) = r x RECIP(L) with RECIP(L) = round(2^15 / L), rounding half
+up. The table of RECIP is:
+
+=== ====== === ====== === ====== === ======
+L   RECIP  L   RECIP  L   RECIP  L   RECIP
+=== ====== === ====== === ====== === ======
+1   32768  5   6554   9   3641   13  2521
+2   16384  6   5461   10  3277   14  2341
+3   10923  7   4681   11  2979   15  2185
+4   8192   8   4096   12  2731   16  2048
+=== ====== === ====== === ====== === ======
+
+The amplitude a is signed Q1.15. The scaled point is
+
+   u = sat16((v x a + 2^14) >> 15)
+
+where sat16 clamps to -32768 to 32767. The slot's phase is the phase of
+its frame at sample s, theta = phi(s), and the NCO gives (cos, sin) =
+NCO(theta) as below. The lane output is
+
+   y(s) = sat16((sum over busy slots of (u_I x cos - u_Q x sin) + 2^16) >> 17)
+
+and y(s) = 0 when no slot is busy. ``dac_data_o`` carries zero while the
+lane is muted or its ``LANE_EN`` bit is clear.
+
+NCO
+---
+
+The NCO maps a 40-bit phase theta to an 18-bit signed cosine and sine.
+Let q = theta[39:38] (quadrant), i = theta[37:29] (table index) and
+r = theta[28:0]. The quarter-wave table has 512 entries
+
+   S[k] = round((2^17 - 1) x sin(2 pi (k + 0.5) / 2048)),  k = 0 to 511
+
+rounding half away from zero. With d the signed 16-bit value
+{~r[28], r[27:13]} (the distance from the table point in units of 2^-16 of
+a step) and KD = 51472,
+
+   e    = (d x KD) >> 16
+   s0   = S[i]
+   c0   = S[511 - i]
+   sinq = s0 + ((c0 x e + 2^23) >> 24)
+   cosq = c0 - ((s0 x e + 2^23) >> 24)
+
+with arithmetic shifts, and both results clamped to -131071 to 131071. The
+quadrant then gives
+
+==== ========= =========
+q    cos       sin
+==== ========= =========
+0    cosq      sinq
+1    -sinq     cosq
+2    -cosq     -sinq
+3    sinq      -cosq
+==== ========= =========
+
+Mute, faults and unmute
+-----------------------
+
+``LATE`` and ``COLLISION`` are sticky and mute the lane from the word in
+which they are raised. Writing one to a lane's fault bits clears them. The
+lane then unmutes at the first word in which no fault bit is set and both
+slots are idle in all eight samples, so the DAC never receives a pulse from
+its middle. While muted the lane keeps processing its queue, so frames,
+slots and banks stay in step.
+
+Readout lanes
+=============
+
+Each readout lane has its own queue, eight tone frames (frames 0 to 7 of
+lane 8 + R, with the same state and operations as output frames) and one
+integration window at a time.
+
+``acquire`` at time t starts a window at word w0, the word of t (the sample
+offset is ignored). The window covers ``length`` words w0, w0 + 8, and so
+on, and its result time is M = w0 + 8 (length - 1), the time of its last
+ADC word. An ``acquire`` whose first word is not after the last word of the
+lane's current or accepted window is dropped, clears its outstanding marks,
+and sets the lane's ``COLLISION`` fault. Back-to-back windows, with w0 one
+word after the previous M, are accepted.
+
+For every tone k in the mask and every word X of the window, with ADC
+samples x_j at X + 2j,
+
+   theta_j = phi_k(X + 2j)
+   (c_j, s_j) = NCO(theta_j)
+   dI = (sum_j x_j c_j + 2^15) >> 16
+   dQ = (sum_j -x_j s_j + 2^15) >> 16
+
+dI and dQ are 18-bit signed. With word index n = (X - w0) / 8 and weight
+row w = (weight start row + n) modulo 1024, tone k's weight is wI in bits
+[32k+15:32k] and wQ in bits [32k+31:32k+16] of the row, as signed 16-bit
+values, and
+
+   accI += dI wI - dQ wQ
+   accQ += dI wQ + dQ wI
+
+in 52-bit accumulators that start at zero. At the end of the window
+
+   I = sat32(accI >> SHIFT),  Q = sat32(accQ >> SHIFT)
+
+with an arithmetic shift by the lane's ``RO_SHIFT`` (0 to 31), and the
+state bit is 1 when CI x I + CQ x Q >= THRESH x 2^16, with the tone's
+signed 16-bit CI and CQ and signed 32-bit THRESH. ``RO_SHIFT`` and the
+discriminator registers are sampled at the end of the window.
+
+Results
+-------
+
+Each tone of a window gives one result. Its state bit becomes the tone's
+latest bit for ``brr``, its time M is posted with the event, and a record
+is written to the result FIFO. The result reaches the threads a fixed time
+after the window's last ADC word (see Feedback latency).
+
+Result record, 128 bits, on ``m_axis_tdata``:
+
+=========== ==================================================
+bits        field
+=========== ==================================================
+[47:0]      result time M
+[51:48]     readout lane R
+[54:52]     tone
+[55]        state bit
+[58:56]     issuing thread
+[63:59]     zero
+[95:64]     I, signed
+[127:96]    Q, signed
+=========== ==================================================
+
+Records of one window are written in tone order. When windows of two lanes
+end in the same cycle, lane 0 comes first. The FIFO holds 64 records. A
+record that finds it full is dropped, sets the sticky ``RESULT_OVERFLOW``
+flag and adds one to ``RESULT_DROPS`` (saturating). The routing of results
+to threads is never delayed or dropped. The stream holds ``m_axis_tvalid``
+and its record stable until ``m_axis_tready``.
+
+Host memory port
+================
+
+The AXI4 port loads and reads the block's memories.
+
+=============================== ===================== =======================================
+address                         memory                layout
+=============================== ===================== =======================================
+0x0000_0000 + 16n               instruction memory    bundle n, n < ``IMEM_DEPTH``
+0x0010_0000 + 0x8000 L + 0x4000 b waveform bank b of    point p of the bank at + 4p
+                                output lane L
+0x0020_0000 + 0x8000 R + 32 w   weights of readout    row w, tones 0 to 3 in the first 16
+                                lane R                bytes and 4 to 7 in the second
+=============================== ===================== =======================================
+
+Bursts must be INCR with ``AxSIZE`` of 4 (16 bytes) and 16-byte aligned
+addresses. The port accepts one write burst and one read burst at a time.
+Each beat is judged on its own:
+
+* a beat whose address is outside the map gets DECERR;
+* a write beat whose ``WSTRB`` is not all ones gets SLVERR;
+* an instruction memory beat while the sequencer is running gets SLVERR;
+* a waveform beat to a bank that is active or has a swap pending gets
+  SLVERR;
+* a weight beat while the lane has an accepted window that has not ended
+  gets SLVERR;
+* a burst with ``AxBURST`` other than INCR or ``AxSIZE`` other than 4, or
+  an unaligned address, gets SLVERR on every beat.
+
+A refused beat changes no memory and a refused read beat returns zero. The
+write response is DECERR if any beat got DECERR, else SLVERR if any beat got
+SLVERR, else OKAY. Each read beat carries its own response. When a read and
+a write to the same address are in progress together, the order between
+them is free. Memory contents are never reset.
+
+Registers
+=========
+
+All registers are 32 bits at 4-byte aligned addresses. A register access
+with a ``WSTRB`` other than all ones, or a write to a read-only register,
+gets SLVERR and changes nothing. An address that is not listed, or that
+names a thread or readout lane not in the build, gets DECERR and reads
+zero. Reserved bits read zero.
+
+============ ================= ===== =====================================================
+address      name              type  fields
+============ ================= ===== =====================================================
+0x000        ``ID``            RO    0x544D_4701
+0x004        ``BUILD``         RO    [3:0] N_OUT, [7:4] N_RO, [11:8] N_THR,
+                                     [15:12] log2 IMEM_DEPTH
+0x008        ``CTRL``          WO    [0] RUN, [1] ABORT, write one to act, read zero
+0x00C        ``STATUS``        RO    [0] RUNNING, [1] SYNC_ARMED
+0x010        ``TB_LOAD_LO``    RW    timebase load value [31:0]
+0x014        ``TB_LOAD_HI``    RW    [15:0] timebase load value [47:32]
+0x018        ``TB_CTRL``       WO    [0] LOAD_NOW, [1] ARM_SYNC, [2] DISARM
+0x01C        ``TB_NOW_LO``     RO    timebase [31:0]; a read also captures [47:32]
+0x020        ``TB_NOW_HI``     RO    [15:0] timebase [47:32] captured by ``TB_NOW_LO``
+0x024        ``THREAD_EN``     RW    [N_THR-1:0] threads started by RUN
+0x028        ``LANE_EN``       RW    [N_OUT-1:0] output lane enables
+0x02C        ``BANK_SEL``      RW    [N_OUT-1:0] requested waveform bank per lane
+0x030        ``BANK_STATUS``   RO    [7:0] active bank, [15:8] swap pending
+0x034        ``THREAD_STATE``  RO    [4t+2:4t] state of thread t
+0x040        ``LANE_FAULT``    W1C   [7:0] LATE, [15:8] COLLISION; RO [23:16] MUTED
+0x044        ``RO_FAULT``      W1C   [1:0] LATE, [9:8] COLLISION
+0x048        ``THREAD_FAULT``  W1C   [7:0] ILLEGAL, [15:8] EVENT_OVERFLOW
+0x04C        ``MISC_FAULT``    W1C   [0] SHARE_REFUSED, [1] RESULT_OVERFLOW
+0x050        ``IRQ_EN``        RW    [0] lane, [1] readout, [2] thread, [3] misc
+0x054        ``RESULT_LEVEL``  RO    records in the result FIFO
+0x058        ``RESULT_DROPS``  RO    records dropped, saturating
+0x05C        ``SHARE_SUM``     RO    sum of the accepted shares
+0x100 + 16t  ``THREAD_START``  RW    [11:0] start bundle address of thread t
+0x104 + 16t  ``THREAD_SHARE``  RW    [6:0] share of thread t, 0 to 64
+0x108 + 16t  ``THREAD_WAKE``   RW    [20:0] wake mask of thread t
+0x200 + 256R ``RO_SHIFT``      RW    [4:0] result shift of readout lane R
+0x210 + 256R + 16k ``DISC_CI`` RW    [15:0] CI of tone k
+0x214 + 256R + 16k ``DISC_CQ`` RW    [15:0] CQ of tone k
+0x218 + 256R + 16k ``DISC_TH`` RW    THRESH of tone k
+============ ================= ===== =====================================================
+
+All RW registers are zero after reset. ``CTRL`` and ``TB_CTRL`` act in the
+cycle after the write handshake.
+
+A ``THREAD_START`` write of ``IMEM_DEPTH`` or above gets SLVERR. A
+``THREAD_SHARE`` write above 64, or one that would make the sum of all
+shares exceed 64, gets SLVERR, leaves the table unchanged and sets
+``SHARE_REFUSED``. An accepted share takes effect at the next window
+boundary. A ``THREAD_START`` or ``THREAD_WAKE`` write takes effect at once,
+the start address at the thread's next start.
+
+``irq_o`` is high while any fault bit of a group whose ``IRQ_EN`` bit is set
+is high. Clearing ``RESULT_OVERFLOW`` also clears ``RESULT_DROPS``.
+
+Reset and abort
+===============
+
+``rst_n`` clears every register, queue, thread, frame, slot, window, FIFO
+and fault, loads the timebase with zero, and selects bank 0 on every lane.
+Memory contents are kept.
+
+Writing one to ``CTRL.ABORT`` resets the sequencer alone. In the cycle after
+the write handshake every thread becomes IDLE, and pending counts,
+outstanding counts, timers, queues, frames, slots, windows, integrations,
+unsent result records and the scheduler's window restart. Registers,
+memories, the timebase, bank selections, fault bits and the drop count are
+kept. A record already offered on the result stream stays offered until it
+is accepted. Pulses that were playing stop, and the lanes output zero until
+new pulses start. The AXI ports keep working through an abort, and an
+access in the first cycle after it is served normally.
+
+Where requests meet
+===================
+
+=================================================== =======================================================
+case                                                outcome
+=================================================== =======================================================
+AXI4 read and write of one address in progress      order free
+Host write to a waveform bank during playback        SLVERR when the bank is active or pending, else done
+Two inserts with equal time and thread               released in insertion order
+Equal times from two threads on one lane             lower thread number first
+Share write in the last cycle of a window            takes effect at the next boundary, never mid-window
+Event in the cycle a ``wait`` is examined            counted; the ``wait`` completes in that or the next cycle
+Fault clear during a pulse                           unmute at the first word with both slots idle
+``RUN`` while threads run                            only IDLE, HALTED or FAULTED enabled threads start
+Bank select during a pulse                           swap at the first word with both slots idle
+Weight write during a window                         SLVERR
+Instruction write while running                      SLVERR
+=================================================== =======================================================
+
+Feedback latency
+================
+
+The feedback figure is counted from the cycle in which the last ADC word of
+a window is on ``adc_data_i`` to the cycle in which the first DAC word of a
+conditional pulse is on ``dac_data_o``. A result reaches the thread
+pipeline 14 cycles after its last ADC word. A woken thread issues its
+timed operation within 4 cycles, the insert follows 2 cycles later, and
+the entry must be inserted at least one cycle before its release cycle,
+16 cycles before its word. The shortest on-time delay after M is
+therefore 37 cycles (M + 296 samples) for one woken thread and 41 cycles
+(M + 328 samples) for the last of eight simultaneous wakes. Programs use
+M + 41 words or more.
+
+Known limits
+============
+
+* With one dispatch per cycle, when n threads wake in the same cycle the
+  k-th of them issues k cycles after the event at best, so the 4-cycle wake
+  figure does not hold for the fifth to eighth of eight simultaneous wakes.
+  They issue within 8 cycles, which the feedback figure covers.
+* A late entry is dropped, never slipped.
