@@ -188,7 +188,14 @@ operation       code  effect
 
 The timebase used by ``tnow`` is the value of ``timebase_o`` in the cycle in
 which the bundle is dispatched. Arithmetic is modulo 2^32 for registers and
-modulo 2^48 for T. Branch targets are absolute bundle addresses.
+modulo 2^48 for T. Branch targets are absolute bundle addresses, and
+execution past the last bundle continues at bundle 0. ``brr`` ignores
+``imm_sel``.
+
+Both operations of a bundle read the registers, T and M as they stand
+before the bundle. A timed operation in the same bundle as ``tabs`` therefore
+uses the old T, and a timed operation in a ``halt`` bundle still takes
+effect.
 
 Timed field, bundle bits [79:0]:
 
@@ -275,7 +282,8 @@ thread keeps running.
 Each thread also records the time of the latest event posted to it. For a
 result it is the result time M of the window, for a timer it is the armed
 time t, and for a trigger it is the value of ``timebase_o`` when the
-synchronized edge is seen (two to three cycles after the edge). When
+synchronized edge is seen. For a ``trig_i`` rise first sampled high at the
+end of the cycle in which ``timebase_o`` equals X, that time is X + 16. When
 several events are posted in one cycle, the latest time among them is
 recorded.
 
@@ -299,9 +307,11 @@ eighth waits to issue.
 is still in flight, so a ``wait`` on a path that is later found to be
 mispredicted never consumes an event.
 
-The timer of a thread is armed by ``timer`` at time t and fires in the cycle
-in which ``timebase_o`` reaches the word of t, or in the next cycle if that
-word has already passed. Arming again replaces the previous time.
+The timer of a thread is armed by ``timer`` at time t, two cycles after the
+bundle is dispatched, and is not a queue entry, so its lane field is
+ignored. It fires in the cycle in which ``timebase_o`` reaches the word of t,
+or in the next cycle if that word has already passed. Arming again replaces
+the previous time.
 
 Scheduling
 ----------
@@ -323,7 +333,9 @@ non-empty class below.
 3. eligible threads with c < s, in round-robin order;
 4. any eligible thread, in round-robin order.
 
-A dispatch by a thread with c < s adds one to c. Because the shares sum to
+Classes 2 to 4 share one round-robin pointer, which after every dispatch
+points to the thread after the one that dispatched. A dispatch by a thread
+with c < s adds one to c. Because the shares sum to
 at most 64, a thread that stays eligible through a window issues at least s
 bundles in it. A bundle that holds only ``wait`` or only ``brr`` (with a
 ``nop`` timed operation) completes in the scheduler without taking a
@@ -356,7 +368,9 @@ t has word W and release cycle R, the cycle in which ``timebase_o`` equals
 W - 128 (16 cycles before its word). The queue releases nothing before R.
 From R on it releases up to two head entries per cycle, in queue order. The
 release slack S is 3. An entry is *late* when it is inserted in or after
-its release cycle, or is still in the queue after cycle R + 3. A timed
+its release cycle, or is still in the queue after cycle R + 3. Late
+entries leave the queue through the same two release places per cycle. A
+timed
 operation dispatched in the cycle in which ``timebase_o`` equals X is
 therefore on time when W >= X + 152 and late when W < X + 152, provided the
 queue is not backed up. Up to 2(n + 3) entries can fall in any n
@@ -421,6 +435,8 @@ usual.
 * a slot would take a third change within one word;
 * a ``play`` would start on a slot less than 32 samples after the first
   sample of the previous pulse on that slot (the envelope spacing rule).
+  The rule applies to the slot chosen above. The ``play`` does not move to
+  the other slot.
 
 Envelope memory and banks
 -------------------------
@@ -431,7 +447,9 @@ of 32 bits, point p at byte 4p of the bank, I in bits [15:0] and Q in bits
 256 rows. A pulse reads its envelope from the lane's active bank. Its
 points are e[k] = point (16A + k) modulo 4096.
 
-The host selects a bank by writing ``BANK_SEL``. When the request differs
+Bank 0 is active after reset, so software loads bank 1 first and selects
+it, after which bank 0 can be loaded. The host selects a bank by writing
+``BANK_SEL``. When the request differs
 from the active bank, a swap is pending, and it takes effect at the first
 word in which both slots of the lane are idle in all eight samples. A pulse
 always reads the bank that was active at its first sample.
@@ -505,8 +523,10 @@ q    cos       sin
 Mute, faults and unmute
 -----------------------
 
-``LATE`` and ``COLLISION`` are sticky and mute the lane from the word in
-which they are raised. Writing one to a lane's fault bits clears them. The
+``LATE`` and ``COLLISION`` are sticky and mute the lane from the word of the
+offending entry. When that word has already reached the DAC by the time the
+fault is found, the lane mutes from the first word after the fault reaches
+the output stage. Writing one to a lane's fault bits clears them. The
 lane then unmutes at the first word in which no fault bit is set and both
 slots are idle in all eight samples, so the DAC never receives a pulse from
 its middle. While muted the lane keeps processing its queue, so frames,
