@@ -1,0 +1,538 @@
+#!/usr/bin/env python3
+import argparse
+import json
+import math
+import re
+import sys
+
+BUILDS = {
+    "large": {"n_out": 8, "n_ro": 2, "n_thr": 8, "imem_depth": 4096},
+    "small": {"n_out": 2, "n_ro": 1, "n_thr": 4, "imem_depth": 1024},
+}
+
+CONTROL = {"nop": 0, "add": 1, "sub": 2, "and": 3, "or": 4, "xor": 5, "sll": 6, "srl": 7,
+           "sra": 8, "mov": 9, "slt": 10, "sltu": 11, "seq": 12, "beq": 16, "bne": 17,
+           "blt": 18, "bge": 19, "bltu": 20, "bgeu": 21, "jmp": 22, "brr": 23, "wait": 24,
+           "tnow": 25, "tadd": 26, "tfromm": 27, "tabs": 28, "halt": 30, "wide": 31}
+TIMED = {"play": 1, "frame": 2, "freq": 3, "phase": 4, "vz": 5, "acquire": 6, "timer": 7}
+COMPARE = {"==": "beq", "!=": "bne", "<": "blt", ">=": "bge", "<u": "bltu", ">=u": "bgeu"}
+TIME_OPS = ("tnow", "tadd", "tfromm", "tabs")
+
+REG_CTRL = 0x008
+REG_THREAD_EN = 0x024
+REG_LANE_EN = 0x028
+REG_BANK_SEL = 0x02C
+WAVE_BASE = 0x0010_0000
+WEIGHT_BASE = 0x0020_0000
+FRAC_BITS = 40
+
+
+class AsmError(Exception):
+    pass
+
+
+def number(text):
+    text = text.strip()
+    try:
+        return int(text, 0)
+    except ValueError:
+        return float(text)
+
+
+def samples(text):
+    sign = -1 if text.startswith("-") else 1
+    text = text.lstrip("+-")
+    words, _, rest = text.partition(".")
+    return sign * (8 * int(words or "0") + int(rest or "0"))
+
+
+def register(text):
+    match = re.fullmatch(r"r(\d+)", text)
+    if not match or int(match.group(1)) > 15:
+        return None
+    return int(match.group(1))
+
+
+def q15(value):
+    if isinstance(value, int) and abs(value) > 1:
+        return value
+    return max(-32768, min(32767, round(value * 32768)))
+
+
+def freq_word(mhz):
+    return round(mhz * 1e6 / 2.56e9 * (1 << FRAC_BITS)) & ((1 << FRAC_BITS) - 1)
+
+
+def phase_word(turns):
+    return round(turns * (1 << FRAC_BITS)) & ((1 << FRAC_BITS) - 1)
+
+
+def lane_frame(text):
+    match = re.fullmatch(r"L(\d+)\.f(\d+)", text)
+    if match:
+        return int(match.group(1)), int(match.group(2))
+    match = re.fullmatch(r"r(\d+)\.t(\d+)", text)
+    if match:
+        return 8 + int(match.group(1)), int(match.group(2))
+    raise AsmError(f"bad lane and frame {text}")
+
+
+def out_lane(text):
+    match = re.fullmatch(r"L(\d+)", text)
+    if not match:
+        raise AsmError(f"bad output lane {text}")
+    return int(match.group(1))
+
+
+def ro_lane(text):
+    match = re.fullmatch(r"r(\d+)", text)
+    if not match:
+        raise AsmError(f"bad readout lane {text}")
+    return int(match.group(1))
+
+
+def tones(text):
+    mask = 0
+    for part in text.split(","):
+        low, _, high = part.partition("-")
+        for k in range(int(low), int(high or low) + 1):
+            mask |= 1 << k
+    return mask
+
+
+UNITS = ("MHz", "turn", "turns")
+FLAGS = ("nowake",)
+
+
+def keywords(tokens):
+    values = {}
+    tokens = [t for t in tokens if t not in UNITS]
+    k = 0
+    while k < len(tokens):
+        if tokens[k] in FLAGS:
+            values[tokens[k]] = True
+            k += 1
+            continue
+        values[tokens[k]] = tokens[k + 1] if k + 1 < len(tokens) else ""
+        k += 2
+    return values
+
+
+def envelope_points(shape, params, length, interp):
+    count = (length - 1) // interp + 2
+    x = [k * interp for k in range(count)]
+    center = (length - 1) / 2
+    scale_value = float(params.get("amp", 1.0))
+    if shape in ("gauss", "drag"):
+        sigma = float(params["sigma"])
+        beta = float(params.get("beta", 0.0)) if shape == "drag" else 0.0
+        g = [math.exp(-((v - center) ** 2) / (2 * sigma * sigma)) for v in x]
+        dg = [-(v - center) / (sigma * sigma) * gv for v, gv in zip(x, g)]
+        return [(q15(scale_value * a), q15(-beta * scale_value * b)) for a, b in zip(g, dg)]
+    raise AsmError(f"unknown envelope shape {shape}")
+
+
+class Assembler:
+    def __init__(self):
+        self.build = dict(BUILDS["large"])
+        self.labels = {}
+        self.program = []
+        self.threads = {}
+        self.envelopes = {}
+        self.weights = {}
+        self.regs = []
+        self.timed_writes = []
+        self.lane_enable = 0
+        self.bank_select = None
+        self.adc = {}
+        self.triggers = []
+        self.cycles = 4096
+        self.run_cycle = 64
+
+    def parse(self, text):
+        for line_number, raw in enumerate(text.splitlines(), 1):
+            line = raw.split("#", 1)[0].strip()
+            if not line:
+                continue
+            try:
+                self.line(line)
+            except (AsmError, KeyError, ValueError, IndexError) as error:
+                raise AsmError(f"line {line_number}: {raw.strip()}: {error}") from None
+
+    def line(self, line):
+        tokens = line.replace(",", " , ").split()
+        head = tokens[0]
+        directive = getattr(self, "directive_" + head, None)
+        if directive and not head.startswith("_"):
+            directive(line.split()[1:])
+            return
+        match = re.match(r"(\w+):\s*(.*)", line)
+        if match:
+            self.labels[match.group(1)] = len(self.program)
+            line = match.group(2)
+            if not line:
+                return
+        self.program.append([part.strip() for part in line.split("||")])
+
+    def directive_build(self, args):
+        self.build = dict(BUILDS[args[0]])
+
+    def directive_run(self, args):
+        self.cycles = int(args[0])
+
+    def directive_start(self, args):
+        self.run_cycle = int(args[0])
+
+    def directive_thread(self, args):
+        index = int(args[0].lstrip("t"))
+        info = {"start": len(self.program), "share": 0, "wake": 0}
+        rest = " ".join(args[1:])
+        share = re.search(r"share (\d+)(?:/64)?", rest)
+        if share:
+            info["share"] = int(share.group(1))
+        start = re.search(r"start (\w+)", rest)
+        if start:
+            info["start"] = start.group(1)
+        wake = re.search(r"wake on ([\w.,\s]+?)(?:\s+start|\s+share|$)", rest)
+        if wake:
+            for source in re.split(r"[,\s]+", wake.group(1).strip()):
+                info["wake"] |= 1 << self.source(source)
+        self.threads[index] = info
+
+    def source(self, text):
+        match = re.fullmatch(r"r(\d+)\.t(\d+)", text)
+        if match:
+            return 8 * int(match.group(1)) + int(match.group(2))
+        match = re.fullmatch(r"trig(\d)", text)
+        if match:
+            return 16 + int(match.group(1))
+        if text == "timer":
+            return 20
+        raise AsmError(f"bad event source {text}")
+
+    def directive_env(self, args):
+        name = args[0]
+        end = args.index("points") if "points" in args else len(args)
+        params = keywords(args[1:end] + (["shape", "points"] if end < len(args) else []))
+        lanes = [out_lane(x) for x in params["lane"].split(",")]
+        interp = int(params.get("interp", 1))
+        shape = params["shape"]
+        if shape == "points":
+            index = args.index("points")
+            points = [tuple(int(v, 0) for v in p.split(":")) for p in args[index + 1:]]
+            length = int(params.get("len", (len(points) - 1) * interp + 1))
+        elif shape == "const":
+            length = int(params["len"])
+            value = (q15(number(params.get("i", "1.0"))), q15(number(params.get("q", "0"))))
+            points = [value] * ((length - 1) // interp + 2)
+        else:
+            length = int(params["len"])
+            points = envelope_points(shape, params, length, interp)
+        row = int(params["row"])
+        if row + (len(points) + 15) // 16 > 256 or not 1 <= interp <= 16 or length >= 1 << 16:
+            raise AsmError("envelope does not fit")
+        self.envelopes[name] = {"lanes": lanes, "bank": int(params.get("bank", 1)), "row": row,
+                                "interp": interp, "length": length, "points": points}
+
+    def directive_weights(self, args):
+        name = args[0]
+        params = keywords(args[1:])
+        lane = ro_lane(params["lane"])
+        row = int(params["row"])
+        length = int(params["len"])
+        mask = tones(params.get("tones", "0-7"))
+        if "rotate" in params:
+            amp = float(params.get("amp", 1.0))
+            angle = 2 * math.pi * float(params["rotate"])
+            value = (q15(amp * math.cos(angle)), q15(amp * math.sin(angle)))
+        else:
+            value = (q15(number(params.get("wi", "1.0"))), q15(number(params.get("wq", "0"))))
+        word = ((value[1] & 0xFFFF) << 16) | (value[0] & 0xFFFF)
+        rows = [[word if (mask >> k) & 1 else 0 for k in range(8)] for _ in range(length)]
+        self.weights[name] = {"lane": lane, "row": row, "rows": rows}
+
+    def directive_disc(self, args):
+        lane, tone = lane_frame(args[0])
+        params = keywords(args[1:])
+        base = 0x210 + 256 * (lane - 8) + 16 * tone
+        self.regs.append((base, int(params.get("ci", "0"), 0) & 0xFFFF))
+        self.regs.append((base + 4, int(params.get("cq", "0"), 0) & 0xFFFF))
+        self.regs.append((base + 8, int(params.get("th", "0"), 0) & 0xFFFFFFFF))
+
+    def directive_shift(self, args):
+        self.regs.append((0x200 + 256 * ro_lane(args[0]), int(args[1])))
+
+    def directive_lanes(self, args):
+        for text in args:
+            self.lane_enable |= 1 << out_lane(text)
+
+    def directive_bank(self, args):
+        lane = out_lane(args[0])
+        self.bank_select = (self.bank_select or 0) & ~(1 << lane) | (int(args[1]) << lane)
+
+    def directive_write(self, args):
+        write = {"addr": int(args[0], 0), "value": int(args[1], 0)}
+        if len(args) > 3 and args[2] == "at":
+            write["cycle"] = int(args[3])
+        self.timed_writes.append(write)
+
+    def directive_trig(self, args):
+        self.triggers.append({"input": int(args[0]), "cycle": int(args[-1])})
+
+    def directive_stim(self, args):
+        if "." in args[0]:
+            lane, tone = lane_frame(args[0])
+            stim = self.adc_lane(lane - 8)
+            params = keywords(args[1:])
+            entry = {"tone": tone, "freq_mhz": float(params["freq"]), "amp": float(params["amp"]),
+                     "phase": [float(params.get("phase0", 0)), float(params.get("phase1", 0))],
+                     "gain": [float(params.get("gain0", 1)), float(params.get("gain1", 1))]}
+            stim["tones"].append(entry)
+        else:
+            stim = self.adc_lane(ro_lane(args[0]))
+            for key, value in keywords(args[1:]).items():
+                stim[key] = number(value)
+
+    def directive_shot(self, args):
+        stim = self.adc_lane(ro_lane(args[0]))
+        params = keywords(args[1:])
+        state = 0
+        for part in params["state"].split(","):
+            if "=" in part:
+                tone, value = part.split("=")
+                state |= int(value) << int(tone.lstrip("t"))
+            else:
+                state = int(part, 0)
+        stim["shots"].append({"at": samples(params["at"]), "state": state})
+
+    def adc_lane(self, lane):
+        return self.adc.setdefault(lane, {"lane": lane, "seed": 1, "noise": 0.0, "tau": 0,
+                                          "tones": [], "shots": []})
+
+    def encode(self):
+        bundles = []
+        for address, parts in enumerate(self.program):
+            control = (0, 0, 0, 0, 0)
+            timed = 0
+            wide_phase = None
+            for part in parts:
+                tokens = [t for t in part.replace(",", " ").split() if t not in UNITS]
+                if tokens[0] in TIMED:
+                    timed, wide_phase = self.timed(tokens)
+                else:
+                    control = self.control(tokens)
+            if wide_phase is not None:
+                if control[0] != 0:
+                    raise AsmError(f"bundle {address}: frame takes the whole bundle")
+                word = (CONTROL["wide"] << 123) | (wide_phase << 80)
+            else:
+                op, rd, rs1, imm_sel, imm = control
+                word = (op << 123) | (rd << 119) | (rs1 << 115) | (imm_sel << 114) \
+                    | ((imm & 0xFFFFFFFF) << 80)
+            bundles.append(word | timed)
+        return bundles
+
+    def target(self, name):
+        if name not in self.labels:
+            raise AsmError(f"unknown label {name}")
+        return self.labels[name]
+
+    def control(self, tokens):
+        op = tokens[0]
+        if op == "br":
+            return self.branch(tokens)
+        if op in ("nop", "wait", "halt"):
+            return (CONTROL[op], 0, 0, 0, 0)
+        if op == "jmp":
+            return (CONTROL[op], 0, 0, 1, self.target(tokens[-1]) << 16)
+        if op in TIME_OPS:
+            reg = register(tokens[1])
+            if reg is not None:
+                return (CONTROL[op], 0, 0, 0, reg)
+            return (CONTROL[op], 0, 0, 1, samples(tokens[1]))
+        if op in ("beq", "bne", "blt", "bge", "bltu", "bgeu"):
+            left, right, label = tokens[1], tokens[2], tokens[-1]
+            return self.compare(op, left, right, label)
+        if op == "mov":
+            rd = register(tokens[1])
+            src = tokens[2]
+            rs1 = 0
+        else:
+            rd, rs1 = register(tokens[1]), register(tokens[2])
+            src = tokens[3]
+        reg = register(src)
+        if reg is not None:
+            return (CONTROL[op], rd, rs1, 0, reg)
+        return (CONTROL[op], rd, rs1, 1, int(src, 0))
+
+    def compare(self, op, left, right, label):
+        reg = register(right)
+        target = self.target(label) << 16
+        if reg is not None:
+            return (CONTROL[op], 0, register(left), 0, target | reg)
+        value = int(right, 0)
+        if not -32768 <= value <= 32767:
+            raise AsmError("branch immediate out of range")
+        return (CONTROL[op], 0, register(left), 1, target | (value & 0xFFFF))
+
+    def branch(self, tokens):
+        left, relation, right, label = tokens[1], tokens[2], tokens[3], tokens[-1]
+        if "." in left:
+            lane, tone = lane_frame(left)
+            value = int(right)
+            if relation == "!=":
+                value ^= 1
+            return (CONTROL["brr"], 0, 8 * (lane - 8) + tone, 1,
+                    (self.target(label) << 16) | value)
+        return self.compare(COMPARE[relation], left, right, label)
+
+    def when(self, tokens):
+        if "at" not in tokens:
+            return 0, 0, 0
+        text = tokens[tokens.index("at") + 1]
+        base_m = 1 if text[0] == "M" else 0
+        rest = text[1:]
+        if not rest:
+            return base_m, 0, 0
+        reg = register(rest.lstrip("+"))
+        if reg is not None:
+            return base_m, 1, reg
+        offset = samples(rest)
+        if not -(1 << 17) <= offset < (1 << 17):
+            raise AsmError("time offset out of range")
+        return base_m, 0, offset & 0x3FFFF
+
+    def timed(self, tokens):
+        op = tokens[0]
+        base_m, off_sel, offset = self.when(tokens)
+        lane = 0
+        payload = 0
+        wide_phase = None
+        params = keywords(tokens[2:])
+        if op == "timer":
+            pass
+        elif op == "acquire":
+            lane = 8 + ro_lane(tokens[1])
+            mask = tones(params["tones"])
+            if "weights" in params:
+                row = self.weights[params["weights"]]["row"]
+            else:
+                row = int(params.get("row", "0"))
+            nowake = 1 if "nowake" in params else 0
+            payload = (mask << 44) | (row << 34) | (nowake << 33) | int(params["len"])
+        else:
+            lane, frame = lane_frame(tokens[1])
+            payload = frame << 48
+            if op == "play":
+                env = self.envelopes[params["env"]]
+                if lane not in env["lanes"]:
+                    raise AsmError(f"envelope {params['env']} is not loaded on lane {lane}")
+                amp_text = params.get("amp", "1.0")
+                reg = register(amp_text)
+                if reg is not None:
+                    payload |= (reg << 32) | (1 << 31)
+                else:
+                    payload |= (q15(float(amp_text)) & 0xFFFF) << 32
+                length = int(params.get("len", env["length"]))
+                payload |= (env["row"] << 22) | ((env["interp"] - 1) << 18) | length
+            elif op == "frame":
+                payload |= freq_word(float(params["freq"]))
+                wide_phase = phase_word(float(params.get("phase", "0")))
+            elif op == "freq":
+                payload |= freq_word(float(tokens[2]))
+            elif op == "phase":
+                payload |= phase_word(float(tokens[2]))
+            elif op == "vz":
+                reg = register(tokens[2])
+                if reg is not None:
+                    payload |= (1 << 47) | reg
+                else:
+                    payload |= phase_word(float(tokens[2]))
+        timed = (TIMED[op] << 76) | (lane << 72) | (base_m << 71) | (off_sel << 70) \
+            | (offset << 52) | payload
+        return timed, wide_phase
+
+    def case(self):
+        """Registers are written in list order; a write with a cycle must act in
+        the cycle after that one (CTRL.RUN acts at run_cycle). mem_writes are
+        full 16-byte AXI4 beats to load before the first register write."""
+        bundles = self.encode()
+        wave = []
+        banks = 0
+        for env in self.envelopes.values():
+            words = [((q & 0xFFFF) << 16) | (i & 0xFFFF) for i, q in env["points"]]
+            for lane in env["lanes"]:
+                wave.append({"lane": lane, "bank": env["bank"], "row": env["row"], "points": words})
+                banks |= env["bank"] << lane
+        weights = [{"lane": w["lane"], "row": w["row"], "rows": w["rows"]}
+                   for w in self.weights.values()]
+        regs = [(REG_BANK_SEL, banks if self.bank_select is None else self.bank_select),
+                (REG_LANE_EN, self.lane_enable)]
+        enable = 0
+        for index, info in sorted(self.threads.items()):
+            start = info["start"]
+            if isinstance(start, str):
+                start = self.target(start)
+            regs += [(0x100 + 16 * index, start), (0x104 + 16 * index, info["share"]),
+                     (0x108 + 16 * index, info["wake"])]
+            enable |= 1 << index
+        regs += self.regs
+        regs.append((REG_THREAD_EN, enable))
+        writes = [{"addr": a, "value": v} for a, v in regs]
+        writes.append({"addr": REG_CTRL, "value": 1, "cycle": self.run_cycle - 1})
+        writes += self.timed_writes
+        return {
+            "build": self.build,
+            "run_cycle": self.run_cycle,
+            "cycles": self.cycles,
+            "imem": [f"{b:032x}" for b in bundles],
+            "wave": wave,
+            "weights": weights,
+            "regs": writes,
+            "mem_writes": self.beats(bundles, wave, weights),
+            "adc": list(self.adc.values()),
+            "triggers": self.triggers,
+            "labels": self.labels,
+        }
+
+    def beats(self, bundles, wave, weights):
+        beats = [[16 * n, f"{b:032x}"] for n, b in enumerate(bundles)]
+        for block in wave:
+            words = list(block["points"])
+            words += [0] * (-len(words) % 16)
+            base = WAVE_BASE + 0x8000 * block["lane"] + 0x4000 * block["bank"] + 64 * block["row"]
+            for k in range(0, len(words), 4):
+                value = sum(w << (32 * j) for j, w in enumerate(words[k:k + 4]))
+                beats.append([base + 4 * k, f"{value:032x}"])
+        for block in weights:
+            for k, row in enumerate(block["rows"]):
+                address = WEIGHT_BASE + 0x8000 * block["lane"] + 32 * ((block["row"] + k) % 1024)
+                for half in range(2):
+                    value = sum(w << (32 * j) for j, w in enumerate(row[4 * half:4 * half + 4]))
+                    beats.append([address + 16 * half, f"{value:032x}"])
+        return beats
+
+
+def assemble(text):
+    asm = Assembler()
+    asm.parse(text)
+    return asm.case()
+
+
+def main(argv):
+    parser = argparse.ArgumentParser(description="encode a tmg program and case")
+    parser.add_argument("source")
+    parser.add_argument("-o", "--output")
+    args = parser.parse_args(argv)
+    with open(args.source) as handle:
+        case = assemble(handle.read())
+    text = json.dumps(case, indent=1)
+    if args.output:
+        with open(args.output, "w") as handle:
+            handle.write(text + "\n")
+    else:
+        print(text)
+
+
+if __name__ == "__main__":
+    main(sys.argv[1:])

@@ -1,0 +1,56 @@
+import numpy as np
+
+from datapath import PHASE_MASK
+
+NCO_SCALE = ((1 << 17) - 1) / (1 << 17)
+FFT_SIZE = 65536
+
+
+def interpolate(points, n, interp):
+    n = np.asarray(n, dtype=np.int64)
+    p = n // interp
+    frac = (n % interp) / interp
+    e0 = points[p % len(points)].astype(float)
+    e1 = points[(p + 1) % len(points)].astype(float)
+    return e0 + (e1 - e0) * frac
+
+
+def lane_output(model, lane_index, first_cycle, count):
+    from tmg_model import phases, signed_array
+
+    lane = model.out_lanes[lane_index]
+    start = 8 * first_cycle
+    total = np.zeros(8 * count)
+    for pulse in lane.pulses:
+        lo = max(pulse["start"], start)
+        hi = min(pulse["end"], start + 8 * count - 1)
+        if hi < lo:
+            continue
+        s = np.arange(lo, hi + 1, dtype=np.int64)
+        mem = model.wave.get((lane_index, pulse["bank"]), np.zeros(4096, dtype=np.int64))
+        points = mem[(16 * pulse["row"] + np.arange(4096)) % 4096]
+        n = s - pulse["start"]
+        scale = pulse["amp"] / 32768.0
+        v_i = interpolate(signed_array(points & 0xFFFF), n, pulse["interp"]) * scale
+        v_q = interpolate(signed_array(points >> 16), n, pulse["interp"]) * scale
+        theta = 2 * np.pi * phases(lane.frames[pulse["frame"]], s) / (PHASE_MASK + 1)
+        total[lo - start:hi - start + 1] += (v_i * np.cos(theta) - v_q * np.sin(theta)) * NCO_SCALE
+    return total
+
+
+def error_rms(actual, ideal):
+    return float(np.sqrt(np.mean((np.asarray(actual, dtype=float) - ideal) ** 2)))
+
+
+def coherent_freq(bin_index):
+    return (bin_index * (1 << 40) // FFT_SIZE) & PHASE_MASK
+
+
+def sfdr_dbc(samples, guard=0):
+    x = np.asarray(samples[:FFT_SIZE], dtype=float)
+    spectrum = np.abs(np.fft.rfft(x)) ** 2
+    spectrum[0] = 0.0
+    carrier = int(np.argmax(spectrum))
+    spurs = spectrum.copy()
+    spurs[max(carrier - guard, 0):carrier + guard + 1] = 0.0
+    return float(10 * np.log10(spectrum[carrier] / np.max(spurs)))

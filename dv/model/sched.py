@@ -1,0 +1,37 @@
+WINDOW = 64
+
+
+def owed_count(share, cycle_in_window):
+    return -(-share * (cycle_in_window + 1) // WINDOW)
+
+
+class Scheduler:
+    def __init__(self, shares):
+        self.shares = list(shares)
+        self.charged = [0] * len(shares)
+        self.pointer = 0
+        self.cycle = 0
+
+    def pick(self, eligible, woken=()):
+        k = self.cycle % WINDOW
+        if k == 0:
+            self.charged = [0] * len(self.shares)
+        n = len(self.shares)
+        order = [(self.pointer + j) % n for j in range(n)]
+        under = [t for t in range(n) if t in eligible and self.charged[t] < self.shares[t]]
+        classes = [
+            sorted(t for t in under if t in woken),
+            [t for t in order if t in eligible
+             and self.charged[t] < owed_count(self.shares[t], k)],
+            [t for t in order if t in under],
+            [t for t in order if t in eligible],
+        ]
+        self.cycle += 1
+        for members in classes:
+            if members:
+                chosen = members[0]
+                if self.charged[chosen] < self.shares[chosen]:
+                    self.charged[chosen] += 1
+                self.pointer = (chosen + 1) % n
+                return chosen
+        return None

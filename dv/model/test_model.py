@@ -1,0 +1,391 @@
+import os
+import sys
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, HERE)
+sys.path.insert(0, os.path.join(HERE, "..", "encoder"))
+
+import adc  # noqa: E402
+import datapath as dp  # noqa: E402
+import ideal  # noqa: E402
+import sched  # noqa: E402
+import tmg_asm  # noqa: E402
+import tmg_model  # noqa: E402
+
+
+def empty_model():
+    case = {"cycles": 64, "imem": [], "regs": [{"addr": 0x028, "value": 0xFF}]}
+    return tmg_model.Model(case)
+
+
+def entry(op, t, seq, **fields):
+    base = {"op": op, "t": t, "lane": 0, "thread": 0, "seq": seq, "dispatch_lb": 0,
+            "margin": 100}
+    base.update(fields)
+    return base
+
+
+def play(t, seq, frame=0, length=64, amp=32767, row=0, interp=1):
+    return entry("play", t, seq, frame=frame, length=length, amp=amp, row=row, interp=interp)
+
+
+def run_lane(entries):
+    model = empty_model()
+    lane = model.out_lanes[0]
+    lane.entries = entries
+    model.process_output(lane)
+    return model, lane
+
+
+# frames and phase
+
+def test_closed_form_phase():
+    state = (1 << 30, 1 << 38, 100)
+    assert dp.frame_phase(state, [612])[0] == (1 << 38) + (1 << 39)
+    assert dp.frame_phase(state, [100 - 1024])[0] == (1 << 38)
+
+
+def test_closed_form_equals_accumulator():
+    rng = np.random.default_rng(3)
+    freq, phase, t_ref = int(rng.integers(1 << 40)), int(rng.integers(1 << 40)), 17
+    running = phase
+    for s in range(t_ref, t_ref + 300):
+        assert dp.frame_phase((freq, phase, t_ref), [s])[0] == running
+        running = (running + freq) & dp.PHASE_MASK
+
+
+def test_freq_change_continuity():
+    lane = tmg_model.Lane(0, 16)
+    lane.apply_frame(entry("frame", 40, 0, frame=2, freq=12345678901, phase=77))
+    before = tmg_model.phases(lane.frames[2], [1000])[0]
+    lane.apply_frame(entry("freq", 1000, 1, frame=2, freq=999))
+    after = tmg_model.phases(lane.frames[2], [999, 1000, 1001])
+    assert after[1] == before
+    assert after[2] == (before + 999) & dp.PHASE_MASK
+    assert after[0] == (77 + 12345678901 * 959) & dp.PHASE_MASK
+
+
+def test_vz_exact_add():
+    lane = tmg_model.Lane(0, 16)
+    lane.apply_frame(entry("frame", 0, 0, frame=1, freq=3 << 28, phase=5))
+    old = tmg_model.phases(lane.frames[1], [200, 201])
+    lane.apply_frame(entry("vz", 200, 1, frame=1, step=(1 << 40) - 7))
+    new = tmg_model.phases(lane.frames[1], [199, 200, 201])
+    assert new[0] == (5 + (3 << 28) * 199) & dp.PHASE_MASK
+    assert list(new[1:]) == [(p - 7) & dp.PHASE_MASK for p in old]
+
+
+# nco
+
+def test_nco_quadrant_edges():
+    cos, sin = dp.nco([0, 1 << 38, 2 << 38, 3 << 38, (1 << 38) - 1])
+    assert list(cos) == [131071, 0, -131071, 0, 0]
+    assert list(sin) == [0, 131071, 0, -131071, 131071]
+
+
+def test_nco_hand_values():
+    assert dp.SINE_TABLE[0] == 201 and dp.SINE_TABLE[1] == 603 and dp.SINE_TABLE[511] == 131071
+    e = (-32768 * 51472) >> 16
+    assert e == -25736
+    sinq = 603 + ((131070 * e + (1 << 23)) >> 24)
+    cosq = 131070 - ((603 * e + (1 << 23)) >> 24)
+    assert (sinq, cosq) == (402, 131071)
+    cos, sin = dp.nco([1 << 29, (1 << 39) + (1 << 29)])
+    assert (cos[0], sin[0]) == (131071, 402)
+    assert (cos[1], sin[1]) == (-131071, -402)
+
+
+def test_nco_accuracy():
+    theta = np.arange(0, 1 << 40, (1 << 40) // 100003, dtype=np.int64)
+    cos, sin = dp.nco(theta)
+    angle = 2 * np.pi * theta / (1 << 40)
+    assert np.max(np.abs(cos - 131071 * np.cos(angle))) < 2.0
+    assert np.max(np.abs(sin - 131071 * np.sin(angle))) < 2.0
+
+
+# envelope, amplitude, mixing
+
+def test_recip_table():
+    assert dp.RECIP[1:] == [32768, 16384, 10923, 8192, 6554, 5461, 4681, 4096, 3641, 3277,
+                            2979, 2731, 2521, 2341, 2185, 2048]
+
+
+def test_interpolation_l3():
+    points = np.array([100, -200, 0], dtype=np.int64)
+    assert list(dp.interpolate(points, [0, 1, 2, 3], 3)) == [100, 0, -100, -200]
+
+
+def test_amplitude_saturation():
+    assert dp.scale(np.int64(-32768), -32768) == 32767
+    assert dp.scale(np.int64(32767), -32768) == -32767
+    assert dp.scale(np.int64(-32767), 32767) == -32766
+
+
+def test_mix_rounding():
+    terms = np.array([1 << 16, (1 << 16) - 1, -(1 << 16), -(1 << 16) - 1, 1 << 33, -(1 << 33)])
+    assert list(dp.mix_sum(terms)) == [1, 0, 0, -1, 32767, -32768]
+
+
+# slots and collisions
+
+def test_slot_end_and_start_in_one_word():
+    model, lane = run_lane([play(0, 0, frame=1, length=800), play(8, 1, frame=4, length=52),
+                            play(60, 2, frame=4, length=20)])
+    assert [p["slot"] for p in lane.pulses] == [0, 1, 1]
+    assert not lane.faults["COLLISION"]
+
+
+def test_third_pulse_collision():
+    model, lane = run_lane([play(0, 0, length=800), play(8, 1, length=200), play(100, 2)])
+    assert len(lane.pulses) == 2
+    assert lane.faults["COLLISION"] and lane.fault_words == [96]
+    assert model.muted(lane, 96) and not model.muted(lane, 88)
+
+
+def test_spacing_rule():
+    model, lane = run_lane([play(0, 0, length=8), play(16, 1)])
+    assert lane.faults["COLLISION"] and len(lane.pulses) == 1
+    model, lane = run_lane([play(0, 0, length=8), play(32, 1)])
+    assert not lane.faults["COLLISION"] and len(lane.pulses) == 2
+
+
+def test_third_change_in_word():
+    vz = [entry("vz", 8 + k, 1 + k, frame=0, step=1 << 30) for k in range(2)]
+    model, lane = run_lane([play(0, 0, length=100)] + vz)
+    assert not lane.faults["COLLISION"]
+    vz = [entry("vz", 8 + k, 1 + k, frame=0, step=1 << 30) for k in range(3)]
+    model, lane = run_lane([play(8, 0, length=100)] + vz)
+    assert lane.faults["COLLISION"]
+    assert len(lane.frames[0]) == 4
+
+
+def test_release_burst_rule():
+    model = empty_model()
+    entries = [entry("vz", 800, k, frame=0, step=1) for k in range(9)]
+    model.release_check(entries)
+    assert [bool(e.get("late")) for e in entries] == [False] * 8 + [True]
+
+
+def test_single_pulse_output():
+    model = empty_model()
+    model.wave[(0, 0)] = np.full(4096, 16384, dtype=np.int64)
+    model.run_cycle = 0
+    model.start_threads()
+    lane = model.out_lanes[0]
+    lane.entries = [play(11, 0, length=4, amp=32767)]
+    model.process_output(lane)
+    words = model.dac(0, 3)[0]
+    u = (16384 * 32767 + (1 << 14)) >> 15
+    expected = [0] * 11 + [(u * 131071 + (1 << 16)) >> 17] * 4 + [0] * 9
+    assert list(words.ravel()) == expected
+
+
+# readout
+
+def readout_model(x, weights, shift, disc=(1, 0, 0)):
+    case = {"cycles": 64, "imem": [], "regs": [
+        {"addr": 0x200, "value": shift}, {"addr": 0x210, "value": disc[0] & 0xFFFF},
+        {"addr": 0x214, "value": disc[1] & 0xFFFF}, {"addr": 0x218, "value": disc[2]}]}
+    record = np.zeros((64, 4), dtype=np.int64)
+    record[10:10 + len(x)] = x
+    model = tmg_model.Model(case, {0: record})
+    model.weights[0] = np.zeros((1024, 8), dtype=np.int64)
+    for k, (w_i, w_q) in enumerate(weights):
+        model.weights[0][5 + k, 0] = ((w_q & 0xFFFF) << 16) | (w_i & 0xFFFF)
+    model.start_threads()
+    model.threads[0].outstanding[(0, 0)] = 1
+    window = {"lane_index": 0, "w0": 80, "m": 80 + 8 * (len(x) - 1), "length": len(x),
+              "mask": 1, "wrow": 5, "thread": 0, "nowake": 0}
+    model.result(30, window)
+    return model.records[0]
+
+
+def test_readout_accumulation():
+    record = readout_model([[100] * 4, [-50] * 4], [(2, 1), (-3, 4)], 1)
+    d0 = (400 * 131071 + (1 << 15)) >> 16
+    d1 = (-200 * 131071 + (1 << 15)) >> 16
+    assert (d0, d1) == (800, -400)
+    acc_i = d0 * 2 + d1 * -3
+    acc_q = d0 * 1 + d1 * 4
+    assert (record["i"], record["q"]) == (acc_i >> 1, acc_q >> 1)
+    assert record["m"] == 88
+
+
+def test_discriminator_equality():
+    assert dp.discriminate(65536, 0, 1, 0, 1) == 1
+    assert dp.discriminate(65535, 0, 1, 0, 1) == 0
+    assert dp.discriminate(0, -3, 0, -1, 0) == 1
+    record = readout_model([[100] * 4], [(16, 0)], 0, disc=(5, 0, 0))
+    assert record["i"] == 800 * 16 and record["bit"] == 1
+    record = readout_model([[100] * 4], [(16, 0)], 0, disc=(-5, 0, 0))
+    assert record["bit"] == 0
+
+
+# scheduling
+
+def test_share_rule():
+    scheduler = sched.Scheduler([16, 48])
+    picks = [scheduler.pick({0, 1}) for _ in range(640)]
+    for w in range(10):
+        window = picks[64 * w:64 * w + 64]
+        assert window.count(0) >= 16 and window.count(1) >= 48
+    assert sched.owed_count(16, 40) == 11
+
+
+def test_sleeping_thread_keeps_share():
+    scheduler = sched.Scheduler([48, 16])
+    picks = [scheduler.pick({0} if cycle < 40 else {0, 1}) for cycle in range(64)]
+    assert picks[40] == 1
+    assert picks[40:].count(1) >= 12
+
+
+# threads, events and result branches
+
+WAIT_CASE = """
+start 16
+run 400
+shift r0 4
+disc r0.t0 ci 1 cq 0 th 0
+weights w0 lane r0 row 0 len 8 tones 0 wi 1.0 wq 0
+stim r0 seed 3 noise 0
+stim r0.t0 freq 0 MHz amp 1000 phase0 0.5 phase1 0
+shot r0 at 0 state t0=0
+shot r0 at 100 state t0=1
+thread t0 share 64/64 wake on r0.t0
+        tabs 96
+        acquire r0 tones 0 weights w0 at T+0 len 4
+        acquire r0 tones 0 weights w0 at T+4 len 4
+        br r0.t0 == 1 -> one
+        halt
+one:    wait
+        mov r1, 7
+        wait
+        mov r2, 9
+        wait
+        mov r3, 11
+        halt
+"""
+
+
+def run_text(text):
+    case = tmg_asm.assemble(text)
+    return tmg_model.Model(case, adc.record(case)).run()
+
+
+def test_brr_waits_for_last_of_two():
+    model = run_text(WAIT_CASE)
+    assert [r["bit"] for r in model.records] == [0, 1]
+    brr = model.branches[0]
+    assert brr["m"] == 8 * (96 + 7) and brr["taken"] and brr["bit"] == 1
+    assert brr["cycle_lb"] == 96 + 7 + 14 + 1
+
+
+def test_wait_consumes_one_event():
+    model = run_text(WAIT_CASE)
+    thread = model.threads[0]
+    assert thread.regs[1:4] == [7, 9, 0]
+    assert thread.state == tmg_model.WAITING and thread.pending == 0
+    assert thread.time_m == 8 * (96 + 7)
+
+
+def test_overlap_dropped_and_back_to_back():
+    text = WAIT_CASE.replace("at T+4 len 4", "at T+3 len 4")
+    model = run_text(text)
+    assert model.faults()["ro_collision"] == [0] and len(model.records) == 1
+    assert model.branches[0]["m"] == 8 * (96 + 3)
+
+
+def test_illegal_bundle():
+    case = tmg_asm.assemble("thread t0 share 1/64\n        halt\n")
+    case["imem"] = ["e8" + "0" * 30]
+    model = tmg_model.Model(case).run()
+    assert model.threads[0].state == tmg_model.FAULTED
+    assert model.faults()["thread"] == {0: ["ILLEGAL"]}
+
+
+CUSTOMER = """
+env drag_x90 lane L1 row 2 len 64 shape drag sigma 12 beta 2.0 amp 0.9
+env x180 lane L1 row 8 interp 4 len 64 shape gauss sigma 12
+weights w0 lane r0 row 16 len 200 tones 0-7 wi 1.0 wq 0
+thread t2 share 16/64 wake on r0.t3
+frame L1.f4 freq 212.5 MHz phase 0
+play L1.f4 env drag_x90 amp 0.5 at T+0
+vz L1.f4 +0.25 turn
+acquire r0 tones 0-7 weights w0 at T+120 len 200
+br r0.t3 == 1 -> flip
+flip: play L1.f4 env x180 at M+48
+add r1, r2, 5 || vz L1.f4 r3 at T+1
+play L1.f4 env x180 amp r5 at T+120.3
+acquire r1 tones 3 row 4 at M-2.1 len 10 nowake
+blt r1, -3 -> flip || timer at T+r6
+tnow r4
+"""
+
+
+def test_encoder_customer_lines():
+    case = tmg_asm.assemble(CUSTOMER)
+    b = [tmg_model.Bundle(int(h, 16)) for h in case["imem"]]
+    regs = {w["addr"]: w["value"] for w in case["regs"]}
+    assert (regs[0x120], regs[0x124], regs[0x128]) == (0, 16, 1 << 3)
+    assert (b[0].cname, b[0].tname, b[0].lane, b[0].payload >> 48) == ("wide", "frame", 1, 4)
+    assert b[0].payload & dp.PHASE_MASK == 85 << 30 and b[0].wide_phase == 0
+    play = b[1].payload
+    assert (play >> 32) & 0xFFFF == 16384 and (play >> 22) & 0xFF == 2 and play & 0xFFFF == 64
+    assert (b[2].tname, b[2].payload & dp.PHASE_MASK) == ("vz", 1 << 38)
+    assert (b[3].lane, b[3].offset, (b[3].payload >> 44) & 0xFF) == (8, 960, 0xFF)
+    assert ((b[3].payload >> 34) & 0x3FF, b[3].payload & 0xFFFF) == (16, 200)
+    assert (b[4].cname, b[4].rs1, b[4].imm & 1, b[4].imm >> 16) == ("brr", 3, 1, 5)
+    assert (b[5].base_m, b[5].offset, (b[5].payload >> 18) & 15) == (1, 384, 3)
+    assert (b[6].cname, b[6].rd, b[6].rs1, b[6].imm_sel, b[6].imm) == ("add", 1, 2, 1, 5)
+    assert b[6].payload >> 47 & 1 and b[6].payload & 15 == 3 and b[6].offset == 8
+    assert b[7].payload >> 31 & 1 and (b[7].payload >> 32) & 15 == 5 and b[7].offset == 963
+    assert (b[8].lane, b[8].offset, (b[8].payload >> 33) & 1) == (9, (1 << 18) - 17, 1)
+    assert (b[9].cname, b[9].imm & 0xFFFF, b[9].tname, b[9].off_sel, b[9].offset) == \
+        ("blt", 0xFFFD, "timer", 1, 6)
+    assert (b[10].cname, b[10].imm_sel, b[10].imm) == ("tnow", 0, 4)
+
+
+def test_timer_wakes_wait():
+    model = run_text("""
+start 16
+run 300
+thread t1 share 8/64 wake on timer
+        tabs 100
+        timer at T+50.4
+        wait
+        tfromm 0.3
+        halt
+""")
+    thread = model.threads[1]
+    assert thread.time_m == 8 * 150 + 4 and thread.time_t == 8 * 150 + 7
+    assert model.events[0]["cycle"] == 150 and thread.state == tmg_model.HALTED
+
+
+def test_purity_case():
+    path = os.path.join(HERE, "..", "tests", "cases", "purity.tmg")
+    with open(path) as handle:
+        model = run_text(handle.read())
+    y = model.dac(128, 8192)[0].ravel()
+    assert ideal.error_rms(y, ideal.lane_output(model, 0, 128, 8192)) < 1.5
+    assert ideal.sfdr_dbc(y) >= 90
+
+
+def main():
+    tests = [(name, fn) for name, fn in sorted(globals().items())
+             if name.startswith("test_") and callable(fn)]
+    failed = 0
+    for name, fn in tests:
+        try:
+            fn()
+            print("pass", name)
+        except Exception as error:
+            failed += 1
+            print("FAIL", name, type(error).__name__, error)
+    print(f"{len(tests) - failed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,808 @@
+"""Transaction-level reference model of tmg.
+
+The model follows doc/interface.rst. Operations take effect at their
+timestamps. Pipeline cycles are not modelled, so the model keeps for every
+thread a lower bound of the cycle in which it can dispatch its next bundle
+(dispatch_lb) and decides only from that bound.
+
+What it decides exactly:
+  * every DAC sample of every output lane, given the accepted entries;
+  * frame state, closed-form phases, retunes, slot allocation per sample,
+    the change count per slot and word, the spacing rule and COLLISION;
+  * bank swaps at the first idle word, mute and unmute at idle words;
+  * readout windows, demodulation, weighting, shift, discriminator,
+    result records and their order, overlapping acquisitions;
+  * thread control flow, registers, T, M, pending counts, outstanding
+    acquisitions, brr and wait outcomes, ILLEGAL and EVENT_OVERFLOW;
+  * queue release with two entries per cycle and the R + 3 slack rule,
+    for entries that were inserted on time.
+
+What it decides only approximately:
+  * the dispatch cycle of a bundle. A thread starts at run_cycle + 1,
+    each dispatched bundle takes one cycle, wait and brr take none, a woken
+    thread resumes one cycle after the event reaches it (result: last ADC
+    word + 14 cycles). Fetch stalls, sharing of dispatch slots with other
+    threads, queue credits and hazards are ignored, so the real cycle is
+    later. An entry is judged late only when it is late at this lower
+    bound; every entry gets a margin in cycles (word cycle - 16 - 3 -
+    dispatch_lb) and tests keep margins of at least 8 cycles;
+  * tnow reads 8 x dispatch_lb, so programs under test use tabs or tfromm;
+  * the cycle in which a late entry is found, hence the word in which LATE
+    mutes the lane (taken as the later of the entry's word and the word of
+    its insertion at the lower bound);
+  * which of several events a wait sees when events arrive close to the
+    cycle in which the wait is reached (M is the latest time recorded by
+    then);
+  * trigger events, taken as seen 2 cycles after the edge;
+  * the timer, armed two cycles after dispatch.
+
+What it does not model: the AXI ports and their responses, the result FIFO
+level and overflow (the stream is assumed always ready), timebase loads,
+abort, and share scheduling inside the thread model (see Scheduler for the
+share rule on its own).
+"""
+
+import heapq
+import json
+import sys
+
+import numpy as np
+
+from datapath import (PHASE_MASK, TIME_MASK, frame_phase, interpolate, mix_sum, nco,
+                      demod_word, discriminate, sat, scale, signed)
+
+RESULT_DELAY = 14
+RELEASE_LEAD = 16
+SLACK = 3
+INSERT_DELAY = 2
+SPACING = 32
+
+(IDLE, RUNNING, WAITING, WOKEN, HALTED, FAULTED) = range(6)
+
+CONTROL_OPS = {0: "nop", 1: "add", 2: "sub", 3: "and", 4: "or", 5: "xor", 6: "sll", 7: "srl",
+               8: "sra", 9: "mov", 10: "slt", 11: "sltu", 12: "seq", 16: "beq", 17: "bne",
+               18: "blt", 19: "bge", 20: "bltu", 21: "bgeu", 22: "jmp", 23: "brr", 24: "wait",
+               25: "tnow", 26: "tadd", 27: "tfromm", 28: "tabs", 30: "halt", 31: "wide"}
+TIMED_OPS = ["nop", "play", "frame", "freq", "phase", "vz", "acquire", "timer"]
+FRAME_OPS = ("frame", "freq", "phase", "vz")
+
+REG_CTRL = 0x008
+REG_THREAD_EN = 0x024
+REG_LANE_EN = 0x028
+REG_BANK_SEL = 0x02C
+REG_LANE_FAULT = 0x040
+
+
+def field(word, high, low):
+    return (word >> low) & ((1 << (high - low + 1)) - 1)
+
+
+def word_of(t):
+    return t & ~7 & TIME_MASK
+
+
+class Bundle:
+    def __init__(self, word):
+        self.word = word
+        self.cop = field(word, 127, 123)
+        self.rd = field(word, 122, 119)
+        self.rs1 = field(word, 118, 115)
+        self.imm_sel = field(word, 114, 114)
+        self.imm = field(word, 111, 80)
+        self.wide_phase = field(word, 119, 80)
+        self.top = field(word, 79, 76)
+        self.lane = field(word, 75, 72)
+        self.base_m = field(word, 71, 71)
+        self.off_sel = field(word, 70, 70)
+        self.offset = field(word, 69, 52)
+        self.payload = field(word, 51, 0)
+
+    @property
+    def cname(self):
+        return CONTROL_OPS.get(self.cop)
+
+    @property
+    def tname(self):
+        return TIMED_OPS[self.top] if self.top < 8 else None
+
+
+class Thread:
+    def __init__(self, index, start):
+        self.index = index
+        self.pc = start
+        self.regs = [0] * 16
+        self.time_t = 0
+        self.time_m = 0
+        self.pending = 0
+        self.latest_event = 0
+        self.state = RUNNING
+        self.outstanding = {}
+        self.clock = 0
+        self.block = None
+        self.slept = False
+        self.timer_id = 0
+        self.seq = 0
+
+
+class Lane:
+    def __init__(self, index, frames):
+        self.index = index
+        self.entries = []
+        self.frames = [[(-1, (0, 0, 0))] for _ in range(frames)]
+        self.faults = {"LATE": False, "COLLISION": False}
+        self.fault_words = []
+        self.pulses = []
+
+    def apply_frame(self, entry):
+        frame = entry["frame"]
+        t = entry["t"]
+        freq, phase, t_ref = self.frames[frame][-1][1]
+        if entry["op"] == "frame":
+            new = (entry["freq"], entry["phase"], t)
+        elif entry["op"] == "freq":
+            now = int(frame_phase((freq, phase, t_ref), [t])[0])
+            new = (entry["freq"], now, t)
+        elif entry["op"] == "phase":
+            new = (freq, entry["phase"], t)
+        else:
+            new = (freq, (phase + entry["step"]) & PHASE_MASK, t_ref)
+        self.frames[frame].append((t, new))
+        self.frames[frame].sort(key=lambda item: item[0])
+
+
+def phases(history, samples):
+    samples = np.asarray(samples, dtype=np.int64)
+    times = np.array([h[0] for h in history], dtype=np.int64)
+    which = np.searchsorted(times, samples, side="right") - 1
+    out = np.zeros(len(samples), dtype=np.int64)
+    for k in np.unique(which):
+        sel = which == k
+        out[sel] = frame_phase(history[k][1], samples[sel])
+    return out
+
+
+class Model:
+    def __init__(self, case, adc_record=None):
+        build = case.get("build", {})
+        self.n_out = build.get("n_out", 8)
+        self.n_ro = build.get("n_ro", 2)
+        self.n_thr = build.get("n_thr", 8)
+        self.imem_depth = build.get("imem_depth", 4096)
+        self.cycles = case["cycles"]
+        self.run_cycle = case.get("run_cycle", 0)
+        self.imem = [int(h, 16) for h in case["imem"]]
+        self.wave = {}
+        for block in case.get("wave", []):
+            key = (block["lane"], block["bank"])
+            mem = self.wave.setdefault(key, np.zeros(4096, dtype=np.int64))
+            for k, value in enumerate(block["points"]):
+                mem[(16 * block["row"] + k) % 4096] = value
+        self.weights = {}
+        for block in case.get("weights", []):
+            mem = self.weights.setdefault(block["lane"], np.zeros((1024, 8), dtype=np.int64))
+            for k, words in enumerate(block["rows"]):
+                mem[(block["row"] + k) % 1024] = words
+        self.adc = adc_record if adc_record is not None else {}
+        self.triggers = case.get("triggers", [])
+        self.regs = {}
+        self.timed_writes = []
+        for write in case.get("regs", []):
+            if "cycle" in write:
+                self.timed_writes.append(write)
+            else:
+                self.regs[write["addr"]] = write["value"]
+        self.log = []
+        self.records = []
+        self.branches = []
+        self.events = []
+        self.entries = []
+        self.thread_faults = {}
+        self.latest_bit = {}
+        self.windows = {r: [] for r in range(self.n_ro)}
+        self.out_lanes = [Lane(k, 16) for k in range(self.n_out)]
+        self.ro_lanes = [Lane(8 + r, 8) for r in range(self.n_ro)]
+        self.heap = []
+        self.heap_seq = 0
+        self.posted_this_cycle = {}
+
+    def reg(self, addr):
+        return self.regs.get(addr, 0)
+
+    def push(self, cycle, kind, data):
+        heapq.heappush(self.heap, (cycle, self.heap_seq, kind, data))
+        self.heap_seq += 1
+
+    def fault_thread(self, thread, name):
+        self.thread_faults.setdefault(thread.index, set()).add(name)
+
+    def legal(self, b):
+        if b.cop in (13, 14, 15, 29) or b.top >= 8:
+            return False
+        if (b.cname == "wide") != (b.tname == "frame"):
+            return False
+        lane_out = b.lane < self.n_out
+        lane_ro = 8 <= b.lane < 8 + self.n_ro
+        frame = field(b.payload, 51, 48)
+        if b.tname == "play" and (not lane_out or field(b.payload, 15, 0) == 0):
+            return False
+        if b.tname in FRAME_OPS and not (lane_out or (lane_ro and frame < 8)):
+            return False
+        if b.tname == "acquire":
+            if not lane_ro or field(b.payload, 51, 44) == 0 or field(b.payload, 15, 0) == 0:
+                return False
+        if 16 <= b.cop <= 23 and field(b.imm, 27, 16) >= self.imem_depth:
+            return False
+        if b.cname == "brr" and (b.rs1 >> 3) >= self.n_ro:
+            return False
+        if b.cname in ("wait", "brr") and b.top != 0:
+            return False
+        return True
+
+    def start_threads(self):
+        self.threads = []
+        enabled = self.reg(REG_THREAD_EN)
+        for k in range(self.n_thr):
+            thread = Thread(k, self.reg(0x100 + 16 * k) & 0xFFF)
+            thread.clock = self.run_cycle + 1
+            thread.state = RUNNING if (enabled >> k) & 1 else IDLE
+            self.threads.append(thread)
+
+    def wake_mask(self, k):
+        return self.reg(0x108 + 16 * k)
+
+    def src2(self, thread, b):
+        return b.imm if b.imm_sel else thread.regs[b.imm & 15]
+
+    def step(self, thread):
+        if thread.pc >= len(self.imem) and thread.pc >= self.imem_depth:
+            thread.state = FAULTED
+            return
+        word = self.imem[thread.pc] if thread.pc < len(self.imem) else 0
+        b = Bundle(word)
+        if not self.legal(b):
+            thread.state = FAULTED
+            self.fault_thread(thread, "ILLEGAL")
+            self.log.append(("illegal", thread.index, thread.pc))
+            return
+        if b.cname == "wait":
+            if thread.pending == 0:
+                thread.block = ("wait",)
+                thread.slept = True
+                thread.state = WAITING
+                return
+            self.finish_wait(thread)
+            thread.pc += 1
+            return
+        if b.cname == "brr":
+            key = (b.rs1 >> 3, b.rs1 & 7)
+            if thread.outstanding.get(key, 0):
+                thread.block = ("brr", key)
+                thread.slept = True
+                thread.state = WAITING
+                return
+            self.finish_brr(thread, b, key)
+            return
+        if b.tname == "acquire":
+            mask = field(b.payload, 51, 44)
+            full = [k for k in range(8) if (mask >> k) & 1
+                    and thread.outstanding.get((b.lane - 8, k), 0) >= 7]
+            if full:
+                thread.block = ("acquire", b.lane - 8, full)
+                return
+
+        dispatch = thread.clock
+        thread.clock += 1
+        if b.top != 0:
+            self.issue(thread, b, dispatch)
+            if thread.state == WOKEN:
+                thread.state = RUNNING
+        self.control(thread, b, dispatch)
+
+    def finish_wait(self, thread):
+        thread.pending -= 1
+        thread.time_m = thread.latest_event
+        self.log.append(("wait", thread.index, thread.pc, thread.time_m, thread.clock))
+        if thread.slept:
+            thread.state = WOKEN
+            thread.slept = False
+
+    def finish_brr(self, thread, b, key):
+        bit, time = self.latest_bit.get(key, (0, 0))
+        thread.time_m = time
+        taken = bit == (b.imm & 1)
+        self.branches.append({"thread": thread.index, "pc": thread.pc, "op": "brr",
+                              "lane": key[0], "tone": key[1], "bit": bit, "m": time,
+                              "taken": taken, "cycle_lb": thread.clock})
+        thread.pc = field(b.imm, 27, 16) if taken else thread.pc + 1
+        if thread.slept:
+            thread.state = WOKEN
+            thread.slept = False
+
+    def control(self, thread, b, dispatch):
+        name = b.cname
+        regs = thread.regs
+        a = regs[b.rs1]
+        src = self.src2(thread, b)
+        mask32 = 0xFFFFFFFF
+        alu = {
+            "add": lambda: a + src, "sub": lambda: a - src, "and": lambda: a & src,
+            "or": lambda: a | src, "xor": lambda: a ^ src, "sll": lambda: a << (src & 31),
+            "srl": lambda: a >> (src & 31), "sra": lambda: signed(a, 32) >> (src & 31),
+            "mov": lambda: src, "slt": lambda: int(signed(a, 32) < signed(src, 32)),
+            "sltu": lambda: int(a < src), "seq": lambda: int(a == src),
+        }
+        if name in alu:
+            regs[b.rd] = alu[name]() & mask32
+            thread.pc += 1
+        elif 16 <= b.cop <= 22:
+            if b.imm_sel:
+                right = signed(b.imm & 0xFFFF, 16) & mask32
+            else:
+                right = regs[b.imm & 15]
+            sa, sb = signed(a, 32), signed(right, 32)
+            taken = {"beq": a == right, "bne": a != right, "blt": sa < sb, "bge": sa >= sb,
+                     "bltu": a < right, "bgeu": a >= right, "jmp": True}[name]
+            self.branches.append({"thread": thread.index, "pc": thread.pc, "op": name,
+                                  "taken": taken, "cycle_lb": dispatch})
+            thread.pc = field(b.imm, 27, 16) if taken else thread.pc + 1
+        elif name in ("tnow", "tadd", "tfromm", "tabs"):
+            offset = signed(src, 32)
+            if name == "tnow":
+                self.log.append(("tnow_approximate", thread.index, thread.pc, dispatch))
+                thread.time_t = (8 * dispatch + offset) & TIME_MASK
+            elif name == "tadd":
+                thread.time_t = (thread.time_t + offset) & TIME_MASK
+            elif name == "tfromm":
+                thread.time_t = (thread.time_m + offset) & TIME_MASK
+            else:
+                thread.time_t = src & 0xFFFFFFFF
+            thread.pc += 1
+        elif name == "halt":
+            thread.state = HALTED
+            thread.pc += 1
+        else:
+            thread.pc += 1
+
+    def issue(self, thread, b, dispatch):
+        base = thread.time_m if b.base_m else thread.time_t
+        if b.off_sel:
+            offset = signed(thread.regs[b.offset & 15], 32)
+        else:
+            offset = signed(b.offset, 18)
+        t = (base + offset) & TIME_MASK
+        name = b.tname
+        p = b.payload
+        entry = {"t": t, "op": name, "lane": b.lane, "thread": thread.index,
+                 "seq": thread.seq, "dispatch_lb": dispatch, "pc": thread.pc}
+        thread.seq += 1
+        entry["margin"] = word_of(t) // 8 - RELEASE_LEAD - 1 - INSERT_DELAY - dispatch
+        if name == "timer":
+            arm = dispatch + INSERT_DELAY
+            fire = max(word_of(t) // 8, arm + 1)
+            thread.timer_id += 1
+            self.push(fire, "timer", (thread.index, thread.timer_id, t))
+            self.log.append(("timer_armed", thread.index, t, fire))
+            return
+        if name == "play":
+            amplitude = field(p, 47, 32)
+            if field(p, 31, 31):
+                amplitude = thread.regs[amplitude & 15] & 0xFFFF
+            entry.update(frame=field(p, 51, 48), amp=signed(amplitude, 16), row=field(p, 29, 22),
+                         interp=field(p, 21, 18) + 1, length=field(p, 15, 0))
+        elif name == "frame":
+            entry.update(frame=field(p, 51, 48), freq=field(p, 39, 0), phase=b.wide_phase)
+        elif name == "freq":
+            entry.update(frame=field(p, 51, 48), freq=field(p, 39, 0))
+        elif name == "phase":
+            entry.update(frame=field(p, 51, 48), phase=field(p, 39, 0))
+        elif name == "vz":
+            step = field(p, 39, 0)
+            if field(p, 47, 47):
+                step = (thread.regs[p & 15] << 8) & PHASE_MASK
+            entry.update(frame=field(p, 51, 48), step=step)
+        elif name == "acquire":
+            mask = field(p, 51, 44)
+            entry.update(mask=mask, wrow=field(p, 43, 34), nowake=field(p, 33, 33),
+                         length=field(p, 15, 0))
+            for k in range(8):
+                if (mask >> k) & 1:
+                    key = (b.lane - 8, k)
+                    thread.outstanding[key] = thread.outstanding.get(key, 0) + 1
+        self.entries.append(entry)
+        if b.lane >= 8:
+            self.ro_lanes[b.lane - 8].entries.append(entry)
+        else:
+            self.out_lanes[b.lane].entries.append(entry)
+
+    def run_threads(self, limit_cycle):
+        for thread in self.threads:
+            steps = 0
+            while thread.state in (RUNNING, WOKEN) and thread.block is None:
+                if thread.clock > limit_cycle or steps > 200000:
+                    break
+                self.step(thread)
+                steps += 1
+
+    def post(self, cycle, source, time, exclude=None, only=None):
+        for thread in self.threads:
+            if not (self.wake_mask(thread.index) >> source) & 1 or thread.index == exclude:
+                continue
+            if only is not None and thread.index != only:
+                continue
+            if thread.pending == 15:
+                self.fault_thread(thread, "EVENT_OVERFLOW")
+                self.events.append({"cycle": cycle, "source": source, "thread": thread.index,
+                                    "lost": True})
+                continue
+            thread.pending += 1
+            posted = self.posted_this_cycle.setdefault(thread.index, [])
+            posted.append(time)
+            thread.latest_event = max(posted)
+            self.events.append({"cycle": cycle, "source": source, "thread": thread.index,
+                                "time": time, "pending": thread.pending})
+
+    def unblock(self, cycle):
+        rank = 0
+        for thread in self.threads:
+            if thread.block is None or thread.state in (HALTED, FAULTED, IDLE):
+                continue
+            kind = thread.block[0]
+            resume = False
+            if kind == "wait" and thread.pending:
+                resume = True
+            elif kind == "brr" and not thread.outstanding.get(thread.block[1], 0):
+                resume = True
+            elif kind == "acquire":
+                resume = all(thread.outstanding.get((thread.block[1], k), 0) < 7
+                             for k in thread.block[2])
+            if resume:
+                rank += 1
+                thread.block = None
+                thread.clock = max(thread.clock, cycle + rank)
+                b = Bundle(self.imem[thread.pc])
+                if kind == "wait":
+                    self.finish_wait(thread)
+                    thread.pc += 1
+                elif kind == "brr":
+                    self.finish_brr(thread, b, (b.rs1 >> 3, b.rs1 & 7))
+
+    def process_ro(self, lane_index, upto_cycle):
+        lane = self.ro_lanes[lane_index]
+        pending = [e for e in lane.entries if not e.get("done")
+                   and word_of(e["t"]) // 8 - RELEASE_LEAD <= upto_cycle]
+        pending.sort(key=lambda e: (e["t"], e["thread"], e["seq"]))
+        for entry in pending:
+            entry["done"] = True
+            release = word_of(entry["t"]) // 8 - RELEASE_LEAD
+            if entry["margin"] < 0 or entry.get("late"):
+                entry["late"] = True
+                lane.faults["LATE"] = True
+                self.log.append(("ro_late", lane_index, entry["t"], entry["thread"]))
+            if entry["op"] in FRAME_OPS:
+                lane.apply_frame(entry)
+                continue
+            if entry["op"] != "acquire":
+                continue
+            w0 = word_of(entry["t"])
+            last = w0 + 8 * (entry["length"] - 1)
+            windows = self.windows[lane_index]
+            overlap = windows and w0 <= windows[-1]["m"]
+            if entry.get("late") or overlap:
+                if overlap:
+                    lane.faults["COLLISION"] = True
+                    self.log.append(("ro_collision", lane_index, entry["t"], entry["thread"]))
+                thread = self.threads[entry["thread"]]
+                for k in range(8):
+                    if (entry["mask"] >> k) & 1:
+                        thread.outstanding[(lane_index, k)] -= 1
+                self.push(release, "drop", None)
+                continue
+            window = dict(entry, w0=w0, m=last, lane_index=lane_index)
+            windows.append(window)
+            self.push(last // 8 + RESULT_DELAY, "result", window)
+
+    def adc_words(self, lane_index, first_cycle, count):
+        record = self.adc.get(lane_index)
+        out = np.zeros((count, 4), dtype=np.int64)
+        if record is None:
+            return out
+        lo = max(first_cycle, 0)
+        hi = min(first_cycle + count, len(record))
+        if hi > lo:
+            out[lo - first_cycle:hi - first_cycle] = record[lo:hi]
+        return out
+
+    def result(self, cycle, window):
+        r = window["lane_index"]
+        lane = self.ro_lanes[r]
+        first = window["w0"] // 8
+        n = window["length"]
+        x = self.adc_words(r, first, n)
+        samples = (8 * np.arange(first, first + n, dtype=np.int64))[:, None] + 2 * np.arange(4)
+        weights = self.weights.get(r, np.zeros((1024, 8), dtype=np.int64))
+        rows = (window["wrow"] + np.arange(n)) % 1024
+        shift = self.reg(0x200 + 256 * r) & 31
+        thread = self.threads[window["thread"]]
+        for k in range(8):
+            if not (window["mask"] >> k) & 1:
+                continue
+            theta = phases(lane.frames[k], samples.ravel()).reshape(n, 4)
+            cos, sin = nco(theta)
+            d_i, d_q = demod_word(x, cos, sin)
+            w_i = signed_array(weights[rows, k] & 0xFFFF)
+            w_q = signed_array(weights[rows, k] >> 16)
+            acc_i = int(np.sum(d_i * w_i - d_q * w_q))
+            acc_q = int(np.sum(d_i * w_q + d_q * w_i))
+            acc_i = signed(acc_i, 52)
+            acc_q = signed(acc_q, 52)
+            value_i = int(sat(acc_i >> shift, 32))
+            value_q = int(sat(acc_q >> shift, 32))
+            base = 0x210 + 256 * r + 16 * k
+            ci = signed(self.reg(base), 16)
+            cq = signed(self.reg(base + 4), 16)
+            threshold = signed(self.reg(base + 8), 32)
+            bit = discriminate(value_i, value_q, ci, cq, threshold)
+            record = {"m": window["m"], "lane": r, "tone": k, "bit": bit,
+                      "thread": window["thread"], "i": value_i, "q": value_q, "cycle": cycle}
+            self.records.append(record)
+            self.latest_bit[(r, k)] = (bit, window["m"])
+            thread.outstanding[(r, k)] -= 1
+            exclude = window["thread"] if window["nowake"] else None
+            self.post(cycle, 8 * r + k, window["m"], exclude)
+
+    def run(self):
+        self.start_threads()
+        for trig in self.triggers:
+            self.push(trig["cycle"] + 2, "trigger", trig["input"])
+        end = self.cycles
+        while True:
+            self.run_threads(end)
+            candidates = [h[0] for h in self.heap[:1]]
+            for r, lane in enumerate(self.ro_lanes):
+                rel = [word_of(e["t"]) // 8 - RELEASE_LEAD for e in lane.entries if not e.get("done")]
+                if rel:
+                    candidates.append(min(rel))
+            if not candidates:
+                break
+            cycle = max(min(candidates), 0)
+            if cycle > end + 64:
+                break
+            for r in range(self.n_ro):
+                self.process_ro(r, cycle)
+            self.posted_this_cycle = {}
+            popped = []
+            while self.heap and self.heap[0][0] <= cycle:
+                popped.append(heapq.heappop(self.heap))
+            popped.sort(key=lambda item: (item[2] != "result", item[3]["lane_index"]
+                                          if item[2] == "result" else 0, item[1]))
+            for _, _, kind, data in popped:
+                if kind == "result":
+                    self.result(cycle, data)
+                elif kind == "timer":
+                    index, ident, t = data
+                    if self.threads[index].timer_id == ident:
+                        self.post(cycle, 20, t, only=index)
+                elif kind == "trigger":
+                    self.post(cycle, 16 + data, 8 * cycle)
+            self.unblock(cycle)
+        for lane in self.out_lanes:
+            self.process_output(lane)
+        return self
+
+    def release_check(self, entries):
+        current = None
+        count = 0
+        for entry in entries:
+            if entry.get("late"):
+                continue
+            release = word_of(entry["t"]) // 8 - RELEASE_LEAD
+            cycle = release if current is None else max(release, current)
+            if cycle == current and count == 2:
+                cycle += 1
+            if cycle > release + SLACK:
+                entry["late"] = True
+                continue
+            if cycle != current:
+                current, count = cycle, 0
+            count += 1
+
+    def process_output(self, lane):
+        entries = sorted(lane.entries, key=lambda e: (e["t"], e["thread"], e["seq"]))
+        for entry in entries:
+            if entry["margin"] < 0:
+                entry["late"] = True
+        self.release_check(entries)
+        lane.pulses = []
+        slots = [[], []]
+        changes = {}
+        bank = (self.reg(REG_BANK_SEL) >> lane.index) & 1
+        requests = sorted((8 * (w["cycle"] + 1), (w["value"] >> lane.index) & 1)
+                          for w in self.timed_writes if w["addr"] == REG_BANK_SEL)
+        for entry in entries:
+            t = entry["t"]
+            word = word_of(t)
+            if entry.get("late"):
+                lane.faults["LATE"] = True
+                lane.fault_words.append(max(word, 8 * (entry["dispatch_lb"] + INSERT_DELAY)))
+                self.log.append(("late", lane.index, t, entry["thread"], entry["op"]))
+                if entry["op"] in FRAME_OPS:
+                    lane.apply_frame(entry)
+                continue
+            if entry["op"] in FRAME_OPS:
+                lane.apply_frame(entry)
+                for s, pulses in enumerate(slots):
+                    if pulses and pulses[-1]["frame"] == entry["frame"] \
+                            and pulses[-1]["start"] <= t <= pulses[-1]["end"]:
+                        self.change(lane, changes, s, word)
+                continue
+            if entry["op"] != "play":
+                continue
+            while requests and requests[0][0] <= word:
+                idle = first_idle_word(lane.pulses, requests[0][0])
+                if idle >= word:
+                    break
+                bank = requests.pop(0)[1]
+                self.log.append(("bank", lane.index, idle, bank))
+            free = [s for s in (0, 1) if not slots[s] or slots[s][-1]["end"] < t]
+            if not free:
+                self.collision(lane, word, "both slots busy", entry)
+                continue
+            s = free[0]
+            if slots[s] and t - slots[s][-1]["start"] < SPACING:
+                self.collision(lane, word, "spacing", entry)
+                continue
+            if changes.get((s, word), 0) >= 2:
+                self.collision(lane, word, "third change", entry)
+                continue
+            changes[(s, word)] = changes.get((s, word), 0) + 1
+            pulse = dict(entry, slot=s, start=t, end=t + entry["length"] - 1, bank=bank)
+            slots[s].append(pulse)
+            lane.pulses.append(pulse)
+
+    def change(self, lane, changes, slot, word):
+        changes[(slot, word)] = changes.get((slot, word), 0) + 1
+        if changes[(slot, word)] > 2:
+            self.collision(lane, word, "third change", None)
+
+    def collision(self, lane, word, why, entry):
+        lane.faults["COLLISION"] = True
+        lane.fault_words.append(word)
+        self.log.append(("collision", lane.index, word, why, entry and entry["thread"]))
+
+    def lane_samples(self, lane, first_cycle, count):
+        start = 8 * first_cycle
+        total = np.zeros(8 * count, dtype=np.int64)
+        for pulse in lane.pulses:
+            lo = max(pulse["start"], start)
+            hi = min(pulse["end"], start + 8 * count - 1)
+            if hi < lo:
+                continue
+            s = np.arange(lo, hi + 1, dtype=np.int64)
+            n = s - pulse["start"]
+            mem = self.wave.get((lane.index, pulse["bank"]), np.zeros(4096, dtype=np.int64))
+            points = mem[(16 * pulse["row"] + np.arange(4096)) % 4096]
+            v_i = interpolate(signed_array(points & 0xFFFF), n, pulse["interp"])
+            v_q = interpolate(signed_array(points >> 16), n, pulse["interp"])
+            u_i = scale(v_i, pulse["amp"])
+            u_q = scale(v_q, pulse["amp"])
+            theta = phases(lane.frames[pulse["frame"]], s)
+            cos, sin = nco(theta)
+            total[lo - start:hi - start + 1] += u_i * cos - u_q * sin
+        out = mix_sum(total).reshape(count, 8)
+        for w in range(count):
+            if self.muted(lane, 8 * (first_cycle + w)):
+                out[w] = 0
+        if not (self.reg(REG_LANE_EN) >> lane.index) & 1:
+            out[:] = 0
+        return out
+
+    def muted(self, lane, word):
+        raised = [f for f in lane.fault_words if f <= word]
+        if not raised:
+            return False
+        last = max(raised)
+        for write in self.timed_writes:
+            if write["addr"] != REG_LANE_FAULT:
+                continue
+            if not (write["value"] >> lane.index) & 0x101:
+                continue
+            cleared = 8 * (write["cycle"] + 1)
+            if cleared >= last and first_idle_word(lane.pulses, cleared) <= word:
+                return False
+        return True
+
+    def dac(self, first_cycle=0, count=None):
+        count = self.cycles - first_cycle if count is None else count
+        return {lane.index: self.lane_samples(lane, first_cycle, count) for lane in self.out_lanes}
+
+    def faults(self):
+        return {
+            "lane_late": [k for k, l in enumerate(self.out_lanes) if l.faults["LATE"]],
+            "lane_collision": [k for k, l in enumerate(self.out_lanes) if l.faults["COLLISION"]],
+            "ro_late": [k for k, l in enumerate(self.ro_lanes) if l.faults["LATE"]],
+            "ro_collision": [k for k, l in enumerate(self.ro_lanes) if l.faults["COLLISION"]],
+            "thread": {k: sorted(v) for k, v in self.thread_faults.items()},
+        }
+
+    def thread_states(self):
+        return [t.state for t in self.threads]
+
+    def min_margin(self):
+        margins = [e["margin"] for e in self.entries]
+        return min(margins) if margins else None
+
+
+def first_idle_word(pulses, word):
+    moved = True
+    while moved:
+        moved = False
+        for pulse in pulses:
+            if pulse["start"] <= word + 7 and pulse["end"] >= word:
+                word = word_of(pulse["end"]) + 8
+                moved = True
+    return word
+
+
+def signed_array(values):
+    values = np.asarray(values, dtype=np.int64) & 0xFFFF
+    return np.where(values >= 0x8000, values - 0x10000, values)
+
+
+def dac_hex(words):
+    text = []
+    for row in words:
+        value = 0
+        for j, sample in enumerate(row):
+            value |= (int(sample) & 0xFFFF) << (16 * j)
+        text.append(f"{value:032x}")
+    return text
+
+
+def record_hex(record):
+    value = record["m"] & TIME_MASK
+    value |= record["lane"] << 48
+    value |= record["tone"] << 52
+    value |= record["bit"] << 55
+    value |= record["thread"] << 56
+    value |= (record["i"] & 0xFFFFFFFF) << 64
+    value |= (record["q"] & 0xFFFFFFFF) << 96
+    return f"{value:032x}"
+
+
+def main(argv):
+    import argparse
+    import os
+    import adc
+
+    parser = argparse.ArgumentParser(description="run the reference model on a case")
+    parser.add_argument("case")
+    parser.add_argument("--out", help="folder for expected-value files")
+    args = parser.parse_args(argv)
+    with open(args.case) as handle:
+        case = json.load(handle)
+    record = adc.record(case)
+    model = Model(case, record).run()
+    print("faults", model.faults())
+    print("records", len(model.records), "branches", len(model.branches),
+          "min margin", model.min_margin())
+    for line in model.log:
+        print("log", *line)
+    if args.out:
+        os.makedirs(args.out, exist_ok=True)
+        for lane, words in model.dac().items():
+            with open(os.path.join(args.out, f"dac{lane}.hex"), "w") as handle:
+                handle.write("\n".join(dac_hex(words)) + "\n")
+        for lane, words in record.items():
+            with open(os.path.join(args.out, f"adc{lane}.hex"), "w") as handle:
+                handle.write("\n".join(adc.word_hex(words)) + "\n")
+        with open(os.path.join(args.out, "results.hex"), "w") as handle:
+            handle.write("".join(record_hex(r) + "\n" for r in model.records))
+        summary = {"records": model.records, "branches": model.branches,
+                   "events": model.events, "faults": model.faults(),
+                   "thread_states": model.thread_states(), "min_margin": model.min_margin()}
+        with open(os.path.join(args.out, "expected.json"), "w") as handle:
+            json.dump(summary, handle, indent=1, default=str)
+
+
+if __name__ == "__main__":
+    main(sys.argv[1:])
