@@ -1,0 +1,54 @@
+# gatesyn tools/synth.tcl TOP FILE_LIST SDC OUT_DIR [-GNAME=VALUE ..]
+lassign $argv top file_list sdc out_dir
+set parameters [lrange $argv 4 end]
+
+if {![info exists env(FLOW_HOME)]} {
+  puts stderr "synth.tcl: FLOW_HOME must name the OpenROAD flow scripts"
+  exit 1
+}
+set lib_dir $env(FLOW_HOME)/platforms/asap7/lib/NLDM
+
+# sources of a file list, with nested -f lists
+proc list_sources {file_list} {
+  set handle [open $file_list]
+  set words [regsub -all {//[^\n]*} [read $handle] ""]
+  close $handle
+  set sources {}
+  while {[llength $words] > 0} {
+    set words [lassign $words word]
+    if {$word eq "-f"} {
+      set words [lassign $words nested]
+      lappend sources {*}[list_sources $nested]
+    } elseif {[string match -* $word] || [string match +* $word]} {
+      error "synth.tcl: $file_list: option $word is not taken here"
+    } else {
+      lappend sources $word
+    }
+  }
+  return $sources
+}
+
+# slow corner cells, then the memory macros
+foreach group {AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120
+               SEQ_RVT_SS_nldm_220123 SIMPLE_RVT_SS_nldm_211120} {
+  read_liberty [glob $lib_dir/asap7sc7p5t_$group.lib*]
+}
+read_liberty $lib_dir/fakeram_256x128.lib $lib_dir/fakeram7_128x64.lib
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF*}
+
+# registers keep their polarity so that the equivalence check can pair them
+set_design_rules -same_polarity -no_loops
+
+set rtl_options [list -top $top -define TMG_SYNTH_MACROS]
+foreach parameter $parameters {
+  lappend rtl_options -parameter [string range $parameter 2 end]
+}
+read_rtl {*}$rtl_options [list_sources $file_list]
+read_sdc $sdc
+
+synthesize
+report_results
+report_checks -path_delay min_max
+report_cell_usage
+file mkdir $out_dir
+write_netlist $out_dir/$top.v

@@ -1,0 +1,32 @@
+# per-build parameters of tmg_top, in the -GNAME=VALUE form that every tool
+# here accepts
+PARAMS_large :=
+PARAMS_small := -GN_OUT=2 -GN_RO=1 -GN_THR=4 -GIMEM_DEPTH=1024
+
+# simulation
+SIM_EXE := poppy
+SIM := $(SIM_EXE) sim --seed $(SEED)
+
+# the module named in $(1) and everything below it start from values drawn
+# from the seed, so the design cannot lean on an initial value
+SIM_RANDOM_START = --two-state=random:$(SEED) --two-state-module $(1)
+
+# $(1) file list, $(2) module under test
+SIM_UNIT = $(SIM) $(call SIM_RANDOM_START,$(2)) --top tb -f $(1)
+
+# lines of a simulation log that mark an error
+SIM_ERROR_LINE := ^(ERROR|FATAL)\b|: error:
+
+# elaboration check, $(1) file list, $(2) parameters
+ELAB_EXE := gatesyn
+ELAB = $(ELAB_EXE) lint --top $(TOP) --rules chip --no-latches --portable --blackbox tmg_clk_gate -f $(1) $(2)
+
+# synthesis, $(1) build, $(2) output folder
+SYNTH_EXE := gatesyn
+SYNTH = $(SYNTH_EXE) tools/synth.tcl $(TOP) rtl/tmg_$(1).f syn/tmg.sdc $(2) $(PARAMS_$(1))
+
+# layout under the OpenROAD flow scripts, $(1) netlist, $(2) work folder,
+# $(3) top module
+PNR_EXE := laypnr
+PNR = $(MAKE) -C $(2) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	DESIGN_NAME=$(3) OPENROAD_EXE=$$(command -v $(PNR_EXE)) SYNTH_NETLIST_FILES=$(abspath $(1))
