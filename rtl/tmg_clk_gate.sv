@@ -1,0 +1,28 @@
+module tmg_clk_gate (
+    input  logic clk,
+    input  logic en,
+    input  logic test_en,
+    output logic gclk
+);
+
+`ifdef TMG_SYNTH_MACROS
+  ICGx1_ASAP7_75t_R u_icg (
+      .CLK (clk),
+      .ENA (en),
+      .SE  (test_en),
+      .GCLK(gclk)
+  );
+`else
+  logic en_latch;
+
+  // transparent while the clock is low
+  always_latch begin
+    if (!clk) begin
+      en_latch = en || test_en;
+    end
+  end
+
+  assign gclk = clk && en_latch;
+`endif
+
+endmodule

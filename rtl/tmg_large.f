@@ -1,0 +1,1 @@
+-f rtl/tmg_common.f
