@@ -1,0 +1,335 @@
+module tb;
+  import tmg_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 200000;
+  localparam int unsigned LEAD = LOOKAHEAD_CYCLES * DAC_SAMPLES;
+  localparam int unsigned SLACK = RELEASE_SLACK * DAC_SAMPLES;
+
+  typedef struct {
+    longint unsigned time_stamp;
+    int unsigned     thread;
+    int unsigned     tag;
+    bit              late;
+    tq_entry_t       entry;
+  } model_entry_t;
+
+  logic clk;
+  logic rst_n;
+  logic abort;
+  logic [TIME_W-1:0] timebase;
+  logic insert;
+  tq_entry_t entry;
+  tq_release_t [TQ_RELEASE-1:0] release_port;
+
+  tmg_tq u_dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .host_seq_abort_i  (abort),
+      .lane_tq_timebase_i(timebase),
+      .lane_tq_insert_i  (insert),
+      .lane_tq_entry_i   (entry),
+      .tq_frame_release_o(release_port)
+  );
+
+  // model of the queue, in release order
+  model_entry_t model_queue[$];
+  bit released_tags[int unsigned];
+  bit live_tags[int unsigned];
+  int unsigned next_tag;
+  int unsigned cycle;
+  int unsigned errors;
+  int unsigned released_count;
+  int unsigned late_count;
+  int unsigned late_insert_count;
+  int unsigned same_cycle_count;
+  int unsigned full_cycles;
+  bit insert_pending;
+  model_entry_t pending_entry;
+  longint unsigned last_key_time;
+  int unsigned last_key_thread;
+  bit have_last_key;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    timebase <= timebase + TIME_W'(DAC_SAMPLES);
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog expired");
+  end
+
+  function automatic bit key_less(model_entry_t a, model_entry_t b);
+    if (a.time_stamp != b.time_stamp) return a.time_stamp < b.time_stamp;
+    return a.thread < b.thread;
+  endfunction
+
+  function automatic longint unsigned word_of_time(longint unsigned t);
+    return t & ~longint'(DAC_SAMPLES - 1);
+  endfunction
+
+  // release cycle of an entry reached: timebase >= W - 128
+  function automatic bit is_due(longint unsigned t, longint unsigned now);
+    return now + LEAD >= word_of_time(t);
+  endfunction
+
+  function automatic bit is_release_late(longint unsigned t, longint unsigned now);
+    return now + LEAD > word_of_time(t) + SLACK;
+  endfunction
+
+  task automatic report(string text);
+    errors++;
+    $error("cycle %0d: %s", cycle, text);
+    if (errors > 10) $fatal(1, "too many errors");
+  endtask
+
+  // expected releases of this cycle, compared with the port
+  task automatic check_release();
+    longint unsigned now = longint'(timebase);
+    for (int unsigned index = 0; index < TQ_RELEASE; index++) begin
+      bit expect_valid = model_queue.size() > 0 && is_due(model_queue[0].time_stamp, now);
+      if (index > 0 && !release_port[index-1].valid) expect_valid = 1'b0;
+      if (release_port[index].valid !== expect_valid) begin
+        report($sformatf(
+               "port %0d valid %b, expected %b (queue %0d)",
+               index,
+               release_port[index].valid,
+               expect_valid,
+               model_queue.size()
+               ));
+        continue;
+      end
+      if (expect_valid) begin
+        model_entry_t head = model_queue.pop_front();
+        bit expect_late = head.late || is_release_late(head.time_stamp, now);
+        int unsigned tag = int'(release_port[index].entry.data[31:0]);
+        if (release_port[index].entry !== head.entry) begin
+          report($sformatf("port %0d released tag %0d, expected tag %0d", index, tag, head.tag));
+        end
+        if (release_port[index].late !== expect_late) begin
+          report($sformatf(
+                 "tag %0d late %b, expected %b", head.tag, release_port[index].late, expect_late));
+        end
+        if (!is_due(longint'(release_port[index].entry.time_stamp), now)) begin
+          report($sformatf("tag %0d released early", tag));
+        end
+        if (released_tags.exists(tag)) report($sformatf("tag %0d released twice", tag));
+        if (!live_tags.exists(tag)) report($sformatf("tag %0d was never queued", tag));
+        released_tags[tag] = 1'b1;
+        live_tags.delete(tag);
+        if (!head.late) begin
+          if (have_last_key && (head.time_stamp < last_key_time ||
+              (head.time_stamp == last_key_time && head.thread < last_key_thread))) begin
+            report($sformatf("tag %0d out of order", head.tag));
+          end
+        end
+        have_last_key = 1'b1;
+        if (!head.late || head.time_stamp > last_key_time) begin
+          last_key_time   = head.time_stamp;
+          last_key_thread = head.thread;
+        end
+        released_count++;
+        if (expect_late) late_count++;
+      end
+    end
+  endtask
+
+  task automatic model_insert(model_entry_t item);
+    int position = model_queue.size();
+    for (int index = 0; index < model_queue.size(); index++) begin
+      if (key_less(item, model_queue[index])) begin
+        position = index;
+        break;
+      end
+    end
+    model_queue.insert(position, item);
+    live_tags[item.tag] = 1'b1;
+  endtask
+
+  function automatic model_entry_t make_entry(longint unsigned time_stamp, int unsigned thread);
+    model_entry_t item;
+    item.time_stamp = time_stamp;
+    item.thread = thread;
+    item.tag = next_tag++;
+    item.late = !(longint'(timebase) + LEAD < word_of_time(time_stamp));
+    item.entry.time_stamp = TIME_W'(time_stamp);
+    item.entry.thread = THREAD_W'(thread);
+    item.entry.op = timed_op_e'($urandom_range(7, 0));
+    item.entry.frame = FRAME_W'($urandom);
+    item.entry.data = {48'($urandom) << 16 ^ 48'($urandom), item.tag};
+    return item;
+  endfunction
+
+  // one cycle: check the port, then drive this cycle's abort and insert
+  task automatic step(bit do_abort, bit do_insert, model_entry_t item);
+    @(negedge clk);
+    check_release();
+    if (model_queue.size() >= TQ_DEPTH) full_cycles++;
+    abort  = do_abort;
+    insert = 1'b0;
+    if (do_abort) begin
+      foreach (model_queue[index]) live_tags.delete(model_queue[index].tag);
+      model_queue.delete();
+      have_last_key = 1'b0;
+    end
+    if (do_insert) begin
+      if (model_queue.size() >= TQ_DEPTH) $fatal(1, "test bench overfilled the queue");
+      item.late = !(longint'(timebase) + LEAD < word_of_time(item.time_stamp));
+      if (item.late) late_insert_count++;
+      if (model_queue.size() > 0 && is_due(model_queue[0].time_stamp, longint'(timebase) + 8))
+        same_cycle_count++;
+      insert = 1'b1;
+      entry  = item.entry;
+      if (!do_abort) model_insert(item);
+    end
+  endtask
+
+  task automatic idle(int unsigned cycles);
+    model_entry_t none;
+    repeat (cycles) step(1'b0, 1'b0, none);
+  endtask
+
+  function automatic bit has_room();
+    return model_queue.size() < TQ_DEPTH;
+  endfunction
+
+  // random traffic, times in words ahead of the timebase
+  task automatic random_traffic(int unsigned cycles, int unsigned insert_percent,
+                                int unsigned min_ahead, int unsigned max_ahead,
+                                int unsigned threads);
+    longint unsigned shared_times[4];
+    foreach (shared_times[index]) begin
+      shared_times[index] = longint'(timebase) + 8 * $urandom_range(max_ahead, min_ahead) +
+          $urandom_range(7, 0);
+    end
+    repeat (cycles) begin
+      model_entry_t item;
+      bit do_insert = $urandom_range(99, 0) < insert_percent && has_room();
+      longint unsigned time_stamp;
+      if ($urandom_range(3, 0) == 0) begin
+        time_stamp = shared_times[$urandom_range(3, 0)];
+      end else begin
+        time_stamp = longint'(timebase) + 8 * $urandom_range(max_ahead, min_ahead) +
+            $urandom_range(7, 0);
+      end
+      if ($urandom_range(15, 0) == 0) begin
+        shared_times[$urandom_range(3, 0)] = longint'(timebase) +
+            8 * $urandom_range(max_ahead, min_ahead) + $urandom_range(7, 0);
+      end
+      item = make_entry(time_stamp, $urandom_range(threads - 1, 0));
+      step(1'b0, do_insert, item);
+    end
+  endtask
+
+  // n words with eight entries in the first and two in each other, so every entry
+  // leaves exactly at R + 3; an extra entry goes to the last word and must be late
+  task automatic burst(int unsigned words, bit extra);
+    longint unsigned base = word_of_time(longint'(timebase)) + 8 * (LOOKAHEAD_CYCLES + 40);
+    int unsigned count = 2 * (words + RELEASE_SLACK);
+    int unsigned late_before = late_count;
+    model_entry_t items[$];
+    for (int unsigned index = 0; index < count + extra; index++) begin
+      int unsigned word = index < 8 ? 0 : 1 + (index - 8) / 2;
+      if (index == count) word = words - 1;
+      items.push_back(make_entry(base + 8 * word + $urandom_range(7, 0), $urandom_range(7, 0)));
+    end
+    items.shuffle();
+    foreach (items[index]) step(1'b0, 1'b1, items[index]);
+    idle(LOOKAHEAD_CYCLES + 40);
+    if (model_queue.size() != 0) report("burst left entries queued");
+    if (late_count - late_before != 32'(extra)) begin
+      report($sformatf(
+             "burst of %0d in %0d words: %0d late, expected %0d",
+             count + extra,
+             words,
+             late_count - late_before,
+             extra
+             ));
+    end
+  endtask
+
+  // entries whose release cycle is the next cycle, inserted while heads release
+  task automatic same_cycle_traffic(int unsigned cycles);
+    repeat (cycles) begin
+      model_entry_t item;
+      longint unsigned next_word = word_of_time(longint'(timebase)) + LEAD + 8;
+      int unsigned pick = $urandom_range(3, 0);
+      longint unsigned time_stamp = pick == 0 ? next_word - 8 : next_word + 8 * (pick - 1);
+      item = make_entry(time_stamp + $urandom_range(7, 0), $urandom_range(7, 0));
+      step(1'b0, has_room() && $urandom_range(1, 0) == 1, item);
+    end
+  endtask
+
+  task automatic fill_queue();
+    longint unsigned base = longint'(timebase) + 8 * 200;
+    while (has_room()) begin
+      step(1'b0, 1'b1, make_entry(base + $urandom_range(40, 0), $urandom_range(7, 0)));
+    end
+    idle(20);
+  endtask
+
+  task automatic abort_now();
+    model_entry_t item = make_entry(longint'(timebase) + 8 * 40, 0);
+    step(1'b1, $urandom_range(1, 0) == 1, item);
+  endtask
+
+  task automatic reset_dut();
+    rst_n  = 1'b0;
+    abort  = 1'b0;
+    insert = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  initial begin
+    int unsigned seed;
+    seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    timebase = TIME_W'(64'($urandom_range(1 << 20, 0)) << WORD_SHIFT);
+    cycle = 0;
+    next_tag = 1;
+    entry = '0;
+    reset_dut();
+
+    // mixed traffic
+    random_traffic(4000, 60, 0, 60, 8);
+    idle(40);
+    random_traffic(3000, 80, 14, 24, 3);
+    idle(40);
+
+    // full queue
+    fill_queue();
+    random_traffic(400, 70, 14, 30, 8);
+    idle(220);
+
+    // bursts at the limit and one past it
+    for (int unsigned words = 1; words <= 4; words++) begin
+      burst(words, 1'b0);
+      burst(words, 1'b1);
+    end
+
+    // insert in the cycle before release
+    same_cycle_traffic(3000);
+    idle(40);
+
+    // abort in mid-traffic
+    repeat (20) begin
+      random_traffic($urandom_range(200, 20), 70, 0, 40, 8);
+      abort_now();
+    end
+    random_traffic(500, 50, 10, 40, 8);
+    idle(100);
+
+    if (model_queue.size() != 0) report("entries left in the model");
+    if (live_tags.num() != 0) report("entries never released");
+    if (late_insert_count == 0 || late_count == 0 || full_cycles == 0 || same_cycle_count == 0)
+      report("a scenario was not reached");
+    $display("released %0d, late %0d, late inserts %0d, full cycles %0d, busy inserts %0d",
+             released_count, late_count, late_insert_count, full_cycles, same_cycle_count);
+    if (errors == 0) $display("PASS");
+    $finish;
+  end
+
+endmodule
