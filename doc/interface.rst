@@ -33,9 +33,9 @@ Ports
 
 The block has one clock, ``clk`` (320 MHz in the reference flow), and one
 active-low reset, ``rst_n``. The reset is asserted asynchronously and is
-released inside the block through a reset synchronizer, so the first cycle
-in which the block accepts anything is the second rising edge after
-``rst_n`` rises. All other inputs except ``trig_i`` are synchronous to
+released inside the block through a two-stage reset synchronizer. The block
+leaves reset at the second rising clock edge after ``rst_n`` rises, and its
+ready outputs can first rise after the third. All other inputs except ``trig_i`` are synchronous to
 ``clk``.
 
 ======================== ====== ============================ ===========================================
@@ -65,8 +65,7 @@ channels with ``awid``, ``awlen``, ``awsize``, ``awburst``, ``wlast``,
 ``bid``, ``arid``, ``arlen``, ``arsize``, ``arburst``, ``rid`` and
 ``rlast`` added. Lock, cache, QoS, region and user signals are not present.
 
-While ``rst_n`` is low and in the cycle after it rises, every ready and
-valid output of the block is low, so no port accepts or offers a transfer
+Until then every ready and valid output of the block is low, so no port accepts or offers a transfer
 while the logic behind it is in reset.
 
 Time

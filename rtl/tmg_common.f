@@ -3,28 +3,29 @@ rtl/tmg_ram_sp.sv
 rtl/tmg_sync2.sv
 rtl/tmg_rst_sync.sv
 rtl/tmg_clk_gate.sv
-rtl/tmg_fetch.sv
-rtl/tmg_sched_credit.sv
-rtl/tmg_sched_acq.sv
-rtl/tmg_sched.sv
-rtl/tmg_exec_regs.sv
-rtl/tmg_exec.sv
-rtl/tmg_tq.sv
-rtl/tmg_frame_mul.sv
-rtl/tmg_frame_slot.sv
-rtl/tmg_frame_out.sv
-rtl/tmg_frame.sv
-rtl/tmg_nco_table.sv
-rtl/tmg_nco.sv
-rtl/tmg_env_recip.sv
-rtl/tmg_env_interp.sv
-rtl/tmg_env_slot.sv
 rtl/tmg_env.sv
-rtl/tmg_mix.sv
-rtl/tmg_ro_tone.sv
-rtl/tmg_ro.sv
+rtl/tmg_env_interp.sv
+rtl/tmg_env_recip.sv
+rtl/tmg_env_slot.sv
+rtl/tmg_exec.sv
+rtl/tmg_exec_regs.sv
 rtl/tmg_fb.sv
-rtl/tmg_host_mem.sv
+rtl/tmg_fetch.sv
+rtl/tmg_frame.sv
+rtl/tmg_frame_mul.sv
+rtl/tmg_frame_out.sv
+rtl/tmg_frame_slot.sv
+rtl/tmg_frame_window.sv
 rtl/tmg_host.sv
+rtl/tmg_host_mem.sv
 rtl/tmg_lane.sv
+rtl/tmg_mix.sv
+rtl/tmg_nco.sv
+rtl/tmg_nco_table.sv
+rtl/tmg_ro.sv
+rtl/tmg_ro_tone.sv
+rtl/tmg_sched.sv
+rtl/tmg_sched_acq.sv
+rtl/tmg_sched_credit.sv
+rtl/tmg_tq.sv
 rtl/tmg_top.sv

@@ -408,7 +408,7 @@ package tmg_pkg;
 
   // constant helpers
   function automatic logic [TIME_W-1:0] word_of(input logic [TIME_W-1:0] t);
-    return t & ~TIME_W'((1 << WORD_SHIFT) - 1);
+    return (t >> WORD_SHIFT) << WORD_SHIFT;
   endfunction
 
 endpackage

@@ -1,3 +1,13 @@
 `verilator_config
 
 // one waiver a line, each with its reason on the line above
+
+// the package holds the whole set of named widths, and each unit uses only some of them
+lint_off -rule UNUSEDPARAM -file "*/tmg_pkg.sv"
+
+// protection attributes carry no meaning for this slave, which serves every access alike
+lint_off -rule UNUSEDSIGNAL -file "*/tmg_host.sv" -match "*s_axil_awprot*"
+lint_off -rule UNUSEDSIGNAL -file "*/tmg_host.sv" -match "*s_axil_arprot*"
+
+// a write burst ends on wlast, so its length is not needed
+lint_off -rule UNUSEDSIGNAL -file "*/tmg_host_mem.sv" -match "*s_axi_awlen*"

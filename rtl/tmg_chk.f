@@ -1,0 +1,10 @@
+rtl/tmg_env_chk.sv
+rtl/tmg_exec_chk.sv
+rtl/tmg_fb_chk.sv
+rtl/tmg_fetch_chk.sv
+rtl/tmg_frame_chk.sv
+rtl/tmg_lane_chk.sv
+rtl/tmg_nco_chk.sv
+rtl/tmg_ro_chk.sv
+rtl/tmg_sched_chk.sv
+rtl/tmg_tq_chk.sv
