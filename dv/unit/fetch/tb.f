@@ -1,0 +1,5 @@
+rtl/tmg_pkg.sv
+rtl/tmg_ram_sp.sv
+rtl/tmg_fetch.sv
+rtl/tmg_fetch_chk.sv
+dv/unit/fetch/tb.sv

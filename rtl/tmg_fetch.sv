@@ -1,0 +1,455 @@
+module tmg_fetch
+  import tmg_pkg::*;
+#(
+    parameter int unsigned N_THR      = 8,
+    parameter int unsigned IMEM_DEPTH = 4096
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // host
+    input  logic                    host_seq_abort_i,
+    // only the shares are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  thread_cfg_t [N_THR-1:0] host_thread_cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  mem_req_t                host_fetch_mem_i,
+    output mem_rsp_t                fetch_host_mem_o,
+    input  logic                    sched_fetch_running_i,
+
+    // scheduler and exec
+    output win_head_t    [N_THR-1:0] fetch_sched_head_o,
+    input  logic         [N_THR-1:0] sched_fetch_pop_i,
+    input  redirect_t                sched_fetch_start_i,
+    input  brr_resolve_t             sched_fetch_brr_i,
+    input  redirect_t                exec_fetch_redirect_i
+);
+
+  localparam int unsigned ROWS = IMEM_DEPTH / 2;
+  localparam int unsigned ROW_W = $clog2(ROWS);
+  localparam int unsigned ADDR_W = $clog2(IMEM_DEPTH);
+  localparam int unsigned LEVEL_W = $clog2(FETCH_WINDOW + 1);
+  localparam logic [PC_W-1:0] PC_MASK = PC_W'(IMEM_DEPTH - 1);
+  localparam int unsigned GROUPS = 2 + 2 * FETCH_WINDOW;
+  localparam int unsigned TARGET_LSB = TIMED_FIELD_W + BRANCH_TARGET_LSB;
+
+  // windows
+  logic [   N_THR-1:0][FETCH_WINDOW-1:0]               win_valid_q;
+  logic [   N_THR-1:0][FETCH_WINDOW-1:0][    PC_W-1:0] win_pc_q;
+  logic [   N_THR-1:0][FETCH_WINDOW-1:0]               win_pred_q;
+  logic [   N_THR-1:0][FETCH_WINDOW-1:0][BUNDLE_W-1:0] win_bundle_q;
+  logic [   N_THR-1:0][FETCH_WINDOW-1:0]               win_valid_next;
+  logic [   N_THR-1:0][FETCH_WINDOW-1:0][    PC_W-1:0] win_pc_next;
+  logic [   N_THR-1:0][FETCH_WINDOW-1:0]               win_pred_next;
+  logic [   N_THR-1:0][FETCH_WINDOW-1:0][BUNDLE_W-1:0] win_bundle_next;
+  logic [   N_THR-1:0][     LEVEL_W-1:0]               level;
+  logic [   N_THR-1:0]                                 head_valid;
+
+  // taken-path buffers
+  logic [   N_THR-1:0]                                 tbuf_valid_q;
+  logic [   N_THR-1:0][        PC_W-1:0]               tbuf_pc_q;
+  logic [   N_THR-1:0]                                 tbuf_two_q;
+  logic [   N_THR-1:0][             1:0]               tbuf_pred_q;
+  logic [   N_THR-1:0][             1:0][BUNDLE_W-1:0] tbuf_bundle_q;
+  logic [   N_THR-1:0][        PC_W-1:0]               tbuf_next_pc_q;
+  logic [   N_THR-1:0]                                 tbuf_want;
+  logic [   N_THR-1:0][        PC_W-1:0]               tbuf_want_pc;
+
+  // fetch state
+  logic [   N_THR-1:0]                                 active_q;
+  logic [   N_THR-1:0]                                 urgent_q;
+  logic [   N_THR-1:0][        PC_W-1:0]               fetch_pc_q;
+  logic [   N_THR-1:0]                                 flush;
+  logic [   N_THR-1:0][        PC_W-1:0]               flush_pc;
+  logic [   N_THR-1:0]                                 brr_swap;
+
+  // read pipeline
+  logic                                                rd_valid_q;
+  logic                                                rd_tbuf_q;
+  logic [THREAD_W-1:0]                                 rd_thread_q;
+  logic [    PC_W-1:0]                                 rd_pc_q;
+  logic                                                host_busy_q;
+  logic                                                host_error_q;
+  logic                                                host_odd_q;
+
+  // line decode
+  logic [         1:0][    BUNDLE_W-1:0]               line;
+  logic [         1:0][    BUNDLE_W-1:0]               line_bundle;
+  logic [         1:0][        PC_W-1:0]               line_pc;
+  logic [         1:0]                                 line_pred;
+  logic                                                line_two;
+  logic [    PC_W-1:0]                                 line_next_pc;
+  logic                                                resp_win;
+  logic                                                resp_tbuf;
+  logic [   N_THR-1:0]                                 resp_refetch;
+  logic [   N_THR-1:0][        PC_W-1:0]               resp_pc;
+
+  // arbitration
+  logic [   N_THR-1:0]                                 want_win;
+  logic [   N_THR-1:0]                                 want_tbuf;
+  logic [   N_THR-1:0][       LEVEL_W:0]               fill_level;
+  logic [  GROUPS-1:0][       N_THR-1:0]               group;
+  logic [   N_THR-1:0]                                 request;
+  logic [   N_THR-1:0]                                 pick;
+  logic [THREAD_W-1:0]                                 pick_thread;
+  logic                                                pick_tbuf;
+  logic [    PC_W-1:0]                                 pick_pc;
+  logic                                                issue;
+  logic                                                issue_kept;
+  logic [THREAD_W-1:0]                                 rr_q;
+
+  // memory
+  logic                                                host_go;
+  logic                                                ram_en;
+  logic [         1:0]                                 ram_we;
+  logic [   ROW_W-1:0]                                 ram_row;
+  logic [  ADDR_W-1:0]                                 host_addr;
+
+  // field extractors take the whole bundle
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [PC_W-1:0] target_of(input logic [BUNDLE_W-1:0] bundle);
+    return bundle[TARGET_LSB+:PC_W] & PC_MASK;
+  endfunction
+
+  function automatic ctl_op_e op_of(input logic [BUNDLE_W-1:0] bundle);
+    return ctl_op_e'(bundle[BUNDLE_W-1-:$bits(ctl_op_e)]);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // jmp and backward branches are taken, brr never
+  function automatic logic predict(input logic [BUNDLE_W-1:0] bundle, input logic [PC_W-1:0] pc);
+    if (op_of(bundle) == CTL_JMP) begin
+      return 1'b1;
+    end
+    if (op_of(bundle) inside {CTL_BEQ, CTL_BNE, CTL_BLT, CTL_BGE, CTL_BLTU, CTL_BGEU}) begin
+      return target_of(bundle) <= pc;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic is_brr(input logic [BUNDLE_W-1:0] bundle);
+    return op_of(bundle) == CTL_BRR;
+  endfunction
+
+  function automatic logic [N_THR-1:0] round_robin(input logic [N_THR-1:0] req,
+                                                   input logic [THREAD_W-1:0] start);
+    logic [N_THR-1:0] upper;
+    logic [N_THR-1:0] grant;
+    for (int i = 0; i < N_THR; i++) begin
+      upper[i] = req[i] && THREAD_W'(i) >= start;
+    end
+    grant = '0;
+    for (int i = N_THR - 1; i >= 0; i--) begin
+      if (|upper ? upper[i] : req[i]) begin
+        grant = '0;
+        grant[i] = 1'b1;
+      end
+    end
+    return grant;
+  endfunction
+
+  function automatic logic [THREAD_W-1:0] index_of(input logic [N_THR-1:0] onehot);
+    logic [THREAD_W-1:0] index;
+    index = '0;
+    for (int i = 0; i < N_THR; i++) begin
+      if (onehot[i]) begin
+        index = index | THREAD_W'(i);
+      end
+    end
+    return index;
+  endfunction
+
+  // flushes
+  always_comb begin
+    for (int t = 0; t < N_THR; t++) begin
+      brr_swap[t] = sched_fetch_brr_i.valid && sched_fetch_brr_i.taken
+          && sched_fetch_brr_i.thread == THREAD_W'(t);
+      flush[t] = brr_swap[t];
+      flush_pc[t] = tbuf_next_pc_q[t];
+      if (exec_fetch_redirect_i.valid && exec_fetch_redirect_i.thread == THREAD_W'(t)) begin
+        flush[t] = 1'b1;
+        flush_pc[t] = exec_fetch_redirect_i.pc & PC_MASK;
+      end
+      if (sched_fetch_start_i.valid && sched_fetch_start_i.thread == THREAD_W'(t)) begin
+        flush[t] = 1'b1;
+        flush_pc[t] = sched_fetch_start_i.pc & PC_MASK;
+      end
+    end
+  end
+
+  // levels and the first brr of each window
+  always_comb begin
+    for (int t = 0; t < N_THR; t++) begin
+      level[t] = '0;
+      tbuf_want[t] = 1'b0;
+      tbuf_want_pc[t] = '0;
+      for (int i = FETCH_WINDOW - 1; i >= 0; i--) begin
+        if (win_valid_q[t][i]) begin
+          level[t] = level[t] + LEVEL_W'(1);
+          if (is_brr(win_bundle_q[t][i])) begin
+            tbuf_want[t] = 1'b1;
+            tbuf_want_pc[t] = target_of(win_bundle_q[t][i]);
+          end
+        end
+      end
+    end
+  end
+
+  // head, a brr waits for its taken path
+  always_comb begin
+    for (int t = 0; t < N_THR; t++) begin
+      head_valid[t] = win_valid_q[t][0] &&
+          (!is_brr(win_bundle_q[t][0]) ||
+           (tbuf_valid_q[t] && tbuf_pc_q[t] == target_of(win_bundle_q[t][0])));
+      fetch_sched_head_o[t].valid = head_valid[t];
+      fetch_sched_head_o[t].pc = win_pc_q[t][0];
+      fetch_sched_head_o[t].pred_taken = win_pred_q[t][0];
+      fetch_sched_head_o[t].bundle = win_bundle_q[t][0];
+    end
+  end
+
+  // arbitration: restarts, taken paths, then lowest level with shared threads first
+  always_comb begin
+    for (int t = 0; t < N_THR; t++) begin
+      logic in_flight;
+      in_flight = rd_valid_q && rd_thread_q == THREAD_W'(t);
+      fill_level[t] = (LEVEL_W + 1)'(level[t]) + ((in_flight && !rd_tbuf_q) ? (LEVEL_W + 1)'(2) : '0);
+      want_win[t] = active_q[t] && fill_level[t] < (LEVEL_W + 1)'(FETCH_WINDOW);
+      want_tbuf[t] = active_q[t] && tbuf_want[t] && !in_flight && !urgent_q[t]
+          && !(tbuf_valid_q[t] && tbuf_pc_q[t] == tbuf_want_pc[t]);
+    end
+    group = '0;
+    group[0] = active_q & urgent_q;
+    group[1] = want_tbuf;
+    for (int t = 0; t < N_THR; t++) begin
+      for (int l = 0; l < FETCH_WINDOW; l++) begin
+        if (want_win[t] && !urgent_q[t] && !want_tbuf[t] && fill_level[t] == (LEVEL_W + 1)'(l)) begin
+          group[2+2*l+int'(host_thread_cfg_i[t].share=='0)][t] = 1'b1;
+        end
+      end
+    end
+    request   = '0;
+    pick_tbuf = 1'b0;
+    for (int g = GROUPS - 1; g >= 0; g--) begin
+      if (|group[g]) begin
+        request   = group[g];
+        pick_tbuf = g == 1;
+      end
+    end
+  end
+
+  assign host_go = host_fetch_mem_i.valid && !host_busy_q && !sched_fetch_running_i;
+  assign pick = round_robin(request, rr_q);
+  assign pick_thread = index_of(pick);
+  assign pick_pc = pick_tbuf ? tbuf_want_pc[pick_thread] : fetch_pc_q[pick_thread];
+  assign issue = |pick && !host_go;
+  assign issue_kept = issue && !flush[pick_thread] && !resp_refetch[pick_thread]
+      && !host_seq_abort_i;
+
+  // memory port, the host only while stopped
+  assign host_addr = host_fetch_mem_i.addr[ADDR_W-1:0];
+  assign ram_en = issue || host_go;
+  assign ram_row = host_go ? host_addr[ADDR_W-1:1] : pick_pc[ADDR_W-1:1];
+  assign ram_we[0] = host_go && host_fetch_mem_i.write && !host_addr[0];
+  assign ram_we[1] = host_go && host_fetch_mem_i.write && host_addr[0];
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    tmg_ram_sp #(
+        .DEPTH  (ROWS),
+        .WIDTH  (BUNDLE_W),
+        .SLICE_W(BUNDLE_W)
+    ) u_ram (
+        .clk  (clk),
+        .en   (ram_en),
+        .we   (ram_we[bank]),
+        .addr (ram_row),
+        .wdata(host_fetch_mem_i.wdata),
+        .rdata(line[bank])
+    );
+  end
+
+  // line decode
+  always_comb begin
+    line_pc[0] = rd_pc_q;
+    line_pc[1] = (rd_pc_q + PC_W'(1)) & PC_MASK;
+    line_bundle[0] = rd_pc_q[0] ? line[1] : line[0];
+    line_bundle[1] = line[1];
+    line_pred[0] = predict(line_bundle[0], line_pc[0]);
+    line_pred[1] = predict(line_bundle[1], line_pc[1]);
+    line_two = !line_pred[0] && !rd_pc_q[0];
+    if (line_pred[0]) begin
+      line_next_pc = target_of(line_bundle[0]);
+    end else if (rd_pc_q[0]) begin
+      line_next_pc = line_pc[1];
+    end else if (line_pred[1]) begin
+      line_next_pc = target_of(line_bundle[1]);
+    end else begin
+      line_next_pc = (rd_pc_q + PC_W'(2)) & PC_MASK;
+    end
+  end
+
+  assign resp_win  = rd_valid_q && !rd_tbuf_q;
+  assign resp_tbuf = rd_valid_q && rd_tbuf_q;
+
+  // window update
+  always_comb begin
+    for (int t = 0; t < N_THR; t++) begin
+      logic [LEVEL_W-1:0] fill;
+      logic               mine;
+      win_valid_next[t] = '0;
+      win_pc_next[t] = win_pc_q[t];
+      win_pred_next[t] = win_pred_q[t];
+      win_bundle_next[t] = win_bundle_q[t];
+      resp_refetch[t] = 1'b0;
+      resp_pc[t] = line_next_pc;
+      mine = resp_win && rd_thread_q == THREAD_W'(t) && !flush[t];
+
+      // pop
+      for (int i = 0; i < FETCH_WINDOW; i++) begin
+        if (sched_fetch_pop_i[t]) begin
+          if (i < FETCH_WINDOW - 1) begin
+            win_valid_next[t][i] = win_valid_q[t][i+1];
+            win_pc_next[t][i] = win_pc_q[t][i+1];
+            win_pred_next[t][i] = win_pred_q[t][i+1];
+            win_bundle_next[t][i] = win_bundle_q[t][i+1];
+          end
+        end else begin
+          win_valid_next[t][i] = win_valid_q[t][i];
+        end
+      end
+      fill = level[t] - LEVEL_W'(sched_fetch_pop_i[t]);
+
+      // fill from the line, keeping what fits
+      if (mine) begin
+        for (int i = 0; i < FETCH_WINDOW; i++) begin
+          if (LEVEL_W'(i) == fill) begin
+            win_valid_next[t][i] = 1'b1;
+            win_pc_next[t][i] = line_pc[0];
+            win_pred_next[t][i] = line_pred[0];
+            win_bundle_next[t][i] = line_bundle[0];
+          end
+          if (line_two && LEVEL_W'(i) == fill + LEVEL_W'(1)) begin
+            win_valid_next[t][i] = 1'b1;
+            win_pc_next[t][i] = line_pc[1];
+            win_pred_next[t][i] = line_pred[1];
+            win_bundle_next[t][i] = line_bundle[1];
+          end
+        end
+        if (line_two && fill == LEVEL_W'(FETCH_WINDOW - 1)) begin
+          resp_refetch[t] = 1'b1;
+          resp_pc[t] = line_pc[1];
+        end else begin
+          resp_refetch[t] = line_pred[0] || (line_two && line_pred[1]);
+        end
+      end
+
+      // restart, or swap to the taken path
+      if (flush[t]) begin
+        win_valid_next[t] = '0;
+        if (brr_swap[t]) begin
+          win_valid_next[t][0] = 1'b1;
+          win_valid_next[t][1] = tbuf_two_q[t];
+          win_pc_next[t][0] = tbuf_pc_q[t];
+          win_pc_next[t][1] = (tbuf_pc_q[t] + PC_W'(1)) & PC_MASK;
+          win_pred_next[t][0] = tbuf_pred_q[t][0];
+          win_pred_next[t][1] = tbuf_pred_q[t][1];
+          win_bundle_next[t][0] = tbuf_bundle_q[t][0];
+          win_bundle_next[t][1] = tbuf_bundle_q[t][1];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_valid_q  <= '0;
+      tbuf_valid_q <= '0;
+      active_q     <= '0;
+      urgent_q     <= '0;
+      fetch_pc_q   <= '0;
+      rd_valid_q   <= 1'b0;
+      rr_q         <= '0;
+    end else if (host_seq_abort_i) begin
+      win_valid_q  <= '0;
+      tbuf_valid_q <= '0;
+      active_q     <= '0;
+      urgent_q     <= '0;
+      rd_valid_q   <= 1'b0;
+    end else begin
+      win_valid_q <= win_valid_next;
+      rd_valid_q  <= issue_kept;
+      if (issue) begin
+        rr_q <= (pick_thread == THREAD_W'(N_THR - 1)) ? '0 : pick_thread + THREAD_W'(1);
+      end
+      for (int t = 0; t < N_THR; t++) begin
+        if (sched_fetch_start_i.valid && sched_fetch_start_i.thread == THREAD_W'(t)) begin
+          active_q[t] <= 1'b1;
+        end
+        if (flush[t]) begin
+          urgent_q[t] <= !brr_swap[t];
+          fetch_pc_q[t] <= flush_pc[t];
+          tbuf_valid_q[t] <= 1'b0;
+        end else begin
+          if (resp_refetch[t]) begin
+            fetch_pc_q[t] <= resp_pc[t];
+          end else if (issue_kept && !pick_tbuf && pick[t]) begin
+            fetch_pc_q[t] <= ((fetch_pc_q[t] | PC_W'(1)) + PC_W'(1)) & PC_MASK;
+          end
+          if (issue_kept && !pick_tbuf && pick[t]) begin
+            urgent_q[t] <= 1'b0;
+          end
+          if (resp_tbuf && rd_thread_q == THREAD_W'(t)) begin
+            tbuf_valid_q[t] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // datapath registers
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      rd_thread_q <= pick_thread;
+      rd_pc_q     <= pick_pc;
+      rd_tbuf_q   <= pick_tbuf;
+    end
+    for (int t = 0; t < N_THR; t++) begin
+      for (int i = 0; i < FETCH_WINDOW; i++) begin
+        if (win_valid_next[t][i]) begin
+          win_pc_q[t][i]     <= win_pc_next[t][i];
+          win_pred_q[t][i]   <= win_pred_next[t][i];
+          win_bundle_q[t][i] <= win_bundle_next[t][i];
+        end
+      end
+      if (resp_tbuf && rd_thread_q == THREAD_W'(t)) begin
+        tbuf_pc_q[t]      <= rd_pc_q;
+        tbuf_two_q[t]     <= line_two;
+        tbuf_pred_q[t]    <= line_pred;
+        tbuf_bundle_q[t]  <= line_bundle;
+        tbuf_next_pc_q[t] <= line_next_pc;
+      end
+    end
+  end
+
+  // host port
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_busy_q  <= 1'b0;
+      host_error_q <= 1'b0;
+    end else begin
+      host_busy_q  <= host_fetch_mem_i.valid && !host_busy_q;
+      host_error_q <= host_fetch_mem_i.valid && !host_busy_q && sched_fetch_running_i;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (host_go) begin
+      host_odd_q <= host_addr[0];
+    end
+  end
+
+  assign fetch_host_mem_o.ready = host_busy_q;
+  assign fetch_host_mem_o.error = host_error_q;
+  assign fetch_host_mem_o.rdata = (host_busy_q && !host_error_q) ? line[host_odd_q] : '0;
+
+endmodule

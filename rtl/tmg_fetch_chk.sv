@@ -1,0 +1,76 @@
+// assertions sample the reset that the flops use asynchronously
+/* verilator lint_off SYNCASYNCNET */
+module tmg_fetch_chk
+  import tmg_pkg::*;
+#(
+    parameter int unsigned N_THR = 8
+) (
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               host_seq_abort_i,
+    input logic                               host_req_valid,
+    input logic                               host_rsp_ready,
+    input logic                               host_rsp_error,
+    input logic                               sched_fetch_running_i,
+    input logic [N_THR-1:0]                   head_valid,
+    input logic [N_THR-1:0]                   sched_fetch_pop_i,
+    input logic [N_THR-1:0][FETCH_WINDOW-1:0] win_valid_q,
+    input logic [N_THR-1:0]                   flush,
+    input logic [N_THR-1:0]                   brr_swap,
+    input logic                               issue,
+    input logic                               host_go,
+    input logic                               ram_en
+);
+
+  // host port
+  a_host_one_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) host_rsp_ready |=> !host_rsp_ready);
+  a_host_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_req_valid && !host_rsp_ready |=> host_rsp_ready);
+  a_host_refused_running :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_req_valid && !host_rsp_ready && sched_fetch_running_i |=>
+      host_rsp_error);
+  a_port_shared :
+  assert property (@(posedge clk) disable iff (!rst_n) !(issue && host_go));
+  a_host_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) host_go |-> !sched_fetch_running_i && ram_en);
+
+  // windows
+  for (genvar t = 0; t < N_THR; t++) begin : g_thread
+    for (genvar i = 1; i < FETCH_WINDOW; i++) begin : g_entry
+      a_packed :
+      assert property (@(posedge clk) disable iff (!rst_n) win_valid_q[t][i] |-> win_valid_q[t][i-1]);
+    end
+    a_pop_head :
+    assert property (@(posedge clk) disable iff (!rst_n) sched_fetch_pop_i[t] |-> head_valid[t]);
+    a_flush_empties :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        flush[t] && !brr_swap[t] |=> win_valid_q[t] == '0);
+    a_abort_empties :
+    assert property (@(posedge clk) disable iff (!rst_n) host_seq_abort_i |=> win_valid_q[t] == '0);
+  end
+
+endmodule
+/* verilator lint_on SYNCASYNCNET */
+
+bind tmg_fetch tmg_fetch_chk #(
+    .N_THR(N_THR)
+) u_tmg_fetch_chk (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .host_seq_abort_i     (host_seq_abort_i),
+    .host_req_valid       (host_fetch_mem_i.valid),
+    .host_rsp_ready       (fetch_host_mem_o.ready),
+    .host_rsp_error       (fetch_host_mem_o.error),
+    .sched_fetch_running_i(sched_fetch_running_i),
+    .head_valid           (head_valid),
+    .sched_fetch_pop_i    (sched_fetch_pop_i),
+    .win_valid_q          (win_valid_q),
+    .flush                (flush),
+    .brr_swap             (brr_swap),
+    .issue                (issue),
+    .host_go              (host_go),
+    .ram_en               (ram_en)
+);

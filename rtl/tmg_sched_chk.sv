@@ -1,0 +1,266 @@
+// assertions sample the reset that the flops use asynchronously
+/* verilator lint_off SYNCASYNCNET */
+module tmg_sched_chk
+  import tmg_pkg::*;
+#(
+    parameter int unsigned N_THR  = 8,
+    parameter int unsigned N_OUT  = 8,
+    parameter int unsigned N_RO   = 2,
+    parameter int unsigned WINDOW = WINDOW_CYCLES
+) (
+    input logic                                                          clk,
+    input logic                                                          rst_n,
+    input logic                                                          host_seq_abort_i,
+    input logic                                                          win_last,
+    input logic          [         N_THR-1:0]                            eligible,
+    input logic          [         N_THR-1:0]                            grant,
+    input logic                                                          dispatch,
+    input logic                                                          charge,
+    input logic          [         N_THR-1:0][              SHARE_W-1:0] charge_q,
+    input logic          [         N_THR-1:0][              SHARE_W-1:0] share_q,
+    input logic          [         N_THR-1:0][$clog2(WINDOW*WINDOW)+1:0] debt_q,
+    input logic          [$clog2(WINDOW)-1:0]                            win_q,
+    input logic          [         N_THR-1:0]                            below_share,
+    input logic          [         N_THR-1:0]                            owed,
+    input logic          [         N_THR-1:0][            PENDING_W-1:0] pending_q,
+    input logic          [         N_THR-1:0][        EVENT_COUNT_W-1:0] fb_sched_event_count_i,
+    input logic          [         N_THR-1:0]                            wait_done,
+    input logic          [         N_THR-1:0]                            done,
+    input logic          [         N_THR-1:0]                            start_pick,
+    input logic          [         N_THR-1:0]                            exec_kill,
+    input logic          [         N_THR-1:0]                            sched_host_overflow_o,
+    input logic          [         N_THR-1:0]                            sched_host_illegal_o,
+    input logic          [         N_THR-1:0]                            sched_fetch_pop_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input issue_t                                                        sched_exec_issue_o,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input thread_pulse_t                                                 exec_sched_illegal_i,
+    input tq_free_t      [    N_OUT+N_RO-1:0][           TQ_RELEASE-1:0] queue_free,
+    input logic          [         N_THR-1:0]                            head_queue_valid,
+    input logic          [         N_THR-1:0][ $clog2(N_OUT+N_RO+1)-1:0] head_queue,
+    input logic          [      THREAD_W-1:0]                            grant_thread
+);
+
+  localparam int unsigned N_QUEUES = N_OUT + N_RO;
+  localparam int unsigned QUEUE_W = $clog2(N_QUEUES + 1);
+  localparam int unsigned COUNT_W = $clog2(TQ_DEPTH + 1) + 1;
+  localparam int unsigned SHARED = TQ_DEPTH - TQ_RESERVED * N_THR;
+  localparam int unsigned PEND_SUM_W = EVENT_COUNT_W + 2;
+
+  // eligible through the whole window
+  logic [N_THR-1:0] steady_q;
+  logic [N_THR-1:0] share_met;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      steady_q <= '0;
+    end else if (host_seq_abort_i || win_last) begin
+      steady_q <= '1;
+    end else begin
+      steady_q <= steady_q & eligible;
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < N_THR; t++) begin
+      share_met[t] = !(win_last && !host_seq_abort_i && steady_q[t] && eligible[t])
+          || (SHARE_W + 1)'(charge_q[t]) + (SHARE_W + 1)'(charge && grant[t])
+             >= (SHARE_W + 1)'(share_q[t]);
+    end
+  end
+
+  // pending count model
+  logic [N_THR-1:0][PENDING_W-1:0] model_pending_q;
+  logic [N_THR-1:0]                model_lost_q;
+  logic [N_THR-1:0]                model_valid_q;
+  logic [N_THR-1:0]                pending_match;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_pending_q <= '0;
+      model_lost_q    <= '0;
+      model_valid_q   <= '0;
+    end else begin
+      for (int t = 0; t < N_THR; t++) begin
+        logic [PEND_SUM_W-1:0] sum;
+        sum = PEND_SUM_W'(pending_q[t]) + PEND_SUM_W'(fb_sched_event_count_i[t]);
+        sum = sum - PEND_SUM_W'(wait_done[t]);
+        model_pending_q[t] <= (sum > PEND_SUM_W'(2 ** PENDING_W - 1)) ? '1 : PENDING_W'(sum);
+        model_lost_q[t] <= sum > PEND_SUM_W'(2 ** PENDING_W - 1);
+        model_valid_q[t] <= !host_seq_abort_i && !start_pick[t];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < N_THR; t++) begin
+      pending_match[t] = !model_valid_q[t]
+          || (pending_q[t] == model_pending_q[t] && sched_host_overflow_o[t] == model_lost_q[t]);
+    end
+  end
+
+  // window bookkeeping, these also close the induction
+  logic [N_THR-1:0] debt_match;
+  logic [N_THR-1:0] charge_bound;
+  logic [N_THR-1:0] steady_busy;
+  logic             shares_fit;
+  int               charge_sum;
+  int               share_sum;
+
+  always_comb begin
+    charge_sum = 0;
+    share_sum  = 0;
+    for (int t = 0; t < N_THR; t++) begin
+      charge_sum = charge_sum + int'(charge_q[t]);
+      share_sum  = share_sum + int'(share_q[t]);
+    end
+    shares_fit = share_sum <= int'(WINDOW) && charge_sum <= int'(win_q);
+    for (int t = 0; t < N_THR; t++) begin
+      debt_match[t] = int'(debt_q[t]) == ((int'(share_q[t]) * (int'(win_q) + 1)
+          - int'(WINDOW) * int'(charge_q[t])) & (2 ** $bits(debt_q[t]) - 1));
+      charge_bound[t] = charge_q[t] <= share_q[t] && below_share[t] == (charge_q[t] < share_q[t])
+          && owed[t] == (int'(charge_q[t]) * int'(WINDOW) < int'(share_q[t]) * (int'(win_q) + 1));
+      steady_busy[t] = !steady_q[t] || charge_q[t] >= share_q[t] || charge_sum == int'(win_q);
+    end
+  end
+
+  assert property (@(posedge clk) !rst_n || &debt_match);
+  assert property (@(posedge clk) !rst_n || &charge_bound);
+  assert property (@(posedge clk) !rst_n || shares_fit);
+  assert property (@(posedge clk) !rst_n || &steady_busy);
+
+  // proof properties, one expression each
+  assert property (@(posedge clk) !rst_n || &share_met);
+  assert property (@(posedge clk) !rst_n || &pending_match);
+
+`ifndef TMG_FORMAL
+  // queue credit model
+  logic [N_QUEUES-1:0][  N_THR-1:0][COUNT_W-1:0] used_q;
+  logic [N_QUEUES-1:0][COUNT_W-1:0]              total;
+  logic [N_QUEUES-1:0][COUNT_W-1:0]              shared;
+  logic                                          d1_valid_q;
+  logic [THREAD_W-1:0]                           d1_thread_q;
+  logic                                          d1_queue_valid_q;
+  logic [ QUEUE_W-1:0]                           d1_queue_q;
+  logic                                          d2_valid_q;
+  logic [THREAD_W-1:0]                           d2_thread_q;
+  logic                                          d2_queue_valid_q;
+  logic [ QUEUE_W-1:0]                           d2_queue_q;
+  logic                                          take_valid;
+  logic [ QUEUE_W-1:0]                           take_queue;
+
+  assign take_valid = dispatch && head_queue_valid[grant_thread];
+  assign take_queue = head_queue[grant_thread];
+
+  always_comb begin
+    for (int q = 0; q < N_QUEUES; q++) begin
+      total[q]  = '0;
+      shared[q] = '0;
+      for (int t = 0; t < N_THR; t++) begin
+        total[q] = total[q] + used_q[q][t];
+        if (used_q[q][t] > COUNT_W'(TQ_RESERVED)) begin
+          shared[q] = shared[q] + used_q[q][t] - COUNT_W'(TQ_RESERVED);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      used_q     <= '0;
+      d1_valid_q <= 1'b0;
+      d2_valid_q <= 1'b0;
+    end else if (host_seq_abort_i) begin
+      used_q     <= '0;
+      d1_valid_q <= 1'b0;
+      d2_valid_q <= 1'b0;
+    end else begin
+      d1_valid_q       <= dispatch;
+      d1_thread_q      <= grant_thread;
+      d1_queue_valid_q <= take_valid;
+      d1_queue_q       <= take_queue;
+      d2_valid_q       <= d1_valid_q;
+      d2_thread_q      <= d1_thread_q;
+      d2_queue_valid_q <= d1_queue_valid_q;
+      d2_queue_q       <= d1_queue_q;
+      for (int q = 0; q < N_QUEUES; q++) begin
+        for (int t = 0; t < N_THR; t++) begin
+          logic [COUNT_W-1:0] next;
+          next = used_q[q][t];
+          if (take_valid && take_queue == QUEUE_W'(q) && grant_thread == THREAD_W'(t)) begin
+            next = next + COUNT_W'(1);
+          end
+          for (int i = 0; i < TQ_RELEASE; i++) begin
+            if (queue_free[q][i].valid && queue_free[q][i].thread == THREAD_W'(t)) begin
+              next = next - COUNT_W'(1);
+            end
+          end
+          if (d1_valid_q && d1_queue_valid_q && d1_queue_q == QUEUE_W'(q)
+              && d1_thread_q == THREAD_W'(t) && exec_kill[t]) begin
+            next = next - COUNT_W'(1);
+          end
+          if (d2_valid_q && d2_queue_valid_q && d2_queue_q == QUEUE_W'(q)
+              && d2_thread_q == THREAD_W'(t) && exec_sched_illegal_i.valid
+              && exec_sched_illegal_i.thread == THREAD_W'(t)) begin
+            next = next - COUNT_W'(1);
+          end
+          used_q[q][t] <= next;
+        end
+      end
+    end
+  end
+
+  for (genvar q = 0; q < N_QUEUES; q++) begin : g_queue
+    a_queue_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) total[q] <= COUNT_W'(TQ_DEPTH));
+    a_take_has_room :
+    assert property (@(posedge clk) disable iff (!rst_n || host_seq_abort_i)
+        take_valid && take_queue == QUEUE_W'(q) |->
+        used_q[q][grant_thread] < COUNT_W'(TQ_RESERVED) || shared[q] < COUNT_W'(SHARED));
+  end
+
+  // dispatch and completion rules
+  a_grant_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant));
+  a_grant_eligible :
+  assert property (@(posedge clk) disable iff (!rst_n) (grant & ~eligible) == '0);
+  a_work_conserving :
+  assert property (@(posedge clk) disable iff (!rst_n) |eligible |-> dispatch);
+  a_pop_once :
+  assert property (@(posedge clk) disable iff (!rst_n) (grant & done) == '0);
+
+  for (genvar t = 0; t < N_THR; t++) begin : g_thread
+    a_pop_is_grant_or_done :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sched_fetch_pop_o[t] |-> grant[t] || done[t]);
+    a_done_quiet :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        done[t] |-> !exec_kill[t] && !(sched_exec_issue_o.valid
+            && sched_exec_issue_o.thread == THREAD_W'(t)) && !(d2_valid_q && d2_thread_q == THREAD_W'(t)));
+    a_illegal_pulse :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sched_host_illegal_o[t] |=> !sched_host_illegal_o[t]);
+    a_wait_has_event :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wait_done[t] |-> pending_q[t] != '0 || fb_sched_event_count_i[t] != '0);
+    a_share_met :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        win_last && !host_seq_abort_i && steady_q[t] && eligible[t] |->
+        (SHARE_W + 1)'(charge_q[t]) + (SHARE_W + 1)'(charge && grant[t])
+            >= (SHARE_W + 1)'(share_q[t]));
+    a_pending_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        model_valid_q[t] |-> pending_q[t] == model_pending_q[t]
+            && sched_host_overflow_o[t] == model_lost_q[t]);
+  end
+`endif
+
+endmodule
+/* verilator lint_on SYNCASYNCNET */
+
+bind tmg_sched tmg_sched_chk #(
+    .N_THR (N_THR),
+    .N_OUT (N_OUT),
+    .N_RO  (N_RO),
+    .WINDOW(WINDOW)
+) u_tmg_sched_chk (.*);

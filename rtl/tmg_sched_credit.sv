@@ -1,0 +1,75 @@
+module tmg_sched_credit
+  import tmg_pkg::*;
+#(
+    parameter int unsigned N_THR = 8
+) (
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           host_seq_abort_i,
+    input  thread_pulse_t                  sched_credit_take_i,
+    input  tq_free_t      [TQ_RELEASE-1:0] queue_credit_free_i,
+    input  thread_pulse_t                  sched_credit_undo_d1_i,
+    input  thread_pulse_t                  sched_credit_undo_d2_i,
+    output logic          [     N_THR-1:0] credit_sched_ok_o
+);
+
+  localparam int unsigned COUNT_W = $clog2(TQ_DEPTH + 1);
+  localparam int unsigned SHARED = TQ_DEPTH - TQ_RESERVED * N_THR;
+
+  logic [N_THR-1:0][COUNT_W-1:0] used_q;
+  logic [N_THR-1:0][COUNT_W-1:0] used_next;
+  logic [N_THR-1:0][COUNT_W-1:0] over_next;
+  logic [COUNT_W-1:0] shared_q;
+  logic [COUNT_W-1:0] shared_next;
+
+  // per-thread entries, in flight included
+  always_comb begin
+    for (int t = 0; t < N_THR; t++) begin
+      used_next[t] = used_q[t];
+      if (sched_credit_take_i.valid && sched_credit_take_i.thread == THREAD_W'(t)) begin
+        used_next[t] = used_next[t] + COUNT_W'(1);
+      end
+      for (int i = 0; i < TQ_RELEASE; i++) begin
+        if (queue_credit_free_i[i].valid && queue_credit_free_i[i].thread == THREAD_W'(t)) begin
+          used_next[t] = used_next[t] - COUNT_W'(1);
+        end
+      end
+      if (sched_credit_undo_d1_i.valid && sched_credit_undo_d1_i.thread == THREAD_W'(t)) begin
+        used_next[t] = used_next[t] - COUNT_W'(1);
+      end
+      if (sched_credit_undo_d2_i.valid && sched_credit_undo_d2_i.thread == THREAD_W'(t)) begin
+        used_next[t] = used_next[t] - COUNT_W'(1);
+      end
+    end
+  end
+
+  // shared part in use
+  always_comb begin
+    shared_next = '0;
+    for (int t = 0; t < N_THR; t++) begin
+      over_next[t] = (used_next[t] > COUNT_W'(TQ_RESERVED)) ?
+          used_next[t] - COUNT_W'(TQ_RESERVED) : '0;
+      shared_next = shared_next + over_next[t];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      used_q   <= '0;
+      shared_q <= '0;
+    end else if (host_seq_abort_i) begin
+      used_q   <= '0;
+      shared_q <= '0;
+    end else begin
+      used_q   <= used_next;
+      shared_q <= shared_next;
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < N_THR; t++) begin
+      credit_sched_ok_o[t] = (used_q[t] < COUNT_W'(TQ_RESERVED)) || (shared_q < COUNT_W'(SHARED));
+    end
+  end
+
+endmodule
