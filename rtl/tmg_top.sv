@@ -253,7 +253,8 @@ module tmg_top
   tmg_sched #(
       .N_THR(N_THR),
       .N_OUT(N_OUT),
-      .N_RO (N_RO)
+      .N_RO (N_RO),
+      .IMEM_DEPTH(IMEM_DEPTH)
   ) u_sched (
       .clk                   (clk),
       .rst_n                 (rst_sync_n),
