@@ -276,7 +276,8 @@ that thread's pending count, with two exceptions. A result of an
 issued it, and a timer is only posted to its own thread. Several events in
 one cycle add their number. The count saturates at 15. An event that finds
 the count at 15 is lost and sets the thread's ``EVENT_OVERFLOW`` fault. The
-thread keeps running.
+thread keeps running. When a ``wait`` consumes an event in the cycle in which
+new events arrive, the consume is applied first and the saturation after it.
 
 Each thread also records the time of the latest event posted to it. For a
 result it is the result time M of the window, for a timer it is the armed
@@ -300,7 +301,9 @@ it reads the latest state bit of the tone, loads M with the time of that
 result, and branches. A ``brr`` that slept becomes WOKEN when it resolves.
 A ``brr`` on a tone that never produced a result reads 0 with a time of 0.
 At most seven acquisitions per thread and tone can be outstanding, and an
-eighth waits to issue.
+eighth waits to issue. A start clears the thread's outstanding counts, and a
+result of an acquisition from before the start does not take a count below
+zero. Queue entries of a thread stay queued across its restart.
 
 ``wait`` and ``brr`` never resolve while an older bundle of the same thread
 is still in flight, so a ``wait`` on a path that is later found to be
