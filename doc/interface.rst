@@ -453,8 +453,9 @@ Bank 0 is active after reset, so software loads bank 1 first and selects
 it, after which bank 0 can be loaded. The host selects a bank by writing
 ``BANK_SEL``. When the request differs
 from the active bank, a swap is pending, and it takes effect at the first
-word in which both slots of the lane are idle in all eight samples. A pulse
-always reads the bank that was active at its first sample.
+word in which both slots of the lane are idle in all eight samples and no
+pulse starts in the next two words. A pulse always reads the bank that was
+active at its first sample.
 
 Output sample
 -------------
@@ -716,9 +717,9 @@ access in the first cycle after it is served normally.
 Where requests meet
 ===================
 
-=================================================== =======================================================
+=================================================== ==========================================================================
 case                                                outcome
-=================================================== =======================================================
+=================================================== ==========================================================================
 AXI4 read and write of one address in progress      order free
 Host write to a waveform bank during playback        SLVERR when the bank is active or pending, else done
 Two inserts with equal time and thread               released in insertion order
@@ -727,10 +728,10 @@ Share write in the last cycle of a window            takes effect at the next bo
 Event in the cycle a ``wait`` is examined            counted; the ``wait`` completes in that or the next cycle
 Fault clear during a pulse                           unmute at the first word with both slots idle
 ``RUN`` while threads run                            only IDLE, HALTED or FAULTED enabled threads start
-Bank select during a pulse                           swap at the first word with both slots idle
+Bank select during a pulse                           swap at the first word with both slots idle and no start in the next two words
 Weight write during a window                         SLVERR
 Instruction write while running                      SLVERR
-=================================================== =======================================================
+=================================================== ==========================================================================
 
 Feedback latency
 ================

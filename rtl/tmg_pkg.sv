@@ -405,6 +405,9 @@ package tmg_pkg;
   localparam int unsigned LANE_CMD_LEAD = 8;
   localparam int unsigned ENV_PREFETCH_LEAD = 10;
   localparam int unsigned INSERT_DELAY = 2;
+  localparam int unsigned NCO_LAT = 4;
+  localparam int unsigned ENV_LAT = 5;
+  localparam int unsigned MIX_LAT = 2;
 
   // constant helpers
   function automatic logic [TIME_W-1:0] word_of(input logic [TIME_W-1:0] t);

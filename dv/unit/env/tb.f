@@ -1,0 +1,8 @@
+rtl/tmg_pkg.sv
+rtl/tmg_ram_sp.sv
+rtl/tmg_env_recip.sv
+rtl/tmg_env_slot.sv
+rtl/tmg_env_interp.sv
+rtl/tmg_env.sv
+rtl/tmg_env_chk.sv
+dv/unit/env/tb.sv
