@@ -118,7 +118,8 @@ HALTED   4       executed ``halt``
 FAULTED  5       executed an illegal bundle
 ======== ======= ===================================================================
 
-Writing 1 to ``CTRL.RUN`` starts every thread whose ``THREAD_EN`` bit is set
+Writing 1 to ``CTRL.RUN`` starts, within four cycles of the write handshake,
+every thread whose ``THREAD_EN`` bit is set
 and whose state is IDLE, HALTED or FAULTED. A started thread begins at its
 ``THREAD_START`` address with every register reading zero until it is first
 written, T = 0, M = 0, a pending count of zero and no outstanding
@@ -630,7 +631,8 @@ Each beat is judged on its own:
 * a waveform beat to a bank that is active or has a swap pending gets
   SLVERR;
 * a weight beat while the lane has an accepted window that has not ended
-  gets SLVERR;
+  gets SLVERR (a window is accepted when its ``acquire`` leaves the queue,
+  16 cycles before its first word);
 * a burst with ``AxBURST`` other than INCR or ``AxSIZE`` other than 4, or
   an unaligned address, gets SLVERR on every beat.
 
@@ -672,7 +674,8 @@ address      name              type  fields
 0x048        ``THREAD_FAULT``  W1C   [7:0] ILLEGAL, [15:8] EVENT_OVERFLOW
 0x04C        ``MISC_FAULT``    W1C   [0] SHARE_REFUSED, [1] RESULT_OVERFLOW
 0x050        ``IRQ_EN``        RW    [0] lane, [1] readout, [2] thread, [3] misc
-0x054        ``RESULT_LEVEL``  RO    records in the result FIFO
+0x054        ``RESULT_LEVEL``  RO    records in the FIFO, not counting one offered
+                                     on the stream
 0x058        ``RESULT_DROPS``  RO    records dropped, saturating
 0x05C        ``SHARE_SUM``     RO    sum of the accepted shares
 0x100 + 16t  ``THREAD_START``  RW    [11:0] start bundle address of thread t
@@ -690,7 +693,7 @@ cycle after the write handshake.
 A ``THREAD_START`` write of ``IMEM_DEPTH`` or above gets SLVERR. A
 ``THREAD_SHARE`` write above 64, or one that would make the sum of all
 shares exceed 64, gets SLVERR, leaves the table unchanged and sets
-``SHARE_REFUSED``. An accepted share takes effect at the next window
+``SHARE_REFUSED``. A share write refused for its strobes does not set it. An accepted share takes effect at the next window
 boundary. A ``THREAD_START`` or ``THREAD_WAKE`` write takes effect at once,
 the start address at the thread's next start.
 
@@ -704,14 +707,16 @@ Reset and abort
 and fault, loads the timebase with zero, and selects bank 0 on every lane.
 Memory contents are kept.
 
-Writing one to ``CTRL.ABORT`` resets the sequencer alone. In the cycle after
-the write handshake every thread becomes IDLE, and pending counts,
+Writing one to ``CTRL.ABORT`` resets the sequencer alone. It acts in the
+cycle after the write handshake, and ``THREAD_STATE`` reads IDLE for every
+thread from the fourth cycle after the handshake. Pending counts,
 outstanding counts, timers, queues, frames, slots, windows, integrations,
 unsent result records and the scheduler's window restart. Registers,
 memories, the timebase, bank selections, fault bits and the drop count are
 kept. A record already offered on the result stream stays offered until it
-is accepted. Pulses that were playing stop, and the lanes output zero until
-new pulses start. The AXI ports keep working through an abort, and an
+is accepted. Pulses that were playing stop, and every lane outputs zero from
+the sixteenth cycle after the handshake at the latest until new pulses
+start. The AXI ports keep working through an abort, and an
 access in the first cycle after it is served normally.
 
 Where requests meet

@@ -1,0 +1,366 @@
+#!/usr/bin/env python3
+import argparse
+import json
+import os
+import re
+import shlex
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+ENCODER = os.path.join(ROOT, "dv", "encoder", "tmg_asm.py")
+MODEL = os.path.join(ROOT, "dv", "model", "tmg_model.py")
+TB_LIST = os.path.join("dv", "tb", "tb.f")
+DIRECTED = os.path.join(ROOT, "dv", "tb", "tb_directed.svh")
+SHOWN = 8
+ERROR_LINE = re.compile(r"^(ERROR|FATAL)\b|: error:|^%Error|^%Fatal|^Error:", re.IGNORECASE)
+
+REG_STATUS = 0x00C
+REG_LANE_FAULT = 0x040
+REG_RO_FAULT = 0x044
+REG_THREAD_FAULT = 0x048
+REG_MISC_FAULT = 0x04C
+REG_THREAD_STATE = 0x034
+REG_RESULT_DROPS = 0x058
+ACTIVE_STATES = (1, 2, 3)
+
+
+class CaseError(Exception):
+    pass
+
+
+def directed_tests():
+    with open(DIRECTED) as handle:
+        return re.findall(r"^task automatic test_(\w+)\(", handle.read(), re.M)
+
+
+def run(command, log, cwd=ROOT, env=None):
+    with open(log, "w") as handle:
+        handle.write(" ".join(shlex.quote(c) for c in command) + "\n")
+        handle.flush()
+        try:
+            done = subprocess.run(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
+                                  env=env)
+        except FileNotFoundError as error:
+            raise CaseError(f"tool not found: {error.filename}") from None
+    return done.returncode
+
+
+def tail(log, count=25):
+    with open(log, errors="replace") as handle:
+        lines = handle.read().splitlines()
+    return "\n".join(lines[-count:])
+
+
+def params(build):
+    return [f"-GN_OUT={build['n_out']}", f"-GN_RO={build['n_ro']}",
+            f"-GN_THR={build['n_thr']}", f"-GIMEM_DEPTH={build['imem_depth']}"]
+
+
+def team_command(seed):
+    command = os.environ.get("TMG_SIM")
+    if command:
+        return shlex.split(command)
+    # ask the Makefile for the simulator command of the build flow
+    rule = "print-sim: ; @echo $(SIM) $(call SIM_RANDOM_START,$(TOP))"
+    done = subprocess.run(["make", "-s", "--no-print-directory", f"SEED={seed}", f"--eval={rule}",
+                           "print-sim"], cwd=ROOT, capture_output=True, text=True)
+    if done.returncode != 0 or not done.stdout.strip():
+        raise CaseError("cannot get the simulator command from the Makefile")
+    return shlex.split(done.stdout.strip())
+
+
+def file_list(path, seen=None):
+    files = []
+    with open(os.path.join(ROOT, path)) as handle:
+        for line in handle:
+            line = line.split("//")[0].strip()
+            if not line or line.startswith("+"):
+                continue
+            if line.startswith("-f "):
+                files += file_list(line[3:].strip())
+            else:
+                files.append(line)
+    return files
+
+
+def check_sources(tb_list):
+    missing = [f for f in file_list(tb_list) if not os.path.exists(os.path.join(ROOT, f))]
+    if missing:
+        raise CaseError("missing source files: " + ", ".join(missing))
+
+
+def verilator_binary(build, work, tb_list):
+    sources = [os.path.join(ROOT, f) for f in file_list(tb_list)] + [DIRECTED]
+    tag = os.path.splitext(os.path.basename(tb_list))[0]
+    folder = os.path.join(work, f"verilator_{tag}_{build['n_out']}_{build['n_ro']}_{build['n_thr']}")
+    binary = os.path.join(folder, "tb")
+    if os.path.exists(binary):
+        built = os.path.getmtime(binary)
+        if all(os.path.getmtime(s) < built for s in sources):
+            return binary
+    os.makedirs(folder, exist_ok=True)
+    command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
+               "-Wno-style", "--top-module", "tb", "-f", tb_list, "-Mdir", folder, "-o", "tb",
+               "-j", str(min(8, os.cpu_count() or 2))] + params(build)
+    log = os.path.join(folder, "build.log")
+    if run(command, log) != 0 or not os.path.exists(binary):
+        raise CaseError(f"Verilator build failed, see {log}\n{tail(log)}")
+    return binary
+
+
+def simulate(args, build, plusargs, work):
+    log = os.path.join(work, "sim.log")
+    check_sources(args.files)
+    if args.verilator:
+        binary = verilator_binary(build, os.path.join(ROOT, "build", "tb"), args.files)
+        command = [binary, f"+verilator+seed+{args.seed}", "+verilator+rand+reset+2", "+verilator+error+limit+100"] + plusargs
+    else:
+        command = team_command(args.seed) + ["-f", args.files, "--top", "tb"] + params(build) \
+            + plusargs
+    status = run(command, log)
+    with open(log, errors="replace") as handle:
+        text = handle.read()
+    errors = [line for line in text.splitlines() if ERROR_LINE.search(line)]
+    warnings = [line for line in text.splitlines() if line.startswith("WARNING")]
+    return status, errors, warnings, log
+
+
+def write_stimulus(case, expected, stim):
+    os.makedirs(stim, exist_ok=True)
+    with open(os.path.join(stim, "mem.txt"), "w") as handle:
+        for address, data in case["mem_writes"]:
+            handle.write(f"{address:08x} {data}\n")
+    with open(os.path.join(stim, "regs.txt"), "w") as handle:
+        for write in case["regs"]:
+            handle.write(f"{write['addr']:04x} {write['value'] & 0xFFFFFFFF:08x} "
+                         f"{write.get('cycle', -1)}\n")
+    with open(os.path.join(stim, "trig.txt"), "w") as handle:
+        for trigger in case.get("triggers", []):
+            handle.write(f"{trigger['input']} {trigger['cycle']}\n")
+    for r in range(case["build"]["n_ro"]):
+        source = os.path.join(expected, f"adc{r}.hex")
+        if os.path.exists(source):
+            shutil.copy(source, os.path.join(stim, f"adc{r}.hex"))
+
+
+def read_hex(path):
+    with open(path) as handle:
+        return [int(line, 16) for line in handle.read().split()]
+
+
+def compare_dac(case, expected, work):
+    differences = []
+    seen = {}
+    with open(os.path.join(work, "dac_seen.txt")) as handle:
+        for line in handle:
+            lane, time, word = line.split()
+            seen[(int(lane), int(time, 16))] = int(word, 16)
+    for lane in range(case["build"]["n_out"]):
+        path = os.path.join(expected, f"dac{lane}.hex")
+        if not os.path.exists(path):
+            raise CaseError(f"expected file {path} missing")
+        for k, word in enumerate(read_hex(path)):
+            got = seen.get((lane, 8 * k))
+            if got != word:
+                differences.append((8 * k, lane, word, got))
+    differences.sort()
+    return [f"lane {lane}, timebase {time}: expected {word:032x}, seen "
+            + ("nothing" if got is None else f"{got:032x}") for time, lane, word, got in differences]
+
+
+def compare_records(expected, work):
+    want = read_hex(os.path.join(expected, "results.hex"))
+    got = []
+    with open(os.path.join(work, "results_seen.txt")) as handle:
+        for line in handle:
+            got.append(int(line.split()[0], 16))
+    differences = []
+    for k in range(max(len(want), len(got))):
+        a = f"{want[k]:032x}" if k < len(want) else "nothing"
+        b = f"{got[k]:032x}" if k < len(got) else "nothing"
+        if a != b:
+            differences.append(f"record {k}: expected {a}, seen {b}")
+    return differences, want, got
+
+
+def compare_branches(summary, records):
+    differences = []
+    lines = []
+    for branch in summary.get("branches", []):
+        if branch.get("op") != "brr":
+            continue
+        key = (branch["lane"], branch["tone"], branch["m"] & ((1 << 48) - 1))
+        match = [r for r in records
+                 if ((r >> 48) & 0xF, (r >> 52) & 0x7, r & ((1 << 48) - 1)) == key]
+        text = (f"thread {branch['thread']} brr r{branch['lane']}.t{branch['tone']} at M={branch['m']}:"
+                f" bit {branch['bit']}, {'taken' if branch['taken'] else 'not taken'}")
+        if not match:
+            differences.append(text + ", no result record for it")
+        elif any(((r >> 55) & 1) != branch["bit"] for r in match):
+            differences.append(text + ", record carries the other bit")
+        lines.append(text)
+    return differences, lines
+
+
+def compare_faults(case, summary, work):
+    build = case["build"]
+    regs = {}
+    with open(os.path.join(work, "regs_seen.txt")) as handle:
+        for line in handle:
+            address, value, resp = line.split()
+            regs[int(address, 16)] = (int(value, 16), int(resp))
+    differences = []
+    faults = summary["faults"]
+
+    def mask(bits, shift=0):
+        return sum(1 << (b + shift) for b in bits)
+
+    def check(name, address, field_mask, want):
+        value, resp = regs.get(address, (None, None))
+        if resp != 0:
+            differences.append(f"{name}: read response {resp}")
+        elif value & field_mask != want:
+            differences.append(f"{name}: expected {want:08x}, seen {value & field_mask:08x}")
+
+    lanes = (1 << build["n_out"]) - 1
+    ros = (1 << build["n_ro"]) - 1
+    threads = (1 << build["n_thr"]) - 1
+    check("LANE_FAULT", REG_LANE_FAULT, lanes | lanes << 8,
+          mask(faults["lane_late"]) | mask(faults["lane_collision"], 8))
+    check("RO_FAULT", REG_RO_FAULT, ros | ros << 8,
+          mask(faults["ro_late"]) | mask(faults["ro_collision"], 8))
+    illegal = [int(t) for t, names in faults["thread"].items() if "ILLEGAL" in names]
+    overflow = [int(t) for t, names in faults["thread"].items() if "EVENT_OVERFLOW" in names]
+    check("THREAD_FAULT", REG_THREAD_FAULT, threads | threads << 8,
+          mask(illegal) | mask(overflow, 8))
+    check("MISC_FAULT", REG_MISC_FAULT, 0x3, 0)
+    check("RESULT_DROPS", REG_RESULT_DROPS, 0xFFFFFFFF, 0)
+    states = summary["thread_states"]
+    state_mask = sum(0x7 << (4 * t) for t in range(build["n_thr"]))
+    check("THREAD_STATE", REG_THREAD_STATE, state_mask,
+          sum(s << (4 * t) for t, s in enumerate(states[:build["n_thr"]])))
+    running = any(s in ACTIVE_STATES for s in states)
+    check("STATUS.RUNNING", REG_STATUS, 0x1, int(running))
+    return differences
+
+
+def report(title, differences):
+    if not differences:
+        return
+    print(f"{title}: {len(differences)} differences, the first:")
+    for line in differences[:SHOWN]:
+        print("  " + line)
+
+
+def run_case(args):
+    name = os.path.splitext(os.path.basename(args.case))[0]
+    work = os.path.abspath(args.out or os.environ.get("TMG_OUT")
+                           or os.path.join(ROOT, "build", "cases", name))
+    expected = os.path.join(work, "expected")
+    stim = os.path.join(work, "stim")
+    os.makedirs(work, exist_ok=True)
+    case_json = os.path.join(work, "case.json")
+
+    if run([sys.executable, ENCODER, os.path.abspath(args.case), "-o", case_json],
+           os.path.join(work, "encoder.log")) != 0:
+        raise CaseError(f"encoder failed:\n{tail(os.path.join(work, 'encoder.log'))}")
+    if run([sys.executable, MODEL, case_json, "--out", expected],
+           os.path.join(work, "model.log"), cwd=os.path.dirname(MODEL)) != 0:
+        raise CaseError(f"model failed:\n{tail(os.path.join(work, 'model.log'))}")
+    with open(case_json) as handle:
+        case = json.load(handle)
+    with open(os.path.join(expected, "expected.json")) as handle:
+        summary = json.load(handle)
+    if args.build:
+        raise CaseError("a case sets its build with the encoder's build directive")
+    margin = summary.get("min_margin")
+    if margin is not None and margin < 8:
+        print(f"note: the model gives a timing margin of {margin} cycles only")
+    write_stimulus(case, expected, stim)
+
+    plusargs = [f"+stim={stim}", f"+out={work}", f"+cycles={case['cycles']}",
+                f"+stream_seed={args.seed}"]
+    status, errors, warnings, log = simulate(args, case["build"], plusargs, work)
+    for line in warnings:
+        print(line)
+    if not os.path.exists(os.path.join(work, "regs_seen.txt")):
+        raise CaseError(f"simulation ended early (exit {status}), see {log}\n{tail(log)}")
+
+    dac = compare_dac(case, expected, work)
+    records, want, got = compare_records(expected, work)
+    branches, branch_lines = compare_branches(summary, got)
+    faults = compare_faults(case, summary, work)
+    print(f"case {name}: {case['cycles']} cycles, {case['build']['n_out']} output lanes, "
+          f"{len(want)} records expected, {len(got)} seen")
+    for line in branch_lines:
+        print("branch " + line)
+    report("DAC words (lane, timebase, expected, seen)", dac)
+    report("result records", records)
+    report("branch outcomes", branches)
+    report("fault registers", faults)
+    if errors:
+        print(f"testbench errors ({len(errors)}), the first:")
+        for line in errors[:SHOWN]:
+            print("  " + line)
+    failed = bool(dac or records or branches or faults or errors or status != 0)
+    if status != 0:
+        print(f"simulator exit status {status}, see {log}")
+    return not failed
+
+
+def run_directed(args):
+    name = args.directed
+    if name not in directed_tests():
+        raise CaseError(f"unknown directed test {name}; known: {' '.join(directed_tests())}")
+    work = os.path.abspath(args.out or os.environ.get("TMG_OUT")
+                           or os.path.join(ROOT, "build", "tb", "directed", name))
+    os.makedirs(work, exist_ok=True)
+    build = {"n_out": 8, "n_ro": 2, "n_thr": 8, "imem_depth": 4096}
+    if args.build == "small":
+        build = {"n_out": 2, "n_ro": 1, "n_thr": 4, "imem_depth": 1024}
+    status, errors, warnings, log = simulate(args, build, [f"+test={name}",
+                                             f"+stream_seed={args.seed}"], work)
+    with open(log, errors="replace") as handle:
+        passed = any(line.strip() == "PASS" for line in handle)
+    for line in errors[:SHOWN]:
+        print("  " + line)
+    if status != 0 or errors or not passed:
+        print(f"directed test {name} failed (exit {status}), see {log}")
+        return False
+    return True
+
+
+def main(argv):
+    parser = argparse.ArgumentParser(description="run one case or directed test on tmg_top")
+    parser.add_argument("case", nargs="?", help="case file (.tmg)")
+    parser.add_argument("--directed", metavar="NAME", help="run a directed test instead")
+    parser.add_argument("--list", action="store_true", help="list the directed tests")
+    parser.add_argument("--build", choices=("large", "small"),
+                        help="build of a directed test (a case sets its own)")
+    parser.add_argument("--verilator", action="store_true", help="simulate in Verilator")
+    parser.add_argument("--seed", type=int, default=int(os.environ.get("SEED", "1")))
+    parser.add_argument("--out", help="work folder")
+    parser.add_argument("--files", default=TB_LIST,
+                        help="testbench file list, relative to the repository root")
+    args = parser.parse_args(argv)
+    if args.list:
+        print("\n".join(directed_tests()))
+        return 0
+    try:
+        if args.directed:
+            ok = run_directed(args)
+        elif args.case:
+            ok = run_case(args)
+        else:
+            parser.error("name a case file or --directed NAME")
+    except (CaseError, OSError) as error:
+        print(f"FAIL: {error}")
+        return 1
+    print("PASS" if ok else "FAIL")
+    return 0 if ok else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv[1:]))

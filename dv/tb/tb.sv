@@ -1,0 +1,760 @@
+`timescale 1ns / 1ps
+
+module tb
+  import tmg_tb_pkg::*;
+#(
+    parameter int unsigned N_OUT      = 8,
+    parameter int unsigned N_RO       = 2,
+    parameter int unsigned N_THR      = 8,
+    parameter int unsigned IMEM_DEPTH = 4096
+);
+
+  localparam int unsigned ADC_DEPTH = 1 << 17;
+  localparam int unsigned DRAIN_QUIET = 64;
+
+  logic                                clk = 1'b0;
+  logic                                rst_n = 1'b1;
+
+  // register port
+  logic [  LITE_ADDR_W-1:0]            s_axil_awaddr;
+  logic [              2:0]            s_axil_awprot;
+  logic                                s_axil_awvalid;
+  logic                                s_axil_awready;
+  logic [  LITE_DATA_W-1:0]            s_axil_wdata;
+  logic [LITE_DATA_W/8-1:0]            s_axil_wstrb;
+  logic                                s_axil_wvalid;
+  logic                                s_axil_wready;
+  logic [              1:0]            s_axil_bresp;
+  logic                                s_axil_bvalid;
+  logic                                s_axil_bready;
+  logic [  LITE_ADDR_W-1:0]            s_axil_araddr;
+  logic [              2:0]            s_axil_arprot;
+  logic                                s_axil_arvalid;
+  logic                                s_axil_arready;
+  logic [  LITE_DATA_W-1:0]            s_axil_rdata;
+  logic [              1:0]            s_axil_rresp;
+  logic                                s_axil_rvalid;
+  logic                                s_axil_rready;
+
+  // memory port
+  logic [     MEM_ID_W-1:0]            s_axi_awid;
+  logic [   MEM_ADDR_W-1:0]            s_axi_awaddr;
+  logic [              7:0]            s_axi_awlen;
+  logic [              2:0]            s_axi_awsize;
+  logic [              1:0]            s_axi_awburst;
+  logic                                s_axi_awvalid;
+  logic                                s_axi_awready;
+  logic [   MEM_DATA_W-1:0]            s_axi_wdata;
+  logic [ MEM_DATA_W/8-1:0]            s_axi_wstrb;
+  logic                                s_axi_wlast;
+  logic                                s_axi_wvalid;
+  logic                                s_axi_wready;
+  logic [     MEM_ID_W-1:0]            s_axi_bid;
+  logic [              1:0]            s_axi_bresp;
+  logic                                s_axi_bvalid;
+  logic                                s_axi_bready;
+  logic [     MEM_ID_W-1:0]            s_axi_arid;
+  logic [   MEM_ADDR_W-1:0]            s_axi_araddr;
+  logic [              7:0]            s_axi_arlen;
+  logic [              2:0]            s_axi_arsize;
+  logic [              1:0]            s_axi_arburst;
+  logic                                s_axi_arvalid;
+  logic                                s_axi_arready;
+  logic [     MEM_ID_W-1:0]            s_axi_rid;
+  logic [   MEM_DATA_W-1:0]            s_axi_rdata;
+  logic [              1:0]            s_axi_rresp;
+  logic                                s_axi_rlast;
+  logic                                s_axi_rvalid;
+  logic                                s_axi_rready;
+
+  // stream, converters, timing
+  logic [     RECORD_W-1:0]            m_axis_tdata;
+  logic                                m_axis_tlast;
+  logic                                m_axis_tvalid;
+  logic                                m_axis_tready;
+  logic [        N_OUT-1:0][DAC_W-1:0] dac_data_o;
+  logic [         N_RO-1:0][ADC_W-1:0] adc_data_i;
+  logic [       TRIG_W-1:0]            trig_i;
+  logic                                sync_i;
+  logic [   TIMEBASE_W-1:0]            timebase_o;
+  logic                                irq_o;
+
+  tmg_top #(
+      .N_OUT     (N_OUT),
+      .N_RO      (N_RO),
+      .N_THR     (N_THR),
+      .IMEM_DEPTH(IMEM_DEPTH)
+  ) dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awprot (s_axil_awprot),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arprot (s_axil_arprot),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .s_axi_awid    (s_axi_awid),
+      .s_axi_awaddr  (s_axi_awaddr),
+      .s_axi_awlen   (s_axi_awlen),
+      .s_axi_awsize  (s_axi_awsize),
+      .s_axi_awburst (s_axi_awburst),
+      .s_axi_awvalid (s_axi_awvalid),
+      .s_axi_awready (s_axi_awready),
+      .s_axi_wdata   (s_axi_wdata),
+      .s_axi_wstrb   (s_axi_wstrb),
+      .s_axi_wlast   (s_axi_wlast),
+      .s_axi_wvalid  (s_axi_wvalid),
+      .s_axi_wready  (s_axi_wready),
+      .s_axi_bid     (s_axi_bid),
+      .s_axi_bresp   (s_axi_bresp),
+      .s_axi_bvalid  (s_axi_bvalid),
+      .s_axi_bready  (s_axi_bready),
+      .s_axi_arid    (s_axi_arid),
+      .s_axi_araddr  (s_axi_araddr),
+      .s_axi_arlen   (s_axi_arlen),
+      .s_axi_arsize  (s_axi_arsize),
+      .s_axi_arburst (s_axi_arburst),
+      .s_axi_arvalid (s_axi_arvalid),
+      .s_axi_arready (s_axi_arready),
+      .s_axi_rid     (s_axi_rid),
+      .s_axi_rdata   (s_axi_rdata),
+      .s_axi_rresp   (s_axi_rresp),
+      .s_axi_rlast   (s_axi_rlast),
+      .s_axi_rvalid  (s_axi_rvalid),
+      .s_axi_rready  (s_axi_rready),
+      .m_axis_tdata  (m_axis_tdata),
+      .m_axis_tlast  (m_axis_tlast),
+      .m_axis_tvalid (m_axis_tvalid),
+      .m_axis_tready (m_axis_tready),
+      .dac_data_o    (dac_data_o),
+      .adc_data_i    (adc_data_i),
+      .trig_i        (trig_i),
+      .sync_i        (sync_i),
+      .timebase_o    (timebase_o),
+      .irq_o         (irq_o)
+  );
+
+  // 320 MHz
+  always #1.5625 clk = ~clk;
+
+  int errors = 0;
+  longint unsigned cycle = 0;
+  longint unsigned max_cycles = 200000;
+  bit traffic_kill = 1'b0;
+
+  function automatic void fail(string message);
+    errors++;
+    $error("%s", message);
+  endfunction
+
+  task automatic expect_value(string what, logic [31:0] seen, logic [31:0] expected);
+    if (seen !== expected) fail($sformatf("%s: expected %08h, seen %08h", what, expected, seen));
+  endtask
+
+  task automatic expect_resp(string what, logic [1:0] seen, logic [1:0] expected);
+    if (seen !== expected)
+      fail($sformatf("%s: expected response %0d, seen %0d", what, expected, seen));
+  endtask
+
+  // watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > max_cycles) $fatal(1, "watchdog: no end after %0d cycles", max_cycles);
+  end
+
+  // reset quiet check
+  // The first edge is not judged: flops that start from random values see
+  // no falling reset edge if their synchronized reset already starts low.
+  bit   reset_seen = 1'b0;
+  logic rst_sampled_q = 1'b0;
+  always @(negedge rst_n) reset_seen = 1'b1;
+  always @(posedge clk) begin
+    if (reset_seen && cycle > 0 && (!rst_n || !rst_sampled_q)) begin
+      if (s_axil_awready || s_axil_wready || s_axil_bvalid || s_axil_arready || s_axil_rvalid
+          || s_axi_awready || s_axi_wready || s_axi_bvalid || s_axi_arready || s_axi_rvalid
+          || m_axis_tvalid)
+        fail($sformatf(
+             {
+               "ready or valid output high in reset or in the cycle after it (cycle %0d):",
+               " lite %b%b%b%b%b memory %b%b%b%b%b stream %b"
+             },
+             cycle,
+             s_axil_awready,
+             s_axil_wready,
+             s_axil_bvalid,
+             s_axil_arready,
+             s_axil_rvalid,
+             s_axi_awready,
+             s_axi_wready,
+             s_axi_bvalid,
+             s_axi_arready,
+             s_axi_rvalid,
+             m_axis_tvalid
+             ));
+    end
+    rst_sampled_q <= rst_n;
+  end
+
+  // response queues
+  logic [1:0] lite_b_queue[$];
+  logic [LITE_DATA_W+1:0] lite_r_queue[$];
+  logic [MEM_ID_W+1:0] mem_b_queue[$];
+  logic [MEM_ID_W+MEM_DATA_W+3:0] mem_r_queue[$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (s_axil_bvalid && s_axil_bready) lite_b_queue.push_back(s_axil_bresp);
+      if (s_axil_rvalid && s_axil_rready) lite_r_queue.push_back({s_axil_rresp, s_axil_rdata});
+      if (s_axi_bvalid && s_axi_bready) mem_b_queue.push_back({s_axi_bid, s_axi_bresp});
+      if (s_axi_rvalid && s_axi_rready)
+        mem_r_queue.push_back({s_axi_rid, s_axi_rlast, s_axi_rresp, s_axi_rdata});
+    end
+  end
+
+  task automatic idle_ports();
+    s_axil_awaddr <= '0;
+    s_axil_awprot <= '0;
+    s_axil_awvalid <= 1'b0;
+    s_axil_wdata <= '0;
+    s_axil_wstrb <= '0;
+    s_axil_wvalid <= 1'b0;
+    s_axil_bready <= 1'b1;
+    s_axil_araddr <= '0;
+    s_axil_arprot <= '0;
+    s_axil_arvalid <= 1'b0;
+    s_axil_rready <= 1'b1;
+    s_axi_awid <= '0;
+    s_axi_awaddr <= '0;
+    s_axi_awlen <= '0;
+    s_axi_awsize <= '0;
+    s_axi_awburst <= '0;
+    s_axi_awvalid <= 1'b0;
+    s_axi_wdata <= '0;
+    s_axi_wstrb <= '0;
+    s_axi_wlast <= 1'b0;
+    s_axi_wvalid <= 1'b0;
+    s_axi_bready <= 1'b1;
+    s_axi_arid <= '0;
+    s_axi_araddr <= '0;
+    s_axi_arlen <= '0;
+    s_axi_arsize <= '0;
+    s_axi_arburst <= '0;
+    s_axi_arvalid <= 1'b0;
+    s_axi_rready <= 1'b1;
+  endtask
+
+  // rst_n alone; returns just after the first rising edge after release, so
+  // a valid driven by the caller is seen at the second edge
+  task automatic reset_block(int cycles_low = 8);
+    traffic_kill = 1'b1;
+    @(negedge clk);
+    rst_n = 1'b0;
+    idle_ports();
+    repeat (cycles_low) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    @(posedge clk);
+    lite_b_queue.delete();
+    lite_r_queue.delete();
+    mem_b_queue.delete();
+    mem_r_queue.delete();
+    traffic_kill = 1'b0;
+  endtask
+
+  // AXI4-Lite master
+  int lite_write_latency = 0;
+  logic [TIMEBASE_W-1:0] lite_write_time;
+  event lite_write_handshake;
+
+  task automatic lite_write(input logic [15:0] addr, input logic [31:0] data,
+                            output logic [1:0] resp, input logic [3:0] strobe = '1);
+    bit aw_pending = 1'b1;
+    bit w_pending = 1'b1;
+    int waited = 0;
+    resp = 2'bxx;
+    s_axil_awaddr  <= addr;
+    s_axil_awvalid <= 1'b1;
+    s_axil_wdata   <= data;
+    s_axil_wstrb   <= strobe;
+    s_axil_wvalid  <= 1'b1;
+    while (aw_pending || w_pending) begin
+      @(posedge clk);
+      if (traffic_kill) return;
+      if (aw_pending && s_axil_awready) begin
+        aw_pending = 1'b0;
+        s_axil_awvalid <= 1'b0;
+      end
+      if (w_pending && s_axil_wready) begin
+        w_pending = 1'b0;
+        s_axil_wvalid <= 1'b0;
+      end
+      if (aw_pending || w_pending) waited++;
+    end
+    lite_write_latency = waited;
+    lite_write_time = timebase_o;
+    if (addr == REG_CTRL)
+      $display(
+          "CTRL write %08h handshake at timebase %0d (cycle %0d, time %0t)",
+          data,
+          timebase_o,
+          cycle,
+          $time
+      );
+    ->lite_write_handshake;
+    while (lite_b_queue.size() == 0) begin
+      @(posedge clk);
+      if (traffic_kill) return;
+    end
+    resp = lite_b_queue.pop_front();
+  endtask
+
+  task automatic lite_read(input logic [15:0] addr, output logic [31:0] data,
+                           output logic [1:0] resp);
+    logic [LITE_DATA_W+1:0] beat;
+    data = 'x;
+    resp = 2'bxx;
+    s_axil_araddr  <= addr;
+    s_axil_arvalid <= 1'b1;
+    do begin
+      @(posedge clk);
+      if (traffic_kill) return;
+    end while (!s_axil_arready);
+    s_axil_arvalid <= 1'b0;
+    while (lite_r_queue.size() == 0) begin
+      @(posedge clk);
+      if (traffic_kill) return;
+    end
+    beat = lite_r_queue.pop_front();
+    {resp, data} = beat;
+  endtask
+
+  task automatic reg_write(logic [15:0] addr, logic [31:0] data, logic [1:0] expected = OKAY);
+    logic [1:0] resp;
+    lite_write(addr, data, resp);
+    expect_resp($sformatf("register write %03h", addr), resp, expected);
+  endtask
+
+  task automatic reg_read(input logic [15:0] addr, output logic [31:0] data,
+                          input logic [1:0] expected = OKAY);
+    logic [1:0] resp;
+    lite_read(addr, data, resp);
+    expect_resp($sformatf("register read %03h", addr), resp, expected);
+  endtask
+
+  task automatic reg_check(logic [15:0] addr, logic [31:0] expected, logic [31:0] mask = '1);
+    logic [31:0] data;
+    reg_read(addr, data);
+    expect_value($sformatf("register %03h", addr), data & mask, expected & mask);
+  endtask
+
+  // AXI4 master
+  task automatic mem_address(bit write, mem_burst burst);
+    if (write) begin
+      s_axi_awid <= burst.id;
+      s_axi_awaddr <= burst.addr;
+      s_axi_awlen <= 8'(burst.beats() - 1);
+      s_axi_awsize <= burst.size;
+      s_axi_awburst <= burst.kind;
+      s_axi_awvalid <= 1'b1;
+      do begin
+        @(posedge clk);
+        if (traffic_kill) return;
+      end while (!s_axi_awready);
+      s_axi_awvalid <= 1'b0;
+    end else begin
+      s_axi_arid <= burst.id;
+      s_axi_araddr <= burst.addr;
+      s_axi_arlen <= 8'(burst.beats() - 1);
+      s_axi_arsize <= burst.size;
+      s_axi_arburst <= burst.kind;
+      s_axi_arvalid <= 1'b1;
+      do begin
+        @(posedge clk);
+        if (traffic_kill) return;
+      end while (!s_axi_arready);
+      s_axi_arvalid <= 1'b0;
+    end
+  endtask
+
+  task automatic mem_data(mem_burst burst);
+    for (int k = 0; k < burst.beats(); k++) begin
+      s_axi_wdata  <= burst.data[k];
+      s_axi_wstrb  <= burst.strobe[k];
+      s_axi_wlast  <= (k == burst.beats() - 1);
+      s_axi_wvalid <= 1'b1;
+      do begin
+        @(posedge clk);
+        if (traffic_kill) return;
+      end while (!s_axi_wready);
+      // one assignment per signal and step, so the next beat is not lost
+      if (burst.gap > 0 || k == burst.beats() - 1) begin
+        s_axi_wvalid <= 1'b0;
+        s_axi_wlast  <= 1'b0;
+      end
+      repeat (burst.gap) begin
+        @(posedge clk);
+        if (traffic_kill) return;
+      end
+    end
+  endtask
+
+  task automatic mem_write(mem_burst burst);
+    logic [MEM_ID_W+1:0] beat;
+    burst.resp.delete();
+    fork
+      mem_address(1'b1, burst);
+      mem_data(burst);
+    join
+    if (traffic_kill) return;
+    while (mem_b_queue.size() == 0) begin
+      @(posedge clk);
+      if (traffic_kill) return;
+    end
+    beat = mem_b_queue.pop_front();
+    if (beat[MEM_ID_W+1:2] !== burst.id)
+      fail($sformatf("write response id %0h for burst id %0h", beat[MEM_ID_W+1:2], burst.id));
+    burst.resp.push_back(beat[1:0]);
+  endtask
+
+  task automatic mem_read(mem_burst burst);
+    logic [MEM_ID_W+MEM_DATA_W+3:0] beat;
+    burst.resp.delete();
+    mem_address(1'b0, burst);
+    for (int k = 0; k < burst.beats(); k++) begin
+      while (mem_r_queue.size() == 0) begin
+        @(posedge clk);
+        if (traffic_kill) return;
+      end
+      beat = mem_r_queue.pop_front();
+      burst.data[k] = beat[MEM_DATA_W-1:0];
+      burst.resp.push_back(beat[MEM_DATA_W+1:MEM_DATA_W]);
+      if (beat[MEM_DATA_W+2] !== (k == burst.beats() - 1))
+        fail($sformatf("read %08h beat %0d: rlast %b", burst.addr, k, beat[MEM_DATA_W+2]));
+      if (beat[MEM_ID_W+MEM_DATA_W+3:MEM_DATA_W+3] !== burst.id)
+        fail($sformatf("read %08h beat %0d: wrong rid", burst.addr, k));
+    end
+  endtask
+
+  task automatic mem_write_one(logic [31:0] addr, logic [127:0] data, logic [1:0] expected);
+    mem_burst burst = new(addr, 1);
+    burst.data[0] = data;
+    mem_write(burst);
+    expect_resp($sformatf("memory write %08h", addr), burst.resp[0], expected);
+  endtask
+
+  task automatic mem_read_one(input logic [31:0] addr, output logic [127:0] data,
+                              input logic [1:0] expected);
+    mem_burst burst = new(addr, 1);
+    mem_read(burst);
+    data = burst.data[0];
+    expect_resp($sformatf("memory read %08h", addr), burst.resp[0], expected);
+  endtask
+
+  // result stream sink
+  mailbox #(stream_record) stream_box = new();
+  int stream_mode = 0;  // 0 random, 1 never ready, 2 always ready
+  int stream_records = 0;
+  logic [31:0] stream_lfsr = 32'h1;
+  logic stream_hold_q = 1'b0;
+  logic [RECORD_W-1:0] stream_data_q;
+  integer result_fd = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stream_hold_q <= 1'b0;
+    end else begin
+      if (stream_hold_q && (!m_axis_tvalid || m_axis_tdata !== stream_data_q))
+        fail($sformatf("stream record withdrawn or changed before TREADY (cycle %0d)", cycle));
+      if (m_axis_tvalid && m_axis_tlast !== 1'b1) fail("stream record without TLAST");
+      if (m_axis_tvalid && m_axis_tready) begin
+        stream_record record;
+        record = new(m_axis_tdata, timebase_o);
+        void'(stream_box.try_put(record));
+        stream_records++;
+        if (result_fd != 0) $fwrite(result_fd, "%032h %012h\n", m_axis_tdata, timebase_o);
+      end
+      stream_hold_q <= m_axis_tvalid && !m_axis_tready;
+      stream_data_q <= m_axis_tdata;
+    end
+    stream_lfsr <= {
+      stream_lfsr[30:0], stream_lfsr[31] ^ stream_lfsr[21] ^ stream_lfsr[1] ^ stream_lfsr[0]
+    };
+    case (stream_mode)
+      1: m_axis_tready <= 1'b0;
+      2: m_axis_tready <= 1'b1;
+      default: m_axis_tready <= stream_lfsr[1:0] != 2'b00;
+    endcase
+  end
+
+  // ADC model, row n carries the samples of word 8n
+  logic [ADC_W-1:0] adc_memory[2*ADC_DEPTH];
+
+  always_comb begin
+    for (int r = 0; r < N_RO; r++) begin
+      if (timebase_o < TIMEBASE_W'(8 * ADC_DEPTH))
+        adc_data_i[r] = adc_memory[r*ADC_DEPTH+int'(timebase_o>>3)];
+      else adc_data_i[r] = '0;
+    end
+  end
+
+  // DAC model
+  bit dac_arm = 1'b0;
+  bit dac_capture = 1'b0;
+  longint unsigned dac_words = 0;
+  longint unsigned dac_end = 0;
+  integer dac_fd = 0;
+  bit dac_zero_check = 1'b0;
+
+  always @(posedge clk) begin
+    if (dac_arm && timebase_o == '0) begin
+      dac_capture = 1'b1;
+      dac_arm = 1'b0;
+    end
+    if (dac_capture && timebase_o >= TIMEBASE_W'(dac_end)) dac_capture = 1'b0;
+    if (dac_capture) begin
+      for (int lane = 0; lane < N_OUT; lane++)
+      $fwrite(dac_fd, "%0d %012h %032h\n", lane, timebase_o, dac_data_o[lane]);
+      dac_words++;
+    end else if (dac_zero_check && rst_n) begin
+      for (int lane = 0; lane < N_OUT; lane++)
+      if (dac_data_o[lane] !== '0)
+        fail($sformatf(
+             "lane %0d: DAC word %032h before the run (timebase %012h)",
+             lane,
+             dac_data_o[lane],
+             timebase_o
+             ));
+    end
+  end
+
+  task automatic wait_time(longint unsigned value);
+    while (timebase_o != TIMEBASE_W'(value)) @(posedge clk);
+  endtask
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // a write whose handshake falls in the cycle of timebase 8 x target
+  task automatic timed_write(logic [15:0] addr, logic [31:0] data, longint target);
+    logic [1:0] resp;
+    longint start = target - 1 - lite_write_latency;
+    if (start < 0 || timebase_o > TIMEBASE_W'(8 * start)) begin
+      fail($sformatf("timed write %03h for cycle %0d comes too late", addr, target));
+      return;
+    end
+    do @(posedge clk); while (timebase_o != TIMEBASE_W'(8 * start));
+    lite_write(addr, data, resp);
+    expect_resp($sformatf("timed register write %03h", addr), resp, OKAY);
+    if (lite_write_time != TIMEBASE_W'(8 * target))
+      $display(
+          "WARNING: timed write %03h for cycle %0d took its handshake at cycle %0d",
+          addr,
+          target,
+          lite_write_time / 8
+      );
+  endtask
+
+  // case run
+  typedef struct {
+    logic [15:0] addr;
+    logic [31:0] data;
+    longint when;
+  } reg_write_t;
+
+  logic [15:0] status_regs[9] = '{
+      REG_STATUS,
+      REG_LANE_FAULT,
+      REG_RO_FAULT,
+      REG_THREAD_FAULT,
+      REG_MISC_FAULT,
+      REG_THREAD_STATE,
+      REG_RESULT_LEVEL,
+      REG_RESULT_DROPS,
+      REG_BANK_STATUS
+  };
+
+  reg_write_t case_writes[$];
+  reg_write_t case_triggers[$];
+
+  task automatic load_case(string stim, output mem_burst bursts[$]);
+    integer fd;
+    int count;
+    logic [31:0] addr;
+    logic [127:0] data;
+    longint when;
+    mem_burst burst;
+    bursts.delete();
+    fd = $fopen({stim, "/mem.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/mem.txt", stim);
+    while (!$feof(
+        fd
+    )) begin
+      count = $fscanf(fd, "%h %h\n", addr, data);
+      if (count != 2) break;
+      // INCR bursts of up to 16 beats inside one 4 KiB page
+      if (burst != null && addr == burst.addr + 32'(16 * burst.beats()) && burst.beats() < 16
+          && addr[11:0] != 12'h000) begin
+        burst.data.push_back(data);
+        burst.strobe.push_back('1);
+      end else begin
+        burst = new(addr, 1);
+        burst.data[0] = data;
+        burst.id = 4'(bursts.size());
+        bursts.push_back(burst);
+      end
+    end
+    $fclose(fd);
+
+    fd = $fopen({stim, "/regs.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/regs.txt", stim);
+    while (!$feof(
+        fd
+    )) begin
+      reg_write_t write;
+      count = $fscanf(fd, "%h %h %d\n", write.addr, write.data, write.when);
+      if (count != 3) break;
+      case_writes.push_back(write);
+    end
+    $fclose(fd);
+
+    fd = $fopen({stim, "/trig.txt"}, "r");
+    if (fd != 0) begin
+      while (!$feof(
+          fd
+      )) begin
+        reg_write_t trigger;
+        count = $fscanf(fd, "%d %d\n", trigger.data, trigger.when);
+        if (count != 2) break;
+        case_triggers.push_back(trigger);
+      end
+      $fclose(fd);
+    end
+
+    for (int k = 0; k < 2 * ADC_DEPTH; k++) adc_memory[k] = '0;
+    for (int r = 0; r < N_RO; r++) begin
+      string name = $sformatf("%s/adc%0d.hex", stim, r);
+      fd = $fopen(name, "r");
+      if (fd != 0) begin
+        $fclose(fd);
+        $readmemh(name, adc_memory, r * ADC_DEPTH);
+      end
+    end
+    for (int k = 0; k < 2 * ADC_DEPTH; k++) if ($isunknown(adc_memory[k])) adc_memory[k] = '0;
+  endtask
+
+  task automatic drive_triggers();
+    foreach (case_triggers[k]) begin
+      wait_time(8 * (case_triggers[k].when - 1));
+      trig_i[case_triggers[k].data] <= 1'b1;
+      wait_cycles(4);
+      trig_i[case_triggers[k].data] <= 1'b0;
+    end
+  endtask
+
+  task automatic run_case();
+    string stim;
+    string out;
+    longint cycles;
+    mem_burst bursts[$];
+    integer reg_fd;
+    int quiet;
+    if (!$value$plusargs("stim=%s", stim)) $fatal(1, "no +stim=DIR");
+    if (!$value$plusargs("out=%s", out)) out = stim;
+    if (!$value$plusargs("cycles=%d", cycles)) $fatal(1, "no +cycles=N");
+    load_case(stim, bursts);
+    $display("case read: %0d bursts, %0d register writes, %0d cycles", bursts.size(),
+             case_writes.size(), cycles);
+    max_cycles = 40 * bursts.size() + 8 * case_writes.size() + 2 * cycles + 10000;
+
+    dac_fd = $fopen({out, "/dac_seen.txt"}, "w");
+    result_fd = $fopen({out, "/results_seen.txt"}, "w");
+    reset_block();
+    dac_zero_check = 1'b1;
+
+    // memories, then registers in order
+    foreach (bursts[k]) begin
+      mem_write(bursts[k]);
+      if (bursts[k].resp[0] !== OKAY)
+        fail($sformatf("load burst at %08h: response %0d", bursts[k].addr, bursts[k].resp[0]));
+    end
+    $display("memories loaded: %0d bursts (timebase %0d)", bursts.size(), timebase_o);
+    foreach (case_writes[k])
+      if (case_writes[k].when < 0) reg_write(case_writes[k].addr, case_writes[k].data);
+    $display("registers written (timebase %0d)", timebase_o);
+
+    // restart the timebase so that case cycles count from zero
+    reg_write(REG_TB_LOAD_LO, '0);
+    reg_write(REG_TB_LOAD_HI, '0);
+    dac_end = 8 * cycles;
+    dac_arm = 1'b1;
+    reg_write(REG_TB_CTRL, TB_LOAD_NOW);
+    while (!dac_capture) @(posedge clk);
+    dac_zero_check = 1'b0;
+
+    fork
+      drive_triggers();
+    join_none
+    foreach (case_writes[k])
+      if (case_writes[k].when >= 0)
+        timed_write(case_writes[k].addr, case_writes[k].data, case_writes[k].when);
+    while (dac_capture) @(posedge clk);
+
+    // drain the stream, then read the status
+    quiet = 0;
+    while (quiet < DRAIN_QUIET) begin
+      @(posedge clk);
+      quiet = m_axis_tvalid ? 0 : quiet + 1;
+    end
+    reg_fd = $fopen({out, "/regs_seen.txt"}, "w");
+    foreach (status_regs[k]) begin
+      logic [31:0] value;
+      logic [ 1:0] resp;
+      lite_read(status_regs[k], value, resp);
+      $fwrite(reg_fd, "%03h %08h %0d\n", status_regs[k], value, resp);
+    end
+    $fclose(reg_fd);
+    $fclose(dac_fd);
+    $fclose(result_fd);
+    $display("case done: %0d DAC words a lane, %0d records, %0d errors", dac_words, stream_records,
+             errors);
+  endtask
+
+  `include "tb_directed.svh"
+
+  initial begin
+    string test;
+    int seed;
+    // a falling rst_n before the first edge resets the asynchronous flops
+    #0.1 rst_n = 1'b0;
+    idle_ports();
+    trig_i = '0;
+    sync_i = 1'b0;
+    m_axis_tready = 1'b0;
+    if ($value$plusargs("stream_seed=%d", seed)) stream_lfsr = 32'(seed) | 32'h1;
+    if (!$value$plusargs("test=%s", test)) test = "case";
+    if (test == "case") begin
+      run_case();
+      $display("testbench checks: %0d errors", errors);
+    end else begin
+      run_directed(test);
+      if (errors == 0) $display("PASS");
+      else $display("FAIL: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

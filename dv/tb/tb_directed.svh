@@ -1,0 +1,549 @@
+// each test is a task test_<name>, run by +test=<name>
+
+bit background_stop = 1'b0;
+
+task automatic load_bundles(int first, bundle_t bundles[$]);
+  foreach (bundles[k]) mem_write_one(IMEM_BASE + 32'(16 * (first + k)), bundles[k], OKAY);
+endtask
+
+task automatic start_threads(logic [31:0] mask);
+  reg_write(REG_THREAD_EN, mask);
+  reg_write(REG_CTRL, CTRL_RUN);
+endtask
+
+task automatic abort_sequencer();
+  reg_write(REG_CTRL, CTRL_ABORT);
+  wait_cycles(2);
+endtask
+
+function automatic logic [127:0] pattern(int seed);
+  return {32'(seed) ^ 32'hA5A5_0000, 32'(seed * 7), 32'(~seed), 32'(seed + 32'h1234)};
+endfunction
+
+task automatic expect_thread_states(logic [31:0] expected);
+  logic [31:0] mask = '0;
+  for (int t = 0; t < N_THR; t++) mask |= 32'h7 << (4 * t);
+  reg_check(REG_THREAD_STATE, expected, mask);
+endtask
+
+// DECERR outside the map and for absent threads and lanes
+task automatic test_axi_decerr();
+  logic [31:0] value;
+  logic [127:0] data;
+  logic [15:0] lite_absent[$];
+  logic [31:0] mem_absent[$];
+  mem_burst burst;
+  lite_absent = '{16'h038, 16'h03C, 16'h060, 16'h0FC, 16'h10C, 16'h204, 16'h7FC, 16'hFFFC};
+  lite_absent.push_back(reg_thread_start(N_THR));
+  lite_absent.push_back(reg_thread_share(N_THR));
+  lite_absent.push_back(reg_thread_wake(N_THR));
+  lite_absent.push_back(reg_ro_shift(N_RO));
+  lite_absent.push_back(reg_disc(N_RO, 0, 0));
+  lite_absent.push_back(reg_disc(N_RO - 1, 7, 3));
+  foreach (lite_absent[k]) begin
+    reg_read(lite_absent[k], value, DECERR);
+    expect_value($sformatf("read of absent register %03h", lite_absent[k]), value, '0);
+    reg_write(lite_absent[k], 32'hFFFF_FFFF, DECERR);
+  end
+
+  mem_absent = '{32'h0030_0000, 32'h000F_FFF0, 32'h0100_0000, 32'hFFFF_FFF0};
+  mem_absent.push_back(IMEM_BASE + 32'(16 * IMEM_DEPTH));
+  mem_absent.push_back(wave_addr(N_OUT, 0, 0));
+  mem_absent.push_back(weight_addr(N_RO, 0));
+  foreach (mem_absent[k]) begin
+    mem_write_one(mem_absent[k], pattern(k), DECERR);
+    mem_read_one(mem_absent[k], data, DECERR);
+    if (data !== '0) fail($sformatf("refused read of %08h returned %032h", mem_absent[k], data));
+  end
+
+  // judged per beat: the last bundle is written, the beat past the end is not
+  burst = new(IMEM_BASE + 32'(16 * (IMEM_DEPTH - 1)), 2);
+  burst.data[0] = pattern(100);
+  burst.data[1] = pattern(101);
+  mem_write(burst);
+  expect_resp("burst across the end of the instruction memory", burst.resp[0], DECERR);
+  burst = new(IMEM_BASE + 32'(16 * (IMEM_DEPTH - 1)), 2);
+  mem_read(burst);
+  expect_resp("read beat 0 across the end", burst.resp[0], OKAY);
+  expect_resp("read beat 1 across the end", burst.resp[1], DECERR);
+  if (burst.data[0] !== pattern(100)) fail("last bundle not written by a burst that ran past it");
+  if (burst.data[1] !== '0) fail("refused read beat past the end is not zero");
+endtask
+
+// SLVERR for strobes, read-only registers, bad bursts and range
+task automatic test_axi_slverr();
+  logic [31:0] value;
+  logic [1:0] resp;
+  logic [127:0] data;
+  logic [15:0] read_only[$];
+  mem_burst burst;
+  int log_depth = $clog2(IMEM_DEPTH);
+
+  reg_check(REG_ID, ID_VALUE);
+  reg_check(REG_BUILD, 32'(N_OUT | (N_RO << 4) | (N_THR << 8) | (log_depth << 12)));
+  read_only = '{
+      REG_ID,
+      REG_BUILD,
+      REG_STATUS,
+      REG_TB_NOW_LO,
+      REG_TB_NOW_HI,
+      REG_BANK_STATUS,
+      REG_THREAD_STATE,
+      REG_RESULT_LEVEL,
+      REG_RESULT_DROPS,
+      REG_SHARE_SUM
+  };
+  foreach (read_only[k]) reg_write(read_only[k], 32'hFFFF_FFFF, SLVERR);
+  reg_check(REG_ID, ID_VALUE);
+  reg_check(REG_SHARE_SUM, '0);
+  reg_check(REG_CTRL, '0);
+  reg_check(REG_TB_CTRL, '0);
+
+  // partial strobes change nothing
+  reg_write(REG_LANE_EN, 32'h1);
+  for (int strobe = 0; strobe < 15; strobe++) begin
+    lite_write(REG_LANE_EN, 32'h0, resp, 4'(strobe));
+    expect_resp($sformatf("LANE_EN write with strobe %04b", strobe), resp, SLVERR);
+  end
+  reg_check(REG_LANE_EN, 32'h1);
+  lite_write(REG_CTRL, CTRL_RUN, resp, 4'b0001);
+  expect_resp("CTRL with a partial strobe", resp, SLVERR);
+  reg_check(REG_STATUS, '0, 32'h1);
+
+  // start address range
+  reg_write(reg_thread_start(0), 32'(IMEM_DEPTH - 1));
+  reg_write(reg_thread_start(0), 32'(IMEM_DEPTH), SLVERR);
+  reg_write(reg_thread_start(0), 32'hFFF, (IMEM_DEPTH > 32'hFFF) ? OKAY : SLVERR);
+  reg_check(reg_thread_start(0), 32'(IMEM_DEPTH - 1));
+
+  // memory beats with partial strobes
+  burst = new(IMEM_BASE + 32'h100, 3);
+  for (int k = 0; k < 3; k++) burst.data[k] = pattern(k + 1);
+  mem_write(burst);
+  expect_resp("full burst", burst.resp[0], OKAY);
+  burst = new(IMEM_BASE + 32'h100, 3);
+  for (int k = 0; k < 3; k++) burst.data[k] = pattern(k + 10);
+  burst.strobe[1] = 16'h7FFF;
+  mem_write(burst);
+  expect_resp("burst with one partial beat", burst.resp[0], SLVERR);
+  burst = new(IMEM_BASE + 32'h100, 3);
+  mem_read(burst);
+  foreach (burst.resp[k]) expect_resp($sformatf("read back beat %0d", k), burst.resp[k], OKAY);
+  if (burst.data[0] !== pattern(
+          10
+      ) || burst.data[1] !== pattern(
+          2
+      ) || burst.data[2] !== pattern(
+          12
+      ))
+    fail("partial-strobe beat written, or a full beat of the burst lost");
+
+  // bad bursts: every beat refused, nothing written
+  for (int kind = 0; kind < 4; kind++) begin
+    burst = new(IMEM_BASE + 32'h200, 2);
+    for (int k = 0; k < 2; k++) burst.data[k] = pattern(kind * 16 + k);
+    case (kind)
+      0: burst.kind = FIXED;
+      1: burst.kind = WRAP;
+      2: burst.size = 3'd3;
+      default: burst.addr = IMEM_BASE + 32'h208;
+    endcase
+    mem_write(burst);
+    expect_resp($sformatf("bad burst %0d write", kind), burst.resp[0], SLVERR);
+    mem_read(burst);
+    foreach (burst.resp[k]) begin
+      expect_resp($sformatf("bad burst %0d read beat %0d", kind, k), burst.resp[k], SLVERR);
+      if (burst.data[k] !== '0) fail($sformatf("bad burst %0d read beat %0d not zero", kind, k));
+    end
+  end
+  burst = new(IMEM_BASE + 32'h200, 2);
+  mem_write(burst);
+  expect_resp("zeroing burst", burst.resp[0], OKAY);
+  for (int kind = 0; kind < 4; kind++) begin
+    burst = new(IMEM_BASE + 32'h200, 2);
+    for (int k = 0; k < 2; k++) burst.data[k] = pattern(kind * 16 + k);
+    case (kind)
+      0: burst.kind = FIXED;
+      1: burst.kind = WRAP;
+      2: burst.size = 3'd3;
+      default: burst.addr = IMEM_BASE + 32'h208;
+    endcase
+    mem_write(burst);
+  end
+  burst = new(IMEM_BASE + 32'h200, 2);
+  mem_read(burst);
+  if (burst.data[0] !== '0 || burst.data[1] !== '0) fail("a bad burst wrote the memory");
+endtask
+
+// refusals that depend on the sequencer, banks and windows
+task automatic test_busy_refusals();
+  logic [127:0] data;
+  bundle_t bundles[$];
+
+  // instruction memory while running
+  bundles = '{jump_to(0)};
+  load_bundles(0, bundles);
+  reg_write(reg_thread_start(0), 0);
+  start_threads(32'h1);
+  wait_cycles(20);
+  reg_check(REG_STATUS, 32'h1, 32'h1);
+  expect_thread_states(ST_RUNNING);
+  mem_write_one(IMEM_BASE + 32'h100, pattern(1), SLVERR);
+  mem_read_one(IMEM_BASE, data, SLVERR);
+  if (data !== '0) fail("instruction read while running returned data");
+  abort_sequencer();
+  reg_check(REG_STATUS, 32'h0, 32'h1);
+  expect_thread_states(ST_IDLE);
+  mem_write_one(IMEM_BASE + 32'h100, pattern(1), OKAY);
+  mem_read_one(IMEM_BASE + 32'h100, data, OKAY);
+  if (data !== pattern(1)) fail("instruction write after abort lost");
+
+  // active bank
+  mem_write_one(wave_addr(0, 0, 0), pattern(2), SLVERR);
+  mem_read_one(wave_addr(0, 0, 0), data, SLVERR);
+  if (data !== '0) fail("read of the active bank returned data");
+  mem_write_one(wave_addr(0, 1, 16), pattern(3), OKAY);
+  mem_read_one(wave_addr(0, 1, 16), data, OKAY);
+  if (data !== pattern(3)) fail("write to the inactive bank lost");
+
+  // pending bank: a long pulse holds the swap
+  bundles = '{
+      time_now(4000),
+      halt_op() | timed_op(TOP_PLAY, 0, 1'b0, 0, play_payload(0, 16384, 0, 16, 65535))
+  };
+  load_bundles(0, bundles);
+  start_threads(32'h1);
+  wait_cycles(700);
+  reg_write(REG_BANK_SEL, 32'h1);
+  wait_cycles(20);
+  reg_check(REG_BANK_STATUS, 32'h0100, 32'h0101);
+  mem_write_one(wave_addr(0, 1, 0), pattern(4), SLVERR);
+  mem_write_one(wave_addr(0, 0, 0), pattern(4), SLVERR);
+  if (N_OUT > 1) mem_write_one(wave_addr(1, 1, 0), pattern(4), OKAY);
+  abort_sequencer();
+  wait_cycles(20);
+  reg_check(REG_BANK_STATUS, 32'h0001, 32'h0101);
+  mem_write_one(wave_addr(0, 0, 0), pattern(5), OKAY);
+  mem_write_one(wave_addr(0, 1, 0), pattern(5), SLVERR);
+
+  // weights during a window
+  mem_write_one(weight_addr(0, 3), pattern(6), OKAY);
+  stream_mode = 2;
+  bundles = '{
+      time_now(4000),
+      halt_op() | timed_op(TOP_ACQUIRE, 8, 1'b0, 0, acquire_payload(8'h01, 0, 1'b1, 1000))
+  };
+  load_bundles(0, bundles);
+  start_threads(32'h1);
+  wait_cycles(740);
+  mem_write_one(weight_addr(0, 3), pattern(7), SLVERR);
+  mem_read_one(weight_addr(0, 3), data, SLVERR);
+  wait_cycles(1200);
+  mem_read_one(weight_addr(0, 3), data, OKAY);
+  if (data !== pattern(6)) fail("weights changed by a refused write");
+  mem_write_one(weight_addr(0, 3), pattern(7), OKAY);
+  if (N_RO > 1) mem_write_one(weight_addr(1, 3), pattern(7), OKAY);
+endtask
+
+// the share table sum check
+task automatic test_share_sum();
+  logic [1:0] resp;
+  reg_write(reg_thread_share(0), 32);
+  reg_write(reg_thread_share(1), 32);
+  reg_check(REG_SHARE_SUM, 64);
+  reg_check(REG_MISC_FAULT, 0, 32'h1);
+  reg_write(reg_thread_share(2), 1, SLVERR);
+  reg_check(reg_thread_share(2), 0);
+  reg_check(REG_SHARE_SUM, 64);
+  reg_check(REG_MISC_FAULT, 32'h1, 32'h1);
+  reg_write(REG_MISC_FAULT, 32'h1);
+  reg_check(REG_MISC_FAULT, 0, 32'h1);
+
+  reg_write(reg_thread_share(0), 65, SLVERR);
+  reg_check(reg_thread_share(0), 32);
+  reg_check(REG_MISC_FAULT, 32'h1, 32'h1);
+  reg_write(REG_MISC_FAULT, 32'h1);
+
+  // replacing a share counts the new value only
+  reg_write(reg_thread_share(0), 31);
+  reg_write(reg_thread_share(2), 1);
+  reg_check(REG_SHARE_SUM, 64);
+  reg_write(reg_thread_share(1), 33, SLVERR);
+  reg_check(reg_thread_share(1), 32);
+  reg_check(REG_SHARE_SUM, 64);
+  reg_write(reg_thread_share(0), 0);
+  reg_write(reg_thread_share(1), 64, SLVERR);
+  reg_write(reg_thread_share(1), 63);
+  reg_check(REG_SHARE_SUM, 64);
+  reg_write(REG_MISC_FAULT, 32'h1);
+
+  // a partial strobe changes nothing, not even the flag
+  lite_write(reg_thread_share(2), 60, resp, 4'b0001);
+  expect_resp("share write with a partial strobe", resp, SLVERR);
+  reg_check(reg_thread_share(2), 1);
+  reg_check(REG_MISC_FAULT, 0, 32'h1);
+
+  // one thread alone at 64
+  reg_write(reg_thread_share(1), 0);
+  reg_write(reg_thread_share(2), 0);
+  reg_write(reg_thread_share(N_THR - 1), 64);
+  reg_check(REG_SHARE_SUM, 64);
+endtask
+
+// rst_n in mid-traffic, then an access in the first cycle
+task automatic test_reset_mid();
+  logic [31:0] value;
+  logic [127:0] data;
+  mem_burst burst;
+  mem_write_one(IMEM_BASE + 32'h40, pattern(9), OKAY);
+  reg_write(REG_LANE_EN, 32'h1);
+  reg_write(reg_thread_share(0), 10);
+  reg_write(REG_IRQ_EN, 32'hF);
+
+  burst = new(wave_addr(0, 1, 0), 16);
+  burst.gap = 3;
+  fork
+    mem_write(burst);
+    begin
+      logic [31:0] status;
+      logic [ 1:0] resp;
+      while (!traffic_kill) lite_read(REG_STATUS, status, resp);
+    end
+  join_none
+  wait_cycles(25);
+  reset_block();
+  fork
+    begin
+      reg_check(REG_ID, ID_VALUE);
+    end
+    begin
+      mem_read_one(IMEM_BASE + 32'h40, data, OKAY);
+      if (data !== pattern(9)) fail("memory contents changed by reset");
+    end
+  join
+  reg_check(REG_LANE_EN, 0);
+  reg_check(reg_thread_share(0), 0);
+  reg_check(REG_SHARE_SUM, 0);
+  reg_check(REG_IRQ_EN, 0);
+  reg_check(REG_BANK_STATUS, 0);
+  reg_read(REG_TB_NOW_LO, value);
+  if (value > 8 * 200) fail($sformatf("timebase %0d shortly after reset", value));
+  reg_check(REG_TB_NOW_HI, 0);
+
+  // the port works after a burst cut by reset
+  burst = new(wave_addr(0, 1, 32), 4);
+  for (int k = 0; k < 4; k++) burst.data[k] = pattern(40 + k);
+  mem_write(burst);
+  expect_resp("burst after reset", burst.resp[0], OKAY);
+  burst = new(wave_addr(0, 1, 32), 4);
+  mem_read(burst);
+  for (int k = 0; k < 4; k++)
+    if (burst.data[k] !== pattern(40 + k)) fail("burst after reset reads back wrong");
+endtask
+
+// CTRL.ABORT in mid-traffic, then an access in the first cycle
+task automatic test_abort_mid();
+  logic [127:0] data;
+  logic [31:0] tb_before;
+  logic [31:0] tb_after;
+  bundle_t bundles[$];
+  longint unsigned abort_time;
+  bit nonzero = 1'b0;
+  mem_burst burst;
+
+  // constant envelope in bank 1, selected while idle
+  for (int row = 0; row < 4; row++) begin
+    burst = new(wave_addr(0, 1, 16 * row), 4);
+    for (int k = 0; k < 4; k++) burst.data[k] = {4{32'h0000_4000}};
+    mem_write(burst);
+    expect_resp("envelope load", burst.resp[0], OKAY);
+  end
+  reg_write(REG_BANK_SEL, 32'h1);
+  wait_cycles(10);
+  reg_check(REG_BANK_STATUS, 32'h1, 32'h0101);
+  reg_write(REG_LANE_EN, 32'h1);
+  reg_write(reg_thread_share(0), 16);
+  bundles = '{
+      time_now(4000),
+      halt_op() | timed_op(TOP_PLAY, 0, 1'b0, 0, play_payload(0, 16384, 0, 16, 65535)),
+      jump_to(2)
+  };
+  load_bundles(0, bundles);
+  reg_write(reg_thread_start(1), 2);
+  start_threads(32'h3);
+  wait_cycles(600);
+  for (int k = 0; k < 20; k++) begin
+    @(posedge clk);
+    if (dac_data_o[0] !== '0) nonzero = 1'b1;
+  end
+  if (!nonzero) fail("lane 0 silent while its pulse should play");
+  reg_read(REG_TB_NOW_LO, tb_before);
+
+  background_stop = 1'b0;
+  fork
+    if (N_OUT > 1) begin
+      while (!background_stop) begin
+        mem_burst load = new(wave_addr(1, 1, 0), 8);
+        load.gap = 1;
+        mem_write(load);
+        if (load.resp[0] !== OKAY) fail("background burst refused");
+      end
+    end
+  join_none
+  wait_cycles(7);
+  fork
+    reg_write(REG_CTRL, CTRL_ABORT);
+    begin
+      @(lite_write_handshake);
+      abort_time = timebase_o;
+      fork
+        reg_check(REG_LANE_EN, 32'h1);
+        begin
+          mem_read_one(IMEM_BASE + 32'h10, data, OKAY);
+          if (data !== bundles[1]) fail("instruction read right after abort");
+        end
+      join
+    end
+  join
+  background_stop = 1'b1;
+  wait fork;
+  expect_thread_states(ST_IDLE);
+
+  while (timebase_o < TIMEBASE_W'(abort_time + 8 * 16)) @(posedge clk);
+  for (int k = 0; k < 200; k++) begin
+    @(posedge clk);
+    if (dac_data_o[0] !== '0) begin
+      fail($sformatf("lane 0 plays after abort: %032h at %012h", dac_data_o[0], timebase_o));
+      break;
+    end
+  end
+  reg_check(REG_STATUS, 0, 32'h1);
+  reg_check(REG_LANE_EN, 32'h1);
+  reg_check(REG_BANK_STATUS, 32'h1, 32'h0101);
+  reg_check(reg_thread_share(0), 16);
+  reg_check(reg_thread_start(1), 2);
+  reg_read(REG_TB_NOW_LO, tb_after);
+  if (tb_after <= tb_before) fail("timebase reset by abort");
+endtask
+
+// timebase load at once and on sync_i
+task automatic test_timebase_load();
+  logic [TIMEBASE_W-1:0] seen[4];
+  logic [TIMEBASE_W-1:0] load;
+  logic [31:0] value;
+
+  load = 48'h00AB_1234_5670;
+  reg_write(REG_TB_LOAD_LO, 32'h1234_5677);
+  reg_write(REG_TB_LOAD_HI, 32'h0000_00AB);
+  reg_check(REG_TB_LOAD_LO, 32'h1234_5677);
+  reg_check(REG_TB_LOAD_HI, 32'h0000_00AB);
+  fork
+    reg_write(REG_TB_CTRL, TB_LOAD_NOW);
+    begin
+      @(lite_write_handshake);
+      for (int k = 0; k < 4; k++) begin
+        @(posedge clk);
+        seen[k] = timebase_o;
+      end
+    end
+  join
+  if (seen[1] !== load || seen[2] !== load + 8 || seen[3] !== load + 16)
+    fail($sformatf(
+         "LOAD_NOW: timebase %012h %012h %012h after the handshake, want %012h second",
+         seen[0],
+         seen[1],
+         seen[2],
+         load
+         ));
+  if (seen[0] === load) fail("LOAD_NOW acted in the first cycle after the handshake");
+  reg_read(REG_TB_NOW_LO, value);
+  reg_check(REG_TB_NOW_HI, 32'h00AB);
+  if (value < load[31:0] || value > load[31:0] + 8 * 100)
+    fail($sformatf("TB_NOW_LO %08h after a load of %012h", value, load));
+
+  // on sync_i
+  load = 48'h0000_0000_1000;
+  reg_write(REG_TB_LOAD_LO, 32'h0000_1000);
+  reg_write(REG_TB_LOAD_HI, 32'h0);
+  reg_write(REG_TB_CTRL, TB_ARM_SYNC);
+  reg_check(REG_STATUS, 32'h2, 32'h2);
+  wait_cycles(10);
+  if (timebase_o[31:0] < 32'h1234_0000) fail("armed block loaded without sync_i");
+  sync_i <= 1'b1;
+  @(posedge clk);
+  sync_i <= 1'b0;
+  @(posedge clk);
+  if (timebase_o !== load) fail($sformatf("ARM_SYNC: timebase %012h after sync_i", timebase_o));
+  @(posedge clk);
+  if (timebase_o !== load + 8) fail("ARM_SYNC: timebase does not count on from the load");
+  reg_check(REG_STATUS, 32'h0, 32'h2);
+
+  // sync_i while not armed, and after disarm
+  wait_cycles(3);
+  sync_i <= 1'b1;
+  @(posedge clk);
+  sync_i <= 1'b0;
+  seen[0] = timebase_o;
+  @(posedge clk);
+  if (timebase_o !== seen[0] + 8) fail("sync_i loaded the timebase while not armed");
+  reg_write(REG_TB_CTRL, TB_ARM_SYNC);
+  reg_check(REG_STATUS, 32'h2, 32'h2);
+  reg_write(REG_TB_CTRL, TB_DISARM);
+  reg_check(REG_STATUS, 32'h0, 32'h2);
+  sync_i <= 1'b1;
+  @(posedge clk);
+  sync_i <= 1'b0;
+  seen[0] = timebase_o;
+  @(posedge clk);
+  if (timebase_o !== seen[0] + 8) fail("sync_i loaded the timebase after DISARM");
+endtask
+
+// an offered record survives an abort while TREADY is low
+task automatic test_stream_abort();
+  bundle_t bundles[$];
+  logic [RECORD_W-1:0] held;
+  stream_record record;
+  int count;
+  stream_mode = 1;
+  bundles = '{
+      time_now(4000),
+      halt_op() | timed_op(TOP_ACQUIRE, 8, 1'b0, 0, acquire_payload(8'hFF, 0, 1'b1, 2))
+  };
+  load_bundles(0, bundles);
+  start_threads(32'h1);
+  while (!m_axis_tvalid) @(posedge clk);
+  wait_cycles(4);
+  held = m_axis_tdata;
+  abort_sequencer();
+  wait_cycles(50);
+  if (!m_axis_tvalid || m_axis_tdata !== held) fail("offered record lost through abort");
+  stream_mode = 2;
+  wait_cycles(300);
+  count = 0;
+  while (stream_box.try_get(
+      record
+  )) begin
+    if (count == 0 && record.data !== held) fail("first record after abort is not the held one");
+    count++;
+  end
+  if (count != 1) fail($sformatf("%0d records after abort, want the held one only", count));
+  if (held[51:48] !== 4'd0 || held[54:52] !== 3'd0 || held[58:56] !== 3'd0 || held[63:59] !== 5'd0)
+    fail($sformatf("held record %032h: lane, tone, thread or zero field wrong", held));
+endtask
+
+task automatic run_directed(string name);
+  max_cycles = 100000;
+  reset_block();
+  stream_mode = 2;
+  case (name)
+    "axi_decerr": test_axi_decerr();
+    "axi_slverr": test_axi_slverr();
+    "busy_refusals": test_busy_refusals();
+    "share_sum": test_share_sum();
+    "reset_mid": test_reset_mid();
+    "abort_mid": test_abort_mid();
+    "timebase_load": test_timebase_load();
+    "stream_abort": test_stream_abort();
+    default: $fatal(1, "unknown test %s", name);
+  endcase
+endtask

@@ -1,0 +1,213 @@
+package tmg_tb_pkg;
+
+  // port widths
+  localparam int unsigned LITE_ADDR_W = 16;
+  localparam int unsigned LITE_DATA_W = 32;
+  localparam int unsigned MEM_ADDR_W = 32;
+  localparam int unsigned MEM_DATA_W = 128;
+  localparam int unsigned MEM_ID_W = 4;
+  localparam int unsigned RECORD_W = 128;
+  localparam int unsigned DAC_W = 128;
+  localparam int unsigned ADC_W = 56;
+  localparam int unsigned TRIG_W = 4;
+  localparam int unsigned TIMEBASE_W = 48;
+
+  // responses
+  localparam logic [1:0] OKAY = 2'd0;
+  localparam logic [1:0] SLVERR = 2'd2;
+  localparam logic [1:0] DECERR = 2'd3;
+
+  // burst types
+  localparam logic [1:0] FIXED = 2'd0;
+  localparam logic [1:0] INCR = 2'd1;
+  localparam logic [1:0] WRAP = 2'd2;
+  localparam logic [2:0] BEAT_SIZE = 3'd4;
+
+  // registers
+  localparam logic [15:0] REG_ID = 16'h000;
+  localparam logic [15:0] REG_BUILD = 16'h004;
+  localparam logic [15:0] REG_CTRL = 16'h008;
+  localparam logic [15:0] REG_STATUS = 16'h00C;
+  localparam logic [15:0] REG_TB_LOAD_LO = 16'h010;
+  localparam logic [15:0] REG_TB_LOAD_HI = 16'h014;
+  localparam logic [15:0] REG_TB_CTRL = 16'h018;
+  localparam logic [15:0] REG_TB_NOW_LO = 16'h01C;
+  localparam logic [15:0] REG_TB_NOW_HI = 16'h020;
+  localparam logic [15:0] REG_THREAD_EN = 16'h024;
+  localparam logic [15:0] REG_LANE_EN = 16'h028;
+  localparam logic [15:0] REG_BANK_SEL = 16'h02C;
+  localparam logic [15:0] REG_BANK_STATUS = 16'h030;
+  localparam logic [15:0] REG_THREAD_STATE = 16'h034;
+  localparam logic [15:0] REG_LANE_FAULT = 16'h040;
+  localparam logic [15:0] REG_RO_FAULT = 16'h044;
+  localparam logic [15:0] REG_THREAD_FAULT = 16'h048;
+  localparam logic [15:0] REG_MISC_FAULT = 16'h04C;
+  localparam logic [15:0] REG_IRQ_EN = 16'h050;
+  localparam logic [15:0] REG_RESULT_LEVEL = 16'h054;
+  localparam logic [15:0] REG_RESULT_DROPS = 16'h058;
+  localparam logic [15:0] REG_SHARE_SUM = 16'h05C;
+  localparam logic [31:0] ID_VALUE = 32'h544D_4701;
+
+  localparam logic [31:0] CTRL_RUN = 32'h1;
+  localparam logic [31:0] CTRL_ABORT = 32'h2;
+  localparam logic [31:0] TB_LOAD_NOW = 32'h1;
+  localparam logic [31:0] TB_ARM_SYNC = 32'h2;
+  localparam logic [31:0] TB_DISARM = 32'h4;
+
+  function automatic logic [15:0] reg_thread_start(int t);
+    return 16'(16'h100 + 16 * t);
+  endfunction
+
+  function automatic logic [15:0] reg_thread_share(int t);
+    return 16'(16'h104 + 16 * t);
+  endfunction
+
+  function automatic logic [15:0] reg_thread_wake(int t);
+    return 16'(16'h108 + 16 * t);
+  endfunction
+
+  function automatic logic [15:0] reg_ro_shift(int r);
+    return 16'(16'h200 + 256 * r);
+  endfunction
+
+  function automatic logic [15:0] reg_disc(int r, int k, int field);
+    return 16'(16'h210 + 256 * r + 16 * k + 4 * field);
+  endfunction
+
+  // memory map
+  localparam logic [31:0] IMEM_BASE = 32'h0000_0000;
+  localparam logic [31:0] WAVE_BASE = 32'h0010_0000;
+  localparam logic [31:0] WEIGHT_BASE = 32'h0020_0000;
+
+  function automatic logic [31:0] wave_addr(int lane, int bank, int point);
+    return WAVE_BASE + 32'(32'h8000 * lane + 32'h4000 * bank + 4 * point);
+  endfunction
+
+  function automatic logic [31:0] weight_addr(int lane, int row);
+    return WEIGHT_BASE + 32'(32'h8000 * lane + 32 * row);
+  endfunction
+
+  // thread states
+  localparam int unsigned ST_IDLE = 0;
+  localparam int unsigned ST_RUNNING = 1;
+  localparam int unsigned ST_WAITING = 2;
+  localparam int unsigned ST_WOKEN = 3;
+  localparam int unsigned ST_HALTED = 4;
+  localparam int unsigned ST_FAULTED = 5;
+
+  // control opcodes
+  localparam int unsigned OP_NOP = 0;
+  localparam int unsigned OP_MOV = 9;
+  localparam int unsigned OP_JMP = 22;
+  localparam int unsigned OP_WAIT = 24;
+  localparam int unsigned OP_TNOW = 25;
+  localparam int unsigned OP_TADD = 26;
+  localparam int unsigned OP_TABS = 28;
+  localparam int unsigned OP_HALT = 30;
+  localparam int unsigned OP_WIDE = 31;
+
+  // timed opcodes
+  localparam int unsigned TOP_NOP = 0;
+  localparam int unsigned TOP_PLAY = 1;
+  localparam int unsigned TOP_FRAME = 2;
+  localparam int unsigned TOP_ACQUIRE = 6;
+
+  typedef logic [127:0] bundle_t;
+
+  function automatic bundle_t control_op(int op, int rd, int rs1, bit imm_sel, logic [31:0] imm);
+    bundle_t word;
+    word = '0;
+    word[127:123] = 5'(op);
+    word[122:119] = 4'(rd);
+    word[118:115] = 4'(rs1);
+    word[114] = imm_sel;
+    word[111:80] = imm;
+    return word;
+  endfunction
+
+  function automatic bundle_t timed_op(int op, int lane, bit base_m, int offset,
+                                       logic [51:0] payload);
+    bundle_t word;
+    word = '0;
+    word[79:76] = 4'(op);
+    word[75:72] = 4'(lane);
+    word[71] = base_m;
+    word[69:52] = 18'(offset);
+    word[51:0] = payload;
+    return word;
+  endfunction
+
+  function automatic bundle_t jump_to(int target);
+    return control_op(OP_JMP, 0, 0, 1'b1, 32'(target) << 16);
+  endfunction
+
+  function automatic bundle_t halt_op();
+    return control_op(OP_HALT, 0, 0, 1'b0, '0);
+  endfunction
+
+  function automatic bundle_t time_now(int offset);
+    return control_op(OP_TNOW, 0, 0, 1'b1, 32'(offset));
+  endfunction
+
+  function automatic logic [51:0] play_payload(int frame, int amplitude, int row, int interp,
+                                               int length);
+    logic [51:0] payload;
+    payload = '0;
+    payload[51:48] = 4'(frame);
+    payload[47:32] = 16'(amplitude);
+    payload[29:22] = 8'(row);
+    payload[21:18] = 4'(interp - 1);
+    payload[15:0] = 16'(length);
+    return payload;
+  endfunction
+
+  function automatic logic [51:0] acquire_payload(int mask, int row, bit no_wake, int length);
+    logic [51:0] payload;
+    payload = '0;
+    payload[51:44] = 8'(mask);
+    payload[43:34] = 10'(row);
+    payload[33] = no_wake;
+    payload[15:0] = 16'(length);
+    return payload;
+  endfunction
+
+  // one AXI4 burst
+  class mem_burst;
+    logic [MEM_ID_W-1:0] id;
+    logic [MEM_ADDR_W-1:0] addr;
+    logic [1:0] kind;
+    logic [2:0] size;
+    logic [MEM_DATA_W-1:0] data[$];
+    logic [MEM_DATA_W/8-1:0] strobe[$];
+    logic [1:0] resp[$];
+    int gap;
+
+    function new(logic [MEM_ADDR_W-1:0] addr, int beats);
+      this.id   = '0;
+      this.addr = addr;
+      this.kind = INCR;
+      this.size = BEAT_SIZE;
+      this.gap  = 0;
+      for (int k = 0; k < beats; k++) begin
+        data.push_back('0);
+        strobe.push_back('1);
+      end
+    endfunction
+
+    function int beats();
+      return data.size();
+    endfunction
+  endclass
+
+  // one result record seen on the stream
+  class stream_record;
+    logic [  RECORD_W-1:0] data;
+    logic [TIMEBASE_W-1:0] time_seen;
+
+    function new(logic [RECORD_W-1:0] data, logic [TIMEBASE_W-1:0] time_seen);
+      this.data = data;
+      this.time_seen = time_seen;
+    endfunction
+  endclass
+
+endpackage
