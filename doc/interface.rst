@@ -118,7 +118,7 @@ HALTED   4       executed ``halt``
 FAULTED  5       executed an illegal bundle
 ======== ======= ===================================================================
 
-Writing 1 to ``CTRL.RUN`` starts, within four cycles of the write handshake,
+Writing 1 to ``CTRL.RUN`` starts, within ten cycles of the write handshake,
 every thread whose ``THREAD_EN`` bit is set
 and whose state is IDLE, HALTED or FAULTED. A started thread begins at its
 ``THREAD_START`` address with every register reading zero until it is first
