@@ -27,9 +27,6 @@ module tmg_env_chk
     input logic             bank_active_q
 );
 
-  localparam int unsigned ENV_LAT = 5;
-  localparam int unsigned SPACING_WORDS = SLOT_SPACING / DAC_SAMPLES;
-
   default clocking cb @(posedge clk);
   endclocking
 
@@ -118,9 +115,11 @@ module tmg_env_chk
     assert property (slot_read[slot] |-> turn_q == 1'(slot));
 
     // own counters agree with the frame unit
+    // the word held by the frame unit in the abort cycle is dropped. disable iff reads the
+    // abort flop after the edge, so that word is left out of the antecedent instead.
     a_active_valid :
     assert property (disable iff (!rst_n || host_seq_abort_i)
-        frame_env_word_i[slot].active |-> ##ENV_LAT |env_mix_valid_o[slot]);
+        frame_env_word_i[slot].active && !host_seq_abort_i |-> ##ENV_LAT |env_mix_valid_o[slot]);
     a_valid_active :
     assert property (|env_mix_valid_o[slot] |-> $past(frame_env_word_i[slot].active, ENV_LAT));
   end

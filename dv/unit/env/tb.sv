@@ -33,9 +33,16 @@ module tb;
     bit     value;
   } sel_event_t;
 
+  typedef struct {
+    longint cycle;
+    int     slot;
+    int     row;
+  } notice_t;
+
   logic clk;
   logic rst_n;
   logic host_seq_abort;
+  logic abort_next;
   slot_word_t [SLOTS-1:0] frame_env_word;
   env_prefetch_t [SLOTS-1:0] frame_env_prefetch;
   logic host_lane_bank_sel;
@@ -68,12 +75,17 @@ module tb;
     forever #5 clk = !clk;
   end
 
+  // abort comes from a flop in the host unit, so it changes just after the edge and not at the
+  // negative edge like the other inputs
+  always @(posedge clk) host_seq_abort <= abort_next;
+
   // model state
   logic [31:0] mem[2][BANK_POINTS];
   pulse_t pulses[$];
   host_op_t host_ops[$];
   sel_event_t sel_events[$];
-  longint abort_cycle;
+  notice_t lost_notices[$];
+  longint abort_cycles[$];
   longint reset_cycle;
   int model_active;
   int model_sel;
@@ -332,6 +344,7 @@ module tb;
   int next_index[SLOTS];
 
   function automatic bit announced(input longint c);
+    foreach (lost_notices[k]) if (lost_notices[k].cycle == c) return 1'b1;
     for (int s = 0; s < SLOTS; s++) begin
       if (next_index[s] < slot_pulses[s].size() &&
           slot_pulses[s][next_index[s]].prefetch_cycle <= c) begin
@@ -354,14 +367,32 @@ module tb;
         frame_env_prefetch[s].env_row = ENV_ROW_W'(slot_pulses[s][next_index[s]].row);
       end
     end
+    foreach (lost_notices[k]) begin
+      if (lost_notices[k].cycle == c) begin
+        frame_env_prefetch[lost_notices[k].slot].valid = 1'b1;
+        frame_env_prefetch[lost_notices[k].slot].slot = 1'(lost_notices[k].slot);
+        frame_env_prefetch[lost_notices[k].slot].env_row = ENV_ROW_W'(lost_notices[k].row);
+      end
+    end
   endtask
+
+  function automatic bit is_abort(input longint c);
+    foreach (abort_cycles[k]) if (abort_cycles[k] == c) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit after_abort(input longint c);
+    foreach (abort_cycles[k]) begin
+      if (c > abort_cycles[k] && c <= abort_cycles[k] + longint'(ENV_LAT)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   function automatic void check_outputs(input longint c);
     longint slot_expect;
     slot_expect = c % HISTORY;
     // words in the pipeline are lost
-    if ((c > abort_cycle && c <= abort_cycle + ENV_LAT) ||
-        (c > reset_cycle && c <= reset_cycle + ENV_LAT)) begin
+    if (after_abort(c) || (c > reset_cycle && c <= reset_cycle + ENV_LAT)) begin
       expect_i[slot_expect] = '0;
       expect_q[slot_expect] = '0;
       expect_valid[slot_expect] = '0;
@@ -468,7 +499,6 @@ module tb;
   function automatic void build_scenario();
     longint t;
     int slot;
-    abort_cycle = -100;
     reset_cycle = -100;
     for (int s = 0; s < SLOTS; s++) begin
       slot_last_start[s] = -1000;
@@ -598,12 +628,39 @@ module tb;
     t   = 8 * now;
     add_pulse(0, t + 3, 900, 40, 0, random_amp(), 2);
     add_pulse(1, t + 6, 700, 41, 4, random_amp(), 3);
-    abort_cycle = now + 30;
-    truncate_at(abort_cycle);
-    now = abort_cycle + 12;
+    abort_cycles.push_back(now + 30);
+    truncate_at(now + 30);
+    now = now + 42;
     t   = 8 * now;
     add_pulse(0, t + 7, 200, 42, 0, random_amp(), 2);
     add_pulse(1, t + 1, 300, 43, 1, random_amp(), 5);
+
+    // abort during a long pulse, as the frame unit sends it: its word register still holds an
+    // active word in the abort cycle, with a start on slot 1 and a notice on slot 0, and is
+    // idle from the next cycle on. host accesses go on through the abort.
+    now = all_idle_cycle() + 20;
+    t   = 8 * now;
+    add_pulse(0, t, 65535, 0, 15, 32'h4000, 2);
+    begin
+      longint  abort_at;
+      notice_t notice;
+      abort_at = now + 130;
+      add_pulse(1, 8 * abort_at + 2, 500, 7, 0, random_amp(), 3);
+      notice.cycle = abort_at;
+      notice.slot  = 0;
+      notice.row   = 9;
+      lost_notices.push_back(notice);
+      for (int k = 0; k < 24; k++) begin
+        add_host(abort_at - 6, 1'(k % 3 != 0), k % 2, $urandom_range(0, BANK_BEATS - 1),
+                 random_beat());
+      end
+      abort_cycles.push_back(abort_at);
+      truncate_at(abort_at + 1);
+      now = abort_at + 3;
+    end
+    t = 8 * now;
+    add_pulse(0, t + 8 * 2 + 5, 400, 60, 3, random_amp(), 2);
+    add_pulse(1, t + 8 * 4, 120, 61, 0, random_amp(), 2);
 
     // reset in mid-pulse with a swap pending, host access in the first cycle after it
     now = all_idle_cycle() + 20;
@@ -629,7 +686,7 @@ module tb;
   // the frame unit stops describing pulses at an abort or reset
   function automatic void truncate_at(input longint c);
     foreach (pulses[k]) begin
-      if (pulses[k].t < 8 * c && pulses[k].t + pulses[k].len > 8 * c) begin
+      if (pulses[k].t < 8 * c && pulse_last(pulses[k]) >= 8 * c) begin
         pulses[k].cut = c;
         slot_last_end[pulses[k].slot] = 8 * c - 1;
       end
@@ -650,7 +707,7 @@ module tb;
     // without +seed the simulator's own fixed seed applies
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     rst_n = 1'b0;
-    host_seq_abort = 1'b0;
+    abort_next = 1'b0;
     frame_env_word = '0;
     frame_env_prefetch = '0;
     host_lane_bank_sel = 1'b0;
@@ -689,7 +746,7 @@ module tb;
     while (cycle < end_cycle + 20 || host_ops.size() > 0 || host_active) begin
       @(negedge clk);
       if (cycle >= ENV_LAT) check_outputs(cycle);
-      host_seq_abort = (cycle == abort_cycle);
+      abort_next = is_abort(cycle + 1);
       if (cycle == reset_cycle) begin
         rst_n = 1'b0;
         model_active = 0;

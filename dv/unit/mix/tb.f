@@ -1,0 +1,3 @@
+rtl/tmg_pkg.sv
+rtl/tmg_mix.sv
+dv/unit/mix/tb.sv
