@@ -25,6 +25,8 @@ module tmg_fetch
     input  redirect_t                exec_fetch_redirect_i
 );
 
+  localparam int unsigned THR_IDX_W = (N_THR > 1) ? $clog2(N_THR) : 1;
+
   localparam int unsigned ROWS = IMEM_DEPTH / 2;
   localparam int unsigned ROW_W = $clog2(ROWS);
   localparam int unsigned ADDR_W = $clog2(IMEM_DEPTH);
@@ -243,7 +245,8 @@ module tmg_fetch
   assign pick_thread = index_of(pick);
   assign pick_pc = pick_tbuf ? tbuf_want_pc[pick_thread] : fetch_pc_q[pick_thread];
   assign issue = |pick && !host_go;
-  assign issue_kept = issue && !flush[pick_thread] && !resp_refetch[pick_thread]
+  assign issue_kept = issue && !flush[pick_thread[THR_IDX_W-1:0]]
+      && !resp_refetch[pick_thread[THR_IDX_W-1:0]]
       && !host_seq_abort_i;
 
   // memory port, the host only while stopped

@@ -52,6 +52,7 @@ module tmg_sched
 );
 
   localparam int unsigned N_QUEUES = N_OUT + N_RO;
+  localparam int unsigned THR_IDX_W = (N_THR > 1) ? $clog2(N_THR) : 1;
   localparam int unsigned QUEUE_W = $clog2(N_QUEUES + 1);
   localparam int unsigned RO_W = (N_RO > 1) ? $clog2(N_RO) : 1;
   localparam int unsigned WIN_W = $clog2(WINDOW);
@@ -248,7 +249,7 @@ module tmg_sched
     end
   end
 
-  assign undo_d1 = d1_valid_q && exec_kill[d1_thread_q];
+  assign undo_d1 = d1_valid_q && exec_kill[d1_thread_q[THR_IDX_W-1:0]];
   assign undo_d2 = d2_valid_q && exec_sched_illegal_i.valid
       && exec_sched_illegal_i.thread == d2_thread_q;
 
@@ -264,7 +265,7 @@ module tmg_sched
       assign queue_free[q] = ro_sched_free_i[q-N_OUT];
     end
 
-    assign take.valid = dispatch && head_queue_valid[grant_thread]
+    assign take.valid = dispatch && head_queue_valid[grant_thread[THR_IDX_W-1:0]]
         && head_queue[grant_thread] == QUEUE_W'(q);
     assign take.thread = grant_thread;
     assign undo_first.valid = undo_d1 && d1_queue_valid_q && d1_queue_q == QUEUE_W'(q);
@@ -293,7 +294,7 @@ module tmg_sched
     ro_drop_t      undo_second;
     thread_pulse_t clear;
 
-    assign take.valid = dispatch && head_acq_valid[grant_thread]
+    assign take.valid = dispatch && head_acq_valid[grant_thread[THR_IDX_W-1:0]]
         && head_acq_lane[grant_thread] == RO_W'(r);
     assign take.thread = grant_thread;
     assign take.tones = head_acq_tones[grant_thread];
@@ -536,9 +537,9 @@ module tmg_sched
   always_ff @(posedge clk) begin
     if (dispatch) begin
       d1_thread_q      <= grant_thread;
-      d1_queue_valid_q <= head_queue_valid[grant_thread];
+      d1_queue_valid_q <= head_queue_valid[grant_thread[THR_IDX_W-1:0]];
       d1_queue_q       <= head_queue[grant_thread];
-      d1_acq_valid_q   <= head_acq_valid[grant_thread];
+      d1_acq_valid_q   <= head_acq_valid[grant_thread[THR_IDX_W-1:0]];
       d1_acq_lane_q    <= head_acq_lane[grant_thread];
       d1_acq_tones_q   <= head_acq_tones[grant_thread];
     end

@@ -11,3 +11,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/tmg_host.sv" -match "*s_axil_arprot*"
 
 // a write burst ends on wlast, so its length is not needed
 lint_off -rule UNUSEDSIGNAL -file "*/tmg_host_mem.sv" -match "*s_axi_awlen*"
+
+// result and drop inputs are sized for the largest build, and a smaller build leaves the upper sources idle
+lint_off -rule UNUSEDSIGNAL -file "*/tmg_sched.sv" -match "*fb_sched_result_i*"
+lint_off -rule UNUSEDSIGNAL -file "*/tmg_sched.sv" -match "*fb_sched_drop_i*"
