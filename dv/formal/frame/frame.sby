@@ -1,0 +1,22 @@
+# closed-form frame phase against a running accumulator at 8-bit frequency, phase and time
+# prove: unbounded by k-induction at depth 4; bmc: bounded, depth 12
+[tasks]
+prove
+bmc
+
+[options]
+prove: mode prove
+prove: depth 4
+bmc: mode bmc
+bmc: depth 12
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -DTMG_FORMAL --top frame_formal tmg_frame_mul.sv frame_formal.sv
+prep -top frame_formal
+
+[files]
+../../../rtl/tmg_frame_mul.sv
+frame_formal.sv

@@ -1,0 +1,10 @@
+rtl/tmg_pkg.sv
+rtl/tmg_frame_mul.sv
+rtl/tmg_frame_slot.sv
+rtl/tmg_frame_window.sv
+rtl/tmg_frame_out.sv
+rtl/tmg_frame_tone.sv
+rtl/tmg_frame.sv
+rtl/tmg_frame_chk.sv
+dv/unit/frame/tb_frame_model.sv
+dv/unit/frame/tb.sv

@@ -1,0 +1,548 @@
+module tb;
+  import tmg_pkg::*;
+  import tb_frame_model_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 40000;
+  localparam int unsigned RANDOM_ENTRIES = 400;
+  localparam logic [TIME_W-1:0] ABORT_AFTER = 48'd22000;
+  localparam int unsigned ABORT_QUIET = 3;
+  localparam logic [TIME_W-1:0] RELEASE_LEAD = TIME_W'(LOOKAHEAD_CYCLES * DAC_SAMPLES);
+  localparam logic [TIME_W-1:0] LATE_AFTER = TIME_W'((LOOKAHEAD_CYCLES - RELEASE_SLACK) *
+                                                     DAC_SAMPLES);
+  localparam logic [TIME_W-1:0] WORD_AHEAD = TIME_W'(LANE_CMD_LEAD * DAC_SAMPLES);
+  localparam logic [TIME_W-1:0] PREFETCH_AHEAD = TIME_W'(ENV_PREFETCH_LEAD * DAC_SAMPLES);
+
+  logic clk;
+  logic rst_n;
+  logic abort;
+  logic [TIME_W-1:0] timebase;
+  // unit 0 is an output lane, unit 1 a readout lane
+  localparam int unsigned UNITS = 2;
+  localparam int unsigned OUT = 0;
+  localparam int unsigned RO = 1;
+
+  tq_release_t [UNITS-1:0][TQ_RELEASE-1:0] release_pair;
+  slot_word_t [SLOTS-1:0] frame_word;
+  slot_word_t [TONES-1:0] tone_word;
+  env_prefetch_t [SLOTS-1:0] frame_prefetch;
+  env_prefetch_t [SLOTS-1:0] tone_prefetch;
+  acq_window_t [UNITS-1:0] frame_window;
+  ro_drop_t [UNITS-1:0] frame_drop;
+  logic [UNITS-1:0] frame_late;
+  logic [UNITS-1:0] frame_collision;
+
+  frame_model model[UNITS];
+  stim_t pending[UNITS][$];
+  int unit;
+  int insert_count;
+  int errors;
+  int late_expected[UNITS];
+  int late_seen[UNITS];
+  int collision_expected[UNITS];
+  int collision_seen[UNITS];
+  int prefetch_seen;
+  int windows_seen;
+  int drops_seen;
+  int words_checked;
+  int quiet_cycles;
+  bit aborted;
+  logic [TIME_W-1:0] last_time;
+  logic [SLOTS-1:0][TIME_W-1:0] start_sent;
+
+  tmg_frame #(
+      .READOUT(1'b0)
+  ) dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .host_seq_abort_i     (abort),
+      .lane_frame_timebase_i(timebase),
+      .tq_frame_release_i   (release_pair[OUT]),
+      .frame_word_o         (frame_word),
+      .frame_env_prefetch_o (frame_prefetch),
+      .frame_ro_window_o    (frame_window[OUT]),
+      .frame_ro_drop_o      (frame_drop[OUT]),
+      .frame_late_o         (frame_late[OUT]),
+      .frame_collision_o    (frame_collision[OUT])
+  );
+
+  tmg_frame #(
+      .READOUT(1'b1)
+  ) dut_readout (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .host_seq_abort_i     (abort),
+      .lane_frame_timebase_i(timebase),
+      .tq_frame_release_i   (release_pair[RO]),
+      .frame_word_o         (tone_word),
+      .frame_env_prefetch_o (tone_prefetch),
+      .frame_ro_window_o    (frame_window[RO]),
+      .frame_ro_drop_o      (frame_drop[RO]),
+      .frame_late_o         (frame_late[RO]),
+      .frame_collision_o    (frame_collision[RO])
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // sorted insert by time, then thread, then insertion
+  function automatic void add(logic [TIME_W-1:0] t, int thread, timed_op_e op, int frame,
+                              logic [TQ_DATA_W-1:0] data, bit force_late = 1'b0);
+    stim_t e;
+    int position;
+    e.time_stamp = t;
+    e.thread = THREAD_W'(thread);
+    e.op = op;
+    e.frame = FRAME_W'(frame);
+    e.data = data;
+    e.force_late = force_late;
+    position = pending[unit].size();
+    for (int i = 0; i < pending[unit].size(); i++) begin
+      if (pending[unit][i].time_stamp > t ||
+          (pending[unit][i].time_stamp == t && pending[unit][i].thread > e.thread)) begin
+        position = i;
+        break;
+      end
+    end
+    pending[unit].insert(position, e);
+    insert_count++;
+    if (t > last_time) last_time = t;
+  endfunction
+
+  function automatic logic [TQ_DATA_W-1:0] frame_data(logic [PHASE_W-1:0] phase,
+                                                      logic [FREQ_W-1:0] freq);
+    tq_frame_t v;
+    v.phase = phase;
+    v.freq  = freq;
+    return TQ_DATA_W'(v);
+  endfunction
+
+  function automatic logic [TQ_DATA_W-1:0] play_data(int amp, int row, int interp_m1, int length);
+    tq_play_t v;
+    v.amp = AMP_W'(amp);
+    v.env_row = ENV_ROW_W'(row);
+    v.interp_m1 = INTERP_W'(interp_m1);
+    v.length = PULSE_LEN_W'(length);
+    return TQ_DATA_W'(v);
+  endfunction
+
+  function automatic logic [TQ_DATA_W-1:0] acq_data(int tones, int length, int row = 0,
+                                                    bit no_wake = 1'b0);
+    tq_acq_t v;
+    v.tones = TONES'(tones);
+    v.no_wake = no_wake;
+    v.weight_row = WEIGHT_ROW_W'(row);
+    v.length = ACQ_LEN_W'(length);
+    return TQ_DATA_W'(v);
+  endfunction
+
+  function automatic logic [FREQ_W-1:0] random40();
+    return {$urandom(), $urandom()};
+  endfunction
+
+  task automatic add_frame(logic [TIME_W-1:0] t, int f, bit force_late = 1'b0);
+    add(t, 0, TOP_FRAME, f, frame_data(random40(), random40()), force_late);
+  endtask
+
+  task automatic add_freq(logic [TIME_W-1:0] t, int f, bit force_late = 1'b0);
+    add(t, 0, TOP_FREQ, f, frame_data('0, random40()), force_late);
+  endtask
+
+  task automatic add_phase(logic [TIME_W-1:0] t, int f, bit force_late = 1'b0);
+    add(t, 0, TOP_PHASE, f, frame_data(random40(), '0), force_late);
+  endtask
+
+  task automatic add_vz(logic [TIME_W-1:0] t, int f, bit force_late = 1'b0);
+    add(t, 0, TOP_VZ, f, frame_data(random40(), '0), force_late);
+  endtask
+
+  task automatic add_play(logic [TIME_W-1:0] t, int f, int length, bit force_late = 1'b0,
+                          int thread = 0);
+    add(t, thread, TOP_PLAY, f, play_data(
+        $urandom_range(65535), $urandom_range(255), $urandom_range(15), length), force_late);
+  endtask
+
+  task automatic add_acquire(logic [TIME_W-1:0] t, int tones, int length, bit force_late = 1'b0,
+                             int thread = 0);
+    add(t, thread, TOP_ACQUIRE, 0, acq_data(
+        tones, length, $urandom_range(1023), 1'($urandom_range(1))), force_late);
+  endtask
+
+  // readout windows, one region each
+  task automatic build_readout();
+    logic [TIME_W-1:0] base;
+    logic [TIME_W-1:0] t;
+    unit = RO;
+
+    // tone frames, back-to-back windows, an overlap and retunes
+    base = 48'd2000;
+    for (int k = 0; k < TONES; k++) add_frame(base - 100 + k, k);
+    add_acquire(base, 8'hff, 4);
+    add_acquire(base + 32, 8'h0f, 3, 1'b0, 2);
+    add_acquire(base + 40, 8'h01, 2, 1'b0, 3);
+    add_vz(base + 35, 3);
+    add_freq(base + 50, 1);
+    add_vz(base + 50, 5);
+    add_phase(base + 70, 2);
+
+    // operations at the window start on both sides of the acquire
+    base = 48'd4000;
+    add(base, 0, TOP_FREQ, 2, frame_data('0, random40()));
+    add_acquire(base, 8'h3c, 6, 1'b0, 1);
+    add(base, 2, TOP_VZ, 3, frame_data(random40(), '0));
+    add(base, 2, TOP_VZ, 3, frame_data(random40(), '0));
+    add(base, 2, TOP_VZ, 3, frame_data(random40(), '0));
+
+    // sample offset ignored, then two dropped acquires in one pair
+    base = 48'd6000;
+    add_acquire(base + 5, 8'h81, 10);
+    add_acquire(base + 16, 8'h02, 2, 1'b0, 4);
+    add_acquire(base + 17, 8'h04, 2, 1'b0, 5);
+    add_acquire(base + 200, 8'h10, 1, 1'b1, 6);
+    add_acquire(base + 400, 8'h20, 1);
+    add_acquire(base + 408, 8'h40, 1);
+
+    // random windows and tone operations
+    t = 48'd9000;
+    for (int i = 0; i < RANDOM_ENTRIES; i++) begin
+      int choice;
+      int f;
+      bit late;
+      t = t + TIME_W'($urandom_range(24));
+      f = $urandom_range(TONES - 1);
+      late = ($urandom_range(39) == 0);
+      choice = $urandom_range(99);
+      if (choice < 25) begin
+        add_acquire(t, 1 + $urandom_range(254), 1 + $urandom_range(15), late, $urandom_range(7));
+      end else if (choice < 40) add_frame(t, f, late);
+      else if (choice < 55) add_freq(t, f, late);
+      else if (choice < 70) add_phase(t, f, late);
+      else add_vz(t, f, late);
+    end
+  endtask
+
+  // directed cases, one region each
+  task automatic build_directed();
+    logic [TIME_W-1:0] base;
+    unit = OUT;
+
+    // closed form, offset 7 start across a word
+    base = 48'd2000;
+    add_frame(base + 3, 1);
+    add_frame(base + 5, 2);
+    add_play(base + 107, 1, 60);
+    add_play(base + 300, 2, 33);
+
+    // pair forwarding: several operations on one frame at one time
+    base = 48'd4000;
+    add_frame(base, 3);
+    add_play(base, 3, 120);
+    add_vz(base, 3);
+    add_freq(base + 1, 3);
+    add_vz(base + 9, 3);
+    add_phase(base + 9, 3);
+    add_freq(base + 17, 3);
+    add_vz(base + 18, 3);
+
+    // end and start in one word on the same slot
+    base = 48'd6000;
+    add_frame(base - 20, 1);
+    add_frame(base - 20, 4);
+    add_play(base, 1, 800);
+    add_play(base + 8, 4, 52);
+    add_play(base + 60, 4, 40);
+    add_play(base + 103, 4, 40);
+
+    // retunes and frequency change mid-pulse
+    base = 48'd8000;
+    add_frame(base - 30, 5);
+    add_play(base, 5, 300);
+    add_vz(base + 77, 5);
+    add_freq(base + 150, 5);
+    add_phase(base + 203, 5);
+    add_frame(base + 251, 5);
+    add_vz(base + 299, 5);
+    add_vz(base + 300, 5);
+
+    // third pulse
+    base = 48'd10000;
+    add_play(base, 1, 200);
+    add_play(base + 40, 2, 200);
+    add_play(base + 80, 3, 20);
+
+    // spacing on the lowest free slot
+    base = 48'd11000;
+    add_play(base, 1, 10);
+    add_play(base + 20, 1, 10);
+    add_play(base + 40, 1, 10);
+
+    // third change in one word
+    base = 48'd12000;
+    add_play(base, 6, 100);
+    add_vz(base + 50, 6);
+    add_vz(base + 51, 6);
+    add_vz(base + 52, 6);
+    add_freq(base + 53, 6);
+
+    // late entries, and a backed-up word
+    base = 48'd14000;
+    add_frame(base, 7);
+    add_play(base + 16, 7, 50, 1'b1);
+    add_freq(base + 24, 7, 1'b1);
+    add_play(base + 100, 7, 50);
+    for (int i = 0; i < 10; i++) begin
+      add_vz(base + 400, 8, 1'b0);
+    end
+    add_play(base + 400, 8, 16, 1'b0, 1);
+
+    // equal times from two threads
+    base = 48'd16000;
+    add_frame(base, 9);
+    add_play(base + 64, 9, 40, 1'b0, 3);
+    add_play(base + 64, 10, 40, 1'b0, 2);
+  endtask
+
+  task automatic build_random();
+    logic [TIME_W-1:0] t;
+    unit = OUT;
+    t = 48'd18000;
+    for (int i = 0; i < RANDOM_ENTRIES; i++) begin
+      int choice;
+      int f;
+      bit late;
+      t = t + TIME_W'($urandom_range(24));
+      f = $urandom_range(3);
+      late = ($urandom_range(39) == 0);
+      choice = $urandom_range(99);
+      if (choice < 40) add_play(t, f, 1 + $urandom_range(119), late, $urandom_range(7));
+      else if (choice < 50) add_frame(t, f, late);
+      else if (choice < 65) add_freq(t, f, late);
+      else if (choice < 75) add_phase(t, f, late);
+      else add_vz(t, f, late);
+    end
+  endtask
+
+  // queue stand-in: up to two releases a cycle, in order, never early
+  task automatic release_cycle(int u);
+    int taken;
+    int index;
+    bit any_late;
+    taken = 0;
+    index = 0;
+    any_late = 1'b0;
+    release_pair[u] = '0;
+    if (abort) return;
+    while (taken < TQ_RELEASE && index < pending[u].size()) begin
+      stim_t e;
+      logic [TIME_W-1:0] word;
+      bit late;
+      e = pending[u][index];
+      word = word_of(e.time_stamp);
+      if (e.force_late && timebase + RELEASE_LEAD < word + 8) begin
+        index++;
+        continue;
+      end
+      if (timebase + RELEASE_LEAD < word) break;
+      late = e.force_late || (timebase + LATE_AFTER > word);
+      if (!late && $urandom_range(3) == 0) break;
+      release_pair[u][taken].valid = 1'b1;
+      release_pair[u][taken].late = late;
+      release_pair[u][taken].entry.time_stamp = e.time_stamp;
+      release_pair[u][taken].entry.thread = e.thread;
+      release_pair[u][taken].entry.op = timed_op_e'(e.op);
+      release_pair[u][taken].entry.frame = e.frame;
+      release_pair[u][taken].entry.data = e.data;
+      void'(model[u].apply(e, late));
+      if (late) any_late = 1'b1;
+      pending[u].delete(index);
+      taken++;
+    end
+    if (any_late) late_expected[u]++;
+    if (taken > 0) quiet_cycles = 0;
+  endtask
+
+  task automatic check_cycle();
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_word_t expected;
+      expected = model[OUT].expect_word(timebase + WORD_AHEAD, s);
+      if (frame_word[s] !== expected) begin
+        errors++;
+        $error("word %0d slot %0d: got %h expected %h", timebase + WORD_AHEAD, s, frame_word[s],
+               expected);
+      end
+      words_checked++;
+      for (int p = 0; p < 2; p++) begin
+        if (frame_word[s].change[p].valid && frame_word[s].change[p].start) begin
+          start_sent[s] = timebase;
+        end
+      end
+      if (frame_prefetch[s].valid) begin
+        prefetch_seen++;
+        if (model[OUT].prefetch[s].size() == 0) begin
+          errors++;
+          $error("slot %0d: unexpected prefetch at %0d", s, timebase);
+        end else begin
+          prefetch_exp_t head;
+          head = model[OUT].prefetch[s].pop_front();
+          if (frame_prefetch[s].env_row !== head.env_row ||
+              timebase + PREFETCH_AHEAD > head.word || timebase <= start_sent[s] &&
+              start_sent[s] != '0) begin
+            errors++;
+            $error("slot %0d: prefetch row %0d at %0d, expected row %0d for word %0d", s,
+                   frame_prefetch[s].env_row, timebase, head.env_row, head.word);
+          end
+        end
+      end
+    end
+    if (tone_prefetch !== '0 || frame_window[OUT] !== '0 || frame_drop[OUT] !== '0) begin
+      errors++;
+      $error("readout outputs of an output lane at %0d", timebase);
+    end
+
+    for (int k = 0; k < TONES; k++) begin
+      slot_word_t expected;
+      expected = model[RO].expect_word(timebase + WORD_AHEAD, k);
+      if (tone_word[k] !== expected) begin
+        errors++;
+        $error("word %0d tone %0d: got %h expected %h", timebase + WORD_AHEAD, k, tone_word[k],
+               expected);
+      end
+      words_checked++;
+    end
+    begin
+      acq_window_t expected;
+      expected = model[RO].expect_notice(timebase + WORD_AHEAD);
+      if (frame_window[RO] !== expected) begin
+        errors++;
+        $error("window at %0d: got %h expected %h", timebase + WORD_AHEAD, frame_window[RO],
+               expected);
+      end
+      if (frame_window[RO].valid) windows_seen++;
+    end
+    if (frame_drop[RO].valid) begin
+      drops_seen++;
+      if (model[RO].drops.size() == 0) begin
+        errors++;
+        $error("unexpected drop at %0d", timebase);
+      end else begin
+        ro_drop_t head;
+        head = model[RO].drops.pop_front();
+        if (frame_drop[RO] !== head) begin
+          errors++;
+          $error("drop at %0d: got %h expected %h", timebase, frame_drop[RO], head);
+        end
+      end
+    end
+
+    for (int u = 0; u < UNITS; u++) begin
+      bit expected;
+      if (frame_late[u]) late_seen[u]++;
+      if (frame_collision[u]) collision_seen[u]++;
+      expected = model[u].expect_collision(timebase + WORD_AHEAD);
+      if (expected) collision_expected[u]++;
+      if (frame_collision[u] !== expected) begin
+        errors++;
+        $error("unit %0d: collision %b at word %0d, expected %b", u, frame_collision[u],
+               timebase + WORD_AHEAD, expected);
+      end
+    end
+  endtask
+
+  initial begin
+    int seed;
+    int cycle;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    model[OUT] = new(1'b0);
+    model[RO] = new(1'b1);
+    insert_count = 0;
+    errors = 0;
+    for (int u = 0; u < UNITS; u++) begin
+      late_expected[u] = 0;
+      late_seen[u] = 0;
+      collision_expected[u] = 0;
+      collision_seen[u] = 0;
+    end
+    prefetch_seen = 0;
+    windows_seen = 0;
+    drops_seen = 0;
+    words_checked = 0;
+    last_time = '0;
+    start_sent = '0;
+    build_directed();
+    build_random();
+    build_readout();
+
+    rst_n = 1'b0;
+    abort = 1'b0;
+    timebase = '0;
+    release_pair = '0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    cycle = 0;
+    quiet_cycles = 0;
+    aborted = 1'b0;
+    while (pending[OUT].size() > 0 || pending[RO].size() > 0 || timebase < last_time + 2048) begin
+      @(negedge clk);
+      cycle++;
+      if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog at cycle %0d", cycle);
+      timebase = TIME_W'(cycle) * DAC_SAMPLES;
+      check_cycle();
+
+      // one abort in mid-traffic; entries already due are lost with the queue
+      abort = 1'b0;
+      if (!aborted && timebase >= ABORT_AFTER && quiet_cycles >= ABORT_QUIET) begin
+        aborted = 1'b1;
+        abort   = 1'b1;
+        for (int u = 0; u < UNITS; u++) begin
+          model[u].abort();
+          for (int i = pending[u].size() - 1; i >= 0; i--) begin
+            if (word_of(pending[u][i].time_stamp) < timebase + 2 * RELEASE_LEAD) begin
+              pending[u].delete(i);
+            end
+          end
+        end
+        start_sent = '0;
+      end
+      quiet_cycles++;
+      release_cycle(OUT);
+      release_cycle(RO);
+    end
+    @(negedge clk);
+    check_cycle();
+
+    for (int u = 0; u < UNITS; u++) begin
+      if (late_seen[u] != late_expected[u]) begin
+        errors++;
+        $error("unit %0d: late pulses %0d, expected %0d", u, late_seen[u], late_expected[u]);
+      end
+      if (collision_seen[u] != collision_expected[u]) begin
+        errors++;
+        $error("unit %0d: collision pulses %0d, expected %0d", u, collision_seen[u],
+               collision_expected[u]);
+      end
+      $display("unit %0d: accepted %0d retunes %0d collisions %0d late cycles %0d", u,
+               model[u].accepted, model[u].retunes, model[u].collisions, late_expected[u]);
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      if (model[OUT].prefetch[s].size() != 0) begin
+        errors++;
+        $error("slot %0d: %0d prefetches missing", s, model[OUT].prefetch[s].size());
+      end
+    end
+    if (model[RO].drops.size() != 0) begin
+      errors++;
+      $error("%0d drops missing", model[RO].drops.size());
+    end
+    if (!aborted) begin
+      errors++;
+      $error("no abort");
+    end
+    $display("entries %0d words %0d prefetches %0d windows %0d drops %0d", insert_count,
+             words_checked, prefetch_seen, windows_seen, drops_seen);
+    if (errors == 0) $display("PASS");
+    else $fatal(1, "%0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,298 @@
+package tb_frame_model_pkg;
+  import tmg_pkg::*;
+
+  localparam int unsigned MAX_CHANNELS = TONES;
+  localparam int unsigned MAX_CHANGES = 2;
+
+  typedef struct packed {
+    logic [TIME_W-1:0]    time_stamp;
+    logic [THREAD_W-1:0]  thread;
+    logic [3:0]           op;
+    logic [FRAME_W-1:0]   frame;
+    logic [TQ_DATA_W-1:0] data;
+    logic                 force_late;
+  } stim_t;
+
+  typedef struct packed {
+    logic [FRAME_W-1:0] frame;
+    logic [TIME_W-1:0]  start;
+    logic [TIME_W-1:0]  stop;
+  } pulse_t;
+
+  typedef struct packed {
+    logic [TIME_W-1:0]    word;
+    logic [ENV_ROW_W-1:0] env_row;
+  } prefetch_exp_t;
+
+  typedef struct packed {
+    logic [TONES-1:0]  tones;
+    logic [TIME_W-1:0] start;
+    logic [TIME_W-1:0] stop;
+  } window_t;
+
+  // reference behaviour of one output lane's frames and slots
+  class frame_model;
+    logic [FREQ_W-1:0] freq[FRAMES];
+    logic [PHASE_W-1:0] phase[FRAMES];
+    logic [TIME_W-1:0] tref[FRAMES];
+    bit readout;
+    int channels;
+    pulse_t pulses[MAX_CHANNELS][$];
+    window_t windows[$];
+    acq_window_t notices[longint unsigned];
+    ro_drop_t drops[$];
+    bit collision_words[longint unsigned];
+    slot_word_t words[longint unsigned];
+    prefetch_exp_t prefetch[MAX_CHANNELS][$];
+    int collisions;
+    int accepted;
+    int retunes;
+
+    function new(bit readout_mode);
+      readout  = readout_mode;
+      channels = readout_mode ? TONES : SLOTS;
+      for (int f = 0; f < FRAMES; f++) begin
+        freq[f]  = '0;
+        phase[f] = '0;
+        tref[f]  = '0;
+      end
+      collisions = 0;
+      accepted = 0;
+      retunes = 0;
+    endfunction
+
+    function automatic logic [PHASE_W-1:0] phi(int f, logic [TIME_W-1:0] s);
+      logic [TIME_W-1:0] delta;
+      logic [FREQ_W+TIME_W-1:0] product;
+      delta   = s - tref[f];
+      product = (FREQ_W + TIME_W)'(freq[f]) * (FREQ_W + TIME_W)'(delta);
+      return phase[f] + product[PHASE_W-1:0];
+    endfunction
+
+    function automatic longint unsigned key(logic [TIME_W-1:0] word, int slot);
+      return longint'(word >> WORD_SHIFT) * MAX_CHANNELS + slot;
+    endfunction
+
+    function automatic int changes_in(logic [TIME_W-1:0] word, int slot);
+      slot_word_t w;
+      if (!words.exists(key(word, slot))) return 0;
+      w = words[key(word, slot)];
+      return int'(w.change[0].valid) + int'(w.change[1].valid);
+    endfunction
+
+    function automatic void add_change(logic [TIME_W-1:0] word, int slot, slot_change_t change);
+      slot_word_t w;
+      int n;
+      n = changes_in(word, slot);
+      w = words.exists(key(word, slot)) ? words[key(word, slot)] : '0;
+      w.change[n] = change;
+      words[key(word, slot)] = w;
+    endfunction
+
+    // sequencer abort: frames, slots, windows and commands restart
+    function automatic void abort();
+      for (int f = 0; f < FRAMES; f++) begin
+        freq[f]  = '0;
+        phase[f] = '0;
+        tref[f]  = '0;
+      end
+      for (int c = 0; c < MAX_CHANNELS; c++) begin
+        pulses[c].delete();
+        prefetch[c].delete();
+      end
+      windows.delete();
+      notices.delete();
+      words.delete();
+      drops.delete();
+      collision_words.delete();
+    endfunction
+
+    // frame of the pulse playing at sample s, or -1
+    function automatic int playing(int slot, logic [TIME_W-1:0] s);
+      if (readout) begin
+        foreach (windows[i]) begin
+          if (windows[i].tones[slot] && windows[i].start <= s && s <= windows[i].stop) begin
+            return slot;
+          end
+        end
+        return -1;
+      end
+      foreach (pulses[slot][i]) begin
+        if (pulses[slot][i].start <= s && s <= pulses[slot][i].stop) begin
+          return int'(pulses[slot][i].frame);
+        end
+      end
+      return -1;
+    endfunction
+
+    // one released entry; returns 1 on a collision
+    function automatic bit apply(stim_t e, bit late);
+      logic [TIME_W-1:0] t;
+      logic [TIME_W-1:0] word;
+      tq_frame_t value;
+      tq_play_t play;
+      int f;
+      bit collision;
+      bit frame_op;
+
+      t = e.time_stamp;
+      word = word_of(t);
+      value = tq_frame_t'(e.data);
+      play = tq_play_t'(e.data[$bits(tq_play_t)-1:0]);
+      f = int'(e.frame);
+      collision = 1'b0;
+      frame_op = 1'b1;
+
+      case (e.op)
+        TOP_FRAME: begin
+          freq[f]  = value.freq;
+          phase[f] = value.phase;
+          tref[f]  = t;
+        end
+        TOP_FREQ: begin
+          phase[f] = phi(f, t);
+          tref[f]  = t;
+          freq[f]  = value.freq;
+        end
+        TOP_PHASE: begin
+          phase[f] = value.phase;
+          tref[f]  = t;
+        end
+        TOP_VZ: begin
+          phase[f] = phase[f] + value.phase;
+        end
+        default: frame_op = 1'b0;
+      endcase
+
+      if (frame_op && !late) begin
+        for (int s = 0; s < channels; s++) begin
+          if (playing(s, t) == f) begin
+            if (changes_in(word, s) == MAX_CHANGES) begin
+              collision = 1'b1;
+            end else begin
+              slot_change_t c;
+              c = '0;
+              c.valid = 1'b1;
+              c.offset = t[OFFSET_W-1:0];
+              c.phase = phi(f, word);
+              c.freq = freq[f];
+              add_change(word, s, c);
+              retunes++;
+            end
+          end
+        end
+      end
+
+      if (readout && e.op == TOP_ACQUIRE) begin
+        tq_acq_t  acq;
+        ro_drop_t drop;
+        acq = tq_acq_t'(e.data[$bits(tq_acq_t)-1:0]);
+        drop.valid = 1'b1;
+        drop.thread = e.thread;
+        drop.tones = acq.tones;
+        if (late) begin
+          drops.push_back(drop);
+        end else if (windows.size() > 0 && word <= windows[$].stop) begin
+          drops.push_back(drop);
+          collision = 1'b1;
+        end else begin
+          window_t w;
+          acq_window_t notice;
+          w.tones = acq.tones;
+          w.start = word;
+          w.stop  = word + (TIME_W'(acq.length) << WORD_SHIFT) - 1;
+          windows.push_back(w);
+          for (int k = 0; k < TONES; k++) begin
+            if (acq.tones[k]) begin
+              slot_change_t c;
+              c = '0;
+              c.valid = 1'b1;
+              c.start = 1'b1;
+              c.phase = phi(k, word);
+              c.freq = freq[k];
+              c.length = acq.length;
+              add_change(word, k, c);
+            end
+          end
+          notice.valid = 1'b1;
+          notice.thread = e.thread;
+          notice.tones = acq.tones;
+          notice.no_wake = acq.no_wake;
+          notice.weight_row = acq.weight_row;
+          notice.length = acq.length;
+          notice.start_word = word;
+          notices[longint'(word>>WORD_SHIFT)] = notice;
+          accepted++;
+        end
+      end
+
+      if (!readout && e.op == TOP_PLAY && !late) begin
+        int chosen;
+        chosen = -1;
+        for (int s = SLOTS - 1; s >= 0; s--) begin
+          if (playing(s, t) < 0) chosen = s;
+        end
+        if (chosen < 0) begin
+          collision = 1'b1;
+        end else if (pulses[chosen].size() > 0 && t - pulses[chosen][$].start < SLOT_SPACING) begin
+          collision = 1'b1;
+        end else if (changes_in(word, chosen) == MAX_CHANGES) begin
+          collision = 1'b1;
+        end else begin
+          slot_change_t c;
+          pulse_t p;
+          prefetch_exp_t pf;
+          c = '0;
+          c.valid = 1'b1;
+          c.start = 1'b1;
+          c.offset = t[OFFSET_W-1:0];
+          c.phase = phi(f, word);
+          c.freq = freq[f];
+          c.amp = play.amp;
+          c.env_row = play.env_row;
+          c.interp_m1 = play.interp_m1;
+          c.length = play.length;
+          add_change(word, chosen, c);
+          p.frame = e.frame;
+          p.start = t;
+          p.stop  = t + TIME_W'(play.length) - 1;
+          pulses[chosen].push_back(p);
+          pf.word = word;
+          pf.env_row = play.env_row;
+          prefetch[chosen].push_back(pf);
+          accepted++;
+        end
+      end
+      if (collision) begin
+        collisions++;
+        collision_words[longint'(word>>WORD_SHIFT)] = 1'b1;
+      end
+      return collision;
+    endfunction
+
+    // expected command of one slot for one word
+    function automatic slot_word_t expect_word(logic [TIME_W-1:0] word, int slot);
+      slot_word_t w;
+      w = words.exists(key(word, slot)) ? words[key(word, slot)] : '0;
+      w.active = 1'b0;
+      if (readout) begin
+        w.active = playing(slot, word) == slot;
+        return w;
+      end
+      foreach (pulses[slot][i]) begin
+        if (pulses[slot][i].start <= word + 7 && pulses[slot][i].stop >= word) w.active = 1'b1;
+      end
+      return w;
+    endfunction
+    function automatic acq_window_t expect_notice(logic [TIME_W-1:0] word);
+      if (notices.exists(longint'(word >> WORD_SHIFT))) begin
+        return notices[longint'(word>>WORD_SHIFT)];
+      end
+      return '0;
+    endfunction
+    function automatic bit expect_collision(logic [TIME_W-1:0] word);
+      return collision_words.exists(longint'(word >> WORD_SHIFT));
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,579 @@
+module tmg_frame
+  import tmg_pkg::*;
+#(
+    parameter bit READOUT = 1'b0,
+    localparam int unsigned CHANNELS = READOUT ? TONES : SLOTS
+) (
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           host_seq_abort_i,
+    input  logic          [    TIME_W-1:0] lane_frame_timebase_i,
+    input  tq_release_t   [TQ_RELEASE-1:0] tq_frame_release_i,
+    output slot_word_t    [  CHANNELS-1:0] frame_word_o,
+    output env_prefetch_t [     SLOTS-1:0] frame_env_prefetch_o,
+    output acq_window_t                    frame_ro_window_o,
+    output ro_drop_t                       frame_ro_drop_o,
+    output logic                           frame_late_o,
+    output logic                           frame_collision_o
+);
+
+  localparam int unsigned NUM_FRAMES = READOUT ? TONES : FRAMES;
+  localparam int unsigned FRAME_IDX_W = $clog2(NUM_FRAMES);
+  localparam int unsigned PAIR = TQ_RELEASE;
+  localparam int unsigned PLAY_W = $bits(tq_play_t);
+  localparam int unsigned ACQ_W = $bits(tq_acq_t);
+  localparam int unsigned BUF_INDEX_W = 2;
+
+  // timebase offsets of the words read out this cycle
+  localparam int unsigned CMD_AHEAD_SAMPLES = (LANE_CMD_LEAD + 1) * DAC_SAMPLES;
+  localparam logic [TIME_W-1:0] CMD_AHEAD = TIME_W'(CMD_AHEAD_SAMPLES);
+
+  typedef struct packed {
+    logic                   late;
+    logic                   is_play;
+    logic                   is_acquire;
+    logic                   is_frame_op;
+    logic                   is_set;
+    logic                   is_freq;
+    logic                   is_vz;
+    logic [THREAD_W-1:0]    thread;
+    logic [FRAME_IDX_W-1:0] frame;
+    logic [TIME_W-1:0]      time_stamp;
+    logic [TIME_W-1:0]      end_time;
+    tq_play_t               play;
+    tq_acq_t                acq;
+    logic [FREQ_W-1:0]      freq_new;
+    logic [PHASE_W-1:0]     value;
+    logic [PHASE_W-1:0]     tref_new;
+  } front_t;
+
+  // per entry after allocation, phase still to come
+  typedef struct packed {
+    logic                   is_play;
+    logic                   is_frame_op;
+    logic                   is_set;
+    logic                   is_freq;
+    logic                   is_vz;
+    logic [FRAME_IDX_W-1:0] frame;
+    logic [OFFSET_W-1:0]    offset;
+    logic [BUF_INDEX_W-1:0] word_index;
+    tq_play_t               play;
+    logic [FREQ_W-1:0]      freq_new;
+    logic [PHASE_W-1:0]     value;
+    logic [CHANNELS-1:0]    write;
+    logic [CHANNELS-1:0]    position;
+  } side_t;
+
+  logic [TIME_W-1:0] out_word;
+  logic [BUF_INDEX_W-1:0] out_index;
+
+  // front stage
+  logic [NUM_FRAMES-1:0][FREQ_W-1:0] frame_freq_q;
+  logic [NUM_FRAMES-1:0][PHASE_W-1:0] frame_tref_q;
+  logic [PAIR-1:0] front_valid_d;
+  front_t [PAIR-1:0] front_d;
+  logic [PAIR-1:0] front_mul_valid_d;
+  logic [PAIR-1:0][FREQ_W-1:0] front_mul_a_d;
+  logic [PAIR-1:0][PHASE_W-1:0] front_mul_b_d;
+  logic [PAIR-1:0] front_valid_q1;
+  front_t [PAIR-1:0] front_q1;
+  logic [PAIR-1:0] front_mul_valid_q1;
+  logic [PAIR-1:0][FREQ_W-1:0] front_mul_a_q1;
+  logic [PAIR-1:0][PHASE_W-1:0] front_mul_b_q1;
+  logic front_late_q1;
+
+  // allocation
+  logic [PAIR-1:0][CHANNELS-1:0] alloc_write;
+  logic [PAIR-1:0][CHANNELS-1:0] alloc_position;
+  logic [PAIR-1:0] alloc_accept;
+  logic [PAIR-1:0] alloc_collision;
+
+  // collisions travel with the phase pipeline to the word of the offending entry
+  logic [PAIR-1:0] collision_q2;
+  logic [PAIR-1:0] collision_q3;
+  logic [PAIR-1:0] collision_q4;
+  logic [PAIR-1:0][BUF_INDEX_W-1:0] collision_index_q2;
+  logic [PAIR-1:0][BUF_INDEX_W-1:0] collision_index_q3;
+  logic [PAIR-1:0][BUF_INDEX_W-1:0] collision_index_q4;
+
+  // phase pipeline
+  logic [PAIR-1:0] side_valid_d2;
+  side_t [PAIR-1:0] side_d2;
+  logic [PAIR-1:0] side_valid_q2;
+  side_t [PAIR-1:0] side_q2;
+  logic [PAIR-1:0][FREQ_W-1:0] small_d2;
+  logic [PAIR-1:0][FREQ_W-1:0] small_q2;
+  logic [PAIR-1:0] side_valid_q3;
+  side_t [PAIR-1:0] side_q3;
+  logic [PAIR-1:0][FREQ_W-1:0] small_q3;
+  logic [PAIR-1:0][PHASE_W-1:0] mul_product_q3;
+  logic [PAIR-1:0] side_valid_q4;
+  side_t [PAIR-1:0] side_q4;
+  logic [PAIR-1:0][PHASE_W-1:0] sum_x_d4;
+  logic [PAIR-1:0][PHASE_W-1:0] sum_y_d4;
+  logic forward_d4;
+  logic [PAIR-1:0][PHASE_W-1:0] sum_x_q4;
+  logic [PAIR-1:0][PHASE_W-1:0] sum_y_q4;
+  logic forward_q4;
+  logic [PAIR-1:0][PHASE_W-1:0] term_x;
+  logic [PAIR-1:0][PHASE_W-1:0] term_y;
+
+  // commit
+  logic [NUM_FRAMES-1:0][PHASE_W-1:0] frame_phase_q;
+  logic [PAIR-1:0][PHASE_W-1:0] commit_base;
+  logic [PAIR-1:0][PHASE_W-1:0] commit_phase_after;
+  logic [PAIR-1:0][PHASE_W-1:0] commit_phase;
+  slot_change_t [PAIR-1:0] commit_change;
+  slot_change_t [PAIR-1:0][CHANNELS-1:0] commit_channel_change;
+
+  assign out_word  = lane_frame_timebase_i + CMD_AHEAD;
+  assign out_index = out_word[WORD_SHIFT+:BUF_INDEX_W];
+
+  // decode and frequency state, in queue order
+  always_comb begin
+    for (int unsigned k = 0; k < PAIR; k++) begin
+      tq_entry_t entry;
+      tq_frame_t frame_value;
+      logic [FREQ_W-1:0] freq_cur;
+      logic [PHASE_W-1:0] tref_cur;
+      logic [PHASE_W-1:0] word_low;
+
+      entry = tq_frame_release_i[k].entry;
+      frame_value = tq_frame_t'(entry.data);
+      word_low = {entry.time_stamp[PHASE_W-1:WORD_SHIFT], {WORD_SHIFT{1'b0}}};
+
+      front_valid_d[k] = tq_frame_release_i[k].valid;
+      front_d[k] = '0;
+      front_d[k].late = tq_frame_release_i[k].late;
+      front_d[k].is_play = !READOUT && (entry.op == TOP_PLAY);
+      front_d[k].is_acquire = READOUT && (entry.op == TOP_ACQUIRE);
+      front_d[k].is_set = (entry.op == TOP_FRAME) || (entry.op == TOP_PHASE);
+      front_d[k].is_freq = entry.op == TOP_FREQ;
+      front_d[k].is_vz = entry.op == TOP_VZ;
+      front_d[k].is_frame_op = front_d[k].is_set || front_d[k].is_freq || front_d[k].is_vz;
+      front_d[k].thread = entry.thread;
+      front_d[k].frame = entry.frame[FRAME_IDX_W-1:0];
+      front_d[k].time_stamp = entry.time_stamp;
+      front_d[k].play = tq_play_t'(entry.data[PLAY_W-1:0]);
+      front_d[k].acq = tq_acq_t'(entry.data[ACQ_W-1:0]);
+      if (front_d[k].is_acquire) begin
+        front_d[k].end_time =
+            word_of(entry.time_stamp) + (TIME_W'(front_d[k].acq.length) << WORD_SHIFT) - TIME_W'(1);
+      end else begin
+        front_d[k].end_time = entry.time_stamp + TIME_W'(front_d[k].play.length) - TIME_W'(1);
+      end
+      front_d[k].value = frame_value.phase;
+
+      freq_cur = frame_freq_q[front_d[k].frame];
+      tref_cur = frame_tref_q[front_d[k].frame];
+      if (k > 0) begin
+        for (int unsigned older = 0; older < k; older++) begin
+          if (front_valid_d[older] && front_d[older].is_frame_op &&
+              front_d[older].frame == front_d[k].frame) begin
+            freq_cur = front_d[older].freq_new;
+            tref_cur = front_d[older].tref_new;
+          end
+        end
+      end
+
+      front_d[k].freq_new = (entry.op == TOP_FRAME || front_d[k].is_freq) ?
+          frame_value.freq : freq_cur;
+      front_d[k].tref_new = front_d[k].is_set || front_d[k].is_freq ?
+          entry.time_stamp[PHASE_W-1:0] : tref_cur;
+
+      // closed form: starts and vz retunes at the word, freq at its own sample
+      front_mul_valid_d[k] = front_valid_d[k] &&
+          ((front_d[k].is_play && !front_d[k].late) || front_d[k].is_vz || front_d[k].is_freq);
+      front_mul_a_d[k] = freq_cur;
+      front_mul_b_d[k] = (front_d[k].is_freq ? entry.time_stamp[PHASE_W-1:0] : word_low) - tref_cur;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_freq_q <= '0;
+      frame_tref_q <= '0;
+    end else if (host_seq_abort_i) begin
+      frame_freq_q <= '0;
+      frame_tref_q <= '0;
+    end else begin
+      for (int unsigned k = 0; k < PAIR; k++) begin
+        if (front_valid_d[k] && front_d[k].is_frame_op) begin
+          frame_freq_q[front_d[k].frame] <= front_d[k].freq_new;
+          frame_tref_q[front_d[k].frame] <= front_d[k].tref_new;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      front_late_q1 <= 1'b0;
+      front_mul_valid_q1 <= '0;
+      front_valid_q1 <= '0;
+    end else begin
+      front_late_q1 <= 1'b0;
+      for (int unsigned k = 0; k < PAIR; k++) begin
+        front_valid_q1[k] <= front_valid_d[k] && !host_seq_abort_i;
+        front_mul_valid_q1[k] <= front_mul_valid_d[k] && !host_seq_abort_i;
+        if (front_valid_d[k] && front_d[k].late) begin
+          front_late_q1 <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned k = 0; k < PAIR; k++) begin
+      if (front_valid_d[k]) begin
+        front_q1[k] <= front_d[k];
+      end
+      if (front_mul_valid_d[k]) begin
+        front_mul_a_q1[k] <= front_mul_a_d[k];
+        front_mul_b_q1[k] <= front_mul_b_d[k];
+      end
+    end
+  end
+
+  assign frame_late_o = front_late_q1;
+
+  // closed-form products, one per entry of the pair
+  for (genvar k = 0; k < PAIR; k++) begin : g_mul
+    tmg_frame_mul #(
+        .WIDTH(PHASE_W)
+    ) u_mul (
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .frame_mul_valid_i  (front_mul_valid_q1[k]),
+        .frame_mul_a_i      (front_mul_a_q1[k]),
+        .frame_mul_b_i      (front_mul_b_q1[k]),
+        .mul_frame_product_o(mul_product_q3[k])
+    );
+  end
+
+  // slots or tone windows
+  if (READOUT) begin : g_window
+    logic [PAIR-1:0] front_valid;
+    logic [PAIR-1:0] front_late;
+    logic [PAIR-1:0] front_acquire;
+    logic [PAIR-1:0] front_frame_op;
+    logic [PAIR-1:0][TONE_W-1:0] front_tone;
+    logic [PAIR-1:0][THREAD_W-1:0] front_thread;
+    logic [PAIR-1:0][TIME_W-1:0] front_time;
+    logic [PAIR-1:0][TIME_W-1:0] front_end;
+    logic [PAIR-1:0][TONES-1:0] front_tones;
+
+    for (genvar k = 0; k < PAIR; k++) begin : g_entry
+      assign front_valid[k] = front_valid_q1[k];
+      assign front_late[k] = front_q1[k].late;
+      assign front_acquire[k] = front_q1[k].is_acquire;
+      assign front_frame_op[k] = front_q1[k].is_frame_op;
+      assign front_tone[k] = TONE_W'(front_q1[k].frame);
+      assign front_thread[k] = front_q1[k].thread;
+      assign front_time[k] = front_q1[k].time_stamp;
+      assign front_end[k] = front_q1[k].end_time;
+      assign front_tones[k] = front_q1[k].acq.tones;
+    end
+
+    tmg_frame_window u_window (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .host_seq_abort_i  (host_seq_abort_i),
+        .front_valid_i     (front_valid),
+        .front_late_i      (front_late),
+        .front_acquire_i   (front_acquire),
+        .front_frame_op_i  (front_frame_op),
+        .front_tone_i      (front_tone),
+        .front_thread_i    (front_thread),
+        .front_time_i      (front_time),
+        .front_end_i       (front_end),
+        .front_tones_i     (front_tones),
+        .window_write_o    (alloc_write),
+        .window_position_o (alloc_position),
+        .window_accept_o   (alloc_accept),
+        .frame_ro_drop_o   (frame_ro_drop_o),
+        .window_collision_o(alloc_collision)
+    );
+    assign frame_env_prefetch_o = '0;
+  end else begin : g_slot
+    logic [PAIR-1:0] front_valid;
+    logic [PAIR-1:0] front_late;
+    logic [PAIR-1:0] front_play;
+    logic [PAIR-1:0] front_frame_op;
+    logic [PAIR-1:0][FRAME_W-1:0] front_frame;
+    logic [PAIR-1:0][TIME_W-1:0] front_time;
+    logic [PAIR-1:0][TIME_W-1:0] front_end;
+    logic [PAIR-1:0][ENV_ROW_W-1:0] front_env_row;
+
+    for (genvar k = 0; k < PAIR; k++) begin : g_entry
+      assign front_valid[k] = front_valid_q1[k];
+      assign front_late[k] = front_q1[k].late;
+      assign front_play[k] = front_q1[k].is_play;
+      assign front_frame_op[k] = front_q1[k].is_frame_op;
+      assign front_frame[k] = FRAME_W'(front_q1[k].frame);
+      assign front_time[k] = front_q1[k].time_stamp;
+      assign front_end[k] = front_q1[k].end_time;
+      assign front_env_row[k] = front_q1[k].play.env_row;
+    end
+
+    tmg_frame_slot u_slot (
+        .clk                  (clk),
+        .rst_n                (rst_n),
+        .host_seq_abort_i     (host_seq_abort_i),
+        .lane_frame_timebase_i(lane_frame_timebase_i),
+        .front_valid_i        (front_valid),
+        .front_late_i         (front_late),
+        .front_play_i         (front_play),
+        .front_frame_op_i     (front_frame_op),
+        .front_frame_i        (front_frame),
+        .front_time_i         (front_time),
+        .front_end_i          (front_end),
+        .front_env_row_i      (front_env_row),
+        .slot_write_o         (alloc_write),
+        .slot_position_o      (alloc_position),
+        .slot_accept_o        (alloc_accept),
+        .frame_env_prefetch_o (frame_env_prefetch_o),
+        .slot_collision_o     (alloc_collision)
+    );
+    assign frame_ro_drop_o = '0;
+  end
+
+  // offset product for retunes at the frame's own sample
+  always_comb begin
+    for (int unsigned k = 0; k < PAIR; k++) begin
+      side_d2[k] = '0;
+      side_valid_d2[k] = front_valid_q1[k] && (front_q1[k].is_frame_op || alloc_accept[k]);
+      side_d2[k].is_play = front_q1[k].is_play;
+      side_d2[k].is_frame_op = front_q1[k].is_frame_op;
+      side_d2[k].is_set = front_q1[k].is_set;
+      side_d2[k].is_freq = front_q1[k].is_freq;
+      side_d2[k].is_vz = front_q1[k].is_vz;
+      side_d2[k].frame = front_q1[k].frame;
+      side_d2[k].offset = front_q1[k].time_stamp[OFFSET_W-1:0];
+      side_d2[k].word_index = front_q1[k].time_stamp[WORD_SHIFT+:BUF_INDEX_W];
+      side_d2[k].play = front_q1[k].play;
+      side_d2[k].freq_new = front_q1[k].freq_new;
+      side_d2[k].value = front_q1[k].value;
+      side_d2[k].write = alloc_write[k];
+      side_d2[k].position = alloc_position[k];
+      small_d2[k] = '0;
+      for (int unsigned bit_index = 0; bit_index < OFFSET_W; bit_index++) begin
+        if (front_q1[k].time_stamp[bit_index]) begin
+          small_d2[k] = small_d2[k] + (front_q1[k].freq_new << bit_index);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      side_valid_q2 <= '0;
+      side_valid_q3 <= '0;
+      side_valid_q4 <= '0;
+      collision_q2  <= '0;
+      collision_q3  <= '0;
+      collision_q4  <= '0;
+    end else begin
+      for (int unsigned k = 0; k < PAIR; k++) begin
+        side_valid_q2[k] <= side_valid_d2[k] && !host_seq_abort_i;
+        side_valid_q3[k] <= side_valid_q2[k] && !host_seq_abort_i;
+        side_valid_q4[k] <= side_valid_q3[k] && !host_seq_abort_i;
+        collision_q2[k]  <= front_valid_q1[k] && alloc_collision[k] && !host_seq_abort_i;
+        collision_q3[k]  <= collision_q2[k] && !host_seq_abort_i;
+        collision_q4[k]  <= collision_q3[k] && !host_seq_abort_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned k = 0; k < PAIR; k++) begin
+      if (front_valid_q1[k] && alloc_collision[k]) begin
+        collision_index_q2[k] <= front_q1[k].time_stamp[WORD_SHIFT+:BUF_INDEX_W];
+      end
+      if (collision_q2[k]) begin
+        collision_index_q3[k] <= collision_index_q2[k];
+      end
+      if (collision_q3[k]) begin
+        collision_index_q4[k] <= collision_index_q3[k];
+      end
+      if (side_valid_d2[k]) begin
+        side_q2[k]  <= side_d2[k];
+        small_q2[k] <= small_d2[k];
+      end
+      if (side_valid_q2[k]) begin
+        side_q3[k]  <= side_q2[k];
+        small_q3[k] <= small_q2[k];
+      end
+      if (side_valid_q3[k]) begin
+        side_q4[k]  <= side_q3[k];
+        sum_x_q4[k] <= sum_x_d4[k];
+        sum_y_q4[k] <= sum_y_d4[k];
+      end
+    end
+    if (side_valid_q3[1]) begin
+      forward_q4 <= forward_d4;
+    end
+  end
+
+  // phase terms that do not depend on the stored phase
+  always_comb begin
+    for (int unsigned k = 0; k < PAIR; k++) begin
+      term_x[k] = '0;
+      if (side_q3[k].is_freq) begin
+        term_x[k] = mul_product_q3[k];
+      end else if (side_q3[k].is_vz) begin
+        term_x[k] = side_q3[k].value;
+      end
+      if (side_q3[k].is_play) begin
+        term_y[k] = mul_product_q3[k];
+      end else if (side_q3[k].is_vz) begin
+        term_y[k] = mul_product_q3[k] + side_q3[k].value;
+      end else if (side_q3[k].is_freq) begin
+        term_y[k] = mul_product_q3[k] - small_q3[k];
+      end else begin
+        term_y[k] = '0 - small_q3[k];
+      end
+    end
+
+    forward_d4 = side_valid_q3[0] && side_q3[0].is_frame_op && !side_q3[1].is_set &&
+        side_q3[0].frame == side_q3[1].frame;
+    sum_x_d4 = term_x;
+    sum_y_d4 = term_y;
+    if (forward_d4) begin
+      sum_x_d4[1] = term_x[0] + term_x[1];
+      sum_y_d4[1] = term_x[0] + term_y[1];
+    end
+  end
+
+  // commit phase state and form the changes
+  always_comb begin
+    for (int unsigned k = 0; k < PAIR; k++) begin
+      if (side_q4[k].is_set) begin
+        commit_base[k] = side_q4[k].value;
+      end else if (k > 0 && forward_q4) begin
+        commit_base[k] = commit_base[0];
+      end else begin
+        commit_base[k] = frame_phase_q[side_q4[k].frame];
+      end
+      commit_phase_after[k] = commit_base[k] + sum_x_q4[k];
+      commit_phase[k] = commit_base[k] + sum_y_q4[k];
+
+      commit_change[k] = '0;
+      commit_change[k].valid = 1'b1;
+      commit_change[k].start = side_q4[k].is_play;
+      commit_change[k].offset = side_q4[k].offset;
+      commit_change[k].phase = commit_phase[k];
+      commit_change[k].freq = side_q4[k].freq_new;
+      if (side_q4[k].is_play) begin
+        commit_change[k].amp = side_q4[k].play.amp;
+        commit_change[k].env_row = side_q4[k].play.env_row;
+        commit_change[k].interp_m1 = side_q4[k].play.interp_m1;
+        commit_change[k].length = side_q4[k].play.length;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_phase_q <= '0;
+    end else if (host_seq_abort_i) begin
+      frame_phase_q <= '0;
+    end else begin
+      for (int unsigned k = 0; k < PAIR; k++) begin
+        if (side_valid_q4[k] && side_q4[k].is_frame_op) begin
+          frame_phase_q[side_q4[k].frame] <= commit_phase_after[k];
+        end
+      end
+    end
+  end
+
+  // window starts: one closed-form product per tone of an acquire
+  if (READOUT) begin : g_tone
+    logic [PAIR-1:0] front_acquire;
+    logic [PAIR-1:0] front_frame_op;
+    logic [PAIR-1:0][TONE_W-1:0] front_tone;
+    logic [PAIR-1:0][TONES-1:0] front_tones;
+    logic [PAIR-1:0][TIME_W-1:0] front_time;
+    logic [PAIR-1:0][FREQ_W-1:0] front_freq_new;
+    logic [PAIR-1:0][PHASE_W-1:0] front_tref_new;
+    logic [PAIR-1:0] alloc_acquire;
+    logic [PAIR-1:0][THREAD_W-1:0] alloc_thread;
+    tq_acq_t [PAIR-1:0] alloc_acq;
+    logic [PAIR-1:0][TIME_W-1:0] alloc_time;
+
+    for (genvar k = 0; k < PAIR; k++) begin : g_entry
+      assign front_acquire[k] = front_valid_d[k] && front_d[k].is_acquire && !front_d[k].late;
+      assign front_frame_op[k] = front_valid_d[k] && front_d[k].is_frame_op;
+      assign front_tone[k] = TONE_W'(front_d[k].frame);
+      assign front_tones[k] = front_d[k].acq.tones;
+      assign front_time[k] = front_d[k].time_stamp;
+      assign front_freq_new[k] = front_d[k].freq_new;
+      assign front_tref_new[k] = front_d[k].tref_new;
+      assign alloc_acquire[k] = side_valid_d2[k] && front_q1[k].is_acquire;
+      assign alloc_thread[k] = front_q1[k].thread;
+      assign alloc_acq[k] = front_q1[k].acq;
+      assign alloc_time[k] = front_q1[k].time_stamp;
+    end
+
+    tmg_frame_tone #(
+        .BUF_INDEX_W(BUF_INDEX_W)
+    ) u_tone (
+        .clk                    (clk),
+        .rst_n                  (rst_n),
+        .host_seq_abort_i       (host_seq_abort_i),
+        .out_index_i            (out_index),
+        .frame_freq_i           (frame_freq_q),
+        .frame_tref_i           (frame_tref_q),
+        .frame_phase_i          (frame_phase_q),
+        .front_acquire_i        (front_acquire),
+        .front_frame_op_i       (front_frame_op),
+        .front_tone_i           (front_tone),
+        .front_tones_i          (front_tones),
+        .front_time_i           (front_time),
+        .front_freq_new_i       (front_freq_new),
+        .front_tref_new_i       (front_tref_new),
+        .alloc_acquire_i        (alloc_acquire),
+        .alloc_thread_i         (alloc_thread),
+        .alloc_acq_i            (alloc_acq),
+        .alloc_time_i           (alloc_time),
+        .first_frame_op_i       (side_valid_q3[0] && side_q3[0].is_frame_op),
+        .first_tone_i           (TONE_W'(side_q3[0].frame)),
+        .first_step_i           (term_x[0]),
+        .first_base_i           (commit_base[0]),
+        .commit_change_i        (commit_change),
+        .commit_channel_change_o(commit_channel_change),
+        .frame_ro_window_o      (frame_ro_window_o)
+    );
+  end else begin : g_channel
+    always_comb begin
+      for (int unsigned k = 0; k < PAIR; k++) begin
+        for (int unsigned c = 0; c < CHANNELS; c++) begin
+          commit_channel_change[k][c] = commit_change[k];
+        end
+      end
+    end
+    assign frame_ro_window_o = '0;
+  end
+
+  tmg_frame_out #(
+      .READOUT(READOUT),
+      .CHANNELS(CHANNELS),
+      .BUF_INDEX_W(BUF_INDEX_W)
+  ) u_out (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .host_seq_abort_i        (host_seq_abort_i),
+      .out_word_i              (out_word),
+      .out_index_i             (out_index),
+      .commit_valid_i          (side_valid_q4),
+      .commit_write_i          ({side_q4[1].write, side_q4[0].write}),
+      .commit_position_i       ({side_q4[1].position, side_q4[0].position}),
+      .commit_index_i          ({side_q4[1].word_index, side_q4[0].word_index}),
+      .commit_change_i         (commit_channel_change),
+      .commit_collision_i      (collision_q4),
+      .commit_collision_index_i(collision_index_q4),
+      .frame_word_o            (frame_word_o),
+      .frame_collision_o       (frame_collision_o)
+  );
+
+endmodule

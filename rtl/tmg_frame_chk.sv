@@ -1,0 +1,137 @@
+module tmg_frame_chk
+  import tmg_pkg::*;
+#(
+    parameter bit READOUT = 1'b0,
+    localparam int unsigned CHANNELS = READOUT ? TONES : SLOTS
+) (
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic                                        host_seq_abort_i,
+    input tq_release_t   [TQ_RELEASE-1:0]              tq_frame_release_i,
+    input slot_word_t    [  CHANNELS-1:0]              frame_word_o,
+    input env_prefetch_t [     SLOTS-1:0]              frame_env_prefetch_o,
+    input acq_window_t                                 frame_ro_window_o,
+    input ro_drop_t                                    frame_ro_drop_o,
+    input logic                                        frame_late_o,
+    input logic                                        frame_collision_o,
+    input logic          [    TIME_W-1:0]              out_word,
+    input logic          [TQ_RELEASE-1:0]              commit_valid,
+    input logic          [TQ_RELEASE-1:0]              commit_writes,
+    input logic          [TQ_RELEASE-1:0][ TIME_W-1:0] alloc_time,
+    input logic          [TQ_RELEASE-1:0]              mul_valid,
+    input logic          [TQ_RELEASE-1:0][ FREQ_W-1:0] mul_a,
+    input logic          [TQ_RELEASE-1:0][PHASE_W-1:0] mul_b,
+    input logic          [TQ_RELEASE-1:0][PHASE_W-1:0] mul_product
+);
+
+  localparam int unsigned PAIR = TQ_RELEASE;
+  localparam int unsigned MUL_LAT = 2;
+  localparam int unsigned COMMIT_LAT = 3;
+  localparam logic [TIME_W-1:0] COMMIT_SPAN = TIME_W'((RELEASE_SLACK) * DAC_SAMPLES);
+
+  logic late_in;
+
+  always_comb begin
+    late_in = 1'b0;
+    for (int unsigned k = 0; k < PAIR; k++) begin
+      late_in = late_in || (tq_frame_release_i[k].valid && tq_frame_release_i[k].late);
+    end
+  end
+
+  // one late pulse a cycle after each cycle with a late entry
+  assert property (@(posedge clk) disable iff (!rst_n) !host_seq_abort_i |=> frame_late_o == $past(
+      late_in
+  ));
+
+  // changes in offset order and only in active words
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_channel
+    assert property (@(posedge clk) disable iff (!rst_n)
+        frame_word_o[c].change[0].valid |-> frame_word_o[c].active);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        frame_word_o[c].change[1].valid
+        |-> frame_word_o[c].change[0].valid &&
+            frame_word_o[c].change[0].offset <= frame_word_o[c].change[1].offset);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        host_seq_abort_i |=> !frame_word_o[c].active);
+  end
+
+  // a change is committed no later than the cycle its word is read out
+  for (genvar k = 0; k < PAIR; k++) begin : g_commit
+    assert property (@(posedge clk) disable iff (!rst_n)
+        commit_valid[k] && commit_writes[k]
+        |-> word_of(
+        $past(alloc_time[k], COMMIT_LAT)
+    ) >= out_word && word_of(
+        $past(alloc_time[k], COMMIT_LAT)
+    ) <= out_word + COMMIT_SPAN);
+
+    // closed-form product, low bits of the full product
+    assert property (@(posedge clk) disable iff (!rst_n)
+        mul_valid[k] |-> ##MUL_LAT mul_product[k] == PHASE_W'($past(
+        mul_a[k], MUL_LAT
+    ) * $past(
+        mul_b[k], MUL_LAT
+    )));
+  end
+
+  if (READOUT) begin : g_readout
+    // every tone of a new window starts in the notice's word
+    for (genvar c = 0; c < CHANNELS; c++) begin : g_tone
+      assert property (@(posedge clk) disable iff (!rst_n)
+          frame_ro_window_o.valid && frame_ro_window_o.tones[c]
+          |-> frame_word_o[c].change[0].valid && frame_word_o[c].change[0].start &&
+              frame_word_o[c].change[0].offset == '0);
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) frame_env_prefetch_o == '0);
+  end else begin : g_output
+    for (genvar s = 0; s < SLOTS; s++) begin : g_slot
+      assert property (@(posedge clk) disable iff (!rst_n)
+          frame_env_prefetch_o[s].valid |-> frame_env_prefetch_o[s].slot == 1'(s));
+
+      // a start is announced to the envelope fetch two cycles before its word is sent
+      assert property (@(posedge clk) disable iff (!rst_n)
+          frame_word_o[s].change[0].valid && frame_word_o[s].change[0].start && !$past(
+          host_seq_abort_i, 2
+      ) && $past(
+          rst_n, 2
+      ) |-> $past(
+          frame_env_prefetch_o[s].valid, 2
+      ) && $past(
+          frame_env_prefetch_o[s].env_row, 2
+      ) == frame_word_o[s].change[0].env_row);
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        frame_ro_window_o == '0 && frame_ro_drop_o == '0);
+  end
+
+  // collision is a single-cycle pulse per cycle of allocation
+  cover property (@(posedge clk) disable iff (!rst_n) frame_collision_o);
+
+endmodule
+
+bind tmg_frame tmg_frame_chk #(
+    .READOUT(READOUT)
+) u_tmg_frame_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .host_seq_abort_i    (host_seq_abort_i),
+    .tq_frame_release_i  (tq_frame_release_i),
+    .frame_word_o        (frame_word_o),
+    .frame_env_prefetch_o(frame_env_prefetch_o),
+    .frame_ro_window_o   (frame_ro_window_o),
+    .frame_ro_drop_o     (frame_ro_drop_o),
+    .frame_late_o        (frame_late_o),
+    .frame_collision_o   (frame_collision_o),
+    .out_word            (out_word),
+    .commit_valid        (side_valid_q4),
+    .commit_writes       ({|side_q4[1].write, |side_q4[0].write}),
+    .alloc_time          ({front_q1[1].time_stamp, front_q1[0].time_stamp}),
+    .mul_valid           (front_mul_valid_q1),
+    .mul_a               (front_mul_a_q1),
+    .mul_b               (front_mul_b_q1),
+    .mul_product         (mul_product_q3)
+);

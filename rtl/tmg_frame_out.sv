@@ -1,0 +1,160 @@
+module tmg_frame_out
+  import tmg_pkg::*;
+#(
+    parameter bit READOUT = 1'b0,
+    parameter int unsigned CHANNELS = SLOTS,
+    parameter int unsigned BUF_INDEX_W = 2
+) (
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  logic                                            host_seq_abort_i,
+    input  logic         [     TIME_W-1:0]                  out_word_i,
+    input  logic         [BUF_INDEX_W-1:0]                  out_index_i,
+    input  logic         [ TQ_RELEASE-1:0]                  commit_valid_i,
+    input  logic         [ TQ_RELEASE-1:0][   CHANNELS-1:0] commit_write_i,
+    input  logic         [ TQ_RELEASE-1:0][   CHANNELS-1:0] commit_position_i,
+    input  logic         [ TQ_RELEASE-1:0][BUF_INDEX_W-1:0] commit_index_i,
+    input  slot_change_t [ TQ_RELEASE-1:0][   CHANNELS-1:0] commit_change_i,
+    input  logic         [ TQ_RELEASE-1:0]                  commit_collision_i,
+    input  logic         [ TQ_RELEASE-1:0][BUF_INDEX_W-1:0] commit_collision_index_i,
+    output slot_word_t   [   CHANNELS-1:0]                  frame_word_o,
+    output logic                                            frame_collision_o
+);
+
+  localparam int unsigned PAIR = TQ_RELEASE;
+  localparam int unsigned DEPTH = 1 << BUF_INDEX_W;
+  localparam int unsigned CHANGES = 2;
+
+  // changes waiting for their word, per channel
+  slot_change_t [CHANNELS-1:0][DEPTH-1:0][CHANGES-1:0] pending_q;
+  logic [CHANNELS-1:0][DEPTH-1:0][CHANGES-1:0] pending_valid_q;
+  logic [CHANNELS-1:0][TIME_W-1:0] busy_until_q;
+  logic [CHANNELS-1:0] busy_q;
+
+  logic [DEPTH-1:0] collision_pending_q;
+  logic collision_now;
+
+  // a collision is reported with the command of its word
+  always_comb begin
+    collision_now = collision_pending_q[out_index_i];
+    for (int unsigned k = 0; k < PAIR; k++) begin
+      if (commit_collision_i[k] && commit_collision_index_i[k] == out_index_i) begin
+        collision_now = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      collision_pending_q <= '0;
+      frame_collision_o   <= 1'b0;
+    end else if (host_seq_abort_i) begin
+      collision_pending_q <= '0;
+      frame_collision_o   <= 1'b0;
+    end else begin
+      frame_collision_o <= collision_now;
+      for (int unsigned i = 0; i < DEPTH; i++) begin
+        if (BUF_INDEX_W'(i) == out_index_i) begin
+          collision_pending_q[i] <= 1'b0;
+        end
+      end
+      for (int unsigned k = 0; k < PAIR; k++) begin
+        if (commit_collision_i[k] && commit_collision_index_i[k] != out_index_i) begin
+          collision_pending_q[commit_collision_index_i[k]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_channel
+    slot_word_t word_d;
+    logic [TIME_W-1:0] stop_d;
+    logic start_seen;
+    logic [DEPTH-1:0][CHANGES-1:0] write_enable;
+    slot_change_t [DEPTH-1:0][CHANGES-1:0] write_change;
+
+    // buffer writes from commit
+    always_comb begin
+      write_enable = '0;
+      write_change = '0;
+      for (int unsigned k = 0; k < PAIR; k++) begin
+        if (commit_valid_i[k] && commit_write_i[k][c]) begin
+          write_enable[commit_index_i[k]][commit_position_i[k][c]] = 1'b1;
+          write_change[commit_index_i[k]][commit_position_i[k][c]] = commit_change_i[k][c];
+        end
+      end
+    end
+
+    // word read out this cycle, with changes committed in the same cycle
+    always_comb begin
+      word_d = '0;
+      for (int unsigned p = 0; p < CHANGES; p++) begin
+        if (write_enable[out_index_i][p]) begin
+          word_d.change[p] = write_change[out_index_i][p];
+        end else if (pending_valid_q[c][out_index_i][p]) begin
+          word_d.change[p] = pending_q[c][out_index_i][p];
+        end
+      end
+
+      start_seen = 1'b0;
+      stop_d = busy_until_q[c];
+      for (int unsigned p = 0; p < CHANGES; p++) begin
+        if (word_d.change[p].valid && word_d.change[p].start) begin
+          start_seen = 1'b1;
+          // a window start counts its length in words
+          if (READOUT) begin
+            stop_d = out_word_i + (TIME_W'(word_d.change[p].length) << WORD_SHIFT) - TIME_W'(1);
+          end else begin
+            stop_d = out_word_i + TIME_W'(word_d.change[p].offset) +
+                TIME_W'(word_d.change[p].length) - TIME_W'(1);
+          end
+        end
+      end
+      word_d.active = start_seen || (busy_q[c] && busy_until_q[c] >= out_word_i);
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pending_valid_q[c] <= '0;
+        busy_q[c] <= 1'b0;
+        frame_word_o[c] <= '0;
+      end else if (host_seq_abort_i) begin
+        pending_valid_q[c] <= '0;
+        busy_q[c] <= 1'b0;
+        frame_word_o[c] <= '0;
+      end else begin
+        for (int unsigned i = 0; i < DEPTH; i++) begin
+          for (int unsigned p = 0; p < CHANGES; p++) begin
+            if (BUF_INDEX_W'(i) == out_index_i) begin
+              pending_valid_q[c][i][p] <= 1'b0;
+            end else if (write_enable[i][p]) begin
+              pending_valid_q[c][i][p] <= 1'b1;
+            end
+          end
+        end
+        if (start_seen) begin
+          busy_q[c] <= 1'b1;
+        end else if (busy_q[c] && !word_d.active) begin
+          busy_q[c] <= 1'b0;
+        end
+        if (word_d.active || frame_word_o[c].active) begin
+          frame_word_o[c] <= word_d;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      for (int unsigned i = 0; i < DEPTH; i++) begin
+        for (int unsigned p = 0; p < CHANGES; p++) begin
+          if (write_enable[i][p] && BUF_INDEX_W'(i) != out_index_i) begin
+            pending_q[c][i][p] <= write_change[i][p];
+          end
+        end
+      end
+      if (start_seen) begin
+        busy_until_q[c] <= stop_d;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,244 @@
+module tmg_frame_tone
+  import tmg_pkg::*;
+#(
+    parameter int unsigned BUF_INDEX_W = 2
+) (
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic                                         host_seq_abort_i,
+    input  logic         [BUF_INDEX_W-1:0]               out_index_i,
+    input  logic         [      TONES-1:0][  FREQ_W-1:0] frame_freq_i,
+    input  logic         [      TONES-1:0][ PHASE_W-1:0] frame_tref_i,
+    input  logic         [      TONES-1:0][ PHASE_W-1:0] frame_phase_i,
+    input  logic         [ TQ_RELEASE-1:0]               front_acquire_i,
+    input  logic         [ TQ_RELEASE-1:0]               front_frame_op_i,
+    input  logic         [ TQ_RELEASE-1:0][  TONE_W-1:0] front_tone_i,
+    input  logic         [ TQ_RELEASE-1:0][   TONES-1:0] front_tones_i,
+    input  logic         [ TQ_RELEASE-1:0][  TIME_W-1:0] front_time_i,
+    input  logic         [ TQ_RELEASE-1:0][  FREQ_W-1:0] front_freq_new_i,
+    input  logic         [ TQ_RELEASE-1:0][ PHASE_W-1:0] front_tref_new_i,
+    input  logic         [ TQ_RELEASE-1:0]               alloc_acquire_i,
+    input  logic         [ TQ_RELEASE-1:0][THREAD_W-1:0] alloc_thread_i,
+    input  tq_acq_t      [ TQ_RELEASE-1:0]               alloc_acq_i,
+    input  logic         [ TQ_RELEASE-1:0][  TIME_W-1:0] alloc_time_i,
+    input  logic                                         first_frame_op_i,
+    input  logic         [     TONE_W-1:0]               first_tone_i,
+    input  logic         [    PHASE_W-1:0]               first_step_i,
+    input  logic         [    PHASE_W-1:0]               first_base_i,
+    input  slot_change_t [ TQ_RELEASE-1:0]               commit_change_i,
+    output slot_change_t [ TQ_RELEASE-1:0][   TONES-1:0] commit_channel_change_o,
+    output acq_window_t                                  frame_ro_window_o
+);
+
+  localparam int unsigned PAIR = TQ_RELEASE;
+  localparam int unsigned BUF_DEPTH = 1 << BUF_INDEX_W;
+
+  logic [PAIR-1:0][TONES-1:0] tone_mul_valid_d;
+  logic [PAIR-1:0][TONES-1:0][FREQ_W-1:0] tone_freq_d;
+  logic [PAIR-1:0][TONES-1:0][PHASE_W-1:0] tone_delta_d;
+  logic [PAIR-1:0][TONES-1:0] tone_mul_valid_q1;
+  logic [PAIR-1:0][TONES-1:0][FREQ_W-1:0] tone_freq_q1;
+  logic [PAIR-1:0][TONES-1:0][PHASE_W-1:0] tone_delta_q1;
+  logic [PAIR-1:0][TONES-1:0][FREQ_W-1:0] tone_freq_q2;
+  logic [PAIR-1:0][TONES-1:0][FREQ_W-1:0] tone_freq_q3;
+  logic [PAIR-1:0][TONES-1:0][FREQ_W-1:0] tone_freq_q4;
+  logic [PAIR-1:0][TONES-1:0][PHASE_W-1:0] tone_product_q3;
+  logic [PAIR-1:0][TONES-1:0][PHASE_W-1:0] tone_sum_d4;
+  logic [PAIR-1:0][TONES-1:0][PHASE_W-1:0] tone_sum_q4;
+  logic [TONES-1:0] tone_forward_d4;
+  logic [TONES-1:0] tone_forward_q4;
+  acq_window_t [PAIR-1:0] commit_window;
+
+  // acquires accepted by the window allocator, in step with the phase pipeline
+  logic [PAIR-1:0] acquire_q2;
+  logic [PAIR-1:0] acquire_q3;
+  logic [PAIR-1:0] acquire_q4;
+  logic [PAIR-1:0][THREAD_W-1:0] thread_q2;
+  logic [PAIR-1:0][THREAD_W-1:0] thread_q3;
+  logic [PAIR-1:0][THREAD_W-1:0] thread_q4;
+  tq_acq_t [PAIR-1:0] acq_q2;
+  tq_acq_t [PAIR-1:0] acq_q3;
+  tq_acq_t [PAIR-1:0] acq_q4;
+  logic [PAIR-1:0][TIME_W-1:0] word_q2;
+  logic [PAIR-1:0][TIME_W-1:0] word_q3;
+  logic [PAIR-1:0][TIME_W-1:0] word_q4;
+
+  always_comb begin
+    for (int unsigned k = 0; k < PAIR; k++) begin
+      logic [PHASE_W-1:0] word_low;
+      word_low = {front_time_i[k][PHASE_W-1:WORD_SHIFT], {WORD_SHIFT{1'b0}}};
+      for (int unsigned j = 0; j < TONES; j++) begin
+        logic [ FREQ_W-1:0] freq_cur;
+        logic [PHASE_W-1:0] tref_cur;
+        freq_cur = frame_freq_i[j];
+        tref_cur = frame_tref_i[j];
+        for (int unsigned older = 0; older < k; older++) begin
+          if (front_frame_op_i[older] && front_tone_i[older] == TONE_W'(j)) begin
+            freq_cur = front_freq_new_i[older];
+            tref_cur = front_tref_new_i[older];
+          end
+        end
+        tone_mul_valid_d[k][j] = front_acquire_i[k] && front_tones_i[k][j];
+        tone_freq_d[k][j] = freq_cur;
+        tone_delta_d[k][j] = word_low - tref_cur;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tone_mul_valid_q1 <= '0;
+      acquire_q2 <= '0;
+      acquire_q3 <= '0;
+      acquire_q4 <= '0;
+    end else if (host_seq_abort_i) begin
+      tone_mul_valid_q1 <= '0;
+      acquire_q2 <= '0;
+      acquire_q3 <= '0;
+      acquire_q4 <= '0;
+    end else begin
+      tone_mul_valid_q1 <= tone_mul_valid_d;
+      acquire_q2 <= alloc_acquire_i;
+      acquire_q3 <= acquire_q2;
+      acquire_q4 <= acquire_q3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned k = 0; k < PAIR; k++) begin
+      for (int unsigned j = 0; j < TONES; j++) begin
+        if (tone_mul_valid_d[k][j]) begin
+          tone_freq_q1[k][j]  <= tone_freq_d[k][j];
+          tone_delta_q1[k][j] <= tone_delta_d[k][j];
+        end
+      end
+      if (alloc_acquire_i[k]) begin
+        tone_freq_q2[k] <= tone_freq_q1[k];
+        thread_q2[k] <= alloc_thread_i[k];
+        acq_q2[k] <= alloc_acq_i[k];
+        word_q2[k] <= word_of(alloc_time_i[k]);
+      end
+      if (acquire_q2[k]) begin
+        tone_freq_q3[k] <= tone_freq_q2[k];
+        thread_q3[k] <= thread_q2[k];
+        acq_q3[k] <= acq_q2[k];
+        word_q3[k] <= word_q2[k];
+      end
+      if (acquire_q3[k]) begin
+        tone_freq_q4[k] <= tone_freq_q3[k];
+        thread_q4[k] <= thread_q3[k];
+        acq_q4[k] <= acq_q3[k];
+        word_q4[k] <= word_q3[k];
+        tone_sum_q4[k] <= tone_sum_d4[k];
+      end
+    end
+    if (acquire_q3[1]) begin
+      tone_forward_q4 <= tone_forward_d4;
+    end
+  end
+
+  for (genvar k = 0; k < PAIR; k++) begin : g_entry
+    for (genvar j = 0; j < TONES; j++) begin : g_tone_mul
+      tmg_frame_mul #(
+          .WIDTH(PHASE_W)
+      ) u_mul (
+          .clk                (clk),
+          .rst_n              (rst_n),
+          .frame_mul_valid_i  (tone_mul_valid_q1[k][j]),
+          .frame_mul_a_i      (tone_freq_q1[k][j]),
+          .frame_mul_b_i      (tone_delta_q1[k][j]),
+          .mul_frame_product_o(tone_product_q3[k][j])
+      );
+    end
+  end
+
+  // the second acquire of a pair sees the first entry's phase step
+  always_comb begin
+    tone_sum_d4 = tone_product_q3;
+    for (int unsigned j = 0; j < TONES; j++) begin
+      tone_forward_d4[j] = first_frame_op_i && first_tone_i == TONE_W'(j);
+      if (tone_forward_d4[j]) begin
+        tone_sum_d4[1][j] = tone_product_q3[1][j] + first_step_i;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned k = 0; k < PAIR; k++) begin
+      for (int unsigned j = 0; j < TONES; j++) begin
+        logic [PHASE_W-1:0] base;
+        base = (k > 0 && tone_forward_q4[j]) ? first_base_i : frame_phase_i[j];
+        commit_channel_change_o[k][j] = commit_change_i[k];
+        if (acquire_q4[k]) begin
+          commit_channel_change_o[k][j] = '0;
+          commit_channel_change_o[k][j].valid = 1'b1;
+          commit_channel_change_o[k][j].start = 1'b1;
+          commit_channel_change_o[k][j].phase = base + tone_sum_q4[k][j];
+          commit_channel_change_o[k][j].freq = tone_freq_q4[k][j];
+          commit_channel_change_o[k][j].length = acq_q4[k].length;
+        end
+      end
+      commit_window[k] = '0;
+      commit_window[k].valid = acquire_q4[k];
+      commit_window[k].thread = thread_q4[k];
+      commit_window[k].tones = acq_q4[k].tones;
+      commit_window[k].no_wake = acq_q4[k].no_wake;
+      commit_window[k].weight_row = acq_q4[k].weight_row;
+      commit_window[k].length = acq_q4[k].length;
+      commit_window[k].start_word = word_q4[k];
+    end
+  end
+  // window notices wait for their first word like the changes
+  acq_window_t [BUF_DEPTH-1:0] notice_q;
+  logic [BUF_DEPTH-1:0] notice_valid_q;
+  acq_window_t notice_d;
+
+  always_comb begin
+    notice_d = '0;
+    if (notice_valid_q[out_index_i]) begin
+      notice_d = notice_q[out_index_i];
+    end
+    for (int unsigned k = 0; k < PAIR; k++) begin
+      if (commit_window[k].valid &&
+          commit_window[k].start_word[WORD_SHIFT+:BUF_INDEX_W] == out_index_i) begin
+        notice_d = commit_window[k];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      notice_valid_q <= '0;
+      frame_ro_window_o <= '0;
+    end else if (host_seq_abort_i) begin
+      notice_valid_q <= '0;
+      frame_ro_window_o <= '0;
+    end else begin
+      for (int unsigned i = 0; i < BUF_DEPTH; i++) begin
+        if (BUF_INDEX_W'(i) == out_index_i) begin
+          notice_valid_q[i] <= 1'b0;
+        end
+      end
+      for (int unsigned k = 0; k < PAIR; k++) begin
+        if (commit_window[k].valid &&
+            commit_window[k].start_word[WORD_SHIFT+:BUF_INDEX_W] != out_index_i) begin
+          notice_valid_q[commit_window[k].start_word[WORD_SHIFT+:BUF_INDEX_W]] <= 1'b1;
+        end
+      end
+      if (notice_d.valid || frame_ro_window_o.valid) begin
+        frame_ro_window_o <= notice_d;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned k = 0; k < PAIR; k++) begin
+      if (commit_window[k].valid &&
+          commit_window[k].start_word[WORD_SHIFT+:BUF_INDEX_W] != out_index_i) begin
+        notice_q[commit_window[k].start_word[WORD_SHIFT+:BUF_INDEX_W]] <= commit_window[k];
+      end
+    end
+  end
+
+
+endmodule

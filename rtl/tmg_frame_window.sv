@@ -1,0 +1,175 @@
+module tmg_frame_window
+  import tmg_pkg::*;
+(
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  logic                                    host_seq_abort_i,
+    input  logic     [TQ_RELEASE-1:0]               front_valid_i,
+    input  logic     [TQ_RELEASE-1:0]               front_late_i,
+    input  logic     [TQ_RELEASE-1:0]               front_acquire_i,
+    input  logic     [TQ_RELEASE-1:0]               front_frame_op_i,
+    input  logic     [TQ_RELEASE-1:0][  TONE_W-1:0] front_tone_i,
+    input  logic     [TQ_RELEASE-1:0][THREAD_W-1:0] front_thread_i,
+    input  logic     [TQ_RELEASE-1:0][  TIME_W-1:0] front_time_i,
+    input  logic     [TQ_RELEASE-1:0][  TIME_W-1:0] front_end_i,
+    input  logic     [TQ_RELEASE-1:0][   TONES-1:0] front_tones_i,
+    output logic     [TQ_RELEASE-1:0][   TONES-1:0] window_write_o,
+    output logic     [TQ_RELEASE-1:0][   TONES-1:0] window_position_o,
+    output logic     [TQ_RELEASE-1:0]               window_accept_o,
+    output ro_drop_t                                frame_ro_drop_o,
+    output logic     [TQ_RELEASE-1:0]               window_collision_o
+);
+
+  localparam int unsigned PAIR = TQ_RELEASE;
+  localparam int unsigned COUNT_W = 2;
+  localparam logic [COUNT_W-1:0] MAX_CHANGES = COUNT_W'(2);
+  localparam int unsigned DROP_DEPTH = 4;
+  localparam int unsigned DROP_PTR_W = $clog2(DROP_DEPTH);
+
+  typedef struct packed {
+    logic              used;
+    logic [TONES-1:0]  tones;
+    logic [TIME_W-1:0] start;
+    logic [TIME_W-1:0] stop;
+  } window_state_t;
+
+  window_state_t window_q;
+  window_state_t window_d;
+  logic window_enable;
+  logic [TONES-1:0][TIME_W-1:0] change_word_q;
+  logic [TONES-1:0][COUNT_W-1:0] change_count_q;
+  logic [TONES-1:0][TIME_W-1:0] change_word_d;
+  logic [TONES-1:0][COUNT_W-1:0] change_count_d;
+  logic [TONES-1:0] change_enable;
+  ro_drop_t [PAIR-1:0] drop_d;
+
+  // drops wait here when two come in one cycle
+  ro_drop_t [DROP_DEPTH-1:0] drop_fifo_q;
+  logic [DROP_PTR_W-1:0] drop_head_q;
+  logic [DROP_PTR_W:0] drop_level_q;
+
+  always_comb begin
+    window_d = window_q;
+    window_enable = 1'b0;
+    change_word_d = change_word_q;
+    change_count_d = change_count_q;
+    change_enable = '0;
+    window_collision_o = '0;
+    window_write_o = '0;
+    window_position_o = '0;
+    window_accept_o = '0;
+    drop_d = '0;
+    for (int unsigned k = 0; k < PAIR; k++) begin
+      logic [TIME_W-1:0] word;
+      logic [TONES-1:0][COUNT_W-1:0] count;
+
+      word = word_of(front_time_i[k]);
+      for (int unsigned j = 0; j < TONES; j++) begin
+        count[j] = (change_word_d[j] == word) ? change_count_d[j] : '0;
+      end
+
+      // a window opens only after the last word of the one before
+      if (front_valid_i[k] && front_acquire_i[k]) begin
+        if (front_late_i[k]) begin
+          drop_d[k] = '{valid: 1'b1, thread: front_thread_i[k], tones: front_tones_i[k]};
+        end else if (window_d.used && word <= window_d.stop) begin
+          window_collision_o[k] = 1'b1;
+          drop_d[k] = '{valid: 1'b1, thread: front_thread_i[k], tones: front_tones_i[k]};
+        end else begin
+          window_accept_o[k] = 1'b1;
+          window_enable = 1'b1;
+          window_d.used = 1'b1;
+          window_d.tones = front_tones_i[k];
+          window_d.start = word;
+          window_d.stop = front_end_i[k];
+          for (int unsigned j = 0; j < TONES; j++) begin
+            if (front_tones_i[k][j]) begin
+              window_write_o[k][j] = 1'b1;
+              window_position_o[k][j] = count[j][0];
+              change_enable[j] = 1'b1;
+              change_word_d[j] = word;
+              change_count_d[j] = count[j] + COUNT_W'(1);
+            end
+          end
+        end
+      end
+
+      // retune of a tone inside its window
+      if (front_valid_i[k] && !front_late_i[k] && front_frame_op_i[k] && window_d.used &&
+          window_d.tones[front_tone_i[k]] && window_d.start <= front_time_i[k] &&
+          front_time_i[k] <= window_d.stop) begin
+        if (count[front_tone_i[k]] == MAX_CHANGES) begin
+          window_collision_o[k] = 1'b1;
+        end else begin
+          window_write_o[k][front_tone_i[k]] = 1'b1;
+          window_position_o[k][front_tone_i[k]] = count[front_tone_i[k]][0];
+          change_enable[front_tone_i[k]] = 1'b1;
+          change_word_d[front_tone_i[k]] = word;
+          change_count_d[front_tone_i[k]] = count[front_tone_i[k]] + COUNT_W'(1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_q <= '0;
+      change_word_q <= '0;
+      change_count_q <= '0;
+    end else if (host_seq_abort_i) begin
+      window_q <= '0;
+      change_word_q <= '0;
+      change_count_q <= '0;
+    end else begin
+      if (window_enable) begin
+        window_q <= window_d;
+      end
+      for (int unsigned j = 0; j < TONES; j++) begin
+        if (change_enable[j]) begin
+          change_word_q[j]  <= change_word_d[j];
+          change_count_q[j] <= change_count_d[j];
+        end
+      end
+    end
+  end
+
+  // drop records, one a cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_head_q <= '0;
+      drop_level_q <= '0;
+      frame_ro_drop_o <= '0;
+    end else if (host_seq_abort_i) begin
+      drop_head_q <= '0;
+      drop_level_q <= '0;
+      frame_ro_drop_o <= '0;
+    end else begin
+      logic [  DROP_PTR_W:0] level;
+      logic [DROP_PTR_W-1:0] head;
+      level = drop_level_q;
+      head  = drop_head_q;
+      if (level != '0) begin
+        frame_ro_drop_o <= drop_fifo_q[head];
+        head  = head + DROP_PTR_W'(1);
+        level = level - (DROP_PTR_W + 1)'(1);
+      end else begin
+        frame_ro_drop_o <= '0;
+      end
+      drop_head_q <= head;
+      drop_level_q <= level + (DROP_PTR_W + 1)'(drop_d[0].valid) +
+          (DROP_PTR_W + 1)'(drop_d[1].valid);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic [DROP_PTR_W-1:0] tail;
+    tail = drop_head_q + DROP_PTR_W'(drop_level_q);
+    for (int unsigned k = 0; k < PAIR; k++) begin
+      if (drop_d[k].valid) begin
+        drop_fifo_q[tail] <= drop_d[k];
+        tail = tail + DROP_PTR_W'(1);
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,242 @@
+module tmg_lane
+  import tmg_pkg::*;
+(
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          host_seq_abort_i,
+    input  logic         [    TIME_W-1:0] host_timebase_i,
+    input  logic                          exec_lane_insert_i,
+    input  tq_entry_t                     exec_tq_entry_i,
+    output tq_free_t     [TQ_RELEASE-1:0] lane_sched_free_o,
+    input  logic                          host_lane_enable_i,
+    input  logic                          host_lane_bank_sel_i,
+    input  fault_clear_t                  host_lane_fault_clear_i,
+    input  mem_req_t                      host_lane_mem_i,
+    output mem_rsp_t                      lane_host_mem_o,
+    output lane_status_t                  lane_host_status_o,
+    output logic         [DAC_WORD_W-1:0] lane_dac_data_o
+);
+
+  // cycles from frame_word_o to the port, by path
+  localparam int unsigned WORD_LAT = ENV_LAT + MIX_LAT;
+  localparam int unsigned ACTIVE_DEPTH = WORD_LAT + 1;
+
+  logic [TIME_W-1:0] lane_timebase_q;
+  tq_release_t [TQ_RELEASE-1:0] tq_frame_release;
+  slot_word_t [SLOTS-1:0] frame_word;
+  env_prefetch_t [SLOTS-1:0] frame_env_prefetch;
+  // readout outputs of the frame unit are zero on an output lane
+  /* verilator lint_off UNUSEDSIGNAL */
+  acq_window_t frame_ro_window;
+  ro_drop_t frame_ro_drop;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic frame_late;
+  logic frame_collision;
+  logic [SLOTS-1:0][DAC_SAMPLES-1:0][NCO_W-1:0] nco_cos;
+  logic [SLOTS-1:0][DAC_SAMPLES-1:0][NCO_W-1:0] nco_sin;
+  logic [SLOTS-1:0][DAC_SAMPLES-1:0][NCO_W-1:0] nco_mix_cos_q;
+  logic [SLOTS-1:0][DAC_SAMPLES-1:0][NCO_W-1:0] nco_mix_sin_q;
+  logic [SLOTS-1:0][DAC_SAMPLES-1:0][SAMPLE_W-1:0] env_mix_i;
+  logic [SLOTS-1:0][DAC_SAMPLES-1:0][SAMPLE_W-1:0] env_mix_q;
+  logic [SLOTS-1:0][DAC_SAMPLES-1:0] env_mix_valid;
+  logic env_bank_active;
+  logic env_bank_pending;
+  logic [DAC_WORD_W-1:0] mix_lane_data;
+
+  // slot activity of each word on its way to the port, index 0 one cycle after frame_word
+  logic [ACTIVE_DEPTH-1:0][SLOTS-1:0] active_q;
+  logic active_shift;
+  logic [SLOTS-1:0] active_nco_out;
+  logic [SLOTS-1:0] active_port_next;
+  logic [SLOTS-1:0] active_port;
+
+  // a collision comes with the command of its word and mutes from that word on
+  logic [WORD_LAT-1:0] collision_delay_q;
+  logic collision_at_port;
+
+  logic late_q;
+  logic collision_q;
+  logic late_d;
+  logic collision_d;
+  logic muted_q;
+  logic muted_d;
+  logic dac_enable;
+  logic [DAC_WORD_W-1:0] dac_d;
+
+  // own copy of the timebase, one step ahead so it equals timebase_o in every cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_timebase_q <= '0;
+    end else begin
+      lane_timebase_q <= host_timebase_i + TIME_W'(DAC_SAMPLES);
+    end
+  end
+
+  tmg_tq u_tq (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .host_seq_abort_i  (host_seq_abort_i),
+      .lane_tq_timebase_i(lane_timebase_q),
+      .lane_tq_insert_i  (exec_lane_insert_i),
+      .lane_tq_entry_i   (exec_tq_entry_i),
+      .tq_frame_release_o(tq_frame_release)
+  );
+
+  // credits return one cycle after release
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_sched_free_o <= '0;
+    end else begin
+      for (int unsigned k = 0; k < TQ_RELEASE; k++) begin
+        if (tq_frame_release[k].valid || lane_sched_free_o[k].valid) begin
+          lane_sched_free_o[k].valid  <= tq_frame_release[k].valid;
+          lane_sched_free_o[k].thread <= tq_frame_release[k].entry.thread;
+        end
+      end
+    end
+  end
+
+  tmg_frame #(
+      .READOUT(1'b0)
+  ) u_frame (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .host_seq_abort_i     (host_seq_abort_i),
+      .lane_frame_timebase_i(lane_timebase_q),
+      .tq_frame_release_i   (tq_frame_release),
+      .frame_word_o         (frame_word),
+      .frame_env_prefetch_o (frame_env_prefetch),
+      .frame_ro_window_o    (frame_ro_window),
+      .frame_ro_drop_o      (frame_ro_drop),
+      .frame_late_o         (frame_late),
+      .frame_collision_o    (frame_collision)
+  );
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_nco
+    tmg_nco #(
+        .PHASES(DAC_SAMPLES),
+        .STRIDE(1)
+    ) u_nco (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .host_seq_abort_i(host_seq_abort_i),
+        .frame_nco_word_i(frame_word[slot]),
+        .nco_cos_o       (nco_cos[slot]),
+        .nco_sin_o       (nco_sin[slot])
+    );
+  end
+
+  tmg_env u_env (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .host_seq_abort_i    (host_seq_abort_i),
+      .frame_env_word_i    (frame_word),
+      .frame_env_prefetch_i(frame_env_prefetch),
+      .host_lane_bank_sel_i(host_lane_bank_sel_i),
+      .host_lane_mem_i     (host_lane_mem_i),
+      .lane_host_mem_o     (lane_host_mem_o),
+      .env_mix_i_o         (env_mix_i),
+      .env_mix_q_o         (env_mix_q),
+      .env_mix_valid_o     (env_mix_valid),
+      .env_bank_active_o   (env_bank_active),
+      .env_bank_pending_o  (env_bank_pending)
+  );
+
+  // activity pipeline, moving only while some word in it is active
+  always_comb begin
+    active_shift = 1'b0;
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      active_shift = active_shift || frame_word[slot].active;
+    end
+    active_shift = active_shift || (active_q != '0);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= '0;
+    end else if (host_seq_abort_i) begin
+      active_q <= '0;
+    end else if (active_shift) begin
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        active_q[0][slot] <= frame_word[slot].active;
+      end
+      for (int unsigned stage = 1; stage < ACTIVE_DEPTH; stage++) begin
+        active_q[stage] <= active_q[stage-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      collision_delay_q <= '0;
+    end else if (host_seq_abort_i) begin
+      collision_delay_q <= '0;
+    end else if (frame_collision || collision_delay_q != '0) begin
+      collision_delay_q <= {collision_delay_q[WORD_LAT-2:0], frame_collision};
+    end
+  end
+
+  assign collision_at_port = collision_delay_q[WORD_LAT-1];
+
+  // the envelope path is one cycle longer than the nco path
+  assign active_nco_out = active_q[NCO_LAT-1];
+
+  always_ff @(posedge clk) begin
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      if (active_nco_out[slot]) begin
+        nco_mix_cos_q[slot] <= nco_cos[slot];
+        nco_mix_sin_q[slot] <= nco_sin[slot];
+      end
+    end
+  end
+
+  tmg_mix u_mix (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .env_mix_i_i    (env_mix_i),
+      .env_mix_q_i    (env_mix_q),
+      .env_mix_valid_i(env_mix_valid),
+      .nco_mix_cos_i  (nco_mix_cos_q),
+      .nco_mix_sin_i  (nco_mix_sin_q),
+      .mix_lane_data_o(mix_lane_data)
+  );
+
+  // faults, mute and the output register
+  assign active_port_next = active_q[WORD_LAT-1];
+  assign active_port = active_q[WORD_LAT];
+
+  always_comb begin
+    late_d = (late_q && !host_lane_fault_clear_i.late) || frame_late;
+    collision_d = (collision_q && !host_lane_fault_clear_i.collision) || collision_at_port;
+    muted_d = late_d || collision_d || (muted_q && (active_port_next != '0));
+    dac_d = (muted_d || !host_lane_enable_i) ? '0 : mix_lane_data;
+    dac_enable = (active_port_next != '0) || (active_port != '0);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_q <= 1'b0;
+      collision_q <= 1'b0;
+      muted_q <= 1'b0;
+      lane_dac_data_o <= '0;
+    end else begin
+      late_q <= late_d;
+      collision_q <= collision_d;
+      muted_q <= muted_d;
+      if (host_seq_abort_i) begin
+        lane_dac_data_o <= '0;
+      end else if (dac_enable) begin
+        lane_dac_data_o <= dac_d;
+      end
+    end
+  end
+
+  assign lane_host_status_o = '{
+          late: late_q,
+          collision: collision_q,
+          muted: muted_q,
+          bank_active: env_bank_active,
+          bank_pending: env_bank_pending
+      };
+
+endmodule
