@@ -380,7 +380,8 @@ queue is not backed up. Up to 2(n + 3) entries can fall in any n
 consecutive words of one lane and all be released on time.
 
 A late entry is dropped, sets the lane's ``LATE`` fault and mutes the lane,
-except that a late frame operation still updates its frame. A late
+except that a late frame operation still updates its frame. It retunes no
+slot. A late
 ``acquire`` is dropped and clears its outstanding marks.
 
 Output lanes
@@ -435,7 +436,8 @@ holds. The offending ``play`` is dropped, and frame state is updated as
 usual.
 
 * a ``play`` finds both slots busy at its first sample;
-* a slot would take a third change within one word;
+* a slot would take a third change within one word (the frame operation
+  still updates its frame, and the slot is not retuned);
 * a ``play`` would start on a slot less than 32 samples after the first
   sample of the previous pulse on that slot (the envelope spacing rule).
   The rule applies to the slot chosen above. The ``play`` does not move to
