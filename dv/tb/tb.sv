@@ -734,6 +734,7 @@ module tb
   endtask
 
   `include "tb_directed.svh"
+  `include "tb_targets.svh"
 
   initial begin
     string test;

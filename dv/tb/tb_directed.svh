@@ -544,6 +544,7 @@ task automatic run_directed(string name);
     "abort_mid": test_abort_mid();
     "timebase_load": test_timebase_load();
     "stream_abort": test_stream_abort();
+    "share_target": test_share_target();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

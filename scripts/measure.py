@@ -1,0 +1,427 @@
+#!/usr/bin/env python3
+import argparse
+import json
+import os
+import shlex
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+
+import numpy as np
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+
+import adc  # noqa: E402
+import ideal  # noqa: E402
+from tmg_model import Model  # noqa: E402
+
+RUNNER = os.path.join(ROOT, "dv", "run_case.py")
+WINDOW = 64
+
+FEEDBACK_TARGET = 48
+WAKE_FIGURE = 4
+SFDR_TARGET = 90.0
+ERROR_TARGET = 1.5
+# odd bins visit every phase of the 65,536-point record, and round
+# frequencies (100, 500 and 800 MHz) only a few, which concentrates the spurs
+PURITY_BINS = (1031, 2560, 9001, 12800, 17011, 20480, 25013, 29009)
+PURITY_START = 200
+SHARE_CONFIGS = ("A", "B", "C", "D")
+SHARE_CYCLES = 100_000
+
+
+class Unmeasured(Exception):
+    pass
+
+
+def verdict(ok):
+    return "PASS" if ok else "FAIL"
+
+
+def run_case(source, work):
+    os.makedirs(work, exist_ok=True)
+    log = os.path.join(work, "run.log")
+    with open(log, "w") as handle:
+        status = subprocess.run([sys.executable, RUNNER, source, "--out", work], cwd=ROOT,
+                                stdout=handle, stderr=subprocess.STDOUT).returncode
+    if not os.path.exists(os.path.join(work, "dac_seen.txt")):
+        raise Unmeasured(f"{source}: no DAC capture, see {log}")
+    return status == 0, log
+
+
+def read_hex(path):
+    with open(path) as handle:
+        return [int(line, 16) for line in handle.read().split()]
+
+
+def dac_seen(work):
+    seen = {}
+    with open(os.path.join(work, "dac_seen.txt")) as handle:
+        for line in handle:
+            lane, time, word = line.split()
+            seen[(int(lane), int(time, 16))] = int(word, 16)
+    return seen
+
+
+def word_samples(word):
+    values = [(word >> (16 * j)) & 0xFFFF for j in range(8)]
+    return [v - 0x10000 if v & 0x8000 else v for v in values]
+
+
+# feedback
+
+def feedback_header(lanes, tones, window):
+    text = ["start 64", "lanes " + " ".join(f"L{k}" for k in lanes), "shift r0 8"]
+    text += [f"disc r0.t{k} ci -1 cq 0 th 0" for k in tones]
+    text += ["env flat lane " + ",".join(f"L{k}" for k in lanes)
+             + " row 0 len 64 shape const i 0.5 q 0",
+             f"weights w0 lane r0 row 0 len {window} tones 0-7 wi 1.0 wq 0",
+             "stim r0 seed 5 noise 2.0 tau 20"]
+    text += [f"stim r0.t{k} freq {25 * (k + 1)} MHz amp 800 phase0 0 phase1 0.5" for k in tones]
+    return text
+
+
+def busy_case(delays, period, window=24, first=300):
+    """Thread 7 acquires, branches on the result and plays at M + D, shot by
+    shot on lanes 0 to 7 in turn, while threads 0 to 6 run ALU loops."""
+    lanes = range(8)
+    text = feedback_header(lanes, [3], window)
+    text += [f"run {first + period * len(delays) + 200}",
+             f"shot r0 at {first} state t3=1",
+             "thread t7 share 8/64", "        tabs 256",
+             "        frame r0.t3 freq 100 MHz phase 0 at T+0"]
+    text += [f"        frame L{k}.f0 freq 100 MHz phase 0 at T+1" for k in lanes]
+    text.append(f"        tabs {first}")
+    for k, delay in enumerate(delays):
+        text += [f"shot{k}:  acquire r0 tones 3 weights w0 at T+0 len {window} nowake",
+                 f"        br r0.t3 == 1 -> play{k}",
+                 f"        play L{k % 8}.f0 env flat amp 0.3 at M+{delay}",
+                 f"        jmp next{k}",
+                 f"play{k}:  play L{k % 8}.f0 env flat amp 0.9 at M+{delay}",
+                 f"next{k}:  tadd {period}"]
+    text.append("        halt")
+    for t in range(7):
+        text.append(f"thread t{t} share 8/64 start busy")
+    text += ["busy:   add r1 r1 1", "        add r2 r2 r1", "        xor r3 r3 r2",
+             "        jmp busy"]
+    return "\n".join(text) + "\n"
+
+
+def wake_case(delays, period, window=40, first=300):
+    """One window on tones 0 to 7 wakes threads 0 to 7 in one cycle, shot by
+    shot; thread k plays on lane k at M + D after its result branch."""
+    lanes = range(8)
+    text = feedback_header(lanes, lanes, window)
+    text += [f"run {first + period * len(delays) + 200}",
+             f"shot r0 at {first} state 0xff",
+             "thread t0 share 8/64", "        tabs 256"]
+    text += [f"        frame r0.t{k} freq {25 * (k + 1)} MHz phase 0 at T+{k}" for k in lanes]
+    text += ["        frame L0.f0 freq 100 MHz phase 0 at T+0",
+             f"        tabs {first}", f"        mov r4 {8 * delays[0]}",
+             f"        mov r5 {len(delays)}",
+             f"again0: acquire r0 tones 0-7 weights w0 at T+0 len {window} nowake",
+             "        br r0.t0 == 1 -> play0",
+             "        play L0.f0 env flat amp 0.3 at M+r4", "        jmp next0",
+             "play0:  play L0.f0 env flat amp 0.9 at M+r4",
+             "next0:  sub r4 r4 8", f"        tadd {period}", "        sub r5 r5 1",
+             "        bne r5 r0 again0", "        halt"]
+    for k in range(1, 8):
+        text += [f"thread t{k} share 8/64 wake on r0.t{k}", "        tabs 256",
+                 f"        frame L{k}.f0 freq 100 MHz phase 0 at T+0",
+                 f"        mov r4 {8 * delays[0]}",
+                 f"again{k}: wait", f"        br r0.t{k} == 1 -> play{k}",
+                 f"        play L{k}.f0 env flat amp 0.3 at M+r4", "        sub r4 r4 8",
+                 f"        jmp again{k}",
+                 f"play{k}:  play L{k}.f0 env flat amp 0.9 at M+r4", "        sub r4 r4 8",
+                 f"        jmp again{k}"]
+    return "\n".join(text) + "\n"
+
+
+def shot_status(work, shots):
+    """shots: list of (lane, m, delay). A shot passes when the model has its
+    pulse on time and the DAC matches the model over the pulse's words."""
+    seen = dac_seen(work)
+    expected = {}
+    status = []
+    failed_lanes = set()
+    for lane, m, delay in shots:
+        if lane in failed_lanes:
+            status.append(("not judged", None))
+            continue
+        if lane not in expected:
+            expected[lane] = read_hex(os.path.join(work, "expected", f"dac{lane}.hex"))
+        start = m + 8 * delay
+        words = [start + 8 * j for j in range(8)]
+        want = [expected[lane][w // 8] if w // 8 < len(expected[lane]) else 0 for w in words]
+        got = [seen.get((lane, w)) for w in words]
+        if not any(want):
+            failed_lanes.add(lane)
+            status.append(("late in the model", None))
+        elif want != got:
+            failed_lanes.add(lane)
+            status.append(("late or wrong in the design", None))
+        else:
+            first = next(w for w, value in zip(words, got) if value)
+            status.append(("on time", (first - m) // 8))
+    return status
+
+
+def smallest_passing(results):
+    """results: (delay, ok, figure) in decreasing delay. The figure is the
+    last one before the first failure."""
+    best = None
+    for delay, ok, figure in results:
+        if not ok:
+            break
+        best = (delay, figure)
+    return best
+
+
+def feedback(out):
+    period = 112
+    delays = list(range(64, 23, -1))
+    cases = {"busy": busy_case(delays, period), "wake8": wake_case(delays, period)}
+    works = {}
+    for name, text in cases.items():
+        works[name] = os.path.join(out, name)
+        os.makedirs(works[name], exist_ok=True)
+        with open(os.path.join(out, f"{name}.tmg"), "w") as handle:
+            handle.write(text)
+    with ThreadPoolExecutor(2) as pool:
+        runs = {name: pool.submit(run_case, os.path.join(out, f"{name}.tmg"), works[name])
+                for name in cases}
+        for name in runs:
+            runs[name].result()
+
+    ok = True
+    figures = {}
+    for name in cases:
+        with open(os.path.join(works[name], "expected", "expected.json")) as handle:
+            branches = [b for b in json.load(handle)["branches"] if b["op"] == "brr"]
+        if name == "busy":
+            shots = [(k % 8, b["m"], delays[k]) for k, b in enumerate(branches[:len(delays)])]
+            status = shot_status(works[name], shots)
+            results = [(delays[k], s[0] == "on time", s[1]) for k, s in enumerate(status)]
+        else:
+            by_thread = {}
+            for b in branches:
+                by_thread.setdefault(b["thread"], []).append(b)
+            results = []
+            per_lane = {lane: shot_status(works[name], [(lane, b["m"], delays[k])
+                                                         for k, b in enumerate(by_thread.get(lane, []))])
+                        for lane in range(8)}
+            for k, delay in enumerate(delays):
+                marks = [per_lane[lane][k] if k < len(per_lane[lane]) else ("missing", None)
+                         for lane in range(8)]
+                passed = all(mark[0] == "on time" for mark in marks)
+                figure = max(mark[1] for mark in marks) if passed else None
+                results.append((delay, passed, figure))
+        best = smallest_passing(results)
+        lines = [f"M + {d}: " + (f"on time, {f} cycles" if p else "fails")
+                 for d, p, f in results]
+        with open(os.path.join(out, f"{name}_sweep.txt"), "w") as handle:
+            handle.write("\n".join(lines) + "\n")
+        title = {"busy": "feedback with all eight threads busy",
+                 "wake8": "feedback for the last of eight simultaneous wakes"}[name]
+        if best is None:
+            print(f"{title}: no delay from {delays[0]} down is on time, target at most "
+                  f"{FEEDBACK_TARGET} cycles: FAIL")
+            ok = False
+            continue
+        delay, figure = best
+        first_fail = next((d for d, p, _ in results if not p), None)
+        passed = figure <= FEEDBACK_TARGET
+        ok &= passed
+        figures[name] = figure
+        print(f"{title}: {figure} cycles from the last ADC word to the first DAC word "
+              f"(smallest on-time delay M + {delay} words, first failing M + {first_fail}), "
+              f"target at most {FEEDBACK_TARGET}: {verdict(passed)}")
+    return ok
+
+
+# purity
+
+def purity_case(bins, start=PURITY_START):
+    lanes = range(len(bins))
+    length = 8 * 4096
+    text = ["start 64", f"run {start + 2 * 4096 + 64}",
+            "lanes " + " ".join(f"L{k}" for k in lanes),
+            "env flat lane " + ",".join(f"L{k}" for k in lanes)
+            + f" row 0 interp 16 len {length} shape const i 1.0 q 0",
+            "thread t0 share 64/64", f"        tabs {start}"]
+    for lane, index in zip(lanes, bins):
+        mhz = index * 2560.0 / ideal.FFT_SIZE
+        text.append(f"        frame L{lane}.f0 freq {mhz!r} MHz phase 0 at T+0")
+    for offset in (0, 4096):
+        text += [f"        play L{lane}.f0 env flat amp 1.0 at T+{offset}" for lane in lanes]
+    text.append("        halt")
+    return "\n".join(text) + "\n"
+
+
+def purity(out):
+    work = os.path.join(out, "tones")
+    source = os.path.join(out, "tones.tmg")
+    os.makedirs(out, exist_ok=True)
+    with open(source, "w") as handle:
+        handle.write(purity_case(PURITY_BINS))
+    matched, log = run_case(source, work)
+    if not matched:
+        print(f"note: the capture differs from the bit-accurate model, see {log}")
+
+    with open(os.path.join(work, "case.json")) as handle:
+        case = json.load(handle)
+    model = Model(case, adc.record(case)).run()
+    seen = dac_seen(work)
+    words = ideal.FFT_SIZE // 8
+    ok = True
+    print(f"{'lane':>4} {'MHz':>10} {'SFDR dBc':>9} {'error LSB rms':>14}")
+    for lane, index in enumerate(PURITY_BINS):
+        captured = []
+        for w in range(words):
+            word = seen.get((lane, 8 * (PURITY_START + w)))
+            if word is None:
+                raise Unmeasured(f"lane {lane}: DAC word {PURITY_START + w} not captured")
+            captured += word_samples(word)
+        captured = np.array(captured, dtype=float)
+        reference = ideal.lane_output(model, lane, PURITY_START, words)
+        if not np.any(captured) or not np.any(reference):
+            raise Unmeasured(f"lane {lane}: no tone captured")
+        sfdr = ideal.sfdr_dbc(captured)
+        error = ideal.error_rms(captured, reference)
+        passed = sfdr >= SFDR_TARGET and error <= ERROR_TARGET
+        ok &= passed
+        print(f"{lane:>4} {index * 2560.0 / ideal.FFT_SIZE:>10.4f} {sfdr:>9.2f} {error:>14.3f}")
+    print(f"purity: SFDR at least {SFDR_TARGET} dBc and error at most {ERROR_TARGET} LSB rms "
+          f"on every tone: {verdict(ok)}")
+    return ok
+
+
+# share
+
+def sim_command():
+    command = os.environ.get("TMG_SIM")
+    if command:
+        return shlex.split(command)
+    rule = "print-sim: ; @echo $(SIM) $(call SIM_RANDOM_START,$(TOP))"
+    done = subprocess.run(["make", "-s", "--no-print-directory", f"--eval={rule}", "print-sim"],
+                          cwd=ROOT, capture_output=True, text=True)
+    if done.returncode != 0 or not done.stdout.strip():
+        raise Unmeasured("cannot get the simulator command from the Makefile")
+    return shlex.split(done.stdout.strip())
+
+
+def share_run(config, out):
+    log = os.path.join(out, f"sim_{config}.log")
+    command = sim_command() + ["-f", "dv/tb/tb.f", "--top", "tb", "+test=share_target",
+                               f"+share_config={config}", f"+out={out}"]
+    with open(log, "w") as handle:
+        status = subprocess.run(command, cwd=ROOT, stdout=handle,
+                                stderr=subprocess.STDOUT).returncode
+    with open(log, errors="replace") as handle:
+        passed = any(line.strip() == "PASS" for line in handle)
+    if status != 0 or not passed:
+        raise Unmeasured(f"share run {config} failed, see {log}")
+    return os.path.join(out, f"issue_{config}.txt")
+
+
+def read_issues(path):
+    loops, timers, issues = {}, {}, []
+    start = end = None
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split()
+            if fields[0] == "#":
+                if fields[1] == "loop":
+                    loops[int(fields[2])] = int(fields[3])
+                elif fields[1] == "timer":
+                    timers[int(fields[2])] = tuple(int(f) for f in fields[3:6])
+                elif fields[1] == "start":
+                    start = int(fields[2])
+                elif fields[1] == "end":
+                    end = int(fields[2])
+                continue
+            issues.append(tuple(int(f) for f in fields))
+    if start is None or end is None or not issues:
+        raise Unmeasured(f"{path}: issue log incomplete")
+    return loops, timers, np.array(issues, dtype=np.int64), start, end
+
+
+def window_counts(issues, thread, first, count, phase=0):
+    cycles = issues[issues[:, 1] == thread, 0] - first - phase
+    cycles = cycles[(cycles >= 0) & (cycles < WINDOW * count)]
+    return np.bincount(cycles // WINDOW, minlength=count)
+
+
+def share_check(config, path):
+    loops, timers, issues, start, end = read_issues(path)
+    # skip two windows after the start so that the shares are in force
+    first = (start // WINDOW + 3) * WINDOW
+    count = -(-SHARE_CYCLES // WINDOW)
+    if first + WINDOW * count > end:
+        raise Unmeasured(f"{path}: log shorter than {SHARE_CYCLES} cycles")
+    ok = True
+    worst = []
+    for thread, share in sorted(loops.items()):
+        counts = window_counts(issues, thread, first, count)
+        short = int(np.sum(counts < share))
+        ok &= short == 0
+        worst.append(f"t{thread} {share}/{int(counts.min())}"
+                     + (f" ({short} windows short)" if short else ""))
+    phases_ok = [all(window_counts(issues, t, first, count - 1, p).min() >= s
+                     for t, s in loops.items()) for p in range(WINDOW)]
+    print(f"share {config}: {count} windows from cycle {first}, share/fewest issues in a window: "
+          + ", ".join(worst) + f": {verdict(ok)}")
+    if not ok and any(phases_ok):
+        print(f"  note: the bound holds for windows shifted by "
+              f"{[p for p, good in enumerate(phases_ok) if good][:8]} cycles")
+    latencies = []
+    for thread, (event, step, pc) in sorted(timers.items()):
+        mine = issues[(issues[:, 1] == thread) & (issues[:, 2] == pc), 0]
+        while event + step < end - 64:
+            after = mine[mine >= event]
+            if after.size == 0:
+                raise Unmeasured(f"thread {thread}: no issue after the event at {event}")
+            latencies.append((int(after[0] - event), thread, event))
+            event += step
+    if timers:
+        if not latencies:
+            raise Unmeasured(f"{path}: no wake measured")
+        worst_latency = min(latencies, key=lambda item: (-item[0], item[2]))
+        over = sum(1 for item in latencies if item[0] > WAKE_FIGURE)
+        passed = over == 0
+        ok &= passed
+        print(f"share {config}: {len(latencies)} wakes, event to first issue at most "
+              f"{worst_latency[0]} cycles (first at thread {worst_latency[1]}, event at cycle "
+              f"{worst_latency[2]}; {over} wakes over), target within {WAKE_FIGURE}: "
+              f"{verdict(passed)}")
+    return ok
+
+
+def share(out):
+    os.makedirs(out, exist_ok=True)
+    with ThreadPoolExecutor(len(SHARE_CONFIGS)) as pool:
+        paths = list(pool.map(lambda c: share_run(c, out), SHARE_CONFIGS))
+    ok = True
+    for config, path in zip(SHARE_CONFIGS, paths):
+        ok &= share_check(config, path)
+    print(f"share: {verdict(ok)}")
+    return ok
+
+
+def main(argv):
+    parser = argparse.ArgumentParser(description="measure a target of the requirements")
+    parser.add_argument("target", choices=("feedback", "purity", "share"))
+    parser.add_argument("--out", default=os.path.join(ROOT, "build"))
+    args = parser.parse_args(argv)
+    out = os.path.abspath(os.path.join(args.out, args.target))
+    try:
+        ok = {"feedback": feedback, "purity": purity, "share": share}[args.target](out)
+    except (Unmeasured, OSError, ValueError, KeyError) as error:
+        print(f"{args.target}: cannot measure: {error}: FAIL")
+        return 1
+    return 0 if ok else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv[1:]))
