@@ -198,7 +198,8 @@ package tmg_pkg;
     logic [ACQ_LEN_W-1:0]    length;
   } acq_payload_t;
 
-  // queue entry
+  // queue entry; play and acquire fields sit zero-extended in the low bits of data, a frame
+  // fills it, freq leaves the phase zero, phase and vz leave the frequency zero
   localparam int unsigned TQ_DATA_W = FREQ_W + PHASE_W;
 
   typedef struct packed {
