@@ -632,9 +632,9 @@ Each beat is judged on its own:
 * an instruction memory beat while the sequencer is running gets SLVERR;
 * a waveform beat to a bank that is active or has a swap pending gets
   SLVERR;
-* a weight beat while the lane has an accepted window that has not ended
-  gets SLVERR (a window is accepted when its ``acquire`` leaves the queue,
-  16 cycles before its first word);
+* a weight beat gets SLVERR from the cycle in which an on-time ``acquire``
+  leaves the lane's queue, 16 cycles before its first word, until the
+  cycle in which the window's results are out;
 * a burst with ``AxBURST`` other than INCR or ``AxSIZE`` other than 4, or
   an unaligned address, gets SLVERR on every beat.
 
@@ -762,3 +762,8 @@ Known limits
   figure does not hold for the fifth to eighth of eight simultaneous wakes.
   They issue within 8 cycles, which the feedback figure covers.
 * A late entry is dropped, never slipped.
+* A result time is taken from the timebase at the end of the window, so a
+  timebase load during a window shifts that window's M by the size of the
+  jump.
+* Time comparisons in the slot and window logic do not handle the wrap of
+  the 48-bit timebase, which happens after about 30 hours at 2.56 GS/s.

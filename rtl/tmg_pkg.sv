@@ -308,7 +308,7 @@ package tmg_pkg;
   typedef struct packed {
     logic [RESULT_IQ_W-1:0] q_value;
     logic [RESULT_IQ_W-1:0] i_value;
-    logic [3:0]             reserved;
+    logic [4:0]             reserved;
     logic [THREAD_W-1:0]    thread;
     logic                   state;
     logic [TONE_W-1:0]      tone;

@@ -1,0 +1,627 @@
+module tb;
+  import tmg_pkg::*;
+
+  localparam int unsigned SEED = 11;
+  localparam int unsigned SIM_WORDS = 12000;
+  localparam int unsigned WATCHDOG_CYCLES = SIM_WORDS - 100;
+  localparam int unsigned RESULT_LATENCY = 12;
+  localparam int unsigned TABLE_SIZE = 512;
+  localparam longint NCO_LIMIT = 131071;
+  localparam longint KD = 51472;
+  localparam int unsigned BEATS_PER_ROW = 2;
+  localparam int unsigned TONES_PER_BEAT = TONES / BEATS_PER_ROW;
+  localparam real TWO_PI = 6.283185307179586;
+
+  logic clk;
+  logic rst_n;
+  logic host_seq_abort;
+  logic [TIME_W-1:0] timebase;
+  logic ro_insert;
+  tq_entry_t ro_entry;
+  tq_free_t [TQ_RELEASE-1:0] sched_free;
+  logic [ADC_WORD_W-1:0] adc_word;
+  logic [SHIFT_W-1:0] ro_shift;
+  disc_cfg_t [TONES-1:0] ro_disc;
+  fault_clear_t fault_clear;
+  mem_req_t mem_req;
+  mem_rsp_t mem_rsp;
+  ro_status_t ro_status;
+  ro_result_t [TONES-1:0] result;
+  ro_drop_t drop;
+
+  tmg_ro u_dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .host_seq_abort_i     (host_seq_abort),
+      .host_timebase_i      (timebase),
+      .exec_ro_insert_i     (ro_insert),
+      .exec_tq_entry_i      (ro_entry),
+      .ro_sched_free_o      (sched_free),
+      .adc_ro_data_i        (adc_word),
+      .host_ro_shift_i      (ro_shift),
+      .host_ro_disc_i       (ro_disc),
+      .host_ro_fault_clear_i(fault_clear),
+      .host_ro_mem_i        (mem_req),
+      .ro_host_mem_o        (mem_rsp),
+      .ro_host_status_o     (ro_status),
+      .ro_fb_result_o       (result),
+      .ro_fb_drop_o         (drop)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timebase <= '0;
+    end else begin
+      timebase <= timebase + TIME_W'(DAC_SAMPLES);
+    end
+  end
+
+  int errors;
+
+  // adc samples, resonator-like sum of tones
+  int adc_mem[SIM_WORDS][ADC_SAMPLES];
+  real tone_amp[TONES];
+  real tone_phase[TONES];
+  logic [FREQ_W-1:0] tone_freq[TONES];
+
+  always_comb begin
+    for (int j = 0; j < ADC_SAMPLES; j++) begin
+      adc_word[j*ADC_W+:ADC_W] = ADC_W'(adc_mem[int'(timebase>>WORD_SHIFT)%SIM_WORDS][j]);
+    end
+  end
+
+  // model state
+  int nco_table[TABLE_SIZE];
+  int weight_mem[WEIGHT_ROWS][TONES][2];
+  logic [FREQ_W-1:0] frame_freq[TONES];
+  logic [PHASE_W-1:0] frame_phase[TONES];
+  logic [TIME_W-1:0] frame_tref[TONES];
+
+  typedef struct {
+    logic [TIME_W-1:0] time_stamp;
+    logic [THREAD_W-1:0] thread;
+    logic no_wake;
+    logic state;
+    logic [RESULT_IQ_W-1:0] i_value;
+    logic [RESULT_IQ_W-1:0] q_value;
+  } expect_t;
+
+  typedef struct {
+    logic [THREAD_W-1:0] thread;
+    logic [TONES-1:0] tones;
+  } expect_drop_t;
+
+  expect_t expected[TONES][$];
+  expect_drop_t expected_drops[$];
+  int results_seen;
+  int states_set;
+  int saturated;
+
+  function automatic void nco(input logic [PHASE_W-1:0] theta, output longint cos_value,
+                              output longint sin_value);
+    logic [1:0] quadrant;
+    int index;
+    logic [28:0] rest;
+    logic signed [15:0] delta;
+    longint slope;
+    longint s0;
+    longint c0;
+    longint sinq;
+    longint cosq;
+    quadrant = theta[39:38];
+    index = int'(theta[37:29]);
+    rest = theta[28:0];
+    delta = {~rest[28], rest[27:13]};
+    slope = (longint'(delta) * KD) >>> 16;
+    s0 = nco_table[index];
+    c0 = nco_table[TABLE_SIZE-1-index];
+    sinq = s0 + ((c0 * slope + (64'sd1 <<< 23)) >>> 24);
+    cosq = c0 - ((s0 * slope + (64'sd1 <<< 23)) >>> 24);
+    if (sinq > NCO_LIMIT) sinq = NCO_LIMIT;
+    if (sinq < -NCO_LIMIT) sinq = -NCO_LIMIT;
+    if (cosq > NCO_LIMIT) cosq = NCO_LIMIT;
+    if (cosq < -NCO_LIMIT) cosq = -NCO_LIMIT;
+    case (quadrant)
+      2'd0: begin
+        cos_value = cosq;
+        sin_value = sinq;
+      end
+      2'd1: begin
+        cos_value = -sinq;
+        sin_value = cosq;
+      end
+      2'd2: begin
+        cos_value = -cosq;
+        sin_value = -sinq;
+      end
+      default: begin
+        cos_value = sinq;
+        sin_value = -cosq;
+      end
+    endcase
+  endfunction
+
+  function automatic logic [PHASE_W-1:0] frame_phi(int tone, logic [TIME_W-1:0] sample);
+    logic [TIME_W-1:0] elapsed;
+    elapsed = sample - frame_tref[tone];
+    return frame_phase[tone] + PHASE_W'(frame_freq[tone] * elapsed);
+  endfunction
+
+  function automatic longint wrap_acc(longint value);
+    return (value <<< (64 - ACC_W)) >>> (64 - ACC_W);
+  endfunction
+
+  function automatic longint sat_iq(longint value);
+    if (value > 64'sd2147483647) return 64'sd2147483647;
+    if (value < -64'sd2147483648) return -64'sd2147483648;
+    return value;
+  endfunction
+
+  // expected result of one tone of one window
+  function automatic expect_t model_window(int tone, logic [TIME_W-1:0] start_word, int length,
+                                           int row, logic [THREAD_W-1:0] thread, logic no_wake,
+                                           int shift, disc_cfg_t disc);
+    expect_t e;
+    longint  acc_i;
+    longint  acc_q;
+    longint  value_i;
+    longint  value_q;
+    longint  decision;
+    acc_i = 0;
+    acc_q = 0;
+    for (int n = 0; n < length; n++) begin
+      logic [TIME_W-1:0] word;
+      longint sum_i;
+      longint sum_q;
+      longint demod_i;
+      longint demod_q;
+      longint weight_i;
+      longint weight_q;
+      int weight_row;
+      word  = start_word + TIME_W'(n * DAC_SAMPLES);
+      sum_i = 0;
+      sum_q = 0;
+      for (int j = 0; j < ADC_SAMPLES; j++) begin
+        longint c;
+        longint s;
+        longint x;
+        nco(frame_phi(tone, word + TIME_W'(2 * j)), c, s);
+        x = adc_mem[int'(word>>WORD_SHIFT)%SIM_WORDS][j];
+        sum_i += x * c;
+        sum_q -= x * s;
+      end
+      demod_i = (sum_i + 64'sd32768) >>> 16;
+      demod_q = (sum_q + 64'sd32768) >>> 16;
+      weight_row = (row + n) % WEIGHT_ROWS;
+      weight_i = weight_mem[weight_row][tone][0];
+      weight_q = weight_mem[weight_row][tone][1];
+      acc_i = wrap_acc(acc_i + demod_i * weight_i - demod_q * weight_q);
+      acc_q = wrap_acc(acc_q + demod_i * weight_q + demod_q * weight_i);
+    end
+    if (sat_iq(
+            acc_i >>> shift
+        ) != (acc_i >>> shift) || sat_iq(
+            acc_q >>> shift
+        ) != (acc_q >>> shift)) begin
+      saturated++;
+    end
+    value_i = sat_iq(acc_i >>> shift);
+    value_q = sat_iq(acc_q >>> shift);
+    decision = longint'($signed(disc.coef_i)) * value_i + longint'($signed(disc.coef_q)) * value_q -
+        (longint'($signed(disc.threshold)) <<< 16);
+    e.time_stamp = start_word + TIME_W'((length - 1) * DAC_SAMPLES);
+    e.thread = thread;
+    e.no_wake = no_wake;
+    e.state = decision >= 0;
+    e.i_value = RESULT_IQ_W'(value_i);
+    e.q_value = RESULT_IQ_W'(value_q);
+    return e;
+  endfunction
+
+  // result and drop checks
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int k = 0; k < TONES; k++) begin
+        if (result[k].valid) begin
+          results_seen++;
+          states_set += int'(result[k].state);
+          if (expected[k].size() == 0) begin
+            $error("tone %0d unexpected result at %0h", k, timebase);
+            errors++;
+          end else begin
+            expect_t e;
+            e = expected[k].pop_front();
+            if (timebase != e.time_stamp + TIME_W'(RESULT_LATENCY * DAC_SAMPLES) ||
+                result[k].time_stamp != e.time_stamp || result[k].thread != e.thread ||
+                result[k].no_wake != e.no_wake || result[k].state != e.state ||
+                result[k].i_value != e.i_value || result[k].q_value != e.q_value) begin
+              $error(
+                  "tone %0d at %0h: got M %0h I %0d Q %0d bit %0b thread %0d, expected M %0h I %0d Q %0d bit %0b thread %0d",
+                  k, timebase, result[k].time_stamp, $signed(result[k].i_value),
+                  $signed(result[k].q_value), result[k].state, result[k].thread, e.time_stamp,
+                  $signed(e.i_value), $signed(e.q_value), e.state, e.thread);
+              errors++;
+            end
+          end
+        end else if (expected[k].size() != 0 &&
+                     timebase == expected[k][0].time_stamp + TIME_W'(RESULT_LATENCY * DAC_SAMPLES)) begin
+          $error("tone %0d missing result at %0h", k, timebase);
+          errors++;
+        end
+      end
+      if (drop.valid) begin
+        if (expected_drops.size() == 0) begin
+          $error("unexpected drop");
+          errors++;
+        end else begin
+          expect_drop_t d;
+          d = expected_drops.pop_front();
+          if (drop.thread != d.thread || drop.tones != d.tones) begin
+            $error("drop mismatch");
+            errors++;
+          end
+        end
+      end
+    end
+  end
+
+  // nothing valid in reset, checked from the second falling edge of a reset on, after the reset
+  // values have settled
+  logic reset_held;
+
+  always @(negedge clk) begin
+    reset_held <= !rst_n;
+    if (reset_held && !rst_n && (mem_rsp.ready || sched_free[0].valid || sched_free[1].valid || drop.valid)) begin
+      $error("output valid in reset");
+      errors++;
+    end
+    for (int k = 0; k < TONES; k++) begin
+      if (reset_held && !rst_n && result[k].valid) begin
+        $error("result valid in reset");
+        errors++;
+      end
+    end
+  end
+
+  // stimulus
+  task automatic next_cycle();
+    @(negedge clk);
+    ro_insert = 1'b0;
+    fault_clear = '0;
+    host_seq_abort = 1'b0;
+  endtask
+
+  task automatic wait_until(logic [TIME_W-1:0] when);
+    while (timebase < when) next_cycle();
+  endtask
+
+  task automatic mem_access(logic write, int beat, logic [AXI_DATA_W-1:0] wdata, logic expect_error,
+                            output logic [AXI_DATA_W-1:0] rdata);
+    mem_req.valid = 1'b1;
+    mem_req.write = write;
+    mem_req.addr  = MEM_ADDR_W'(beat);
+    mem_req.wdata = wdata;
+    do begin
+      @(posedge clk);
+    end while (!mem_rsp.ready);
+    rdata = mem_rsp.rdata;
+    if (mem_rsp.error != expect_error) begin
+      $error("beat %0d error %0b expected %0b", beat, mem_rsp.error, expect_error);
+      errors++;
+    end
+    @(negedge clk);
+    mem_req = '0;
+  endtask
+
+  function automatic logic [AXI_DATA_W-1:0] weight_beat(int beat);
+    logic [AXI_DATA_W-1:0] data;
+    for (int m = 0; m < TONES_PER_BEAT; m++) begin
+      int tone;
+      tone = (beat % BEATS_PER_ROW) * TONES_PER_BEAT + m;
+      data[m*2*WEIGHT_W+:WEIGHT_W] = WEIGHT_W'(weight_mem[beat/BEATS_PER_ROW][tone][0]);
+      data[m*2*WEIGHT_W+WEIGHT_W+:WEIGHT_W] = WEIGHT_W'(weight_mem[beat/BEATS_PER_ROW][tone][1]);
+    end
+    return data;
+  endfunction
+
+  task automatic insert(tq_entry_t entry);
+    ro_insert = 1'b1;
+    ro_entry  = entry;
+    next_cycle();
+  endtask
+
+  task automatic insert_frame(int tone, logic [TIME_W-1:0] when, logic [FREQ_W-1:0] freq,
+                              logic [PHASE_W-1:0] phase);
+    tq_entry_t entry;
+    tq_frame_t value;
+    value.freq = freq;
+    value.phase = phase;
+    entry = '0;
+    entry.time_stamp = when;
+    entry.op = TOP_FRAME;
+    entry.frame = FRAME_W'(tone);
+    entry.data = value;
+    frame_freq[tone] = freq;
+    frame_phase[tone] = phase;
+    frame_tref[tone] = when;
+    insert(entry);
+  endtask
+
+  // acquire, with its expected results or drop
+  task automatic acquire(logic [TIME_W-1:0] when, logic [TONES-1:0] tones, int row, int length,
+                         int thread, logic no_wake, logic dropped, int shift);
+    tq_entry_t entry;
+    tq_acq_t   value;
+    value.tones = tones;
+    value.no_wake = no_wake;
+    value.weight_row = WEIGHT_ROW_W'(row);
+    value.length = ACQ_LEN_W'(length);
+    entry = '0;
+    entry.time_stamp = when;
+    entry.thread = THREAD_W'(thread);
+    entry.op = TOP_ACQUIRE;
+    entry.data = TQ_DATA_W'(value);
+    if (dropped) begin
+      expect_drop_t d;
+      d.thread = THREAD_W'(thread);
+      d.tones  = tones;
+      expected_drops.push_back(d);
+    end else begin
+      for (int k = 0; k < TONES; k++) begin
+        if (tones[k]) begin
+          expected[k].push_back(
+              model_window(
+              k, word_of(when), length, row, THREAD_W'(thread), no_wake, shift, ro_disc[k]));
+        end
+      end
+    end
+    insert(entry);
+  endtask
+
+  task automatic set_disc(int shift, int spread);
+    ro_shift = SHIFT_W'(shift);
+    for (int k = 0; k < TONES; k++) begin
+      ro_disc[k].coef_i = DISC_COEF_W'($urandom());
+      ro_disc[k].coef_q = DISC_COEF_W'($urandom());
+      ro_disc[k].threshold = REG_W'($signed($urandom_range(2 * spread)) - spread);
+    end
+  endtask
+
+  function automatic logic [TIME_W-1:0] window_end(logic [TIME_W-1:0] start, int length);
+    return word_of(start) + TIME_W'((length - 1) * DAC_SAMPLES);
+  endfunction
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $fatal(1, "watchdog expired");
+  end
+
+  initial begin
+    logic [AXI_DATA_W-1:0] rdata;
+    logic [TIME_W-1:0] base;
+    logic [TIME_W-1:0] next_start;
+    void'($urandom(SEED));
+    errors = 0;
+    results_seen = 0;
+    states_set = 0;
+    saturated = 0;
+    rst_n = 1'b0;
+    ro_insert = 1'b0;
+    ro_entry = '0;
+    mem_req = '0;
+    fault_clear = '0;
+    host_seq_abort = 1'b0;
+    ro_shift = '0;
+    ro_disc = '0;
+
+    for (int k = 0; k < TABLE_SIZE; k++) begin
+      nco_table[k] = $rtoi((2.0 ** 17 - 1.0) * $sin(TWO_PI * (k + 0.5) / 2048.0) + 0.5);
+    end
+
+    // tones of the resonator and the frames that follow them
+    for (int k = 0; k < TONES; k++) begin
+      longint freq;
+      freq = longint'($urandom_range(2000)) - 1000;
+      tone_freq[k] = FREQ_W'(freq * 64'd549755813);
+      tone_amp[k] = 300.0 + $urandom_range(600);
+      tone_phase[k] = TWO_PI * $urandom_range(999) / 1000.0;
+    end
+    for (int w = 0; w < SIM_WORDS; w++) begin
+      for (int j = 0; j < ADC_SAMPLES; j++) begin
+        real value;
+        longint sample;
+        sample = longint'(w) * DAC_SAMPLES + 2 * j;
+        value  = 0.0;
+        for (int k = 0; k < TONES; k++) begin
+          real turns;
+          turns = $itor($signed(tone_freq[k])) / (2.0 ** 40) * $itor(sample);
+          value += tone_amp[k] * $cos(TWO_PI * turns + tone_phase[k]);
+        end
+        value += $itor($urandom_range(40)) - 20.0;
+        adc_mem[w][j] = $rtoi(value);
+      end
+    end
+    for (int r = 0; r < WEIGHT_ROWS; r++) begin
+      for (int k = 0; k < TONES; k++) begin
+        weight_mem[r][k][0] = int'($urandom_range(8000)) + 8000;
+        weight_mem[r][k][1] = int'($urandom_range(8000)) - 4000;
+        if (r % 97 == 5) begin
+          weight_mem[r][k][0] = int'($signed(16'($urandom())));
+        end
+      end
+    end
+
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    next_cycle();
+
+    // weights through the host port, then read back a few
+    for (int beat = 0; beat < WEIGHT_ROWS * BEATS_PER_ROW; beat++) begin
+      mem_access(1'b1, beat, weight_beat(beat), 1'b0, rdata);
+    end
+    for (int i = 0; i < 16; i++) begin
+      int beat;
+      beat = $urandom_range(WEIGHT_ROWS * BEATS_PER_ROW - 1);
+      mem_access(1'b0, beat, '0, 1'b0, rdata);
+      if (rdata != weight_beat(beat)) begin
+        $error("weight read back mismatch at beat %0d", beat);
+        errors++;
+      end
+    end
+
+    // tone frames
+    base = word_of(timebase) + TIME_W'(300 * DAC_SAMPLES);
+    for (int k = 0; k < TONES; k++) begin
+      insert_frame(k, base + TIME_W'(k * DAC_SAMPLES) + TIME_W'(k), tone_freq[k], PHASE_W'({
+                   $urandom(), $urandom()}));
+    end
+    set_disc(10, 4000);
+
+    // long window, back-to-back window across the row wrap, an overlapping one, short windows
+    base = base + TIME_W'(100 * DAC_SAMPLES);
+    acquire(base + 3, 8'hff, 3, 24, 1, 1'b0, 1'b0, 10);
+    next_start = window_end(base, 24) + TIME_W'(DAC_SAMPLES);
+    acquire(next_start, 8'h5a, 1018, 12, 2, 1'b1, 1'b0, 10);
+    acquire(next_start + TIME_W'(2 * DAC_SAMPLES), 8'h0f, 40, 3, 3, 1'b0, 1'b1, 10);
+    next_start = window_end(next_start, 12) + TIME_W'(DAC_SAMPLES);
+    for (int i = 0; i < 3; i++) begin
+      acquire(next_start, TONES'(8'h81 << i | 8'h10), 700 + i, 1, 4 + i, 1'b0, 1'b0, 10);
+      next_start = next_start + TIME_W'(DAC_SAMPLES);
+    end
+
+    // a weight write and read during the long window are refused
+    wait_until(base + TIME_W'(4 * DAC_SAMPLES));
+    mem_access(1'b1, 20, '1, 1'b1, rdata);
+    mem_access(1'b0, 20, '0, 1'b1, rdata);
+    if (rdata != '0) begin
+      $error("refused read returned data");
+      errors++;
+    end
+    wait_until(next_start + TIME_W'(40 * DAC_SAMPLES));
+    mem_access(1'b0, 20, '0, 1'b0, rdata);
+    if (rdata != weight_beat(20)) begin
+      $error("refused write changed the weights");
+      errors++;
+    end
+    if (!ro_status.collision || ro_status.late) begin
+      $error("collision fault expected alone");
+      errors++;
+    end
+
+    // late acquire
+    acquire(word_of(timebase) + TIME_W'(12 * DAC_SAMPLES), 8'h33, 0, 4, 5, 1'b0, 1'b1, 10);
+    repeat (30) next_cycle();
+    if (!ro_status.late) begin
+      $error("late fault expected");
+      errors++;
+    end
+    fault_clear.late = 1'b1;
+    fault_clear.collision = 1'b1;
+    next_cycle();
+    next_cycle();
+    if (ro_status.late || ro_status.collision) begin
+      $error("faults not cleared");
+      errors++;
+    end
+
+    // saturating shift, then random windows with gaps
+    for (int phase = 0; phase < 5; phase++) begin
+      int shift;
+      shift = (phase == 0) ? 0 : $urandom_range(4, 20);
+      set_disc(shift, 1 << $urandom_range(4, 24));
+      next_start = word_of(timebase) + TIME_W'(60 * DAC_SAMPLES);
+      for (int i = 0; i < 8; i++) begin
+        int length;
+        length = (phase == 0) ? $urandom_range(60, 120) : $urandom_range(1, 40);
+        acquire(next_start + TIME_W'($urandom_range(7)), TONES'($urandom_range(1, 255)),
+                $urandom_range(WEIGHT_ROWS - 1), length, $urandom_range(7), 1'($urandom()), 1'b0,
+                shift);
+        next_start = window_end(next_start, length) + TIME_W'($urandom_range(1, 3) * DAC_SAMPLES);
+      end
+      wait_until(next_start + TIME_W'(40 * DAC_SAMPLES));
+    end
+
+    // abort in the middle of a window, weight access in the next cycle, then a fresh start
+    set_disc(12, 1 << 12);
+    next_start = word_of(timebase) + TIME_W'(60 * DAC_SAMPLES);
+    acquire(next_start, 8'hff, 9, 30, 0, 1'b0, 1'b0, 12);
+    wait_until(next_start + TIME_W'(10 * DAC_SAMPLES));
+    host_seq_abort = 1'b1;
+    next_cycle();
+    for (int k = 0; k < TONES; k++) begin
+      expected[k].delete();
+      frame_freq[k]  = '0;
+      frame_phase[k] = '0;
+      frame_tref[k]  = '0;
+    end
+    mem_access(1'b0, 18, '0, 1'b0, rdata);
+    if (rdata != weight_beat(18)) begin
+      $error("weight read after abort mismatch");
+      errors++;
+    end
+    base = word_of(timebase) + TIME_W'(40 * DAC_SAMPLES);
+    for (int k = 0; k < TONES; k += 2) begin
+      insert_frame(k, base + TIME_W'(k * DAC_SAMPLES), tone_freq[k], PHASE_W'({
+                   $urandom(), $urandom()}));
+    end
+    next_start = base + TIME_W'(30 * DAC_SAMPLES);
+    acquire(next_start, 8'hff, 500, 17, 6, 1'b1, 1'b0, 12);
+    wait_until(next_start + TIME_W'(40 * DAC_SAMPLES));
+
+    // reset in the middle of a window, weight access in the first cycle after it, then a new window
+    next_start = word_of(timebase) + TIME_W'(60 * DAC_SAMPLES);
+    acquire(next_start, 8'h77, 64, 25, 2, 1'b0, 1'b0, 12);
+    wait_until(next_start + TIME_W'(5 * DAC_SAMPLES));
+    rst_n = 1'b0;
+    for (int k = 0; k < TONES; k++) begin
+      expected[k].delete();
+      frame_freq[k]  = '0;
+      frame_phase[k] = '0;
+      frame_tref[k]  = '0;
+    end
+    repeat (3) next_cycle();
+    rst_n = 1'b1;
+    mem_access(1'b0, 1001, '0, 1'b0, rdata);
+    if (rdata != weight_beat(1001)) begin
+      $error("weight read after reset mismatch");
+      errors++;
+    end
+    if (ro_status.late || ro_status.collision || ro_status.integrating) begin
+      $error("status not cleared by reset");
+      errors++;
+    end
+    base = word_of(timebase) + TIME_W'(40 * DAC_SAMPLES);
+    insert_frame(3, base, tone_freq[3], PHASE_W'({$urandom(), $urandom()}));
+    next_start = base + TIME_W'(20 * DAC_SAMPLES);
+    acquire(next_start, 8'h0c, 1000, 33, 7, 1'b0, 1'b0, 12);
+    wait_until(next_start + TIME_W'(50 * DAC_SAMPLES));
+
+    for (int k = 0; k < TONES; k++) begin
+      if (expected[k].size() != 0) begin
+        $error("tone %0d has %0d results outstanding", k, expected[k].size());
+        errors++;
+      end
+    end
+    if (expected_drops.size() != 0) begin
+      $error("%0d drops outstanding", expected_drops.size());
+      errors++;
+    end
+    $display("%0d results, %0d with state 1, %0d saturated", results_seen, states_set, saturated);
+    if (results_seen < 100 || saturated == 0 || states_set < results_seen / 8 ||
+        states_set > results_seen * 7 / 8) begin
+      $error("too few results or too few of one state");
+      errors++;
+    end
+    errors += u_dut.u_ro_chk.failures;
+    if (errors == 0) begin
+      $display("PASS");
+    end else begin
+      $fatal(1, "%0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,94 @@
+module tmg_fb_chk
+  import tmg_pkg::*;
+#(
+    parameter int unsigned N_THR = 8,
+    parameter int unsigned N_RO  = 2
+) (
+    input logic                                                    clk,
+    input logic                                                    rst_n,
+    input logic                                                    host_seq_abort_i,
+    input ro_result_t [                       N_RO-1:0][TONES-1:0] ro_fb_result_i,
+    input tq_free_t   [             RESULT_SOURCES-1:0]            fb_sched_result_o,
+    input logic       [                   RESULT_W-1:0]            m_axis_tdata,
+    input logic                                                    m_axis_tvalid,
+    input logic                                                    m_axis_tready,
+    input logic       [$clog2(RESULT_FIFO_DEPTH+1)-1:0]            fifo_level_q,
+    input logic       [$clog2(RESULT_FIFO_DEPTH+1)-1:0]            fifo_room,
+    input logic                                                    fifo_pop,
+    input logic       [       $clog2(N_RO*TONES+1)-1:0]            record_accept_count
+);
+
+  int failures = 0;
+
+  localparam int unsigned RECORDS = N_RO * TONES;
+
+  // stream stability
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
+      m_axis_tdata
+  ))
+  else begin
+    $error("stream record changed before tready");
+    failures++;
+  end
+
+  // fifo bounds
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(fifo_level_q) <= RESULT_FIFO_DEPTH)
+  else begin
+    $error("result fifo overflow");
+    failures++;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_pop |-> fifo_level_q != '0)
+  else begin
+    $error("result fifo underflow");
+    failures++;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(record_accept_count) <= 32'(fifo_room))
+  else begin
+    $error("result fifo written past its room");
+    failures++;
+  end
+
+  // fixed routing latency
+  for (genvar s = 0; s < RECORDS; s++) begin : g_route
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ro_fb_result_i[s/TONES][s%TONES].valid && !host_seq_abort_i ##1 !host_seq_abort_i
+        |=> fb_sched_result_o[s].valid &&
+            fb_sched_result_o[s].thread == $past(
+        ro_fb_result_i[s/TONES][s%TONES].thread, 2
+    ))
+    else begin
+      $error("result %0d not routed in two cycles", s);
+      failures++;
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) fb_sched_result_o[s].valid |-> $past(
+        ro_fb_result_i[s/TONES][s%TONES].valid, 2
+    ))
+    else begin
+      $error("result %0d routed without a result", s);
+      failures++;
+    end
+  end
+
+endmodule
+
+bind tmg_fb tmg_fb_chk #(
+    .N_THR(N_THR),
+    .N_RO (N_RO)
+) u_fb_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .host_seq_abort_i   (host_seq_abort_i),
+    .ro_fb_result_i     (ro_fb_result_i),
+    .fb_sched_result_o  (fb_sched_result_o),
+    .m_axis_tdata       (m_axis_tdata),
+    .m_axis_tvalid      (m_axis_tvalid),
+    .m_axis_tready      (m_axis_tready),
+    .fifo_level_q       (fifo_level_q),
+    .fifo_room          (fifo_room),
+    .fifo_pop           (fifo_pop),
+    .record_accept_count(record_accept_count)
+);

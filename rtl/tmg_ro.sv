@@ -1,0 +1,432 @@
+module tmg_ro
+  import tmg_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic host_seq_abort_i,
+    input logic [TIME_W-1:0] host_timebase_i,
+
+    input  logic                       exec_ro_insert_i,
+    input  tq_entry_t                  exec_tq_entry_i,
+    output tq_free_t  [TQ_RELEASE-1:0] ro_sched_free_o,
+
+    input logic [ADC_WORD_W-1:0] adc_ro_data_i,
+
+    input  logic         [SHIFT_W-1:0] host_ro_shift_i,
+    input  disc_cfg_t    [  TONES-1:0] host_ro_disc_i,
+    input  fault_clear_t               host_ro_fault_clear_i,
+    input  mem_req_t                   host_ro_mem_i,
+    output mem_rsp_t                   ro_host_mem_o,
+    output ro_status_t                 ro_host_status_o,
+
+    output ro_result_t [TONES-1:0] ro_fb_result_o,
+    output ro_drop_t               ro_fb_drop_o
+);
+
+  localparam int unsigned NCO_PHASES = ADC_SAMPLES;
+  localparam int unsigned NCO_STRIDE = DAC_SAMPLES / ADC_SAMPLES;
+
+  // word control runs from the frame command, eight cycles ahead of a word, to the result
+  // register. cycle 0 is the cycle in which the word is on adc_ro_data_i.
+  localparam int unsigned CMD_LEAD = LANE_CMD_LEAD;
+  localparam int unsigned MIX_CYCLE = 1;
+  localparam int unsigned DEMOD_CYCLE = 2;
+  localparam int unsigned READ_CYCLE = 2;
+  localparam int unsigned WEIGHT_CYCLE = 3;
+  localparam int unsigned TERM_CYCLE = 4;
+  localparam int unsigned ACC_CYCLE = 5;
+  localparam int unsigned SHIFT_CYCLE = 6;
+  localparam int unsigned SAT_CYCLE = 7;
+  localparam int unsigned DISC_MUL_CYCLE = 8;
+  localparam int unsigned DISC_SUM_CYCLE = 9;
+  localparam int unsigned DISC_CMP_CYCLE = 10;
+  localparam int unsigned RESULT_CYCLE = 11;
+  localparam int unsigned CTRL_STAGES = CMD_LEAD + RESULT_CYCLE;
+  localparam int unsigned NCO_DELAY = CMD_LEAD - NCO_LAT + MIX_CYCLE;
+  localparam int unsigned NCO_OUT_STAGE = NCO_LAT;
+  localparam logic [TIME_W-1:0] RESULT_AGE = TIME_W'((RESULT_CYCLE) << WORD_SHIFT);
+  localparam int unsigned ACCEPT_WAIT_CYCLES = LOOKAHEAD_CYCLES - LANE_CMD_LEAD;
+  localparam int unsigned ACCEPT_WAIT_W = $clog2(ACCEPT_WAIT_CYCLES + 1);
+  localparam int unsigned WEIGHT_SLICE_W = AXI_DATA_W;
+  localparam int unsigned WEIGHT_SLICES = WEIGHT_ROW_BITS / WEIGHT_SLICE_W;
+  localparam int unsigned TONE_WEIGHT_W = 2 * WEIGHT_W;
+
+  typedef struct packed {
+    logic                    valid;
+    logic                    first;
+    logic                    last;
+    logic [TONES-1:0]        tones;
+    logic [THREAD_W-1:0]     thread;
+    logic                    no_wake;
+    logic [WEIGHT_ROW_W-1:0] row;
+  } word_ctrl_t;
+
+  // queue and tone frames
+  tq_release_t [TQ_RELEASE-1:0] tq_frame_release;
+  slot_word_t [TONES-1:0] frame_word;
+  // envelope prefetch is zero in readout mode, and the result time is taken from the timebase
+  /* verilator lint_off UNUSEDSIGNAL */
+  env_prefetch_t [SLOTS-1:0] frame_env_prefetch;
+  acq_window_t frame_ro_window;
+  /* verilator lint_on UNUSEDSIGNAL */
+  ro_drop_t frame_ro_drop;
+  logic frame_late;
+  logic frame_collision;
+
+  tmg_tq u_tq (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .host_seq_abort_i  (host_seq_abort_i),
+      .lane_tq_timebase_i(host_timebase_i),
+      .lane_tq_insert_i  (exec_ro_insert_i),
+      .lane_tq_entry_i   (exec_tq_entry_i),
+      .tq_frame_release_o(tq_frame_release)
+  );
+
+  tmg_frame #(
+      .READOUT(1'b1)
+  ) u_frame (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .host_seq_abort_i     (host_seq_abort_i),
+      .lane_frame_timebase_i(host_timebase_i),
+      .tq_frame_release_i   (tq_frame_release),
+      .frame_word_o         (frame_word),
+      .frame_env_prefetch_o (frame_env_prefetch),
+      .frame_ro_window_o    (frame_ro_window),
+      .frame_ro_drop_o      (frame_ro_drop),
+      .frame_late_o         (frame_late),
+      .frame_collision_o    (frame_collision)
+  );
+
+  for (genvar i = 0; i < TQ_RELEASE; i++) begin : g_free
+    assign ro_sched_free_o[i].valid  = tq_frame_release[i].valid;
+    assign ro_sched_free_o[i].thread = tq_frame_release[i].entry.thread;
+  end
+
+  assign ro_fb_drop_o = frame_ro_drop;
+
+  // window walk at command time
+  logic window_active_q;
+  logic [ACQ_LEN_W-1:0] window_left_q;
+  logic [WEIGHT_ROW_W-1:0] window_row_q;
+  logic [TONES-1:0] window_tones_q;
+  logic [THREAD_W-1:0] window_thread_q;
+  logic window_no_wake_q;
+  word_ctrl_t cmd_ctrl;
+
+  always_comb begin
+    cmd_ctrl = '0;
+    if (frame_ro_window.valid) begin
+      cmd_ctrl.valid   = 1'b1;
+      cmd_ctrl.first   = 1'b1;
+      cmd_ctrl.last    = frame_ro_window.length == ACQ_LEN_W'(1);
+      cmd_ctrl.tones   = frame_ro_window.tones;
+      cmd_ctrl.thread  = frame_ro_window.thread;
+      cmd_ctrl.no_wake = frame_ro_window.no_wake;
+      cmd_ctrl.row     = frame_ro_window.weight_row;
+    end else if (window_active_q) begin
+      cmd_ctrl.valid   = 1'b1;
+      cmd_ctrl.last    = window_left_q == ACQ_LEN_W'(1);
+      cmd_ctrl.tones   = window_tones_q;
+      cmd_ctrl.thread  = window_thread_q;
+      cmd_ctrl.no_wake = window_no_wake_q;
+      cmd_ctrl.row     = window_row_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_active_q <= 1'b0;
+      window_left_q   <= '0;
+    end else if (host_seq_abort_i) begin
+      window_active_q <= 1'b0;
+      window_left_q   <= '0;
+    end else if (frame_ro_window.valid) begin
+      window_active_q <= frame_ro_window.length > ACQ_LEN_W'(1);
+      window_left_q   <= frame_ro_window.length - ACQ_LEN_W'(1);
+    end else if (window_active_q) begin
+      window_active_q <= window_left_q > ACQ_LEN_W'(1);
+      window_left_q   <= window_left_q - ACQ_LEN_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (frame_ro_window.valid) begin
+      window_row_q     <= frame_ro_window.weight_row + WEIGHT_ROW_W'(1);
+      window_tones_q   <= frame_ro_window.tones;
+      window_thread_q  <= frame_ro_window.thread;
+      window_no_wake_q <= frame_ro_window.no_wake;
+    end else if (window_active_q) begin
+      window_row_q <= window_row_q + WEIGHT_ROW_W'(1);
+    end
+  end
+
+  // word control pipeline, stage n holds the word of cycle n - CMD_LEAD
+  word_ctrl_t [CTRL_STAGES:0] ctrl;
+  logic [CTRL_STAGES:0] ctrl_valid;
+
+  assign ctrl[0] = cmd_ctrl;
+
+  for (genvar n = 1; n <= CTRL_STAGES; n++) begin : g_ctrl
+    word_ctrl_t ctrl_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ctrl_q <= '0;
+      end else if (host_seq_abort_i) begin
+        ctrl_q <= '0;
+      end else if (ctrl[n-1].valid || ctrl_q.valid) begin
+        ctrl_q <= ctrl[n-1];
+      end
+    end
+
+    assign ctrl[n] = ctrl_q;
+  end
+
+  for (genvar n = 0; n <= CTRL_STAGES; n++) begin : g_ctrl_valid
+    assign ctrl_valid[n] = ctrl[n].valid;
+  end
+
+  // tone enables per stage
+  logic [CTRL_STAGES:0][TONES-1:0] word_tones;
+  logic [CTRL_STAGES:0][TONES-1:0] last_tones;
+
+  for (genvar n = 0; n <= CTRL_STAGES; n++) begin : g_tones
+    assign word_tones[n] = ctrl[n].valid ? ctrl[n].tones : '0;
+    assign last_tones[n] = ctrl[n].last ? word_tones[n] : '0;
+  end
+
+  // A released acquire refuses weight beats until its window notice, which the frame sends at
+  // most eight cycles later. A collision drop makes the guard last those cycles for nothing.
+  logic [ACCEPT_WAIT_W-1:0] accept_wait_q;
+  logic acquire_released;
+  logic ro_busy;
+
+  always_comb begin
+    acquire_released = 1'b0;
+    for (int i = 0; i < TQ_RELEASE; i++) begin
+      if (tq_frame_release[i].valid && !tq_frame_release[i].late &&
+          (tq_frame_release[i].entry.op == TOP_ACQUIRE)) begin
+        acquire_released = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_wait_q <= '0;
+    end else if (host_seq_abort_i) begin
+      accept_wait_q <= '0;
+    end else if (acquire_released) begin
+      accept_wait_q <= ACCEPT_WAIT_W'(ACCEPT_WAIT_CYCLES);
+    end else if (accept_wait_q != '0) begin
+      accept_wait_q <= accept_wait_q - ACCEPT_WAIT_W'(1);
+    end
+  end
+
+  assign ro_busy = acquire_released || (accept_wait_q != '0) || frame_ro_window.valid ||
+      window_active_q || (|ctrl_valid);
+
+  // weight memory, host beats are half rows
+  logic host_start;
+  logic host_access;
+  logic host_refuse;
+  logic host_ready_q;
+  logic host_error_q;
+  logic host_read_q;
+  logic host_half_q;
+  logic weight_en;
+  logic [WEIGHT_SLICES-1:0] weight_we;
+  logic [WEIGHT_ROW_W-1:0] weight_addr;
+  logic [WEIGHT_ROW_BITS-1:0] weight_rdata;
+  logic [WEIGHT_ROW_BITS-1:0] weight_wdata;
+
+  assign host_start = host_ro_mem_i.valid && !host_ready_q;
+  assign host_refuse = host_start && ro_busy;
+  assign host_access = host_start && !ro_busy;
+
+  assign weight_en = ctrl[CMD_LEAD+READ_CYCLE].valid || host_access;
+  assign weight_addr = ctrl[CMD_LEAD+READ_CYCLE].valid ? ctrl[CMD_LEAD+READ_CYCLE].row :
+      host_ro_mem_i.addr[WEIGHT_ROW_W:1];
+  assign weight_wdata = {WEIGHT_SLICES{host_ro_mem_i.wdata}};
+
+  always_comb begin
+    weight_we = '0;
+    if (host_access && host_ro_mem_i.write && !ctrl[CMD_LEAD+READ_CYCLE].valid) begin
+      weight_we[host_ro_mem_i.addr[0]] = 1'b1;
+    end
+  end
+
+  tmg_ram_sp #(
+      .DEPTH  (WEIGHT_ROWS),
+      .WIDTH  (WEIGHT_ROW_BITS),
+      .SLICE_W(WEIGHT_SLICE_W)
+  ) u_weights (
+      .clk  (clk),
+      .en   (weight_en),
+      .we   (weight_we),
+      .addr (weight_addr),
+      .wdata(weight_wdata),
+      .rdata(weight_rdata)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_ready_q <= 1'b0;
+      host_error_q <= 1'b0;
+      host_read_q  <= 1'b0;
+      host_half_q  <= 1'b0;
+    end else if (host_start || host_ready_q) begin
+      host_ready_q <= host_start;
+      host_error_q <= host_refuse;
+      host_read_q  <= host_access && !host_ro_mem_i.write;
+      host_half_q  <= host_ro_mem_i.addr[0];
+    end
+  end
+
+  assign ro_host_mem_o.ready = host_ready_q;
+  assign ro_host_mem_o.error = host_error_q;
+  assign ro_host_mem_o.rdata = host_read_q ? weight_rdata[host_half_q*WEIGHT_SLICE_W+:WEIGHT_SLICE_W] : '0;
+
+  // adc capture
+  logic [ADC_SAMPLES-1:0][ADC_W-1:0] adc_q1;
+
+  always_ff @(posedge clk) begin
+    if (ctrl[CMD_LEAD].valid) begin
+      adc_q1 <= adc_ro_data_i;
+    end
+  end
+
+  // tones
+  logic [TONES-1:0] result_state;
+  logic [TONES-1:0][RESULT_IQ_W-1:0] result_i;
+  logic [TONES-1:0][RESULT_IQ_W-1:0] result_q;
+
+  for (genvar k = 0; k < TONES; k++) begin : g_tone
+    logic [NCO_PHASES-1:0][NCO_W-1:0] nco_cos;
+    logic [NCO_PHASES-1:0][NCO_W-1:0] nco_sin;
+    logic [NCO_DELAY:0][NCO_PHASES-1:0][NCO_W-1:0] nco_cos_delay;
+    logic [NCO_DELAY:0][NCO_PHASES-1:0][NCO_W-1:0] nco_sin_delay;
+
+    tmg_nco #(
+        .PHASES(NCO_PHASES),
+        .STRIDE(NCO_STRIDE)
+    ) u_nco (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .host_seq_abort_i(host_seq_abort_i),
+        .frame_nco_word_i(frame_word[k]),
+        .nco_cos_o       (nco_cos),
+        .nco_sin_o       (nco_sin)
+    );
+
+    // the nco leads the adc word by four cycles
+    assign nco_cos_delay[0] = nco_cos;
+    assign nco_sin_delay[0] = nco_sin;
+
+    for (genvar d = 1; d <= NCO_DELAY; d++) begin : g_delay
+      always_ff @(posedge clk) begin
+        if (word_tones[NCO_OUT_STAGE+d-1][k]) begin
+          nco_cos_delay[d] <= nco_cos_delay[d-1];
+          nco_sin_delay[d] <= nco_sin_delay[d-1];
+        end
+      end
+    end
+
+    tmg_ro_tone u_tone (
+        .clk                  (clk),
+        .ro_tone_adc_i        (adc_q1),
+        .ro_tone_cos_i        (nco_cos_delay[NCO_DELAY]),
+        .ro_tone_sin_i        (nco_sin_delay[NCO_DELAY]),
+        .ro_tone_mix_en_i     (word_tones[CMD_LEAD+MIX_CYCLE][k]),
+        .ro_tone_demod_en_i   (word_tones[CMD_LEAD+DEMOD_CYCLE][k]),
+        .ro_tone_weight_en_i  (word_tones[CMD_LEAD+WEIGHT_CYCLE][k]),
+        .ro_tone_weight_i_i   (weight_rdata[k*TONE_WEIGHT_W+:WEIGHT_W]),
+        .ro_tone_weight_q_i   (weight_rdata[k*TONE_WEIGHT_W+WEIGHT_W+:WEIGHT_W]),
+        .ro_tone_term_en_i    (word_tones[CMD_LEAD+TERM_CYCLE][k]),
+        .ro_tone_acc_en_i     (word_tones[CMD_LEAD+ACC_CYCLE][k]),
+        .ro_tone_acc_first_i  (ctrl[CMD_LEAD+ACC_CYCLE].first),
+        .ro_tone_shift_en_i   (last_tones[CMD_LEAD+SHIFT_CYCLE][k]),
+        .ro_tone_shift_i      (host_ro_shift_i),
+        .ro_tone_sat_en_i     (last_tones[CMD_LEAD+SAT_CYCLE][k]),
+        .ro_tone_disc_mul_en_i(last_tones[CMD_LEAD+DISC_MUL_CYCLE][k]),
+        .ro_tone_coef_i_i     (host_ro_disc_i[k].coef_i),
+        .ro_tone_coef_q_i     (host_ro_disc_i[k].coef_q),
+        .ro_tone_disc_sum_en_i(last_tones[CMD_LEAD+DISC_SUM_CYCLE][k]),
+        .ro_tone_threshold_i  (host_ro_disc_i[k].threshold),
+        .ro_tone_disc_cmp_en_i(last_tones[CMD_LEAD+DISC_CMP_CYCLE][k]),
+        .ro_tone_state_o      (result_state[k]),
+        .ro_tone_i_o          (result_i[k]),
+        .ro_tone_q_o          (result_q[k])
+    );
+  end
+
+  // result register
+  logic [TONES-1:0] result_valid_q;
+  logic [TONES-1:0] result_state_q;
+  logic [TONES-1:0] result_no_wake_q;
+  logic [TONES-1:0][THREAD_W-1:0] result_thread_q;
+  logic [TONES-1:0][TIME_W-1:0] result_time_q;
+  logic [TONES-1:0][RESULT_IQ_W-1:0] result_i_q;
+  logic [TONES-1:0][RESULT_IQ_W-1:0] result_q_q;
+  logic [TONES-1:0] result_load;
+  logic [TIME_W-1:0] result_time;
+
+  assign result_load = last_tones[CMD_LEAD+RESULT_CYCLE];
+  assign result_time = host_timebase_i - RESULT_AGE;
+
+  for (genvar k = 0; k < TONES; k++) begin : g_result
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        result_valid_q[k] <= 1'b0;
+      end else if (result_load[k] || result_valid_q[k]) begin
+        result_valid_q[k] <= result_load[k] && !host_seq_abort_i;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (result_load[k]) begin
+        result_state_q[k]   <= result_state[k];
+        result_no_wake_q[k] <= ctrl[CMD_LEAD+RESULT_CYCLE].no_wake;
+        result_thread_q[k]  <= ctrl[CMD_LEAD+RESULT_CYCLE].thread;
+        result_time_q[k]    <= result_time;
+        result_i_q[k]       <= result_i[k];
+        result_q_q[k]       <= result_q[k];
+      end
+    end
+
+    assign ro_fb_result_o[k].valid      = result_valid_q[k];
+    assign ro_fb_result_o[k].state      = result_state_q[k];
+    assign ro_fb_result_o[k].no_wake    = result_no_wake_q[k];
+    assign ro_fb_result_o[k].thread     = result_thread_q[k];
+    assign ro_fb_result_o[k].time_stamp = result_time_q[k];
+    assign ro_fb_result_o[k].i_value    = result_i_q[k];
+    assign ro_fb_result_o[k].q_value    = result_q_q[k];
+  end
+
+  // sticky faults
+  logic fault_late_q;
+  logic fault_collision_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fault_late_q <= 1'b0;
+    end else if (frame_late || host_ro_fault_clear_i.late) begin
+      fault_late_q <= frame_late || !host_ro_fault_clear_i.late && fault_late_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fault_collision_q <= 1'b0;
+    end else if (frame_collision || host_ro_fault_clear_i.collision) begin
+      fault_collision_q <= frame_collision || !host_ro_fault_clear_i.collision && fault_collision_q;
+    end
+  end
+
+  assign ro_host_status_o.late        = fault_late_q;
+  assign ro_host_status_o.collision   = fault_collision_q;
+  assign ro_host_status_o.integrating = ro_busy;
+
+endmodule
