@@ -55,7 +55,7 @@ unit: $(if $(UNIT),$(TEST_DIR)/unit/$(UNIT).result)
 # error line. the result file holds pass or the reason of the failure.
 define JUDGE
 if [ $$status -ne 0 ]; then echo "exit status $$status"; \
-elif grep -Eq '$(SIM_ERROR_LINE)' $(@:.result=.log); then echo "error in log"; \
+elif grep -Eq '$(ERROR_LINE)' $(@:.result=.log); then echo "error in log"; \
 elif ! grep -qx 'PASS' $(@:.result=.log); then echo "no PASS line"; \
 else echo pass; fi > $@
 endef
@@ -78,21 +78,26 @@ $(TEST_DIR)/case/%.result: FORCE
 # one line a test, then the totals. fails on a failure that is not listed in
 # the known failures, on a missing simulator, or when nothing ran. a line of
 # the known failures holds a test name as printed here (unit/<name> or
-# case/<name>) and the reason.
+# case/<name>) and the reason. $(2) to $(4) can name another result folder,
+# simulator and known-failure list.
+ERROR_LINE = $(SIM_ERROR_LINE)
+REPORT_DIR = $(or $(2),$(TEST_DIR))
+REPORT_TOOL = $(or $(3),$(SIM_EXE))
+REPORT_KNOWN = $(or $(4),$(KNOWN_FAILING))
 define REPORT
 passed=0; failed=0; unexpected=0; \
 for test in $(1); do \
-  result=$$(cat $(TEST_DIR)/$$test.result); \
-  known=$$(test -f $(KNOWN_FAILING) && awk -v name=$$test '$$1 == name { $$1 = ""; print substr($$0, 2) }' $(KNOWN_FAILING)); \
+  result=$$(cat $(REPORT_DIR)/$$test.result); \
+  known=$$(test -f $(REPORT_KNOWN) && awk -v name=$$test '$$1 == name { $$1 = ""; print substr($$0, 2) }' $(REPORT_KNOWN)); \
   if [ "$$result" = pass ]; then \
     passed=$$((passed + 1)); echo "PASS $$test$${known:+ (listed as known failing)}"; \
   else \
     failed=$$((failed + 1)); \
     if [ -n "$$known" ]; then echo "FAIL $$test: $$result (known failing: $$known)"; \
-    else unexpected=$$((unexpected + 1)); echo "FAIL $$test: $$result, see $(TEST_DIR)/$$test.log"; fi; \
+    else unexpected=$$((unexpected + 1)); echo "FAIL $$test: $$result, see $(REPORT_DIR)/$$test.log"; fi; \
   fi; \
 done; \
-tool=ok; command -v $(SIM_EXE) > /dev/null || { tool=missing; echo "simulator $(SIM_EXE) not found"; }; \
+tool=ok; command -v $(REPORT_TOOL) > /dev/null || { tool=missing; echo "simulator $(REPORT_TOOL) not found"; }; \
 echo "$$passed passed, $$failed failed"; \
 test $$unexpected -eq 0 -a $$((passed + failed)) -gt 0 -a $$tool = ok
 endef
@@ -100,26 +105,136 @@ endef
 .PHONY: FORCE
 FORCE:
 
-# synthesis of the full-size design
-SYNTH_BUILD ?= large
-synth:
-	mkdir -p $(OUT)/synth/$(SYNTH_BUILD)
-	$(call SYNTH,$(SYNTH_BUILD),$(OUT)/synth/$(SYNTH_BUILD)) 2>&1 | tee $(OUT)/synth/$(SYNTH_BUILD)/synth.log
+# synthesis of the full-size design and of its units, each unit at the
+# parameters of the large build, which are its defaults. UNIT=<name> runs
+# one unit alone (tmg_lane or lane).
+SYNTH_DIR := $(OUT)/synth
+SYNTH_UNITS := tmg_lane tmg_ro tmg_fetch tmg_sched tmg_exec tmg_host tmg_fb
+UNIT_MODULE := $(if $(UNIT),tmg_$(patsubst tmg_%,%,$(UNIT)))
+SYNTH_RUNS := $(if $(UNIT_MODULE),$(UNIT_MODULE),large $(SYNTH_UNITS))
 
-# layout of the small build whole, which passes with no router DRC
-# violation and no setup or hold violation at either corner
-PNR_DIR := $(OUT)/pnr/small
-PNR_REPORTS := $(PNR_DIR)/reports/asap7/$(TOP)/base
-pnr:
-	$(MAKE) synth SYNTH_BUILD=small
-	rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR)
-	$(call PNR,$(OUT)/synth/small/$(TOP).v,$(PNR_DIR),$(TOP)) > $(PNR_DIR)/flow.log 2>&1
-	test ! -s $(PNR_REPORTS)/5_route_drc.rpt
-	grep -q '^setup violation count 0$$' $(PNR_REPORTS)/6_finish.rpt
-	grep -q '^hold violation count 0$$' $(PNR_REPORTS)/6_finish.rpt
+synth: $(addprefix synth-,$(SYNTH_RUNS))
+	@$(call IMPL_SUMMARY,synth,$(addprefix $(SYNTH_DIR)/,$(SYNTH_RUNS)))
+
+synth-%: FORCE
+	@rm -rf $(SYNTH_DIR)/$* && mkdir -p $(SYNTH_DIR)/$*
+	@echo "synthesis of $* into $(SYNTH_DIR)/$*"
+	@$(call SYNTH,$(if $(filter $(BUILDS),$*),$(TOP),$*),rtl/tmg_$(if $(filter $(BUILDS),$*),$*,large).f,$(SYNTH_DIR)/$*,$(PARAMS_$*)) \
+	  > $(SYNTH_DIR)/$*/synth.log 2>&1 || { tail -20 $(SYNTH_DIR)/$*/synth.log; exit 1; }
+
+# layout of the small build whole and of the large build unit by unit, all
+# from syn/config.mk and syn/tmg.sdc. a run passes with every net routed, no
+# router DRC violation, no setup or hold violation at either corner, and a
+# routed netlist proved equal to its RTL. UNIT=<name> lays out one unit.
+PNR_DIR := $(OUT)/pnr
+PNR_UNITS := tmg_lane tmg_ro tmg_fetch tmg_sched tmg_exec
+PNR_RUNS := $(if $(UNIT_MODULE),$(UNIT_MODULE),small $(PNR_UNITS))
+
+pnr: $(addprefix pnr-,$(PNR_RUNS))
+	@$(call IMPL_SUMMARY,pnr,$(addprefix $(PNR_DIR)/,$(PNR_RUNS)))
+
+pnr-%: synth-% FORCE
+	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*
+	@echo "layout of $* in $(PNR_DIR)/$*"
+	@$(call PNR,$(SYNTH_DIR)/$*/$(call RUN_TOP,$*).v,$(PNR_DIR)/$*,$(call RUN_TOP,$*)) \
+	  > $(PNR_DIR)/$*/flow.log 2>&1 || { tail -20 $(PNR_DIR)/$*/flow.log; exit 1; }
+	@$(call PNR_CHECK,$(PNR_DIR)/$*,$(call RUN_TOP,$*))
+	@echo "equivalence check of $*"
+	@$(call EQUIV,$(SYNTH_DIR)/$*,$(PNR_DIR)/$*,$(call RUN_TOP,$*))
+
+RUN_TOP = $(if $(filter $(BUILDS),$(1)),$(TOP),$(1))
+
+# every net routed with no DRC violation left, and no negative slack
+define PNR_CHECK
+reports=$(1)/reports/asap7/$(2)/base; logs=$(1)/logs/asap7/$(2)/base; \
+test -f $$reports/6_finish.rpt || { echo "$(1): no final report"; exit 1; }; \
+test ! -s $$reports/5_route_drc.rpt || { echo "$(1): router DRC violations in $$reports/5_route_drc.rpt"; exit 1; }; \
+python3 -c 'import json, sys; r = json.load(open(sys.argv[1])); f = json.load(open(sys.argv[2])); \
+  sys.exit(r["detailedroute__route__drc_errors"] != 0 or \
+    r["detailedroute__route__net"] + r["detailedroute__route__net__special"] != f["finish__design__nets"])' \
+  $$logs/5_2_route.json $$logs/6_report.json || { echo "$(1): nets left unrouted or with DRC errors"; exit 1; }; \
+grep -q '^setup violation count 0$$' $$reports/6_finish.rpt || { echo "$(1): setup violations"; exit 1; }; \
+grep -q '^hold violation count 0$$' $$reports/6_finish.rpt || { echo "$(1): hold violations"; exit 1; }
+endef
+
+# formal proofs. a proof is dv/formal/<dir>/<name>.sby, or one task of it,
+# named <dir>/<name>@<task>. one that fails, errors or runs past the time-out
+# fails the target.
+FORMAL_DIR := $(OUT)/formal
+FORMAL_TIMEOUT ?= 1200
+sby_tasks = $(shell awk '/^\[/ { tasks = ($$0 == "[tasks]"); next } tasks && NF { sub(":", "", $$1); print $$1 }' $(1))
+FORMAL_PROOFS := $(foreach file,$(wildcard dv/formal/*/*.sby),$(patsubst dv/formal/%,%,$(or \
+	$(addprefix $(basename $(file))@,$(call sby_tasks,$(file))),$(basename $(file)))))
+
+.PHONY: formal
+formal: $(FORMAL_PROOFS:%=$(FORMAL_DIR)/%.result)
+	@cat $^; passed=$$(grep -c '^PASS' $^ /dev/null | awk -F: '{ n += $$2 } END { print n + 0 }'); \
+	echo "$$passed passed, $$(($(words $^) - passed)) failed"; test $$passed -eq $(words $^) -a $$passed -gt 0
+
+$(FORMAL_DIR)/%.result: FORCE
+	@mkdir -p $(@D)
+	@scripts/formal.sh $* $(@:.result=) $(FORMAL_TIMEOUT) > $@ || true
+
+# coverage. every test of make test runs again in Verilator with line, branch
+# and user coverage, scripts/cov_sim.sh standing in for the simulator. the
+# package and the bound checkers are not counted.
+COV_DIR := $(OUT)/coverage
+COV_SIM := scripts/cov_sim.sh
+COV_FILES := $(filter-out rtl/tmg_pkg.sv %_chk.sv,$(shell grep -h '^rtl/.*\.sv$$' rtl/tmg_common.f))
+
+.PHONY: coverage
+coverage: $(TESTS:%=$(COV_DIR)/%.result)
+	@$(call REPORT,$(TESTS),$(COV_DIR),verilator,/dev/null); status=$$?; \
+	rm -f $(COV_DIR)/merged.dat; \
+	verilator_coverage --write $(COV_DIR)/merged.dat $$(find $(COV_DIR) -name '*.dat' ! -name 'V*.dat') || status=1; \
+	python3 scripts/coverage.py $(COV_DIR)/merged.dat --files $(COV_FILES) \
+	  --exclude dv/coverage_exclude.txt --report $(COV_DIR)/report.txt || status=1; \
+	exit $$status
+
+$(COV_DIR)/%.result: ERROR_LINE = ^(\[[0-9]+\] )?%(Error|Fatal)|^(ERROR|FATAL)\b
+
+$(COV_DIR)/unit/%.result: FORCE
+	@rm -rf $(COV_DIR)/unit/$* && mkdir -p $(@D)
+	@status=0; SEED=$(SEED) $(COV_SIM) $(COV_DIR)/unit/$* -f dv/unit/$*/tb.f --top tb \
+	  > $(@:.result=.log) 2>&1 || status=$$?; \
+	$(JUDGE)
+
+# the top-level model is built once per build and shared by the cases
+$(COV_DIR)/case/%.result: $(COV_DIR)/top.clean FORCE
+	@mkdir -p $(@D)/$*
+	@status=0; SEED=$(SEED) TMG_SIM="$(COV_SIM) $(abspath $(COV_DIR)/top)" TMG_OUT=$(abspath $(@D)/$*) \
+	  python3 $(CASE_RUNNER) dv/tests/cases/$*.tmg > $(@:.result=.log) 2>&1 || status=$$?; \
+	$(JUDGE)
+
+$(COV_DIR)/directed/%.result: $(COV_DIR)/top.clean FORCE
+	@mkdir -p $(@D)/$*
+	@status=0; SEED=$(SEED) TMG_SIM="$(COV_SIM) $(abspath $(COV_DIR)/top)" TMG_OUT=$(abspath $(@D)/$*) \
+	  python3 $(CASE_RUNNER) --directed $* > $(@:.result=.log) 2>&1 || status=$$?; \
+	$(JUDGE)
+
+$(COV_DIR)/top.clean: FORCE
+	@rm -rf $(COV_DIR)/top && mkdir -p $(COV_DIR) && touch $@
+
+# mutants. dv/mutants/table.csv holds the faults, drawn once by
+# scripts/mutants.py draw. the rows of the units listed here are run, each on
+# its own copy of the tree, against the test named in its row.
+MUTANT_UNITS ?= env exec fb fetch frame host lane mix nco ro sched tq
+MUTANT_TIMEOUT ?= 600
+
+.PHONY: mutants
+mutants:
+	@python3 scripts/mutants.py run --table dv/mutants/table.csv --units "$(MUTANT_UNITS)" \
+	  --out $(OUT)/mutants --timeout $(MUTANT_TIMEOUT) --sim-seed $(SEED)
+
+# targets of the requirements, each run prints its figure and PASS or FAIL.
+# the share run observes dispatch at the scheduler's issue port by name.
+MEASURED := feedback purity share
+.PHONY: $(MEASURED)
+$(MEASURED):
+	@TMG_SIM="$(SIM) $(call SIM_RANDOM_START,$(TOP))" python3 scripts/measure.py $@ --out $(OUT)
 
 # not set up yet
-PENDING := coverage formal mutants feedback purity power
+PENDING := power
 .PHONY: $(PENDING)
 $(PENDING):
 	@echo "make $@: this flow is not set up yet" >&2; exit 1
