@@ -12,6 +12,7 @@ import subprocess
 import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+COMPILE_ERROR = re.compile(r"^\S+:\d+:(\d+:)? error:", re.M)
 FIELDS = ["id", "file", "line", "old", "new", "unit", "test", "status"]
 COPIED = ["Makefile", "tools", "rtl", "dv", "scripts"]
 MAX_WAIVED = 2
@@ -212,6 +213,16 @@ def run_test(folder, test, timeout, seed):
         return handle.read().strip()
 
 
+def simulated(folder, test):
+    """A failure counts as a kill only if the simulation ran, not on a compile error."""
+    log = os.path.join(folder, "build", "test", test + ".log")
+    if not os.path.exists(log):
+        return False
+    with open(log, errors="replace") as handle:
+        text = handle.read()
+    return not COMPILE_ERROR.search(text)
+
+
 def draw(args):
     rows = read_table(args.table) if os.path.exists(args.table) else []
     if rows and not args.add:
@@ -309,6 +320,8 @@ def run(args):
             return "SURVIVED", "the test passed"
         if result == "time-out":
             return "TIME-OUT", f"no result within {args.timeout} s, not a kill"
+        if not simulated(folder, row["test"]):
+            return "NO BUILD", "the simulator did not compile it, the row leaves the table"
         return "KILLED", result
 
     todo = [row for row in rows if row["test"] not in broken]
