@@ -328,32 +328,35 @@ At window cycle k, a thread is *owed* while c < ceil(s (k + 1) / 64). A
 thread is *eligible* when it is RUNNING or WOKEN, the head of its
 instruction window is available, its timed operation has room in its lane
 queue (see below), and, for an ``acquire``, none of its tones is at seven
-outstanding. Each cycle the scheduler dispatches one bundle, from the first
-non-empty class below.
+outstanding. A thread wakes when it leaves WAITING for WOKEN. Each cycle
+the scheduler dispatches one bundle, from the first non-empty class below.
 
-1. eligible WOKEN threads with c < s, lowest thread number first;
-2. eligible owed threads, in round-robin order;
-3. eligible threads with c < s, in round-robin order;
-4. any eligible thread, in round-robin order.
+1. eligible WOKEN threads with c < s that have dispatched no bundle since
+   they woke, lowest thread number first;
+2. the other eligible WOKEN threads with c < s, lowest thread number first;
+3. eligible owed threads, in round-robin order;
+4. eligible threads with c < s, in round-robin order;
+5. any eligible thread, in round-robin order.
 
-Classes 2 to 4 share one round-robin pointer, which after every dispatch
+Classes 3 to 5 share one round-robin pointer, which after every dispatch
 points to the thread after the one that dispatched. A dispatch by a thread
 with c < s adds one to c. Because the shares sum to
 at most 64, a thread that stays eligible through a window issues at least s
 bundles in it. A bundle that holds only ``wait`` or only ``brr`` (with a
 ``nop`` timed operation) completes in the scheduler without taking a
-dispatch slot, and any number of threads can complete such bundles in one
-cycle. A WOKEN thread returns to RUNNING when it dispatches a bundle with a
-timed operation other than ``nop``.
+dispatch slot. Any number of threads can complete such bundles in one
+cycle, and each of them can dispatch its next bundle in the cycle after
+its completion. A WOKEN thread returns to RUNNING when it dispatches a
+bundle with a timed operation other than ``nop``.
 
 Control flow follows a static prediction. Unconditional branches and
 backward branches are predicted taken, forward branches not taken. A
 mispredicted branch discards the younger bundles of its own thread, which
 then have no effect. Other threads are not affected.
 
-A WOKEN thread with c < s dispatches its first bundle within 4 cycles of
-the event that woke it, unless more than four threads wake in the same
-cycle (see Known limits).
+A WOKEN thread with c < s that stays eligible dispatches its first bundle
+within 4 cycles of the event that woke it, unless more than four threads
+wake within those 4 cycles (see Known limits).
 
 Lane queues
 ===========

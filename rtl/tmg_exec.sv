@@ -11,9 +11,9 @@ module tmg_exec
     input logic              host_seq_abort_i,
     input logic [TIME_W-1:0] host_timebase_i,
 
-    input issue_t        sched_exec_issue_i,
-    input thread_time_t  sched_exec_mload_i,
-    input thread_pulse_t sched_exec_start_i,
+    input issue_t                    sched_exec_issue_i,
+    input mload_t        [N_THR-1:0] sched_exec_mload_i,
+    input thread_pulse_t             sched_exec_start_i,
 
     output redirect_t     exec_redirect_o,
     output thread_pulse_t exec_sched_halt_o,
@@ -327,8 +327,8 @@ module tmg_exec
 
   // T and M, with M forwarded from a load in this cycle
   assign time_t_x1 = time_t_q[x1_thread_sel];
-  assign time_m_x1 = (sched_exec_mload_i.valid && (sched_exec_mload_i.thread == x1_issue.thread)) ?
-                     sched_exec_mload_i.time_stamp : time_m_q[x1_thread_sel];
+  assign time_m_x1 = sched_exec_mload_i[x1_thread_sel].valid ?
+      sched_exec_mload_i[x1_thread_sel].time_stamp : time_m_q[x1_thread_sel];
 
   always_comb begin
     case (x1_ctl.op)
@@ -352,8 +352,7 @@ module tmg_exec
     assign thread_start = sched_exec_start_i.valid &&
                           (sched_exec_start_i.thread == THREAD_W'(thread));
     assign thread_t_write = x1_commit && ctl_time && (x1_issue.thread == THREAD_W'(thread));
-    assign thread_m_load = sched_exec_mload_i.valid &&
-                           (sched_exec_mload_i.thread == THREAD_W'(thread));
+    assign thread_m_load = sched_exec_mload_i[thread].valid;
 
     always_ff @(posedge clk) begin
       if (thread_start) begin
@@ -367,7 +366,7 @@ module tmg_exec
       if (thread_start) begin
         time_m_q[thread] <= '0;
       end else if (thread_m_load) begin
-        time_m_q[thread] <= sched_exec_mload_i.time_stamp;
+        time_m_q[thread] <= sched_exec_mload_i[thread].time_stamp;
       end
     end
   end

@@ -18,11 +18,11 @@ module tmg_fetch
     input  logic                    sched_fetch_running_i,
 
     // scheduler and exec
-    output win_head_t    [N_THR-1:0] fetch_sched_head_o,
-    input  logic         [N_THR-1:0] sched_fetch_pop_i,
-    input  redirect_t                sched_fetch_start_i,
-    input  brr_resolve_t             sched_fetch_brr_i,
-    input  redirect_t                exec_fetch_redirect_i
+    output win_head_t [N_THR-1:0] fetch_sched_head_o,
+    input  logic      [N_THR-1:0] sched_fetch_pop_i,
+    input  redirect_t             sched_fetch_start_i,
+    input  logic      [N_THR-1:0] sched_fetch_brr_i,
+    input  redirect_t             exec_fetch_redirect_i
 );
 
   localparam int unsigned THR_IDX_W = (N_THR > 1) ? $clog2(N_THR) : 1;
@@ -164,8 +164,7 @@ module tmg_fetch
   // flushes
   always_comb begin
     for (int t = 0; t < N_THR; t++) begin
-      brr_swap[t] = sched_fetch_brr_i.valid && sched_fetch_brr_i.taken
-          && sched_fetch_brr_i.thread == THREAD_W'(t);
+      brr_swap[t] = sched_fetch_brr_i[t];
       flush[t] = brr_swap[t];
       flush_pc[t] = tbuf_next_pc_q[t];
       if (exec_fetch_redirect_i.valid && exec_fetch_redirect_i.thread == THREAD_W'(t)) begin

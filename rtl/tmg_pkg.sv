@@ -271,11 +271,11 @@ package tmg_pkg;
     logic [PC_W-1:0]     pc;
   } redirect_t;
 
+  // M load, one per thread
   typedef struct packed {
-    logic                valid;
-    logic [THREAD_W-1:0] thread;
-    logic                taken;
-  } brr_resolve_t;
+    logic              valid;
+    logic [TIME_W-1:0] time_stamp;
+  } mload_t;
 
   typedef struct packed {
     logic                valid;

@@ -16,21 +16,21 @@ module tmg_sched
     input thread_cfg_t [N_THR-1:0] host_thread_cfg_i,
 
     // fetch
-    input  win_head_t    [N_THR-1:0] fetch_sched_head_i,
-    output logic         [N_THR-1:0] sched_fetch_pop_o,
-    output redirect_t                sched_fetch_start_o,
-    output brr_resolve_t             sched_fetch_brr_o,
+    input  win_head_t [N_THR-1:0] fetch_sched_head_i,
+    output logic      [N_THR-1:0] sched_fetch_pop_o,
+    output redirect_t             sched_fetch_start_o,
+    output logic      [N_THR-1:0] sched_fetch_brr_o,
 
     // exec
-    output issue_t        sched_exec_issue_o,
-    output thread_time_t  sched_exec_mload_o,
-    output thread_pulse_t sched_exec_start_o,
+    output issue_t                    sched_exec_issue_o,
+    output mload_t        [N_THR-1:0] sched_exec_mload_o,
+    output thread_pulse_t             sched_exec_start_o,
     // the redirect pc is for fetch alone
     /* verilator lint_off UNUSEDSIGNAL */
-    input  redirect_t     exec_sched_redirect_i,
+    input  redirect_t                 exec_sched_redirect_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  thread_pulse_t exec_sched_halt_i,
-    input  thread_pulse_t exec_sched_illegal_i,
+    input  thread_pulse_t             exec_sched_halt_i,
+    input  thread_pulse_t             exec_sched_illegal_i,
 
     // queue frees
     input tq_free_t [N_OUT-1:0][TQ_RELEASE-1:0] lane_sched_free_i,
@@ -87,6 +87,8 @@ module tmg_sched
   logic          [   N_THR-1:0]                            start_pick;
   logic          [   N_THR-1:0]                            start_now;
   logic          [   N_THR-1:0]                            thread_live_next;
+  // woken, nothing dispatched since
+  logic          [   N_THR-1:0]                            wake_fresh_q;
   logic                                                    running_q;
 
   // share window
@@ -106,6 +108,7 @@ module tmg_sched
   logic          [   N_THR-1:0]                            credit_ok;
   logic          [   N_THR-1:0]                            acq_ok;
   logic          [   N_THR-1:0]                            eligible;
+  logic          [   N_THR-1:0]                            class_fresh;
   logic          [   N_THR-1:0]                            class_woken;
   logic          [   N_THR-1:0]                            class_owed;
   logic          [   N_THR-1:0]                            class_below;
@@ -143,14 +146,12 @@ module tmg_sched
   logic          [   N_THR-1:0]                            brr_head;
   logic          [   N_THR-1:0]                            brr_ready;
   logic          [   N_THR-1:0]                            brr_taken;
-  logic          [   N_THR-1:0]                            brr_turn;
   logic          [   N_THR-1:0]                            brr_done;
   logic          [   N_THR-1:0]                            sleep;
   logic          [   N_THR-1:0]                            done;
   logic          [   N_THR-1:0][    TIME_W-1:0]            done_time;
-  logic          [   N_THR-1:0]                            mload_pend_q;
+  logic          [   N_THR-1:0]                            mload_valid_q;
   logic          [   N_THR-1:0][    TIME_W-1:0]            mload_time_q;
-  logic          [   N_THR-1:0]                            mload_pick;
 
   // credits and outstanding acquisitions
   logic          [N_QUEUES-1:0][     N_THR-1:0]            queue_ok;
@@ -159,7 +160,6 @@ module tmg_sched
   logic          [    N_RO-1:0][     N_THR-1:0][TONES-1:0] acq_clear_next;
 
   issue_t                                                  issue_q;
-  thread_time_t                                            mload_q;
   redirect_t                                               start_q;
   thread_pulse_t                                           exec_start_q;
 
@@ -330,9 +330,10 @@ module tmg_sched
       credit_ok[t] = !head_queue_valid[t] || queue_ok[head_queue[t]][t];
       acq_ok[t] = !head_acq_valid[t] || !(|(acq_full[head_acq_lane[t]][t] & head_acq_tones[t]));
       eligible[t] = (state_q[t] == THR_RUNNING || state_q[t] == THR_WOKEN)
-          && fetch_sched_head_i[t].valid && !head_wait[t] && !head_brr[t] && !mload_pend_q[t]
+          && fetch_sched_head_i[t].valid && !head_wait[t] && !head_brr[t]
           && !start_now[t] && !exec_kill[t] && credit_ok[t] && acq_ok[t] && !host_seq_abort_i;
       class_woken[t] = eligible[t] && state_q[t] == THR_WOKEN && below_share[t];
+      class_fresh[t] = class_woken[t] && wake_fresh_q[t];
       class_owed[t] = eligible[t] && owed[t];
       class_below[t] = eligible[t] && below_share[t];
     end
@@ -341,7 +342,10 @@ module tmg_sched
   // pick
   always_comb begin
     class_rr = 1'b1;
-    if (|class_woken) begin
+    if (|class_fresh) begin
+      class_mask = class_fresh;
+      class_rr   = 1'b0;
+    end else if (|class_woken) begin
       class_mask = class_woken;
       class_rr   = 1'b0;
     end else if (|class_owed) begin
@@ -363,8 +367,8 @@ module tmg_sched
     for (int t = 0; t < N_THR; t++) begin
       logic [$clog2(RESULT_SOURCES)-1:0] source;
       source = head_bundle[t].ctl.rs1;
-      quiet[t] = fetch_sched_head_i[t].valid && !in_flight[t] && !exec_kill[t] && !mload_pend_q[t]
-          && !start_now[t] && !host_seq_abort_i
+      quiet[t] = fetch_sched_head_i[t].valid && !in_flight[t] && !exec_kill[t] && !start_now[t]
+          && !host_seq_abort_i
           && (state_q[t] == THR_RUNNING || state_q[t] == THR_WOKEN || state_q[t] == THR_WAITING);
       wait_head[t] = quiet[t] && head_wait[t];
       wait_ready[t] = pending_q[t] != '0 || fb_sched_event_count_i[t] != '0;
@@ -377,16 +381,12 @@ module tmg_sched
     end
   end
 
-  // one taken brr per cycle, the fetch port takes one window swap
-  assign brr_turn = lowest_first(brr_head & brr_ready & brr_taken);
-  assign brr_done = brr_head & brr_ready & (~brr_taken | brr_turn);
+  // any number of threads complete in one cycle
+  assign brr_done = brr_head & brr_ready;
   assign done = wait_done | brr_done;
-  assign mload_pick = lowest_first(mload_pend_q | done);
 
   assign sched_fetch_pop_o = grant | done;
-  assign sched_fetch_brr_o.valid = |brr_turn;
-  assign sched_fetch_brr_o.thread = index_of(brr_turn);
-  assign sched_fetch_brr_o.taken = 1'b1;
+  assign sched_fetch_brr_o = brr_done & brr_taken;
 
   // pending events
   always_comb begin
@@ -443,7 +443,7 @@ module tmg_sched
       illegal_q    <= '0;
       start_req_q  <= '0;
       running_q    <= 1'b0;
-      mload_pend_q <= '0;
+      wake_fresh_q <= '0;
     end else if (host_seq_abort_i) begin
       state_q      <= {N_THR{THR_IDLE}};
       pending_q    <= '0;
@@ -451,7 +451,7 @@ module tmg_sched
       illegal_q    <= '0;
       start_req_q  <= '0;
       running_q    <= 1'b0;
-      mload_pend_q <= '0;
+      wake_fresh_q <= '0;
     end else begin
       state_q     <= state_next;
       start_req_q <= start_req_next;
@@ -460,17 +460,35 @@ module tmg_sched
         pending_q[t] <= start_pick[t] ? '0 : pending_next[t];
         overflow_q[t] <= overflow_next[t] && !start_pick[t];
         illegal_q[t] <= exec_sched_illegal_i.valid && exec_sched_illegal_i.thread == THREAD_W'(t);
-        mload_pend_q[t] <= (mload_pend_q[t] || done[t]) && !mload_pick[t] && !start_pick[t];
+        wake_fresh_q[t] <= (wake_fresh_q[t] && !grant[t] && !start_pick[t])
+            || (done[t] && state_q[t] == THR_WAITING);
       end
     end
   end
 
-  // event times waiting for the mload port
+  // M loads, the cycle after completion
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mload_valid_q <= '0;
+    end else if (host_seq_abort_i) begin
+      mload_valid_q <= '0;
+    end else begin
+      mload_valid_q <= done;
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int t = 0; t < N_THR; t++) begin
       if (done[t]) begin
         mload_time_q[t] <= done_time[t];
       end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < N_THR; t++) begin
+      sched_exec_mload_o[t].valid = mload_valid_q[t];
+      sched_exec_mload_o[t].time_stamp = mload_time_q[t];
     end
   end
 
@@ -557,12 +575,10 @@ module tmg_sched
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issue_q      <= '0;
-      mload_q      <= '0;
       start_q      <= '0;
       exec_start_q <= '0;
     end else if (host_seq_abort_i) begin
       issue_q      <= '0;
-      mload_q      <= '0;
       start_q      <= '0;
       exec_start_q <= '0;
     end else begin
@@ -572,15 +588,6 @@ module tmg_sched
         issue_q.pc         <= fetch_sched_head_i[grant_thread].pc;
         issue_q.pred_taken <= fetch_sched_head_i[grant_thread].pred_taken;
         issue_q.bundle     <= fetch_sched_head_i[grant_thread].bundle;
-      end
-      mload_q.valid <= |mload_pick;
-      if (|mload_pick) begin
-        mload_q.thread <= index_of(mload_pick);
-        mload_q.time_stamp <= (|(mload_pick & done)) ? done_time[index_of(
-            mload_pick
-        )] : mload_time_q[index_of(
-            mload_pick
-        )];
       end
       start_q.valid <= |start_pick;
       exec_start_q.valid <= |start_pick;
@@ -593,7 +600,6 @@ module tmg_sched
   end
 
   assign sched_exec_issue_o = issue_q;
-  assign sched_exec_mload_o = mload_q;
   assign sched_fetch_start_o = start_q;
   assign sched_exec_start_o = exec_start_q;
   assign sched_host_state_o = state_q;

@@ -14,6 +14,7 @@ module tmg_sched_chk
     input logic                                                          win_last,
     input logic          [         N_THR-1:0]                            eligible,
     input logic          [         N_THR-1:0]                            grant,
+    input logic          [         N_THR-1:0]                            class_fresh,
     input logic                                                          dispatch,
     input logic                                                          charge,
     input logic          [         N_THR-1:0][              SHARE_W-1:0] charge_q,
@@ -26,6 +27,7 @@ module tmg_sched_chk
     input logic          [         N_THR-1:0][        EVENT_COUNT_W-1:0] fb_sched_event_count_i,
     input logic          [         N_THR-1:0]                            wait_done,
     input logic          [         N_THR-1:0]                            done,
+    input mload_t        [         N_THR-1:0]                            sched_exec_mload_o,
     input logic          [         N_THR-1:0]                            start_pick,
     input logic          [         N_THR-1:0]                            exec_kill,
     input logic          [         N_THR-1:0]                            sched_host_overflow_o,
@@ -228,6 +230,8 @@ module tmg_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n) |eligible |-> dispatch);
   a_pop_once :
   assert property (@(posedge clk) disable iff (!rst_n) (grant & done) == '0);
+  a_fresh_first :
+  assert property (@(posedge clk) disable iff (!rst_n) |class_fresh |-> (grant & class_fresh) != '0);
 
   for (genvar t = 0; t < N_THR; t++) begin : g_thread
     a_pop_is_grant_or_done :
@@ -240,6 +244,9 @@ module tmg_sched_chk
     a_illegal_pulse :
     assert property (@(posedge clk) disable iff (!rst_n)
         sched_host_illegal_o[t] |=> !sched_host_illegal_o[t]);
+    a_mload_next :
+    assert property (@(posedge clk) disable iff (!rst_n || host_seq_abort_i)
+        done[t] |=> sched_exec_mload_o[t].valid);
     a_wait_has_event :
     assert property (@(posedge clk) disable iff (!rst_n)
         wait_done[t] |-> pending_q[t] != '0 || fb_sched_event_count_i[t] != '0);

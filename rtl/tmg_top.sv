@@ -105,9 +105,9 @@ module tmg_top
   win_head_t     [                      N_THR-1:0]                    fetch_sched_head;
   logic          [                      N_THR-1:0]                    sched_fetch_pop;
   redirect_t                                                          sched_fetch_start;
-  brr_resolve_t                                                       sched_fetch_brr;
+  logic          [                      N_THR-1:0]                    sched_fetch_brr;
   issue_t                                                             sched_exec_issue;
-  thread_time_t                                                       sched_exec_mload;
+  mload_t        [                      N_THR-1:0]                    sched_exec_mload;
   thread_pulse_t                                                      sched_exec_start;
   redirect_t                                                          exec_redirect;
   thread_pulse_t                                                      exec_sched_halt;
@@ -253,7 +253,7 @@ module tmg_top
   tmg_sched #(
       .N_THR(N_THR),
       .N_OUT(N_OUT),
-      .N_RO (N_RO),
+      .N_RO(N_RO),
       .IMEM_DEPTH(IMEM_DEPTH)
   ) u_sched (
       .clk                   (clk),

@@ -12,7 +12,8 @@ class Scheduler:
         self.pointer = 0
         self.cycle = 0
 
-    def pick(self, eligible, woken=()):
+    # fresh: woken threads that have dispatched nothing since their wake
+    def pick(self, eligible, woken=(), fresh=()):
         k = self.cycle % WINDOW
         if k == 0:
             self.charged = [0] * len(self.shares)
@@ -20,6 +21,7 @@ class Scheduler:
         order = [(self.pointer + j) % n for j in range(n)]
         under = [t for t in range(n) if t in eligible and self.charged[t] < self.shares[t]]
         classes = [
+            sorted(t for t in under if t in woken and t in fresh),
             sorted(t for t in under if t in woken),
             [t for t in order if t in eligible
              and self.charged[t] < owed_count(self.shares[t], k)],

@@ -241,6 +241,12 @@ def test_sleeping_thread_keeps_share():
     assert picks[40:].count(1) >= 12
 
 
+def test_fresh_wake_first():
+    scheduler = sched.Scheduler([32, 32])
+    assert scheduler.pick({0, 1}, woken={0, 1}, fresh={1}) == 1
+    assert scheduler.pick({0, 1}, woken={0, 1}) == 0
+
+
 # threads, events and result branches
 
 WAIT_CASE = """

@@ -29,9 +29,9 @@ module sched_formal
 
   logic          [N_THR-1:0] sched_fetch_pop;
   redirect_t                 sched_fetch_start;
-  brr_resolve_t              sched_fetch_brr;
+  logic          [N_THR-1:0] sched_fetch_brr;
   issue_t                    sched_exec_issue;
-  thread_time_t              sched_exec_mload;
+  mload_t        [N_THR-1:0] sched_exec_mload;
   thread_pulse_t             sched_exec_start;
   thread_state_e [N_THR-1:0] sched_host_state;
   logic                      sched_host_running;
@@ -52,7 +52,7 @@ module sched_formal
     share_sum  = '0;
     share_wide = 1'b0;
     for (int t = 0; t < N_THR; t++) begin
-      share_sum = share_sum + 8'(host_thread_cfg_i[t].share);
+      share_sum  = share_sum + 8'(host_thread_cfg_i[t].share);
       share_wide = share_wide || host_thread_cfg_i[t].share > SHARE_W'(WINDOW);
     end
   end

@@ -56,7 +56,7 @@ module exec_bench
   logic host_seq_abort;
   logic [TIME_W-1:0] host_timebase;
   issue_t sched_exec_issue;
-  thread_time_t sched_exec_mload;
+  mload_t [N_THR-1:0] sched_exec_mload;
   thread_pulse_t sched_exec_start;
   redirect_t exec_redirect;
   thread_pulse_t exec_sched_halt;
@@ -153,6 +153,7 @@ module exec_bench
   int count_timer;
   int count_mload;
   int count_mload_forward;
+  int count_mload_multi;
   int count_start;
   int count_abort;
   int count_back_to_back;
@@ -639,12 +640,12 @@ module exec_bench
     int th;
     int start_th;
     bit start_free;
-    int load_th;
+    int loads;
     logic [BUNDLE_W-1:0] b;
     bit pred;
     bit issue;
     issue_t next_issue;
-    thread_time_t next_mload;
+    mload_t [N_THR-1:0] next_mload;
     thread_pulse_t next_start;
     expect_t e;
 
@@ -714,19 +715,12 @@ module exec_bench
     if (issue && !(ctl_op(b) inside {[OP_BEQ : OP_JMP]})) pred = 1'b0;
     if (issue && next_start.valid && (int'(next_start.thread) == th)) issue = 1'b0;
 
-    // m load for a quiet running thread
+    // m loads for quiet running threads, any number per cycle
     next_mload = '0;
-    load_th = below(N_THR);
-    if (!abort && thread_running[load_th] && quiet(
-            load_th
-        ) && (thread_run_from[load_th] < cycle) && chance(
-            15
-        )) begin
-      next_mload = '{
-          valid: 1'b1,
-          thread: load_th[THREAD_W-1:0],
-          time_stamp: {16'(rnd()), rnd()}
-      };
+    for (int t = 0; t < N_THR; t++) begin
+      bit loadable;
+      loadable = !abort && thread_running[t] && quiet(t) && (thread_run_from[t] < cycle);
+      if (loadable && chance(6)) next_mload[t] = '{valid: 1'b1, time_stamp: {16'(rnd()), rnd()}};
     end
 
     if (issue) begin
@@ -754,11 +748,15 @@ module exec_bench
     end
 
     // model
-    if (next_mload.valid) begin
-      model_m[load_th] = next_mload.time_stamp;
+    loads = 0;
+    for (int t = 0; t < N_THR; t++) begin
+      if (!next_mload[t].valid) continue;
+      model_m[t] = next_mload[t].time_stamp;
       count_mload++;
-      if (issue && (int'(next_mload.thread) == int'(next_issue.thread))) count_mload_forward++;
+      loads++;
+      if (issue && (t == int'(next_issue.thread))) count_mload_forward++;
     end
+    if (loads > 1) count_mload_multi++;
     expect_next = '0;
     if (issue) begin
       if (abort || flagged(expect_now, int'(next_issue.thread))) begin
@@ -830,6 +828,7 @@ module exec_bench
     count_timer = 0;
     count_mload = 0;
     count_mload_forward = 0;
+    count_mload_multi = 0;
     count_start = 0;
     count_abort = 0;
     count_back_to_back = 0;
@@ -897,7 +896,8 @@ module exec_bench
     for (int l = 0; l < N_OUT; l++) if (count_lane[l] == 0) missing = 1'b1;
     for (int r = 0; r < N_RO; r++) if (count_lane[8+r] == 0) missing = 1'b1;
     if ((count_kill < 10) || (count_redirect_taken == 0) || (count_redirect_not_taken == 0) ||
-        (count_halt == 0) || (count_timer == 0) || (count_mload_forward == 0) || (count_abort == 0) ||
+        (count_halt == 0) || (count_timer == 0) || (count_mload_forward == 0) || (count_mload_multi == 0) ||
+        (count_abort == 0) ||
         (count_back_to_back < 1000) || (count_tnow_jump == 0)) begin
       missing = 1'b1;
     end
@@ -905,8 +905,9 @@ module exec_bench
     $display("issued %0d, back to back %0d, killed %0d, redirects %0d/%0d, halts %0d, timers %0d",
              count_issue, count_back_to_back, count_kill, count_redirect_taken,
              count_redirect_not_taken, count_halt, count_timer);
-    $display("m loads %0d (%0d forwarded), starts %0d, aborts %0d, tnow after load %0d",
-             count_mload, count_mload_forward, count_start, count_abort, count_tnow_jump);
+    $display("m loads %0d (%0d forwarded, %0d cycles with several), starts %0d, aborts %0d",
+             count_mload, count_mload_forward, count_mload_multi, count_start, count_abort);
+    $display("tnow after load %0d", count_tnow_jump);
     if (missing) $error("coverage goal missed");
     if (errors != 0 || missing) $fatal(1, "%0d errors", errors);
     done = 1'b1;

@@ -10,19 +10,19 @@ module tb;
   localparam int NUM_SEEDS = 3;
   localparam int unsigned SEEDS[NUM_SEEDS] = '{32'd3, 32'd17, 32'd2024};
 
-  logic                     clk = 1'b0;
-  logic                     rst_n = 1'b0;
+  logic                    clk = 1'b0;
+  logic                    rst_n = 1'b0;
 
-  logic                     host_seq_abort;
-  thread_cfg_t  [N_THR-1:0] host_thread_cfg;
-  mem_req_t                 host_fetch_mem;
-  mem_rsp_t                 fetch_host_mem;
-  logic                     sched_fetch_running;
-  win_head_t    [N_THR-1:0] fetch_sched_head;
-  logic         [N_THR-1:0] sched_fetch_pop;
-  redirect_t                sched_fetch_start;
-  brr_resolve_t             sched_fetch_brr;
-  redirect_t                exec_fetch_redirect;
+  logic                    host_seq_abort;
+  thread_cfg_t [N_THR-1:0] host_thread_cfg;
+  mem_req_t                host_fetch_mem;
+  mem_rsp_t                fetch_host_mem;
+  logic                    sched_fetch_running;
+  win_head_t   [N_THR-1:0] fetch_sched_head;
+  logic        [N_THR-1:0] sched_fetch_pop;
+  redirect_t               sched_fetch_start;
+  logic        [N_THR-1:0] sched_fetch_brr;
+  redirect_t               exec_fetch_redirect;
 
   always #1.5625 clk = ~clk;
 
@@ -51,6 +51,9 @@ module tb;
   int                         pops;
   int                         busy_cycles;
   int                         head_cycles;
+  int                         multi_swaps;
+  bit                         favour_zero;
+  bit                         gather;
 
   task automatic fail(input string message);
     errors++;
@@ -129,6 +132,8 @@ module tb;
     logic [BUNDLE_W-1:0] rdata;
     bit                  error;
     void'($urandom(seed));
+    // thread 0 first in odd seeds, so its window runs back to back
+    favour_zero = seed % 2 == 1;
     rst_n = 1'b0;
     host_seq_abort = 1'b0;
     host_thread_cfg = '0;
@@ -174,6 +179,7 @@ module tb;
 
     for (int c = 0; c < CYCLES; c++) begin
       @(negedge clk);
+      gather = c >= CYCLES / 2;
       check_and_drive();
     end
     sched_fetch_running <= 1'b0;
@@ -188,10 +194,11 @@ module tb;
 
   // the consumer pops like a scheduler, one dispatch per cycle plus result branches
   task automatic check_and_drive();
-    logic         [N_THR-1:0] pop;
-    brr_resolve_t             brr;
-    redirect_t                redirect;
-    int                       dispatcher;
+    logic      [N_THR-1:0] pop;
+    logic      [N_THR-1:0] brr;
+    redirect_t             redirect;
+    int                    dispatcher;
+    int                    brr_heads;
     pop = '0;
     brr = '0;
     redirect = '0;
@@ -202,7 +209,12 @@ module tb;
     if (exec_fetch_redirect.valid) begin
       expect_pc[int'(exec_fetch_redirect.thread)] = int'(exec_fetch_redirect.pc);
     end
-    dispatcher = rand_range(1, N_THR - 1);
+    dispatcher = rand_range(favour_zero ? 1 : 0, N_THR - 1);
+    brr_heads  = 0;
+    for (int t = 0; t < N_THR; t++) begin
+      if (started[t] && fetch_sched_head[t].valid && op_of(fetch_sched_head[t].bundle) == CTL_BRR)
+        brr_heads++;
+    end
     for (int t = 0; t < N_THR; t++) begin
       int pc;
       bit flushed;
@@ -222,16 +234,18 @@ module tb;
         continue;
       end
       if (op_of(program_mem[pc]) == CTL_BRR) begin
-        if (rand_range(0, 3) != 0) continue;
+        // in the second half result branches are held until several can resolve together
+        if (gather ? brr_heads < 2 : rand_range(0, 3) != 0) continue;
         pop[t] = 1'b1;
-        if (!brr.valid && rand_range(0, 1) == 0) begin
-          brr = '{valid: 1'b1, thread: THREAD_W'(t), taken: 1'b1};
+        // taken result branches of any number of threads swap in one cycle
+        if (rand_range(0, 3) != 0) begin
+          brr[t] = 1'b1;
           expect_pc[t] = target_of(program_mem[pc]);
         end else begin
           expect_pc[t] = (pc + 1) % IMEM_DEPTH;
         end
-      end else if (t == 0 || (t == dispatcher && !pop[0])) begin
-        // one dispatch per cycle, thread 0 first
+      end else if ((favour_zero && t == 0) || (t == dispatcher && !pop[0])) begin
+        // one dispatch per cycle
         pop[t] = 1'b1;
         pops++;
         expect_pc[t] = predicted(pc) ? target_of(program_mem[pc]) : (pc + 1) % IMEM_DEPTH;
@@ -244,6 +258,7 @@ module tb;
         end
       end
     end
+    if ($countones(brr) > 1) multi_swaps++;
     sched_fetch_pop <= pop;
     sched_fetch_brr <= brr;
     exec_fetch_redirect <= redirect;
@@ -264,12 +279,13 @@ module tb;
     pops = 0;
     busy_cycles = 0;
     head_cycles = 0;
+    multi_swaps = 0;
     foreach (SEEDS[i]) begin
       run_seed(SEEDS[i]);
-      $display("seed %0d done, thread 0 head ready in %0d of %0d cycles", SEEDS[i], head_cycles,
-               busy_cycles);
+      $display("seed %0d done, thread 0 head ready in %0d of %0d cycles, %0d multiple swaps",
+               SEEDS[i], head_cycles, busy_cycles, multi_swaps);
     end
-    if (errors == 0 && pops > 0) $display("PASS");
+    if (errors == 0 && pops > 0 && multi_swaps > 0) $display("PASS");
     else $error("FAIL with %0d errors", errors);
     $finish;
   end

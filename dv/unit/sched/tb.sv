@@ -42,9 +42,9 @@ module tb;
   // dut outputs
   logic          [         N_THR-1:0]                    sched_fetch_pop;
   redirect_t                                             sched_fetch_start;
-  brr_resolve_t                                          sched_fetch_brr;
+  logic          [         N_THR-1:0]                    sched_fetch_brr;
   issue_t                                                sched_exec_issue;
-  thread_time_t                                          sched_exec_mload;
+  mload_t        [         N_THR-1:0]                    sched_exec_mload;
   thread_pulse_t                                         sched_exec_start;
   thread_state_e [         N_THR-1:0]                    sched_host_state;
   logic                                                  sched_host_running;
@@ -97,6 +97,7 @@ module tb;
   int phase_count[N_THR];
   int waker_step[N_THR];
   int waker_left[N_THR];
+  int waker_lead[N_THR];
   int waker_source[N_THR];
   int thread_pc[N_THR];
   int refill_wait[N_THR];
@@ -145,6 +146,8 @@ module tb;
   int count_brr;
   int count_kill;
   int count_overflow;
+  int count_fresh_first;
+  int count_multi_done;
 
   // previous dispatches, for the in-flight rule
   int disp_thread_d1;
@@ -163,6 +166,8 @@ module tb;
   bit mload_wait[N_THR];
   logic [TIME_W-1:0] mload_value[N_THR];
   int wake_cycle[N_THR];
+  // woken, nothing dispatched since
+  bit fresh[N_THR];
   bit wake_check[N_THR];
   int wake_history[$];
 
@@ -305,9 +310,14 @@ module tb;
       case (waker_step[t])
         0: begin
           waker_step[t] = 1;
+          waker_lead[t] = rand_range(0, 3);
           return make_bundle(CTL_WAIT, 4'd0, 32'd0, 2'b00, TOP_NOP, 4'd0, '0);
         end
         1: begin
+          if (waker_lead[t] > 0) begin
+            waker_lead[t]--;
+            return make_bundle(CTL_ADD, 4'(rand_range(0, 15)), $urandom, 2'b00, TOP_NOP, 4'd0, '0);
+          end
           waker_step[t] = 2;
           waker_left[t] = rand_range(0, 3);
           return make_bundle(
@@ -330,6 +340,7 @@ module tb;
         end
         default: begin
           waker_step[t] = 1;
+          waker_lead[t] = rand_range(0, 3);
           return make_bundle(
               CTL_BRR,
               4'(waker_source[t]),
@@ -444,6 +455,7 @@ module tb;
       steady[t] = 1'b0;
       mload_wait[t] = 1'b0;
       wake_check[t] = 1'b0;
+      fresh[t] = 1'b0;
       win_bundle[t].delete();
       win_pc[t].delete();
       refill_wait[t] = 0;
@@ -471,6 +483,7 @@ module tb;
     int                  completed_count;
     int                  woken_now;
     int                  lowest_woken;
+    int                  lowest_fresh;
     bit                  any_owed;
     bit                  any_below;
     bit                  any_eligible;
@@ -486,19 +499,21 @@ module tb;
           || (exec_sched_illegal.valid && exec_sched_illegal.thread == THREAD_W'(t));
     end
 
-    // mloads seen
-    if (sched_exec_mload.valid) begin
-      int t;
-      t = int'(sched_exec_mload.thread);
-      if (!mload_wait[t]) begin
-        fail($sformatf("unexpected mload for thread %0d", t));
-      end else if (sched_exec_mload.time_stamp != mload_value[t]) begin
-        fail($sformatf(
-             "mload of thread %0d is %0h, expected %0h",
-             t,
-             sched_exec_mload.time_stamp,
-             mload_value[t]
-             ));
+    // every completion loads M in the next cycle
+    for (int t = 0; t < N_THR; t++) begin
+      if (sched_exec_mload[t].valid) begin
+        if (!mload_wait[t]) begin
+          fail($sformatf("unexpected mload for thread %0d", t));
+        end else if (sched_exec_mload[t].time_stamp != mload_value[t]) begin
+          fail($sformatf(
+               "mload of thread %0d is %0h, expected %0h",
+               t,
+               sched_exec_mload[t].time_stamp,
+               mload_value[t]
+               ));
+        end
+      end else if (mload_wait[t]) begin
+        fail($sformatf("mload of thread %0d missing", t));
       end
       mload_wait[t] = 1'b0;
     end
@@ -528,6 +543,7 @@ module tb;
     any_below = 1'b0;
     any_eligible = 1'b0;
     lowest_woken = -1;
+    lowest_fresh = -1;
     for (int t = 0; t < N_THR; t++) begin
       bit credit;
       bit acq;
@@ -544,7 +560,7 @@ module tb;
         end
       end
       eligible[t] = (sched_host_state[t] == THR_RUNNING || sched_host_state[t] == THR_WOKEN)
-          && !is_wait(head) && !is_brr(head) && !killed[t] && credit && acq && !mload_wait[t] &&
+          && !is_wait(head) && !is_brr(head) && !killed[t] && credit && acq &&
           !(sched_fetch_start.valid && sched_fetch_start.thread == THREAD_W'(t)) && !host_seq_abort;
       if (!eligible[t]) continue;
       any_eligible = 1'b1;
@@ -553,6 +569,10 @@ module tb;
       if (lowest_woken < 0 && sched_host_state[t] == THR_WOKEN
           && charge_model[t] < share_model[t]) begin
         lowest_woken = t;
+      end
+      if (lowest_fresh < 0 && sched_host_state[t] == THR_WOKEN && fresh[t]
+          && charge_model[t] < share_model[t]) begin
+        lowest_fresh = t;
       end
     end
 
@@ -585,7 +605,9 @@ module tb;
       t = dispatched;
       if (!eligible[t]) begin
         fail($sformatf("thread %0d dispatched while not eligible", t));
-      end else if (lowest_woken >= 0 && t != lowest_woken) begin
+      end else if (lowest_fresh >= 0 && t != lowest_fresh) begin
+        fail($sformatf("newly woken thread %0d passed over for %0d", lowest_fresh, t));
+      end else if (lowest_woken >= 0 && t != lowest_woken && lowest_fresh < 0) begin
         fail($sformatf("woken thread %0d passed over for %0d", lowest_woken, t));
       end else if (lowest_woken < 0 && any_owed
                    && charge_model[t] * WINDOW >= share_model[t] * (win_k + 1)) begin
@@ -595,6 +617,8 @@ module tb;
       end
       if (charge_model[t] < share_model[t]) charge_model[t]++;
       if (wake_check[t]) woken_checked++;
+      if (lowest_fresh >= 0 && lowest_woken != lowest_fresh) count_fresh_first++;
+      fresh[t] = 1'b0;
       count_dispatch++;
       wake_check[t] = 1'b0;
     end
@@ -605,7 +629,7 @@ module tb;
       int down;
       bit taken;
       if (!done_mask[t]) begin
-        if (sched_fetch_brr.valid && sched_fetch_brr.thread == THREAD_W'(t)) begin
+        if (sched_fetch_brr[t]) begin
           fail($sformatf("brr swap for thread %0d without a brr", t));
         end
         continue;
@@ -633,7 +657,7 @@ module tb;
           fail($sformatf("brr of thread %0d completed with an acquisition outstanding", t));
         end
         taken = fb_sched_bit[src] == head.ctl.imm[0];
-        if (taken != (sched_fetch_brr.valid && sched_fetch_brr.thread == THREAD_W'(t))) begin
+        if (taken != sched_fetch_brr[t]) begin
           fail($sformatf("brr of thread %0d resolved wrongly", t));
         end
         mload_value[t] = fb_sched_bit_time[src];
@@ -644,6 +668,7 @@ module tb;
       mload_wait[t] = 1'b1;
       if (sched_host_state[t] == THR_WAITING) begin
         completed_count++;
+        fresh[t] = 1'b1;
         wake_history.push_back(cycle);
         if (charge_model[t] < share_model[t]) begin
           wake_cycle[t] = cycle;
@@ -651,6 +676,8 @@ module tb;
         end
       end
     end
+
+    if ($countones(done_mask) > 1) count_multi_done++;
 
     // wake latency, unless more than four wake together
     while (wake_history.size() > 0 && wake_history[0] + 4 < cycle) void'(wake_history.pop_front());
@@ -696,9 +723,10 @@ module tb;
         void'(win_bundle[t].pop_front());
         void'(win_pc[t].pop_front());
       end
-      if (sched_fetch_brr.valid && sched_fetch_brr.thread == THREAD_W'(t)) begin
+      if (sched_fetch_brr[t]) begin
         flush_window(t, rand_range(0, IMEM_DEPTH - 1), 0);
         waker_step[t] = 1;
+        waker_lead[t] = rand_range(0, 3);
       end
     end
     disp_thread_d2 = disp_thread_d1;
@@ -813,6 +841,7 @@ module tb;
       overflow_expect[t] = fb_sched_event_count[t] > 15;
       for (int s = 0; s < RESULT_SOURCES; s++) out_view[t][s] = 0;
       mload_wait[t] = 1'b0;
+      fresh[t] = 1'b0;
     end
     if (exec_sched_redirect.valid) begin
       flush_window(int'(exec_sched_redirect.thread), int'(exec_sched_redirect.pc), 2);
@@ -1083,6 +1112,8 @@ module tb;
     count_brr = 0;
     count_kill = 0;
     count_overflow = 0;
+    count_fresh_first = 0;
+    count_multi_done = 0;
     last_issue_killed = 1'b0;
     foreach (SEEDS[i]) begin
       run_seed(SEEDS[i]);
@@ -1090,8 +1121,11 @@ module tb;
           "seed %0d done: %0d steady windows, %0d wakes, %0d dispatches, %0d waits, %0d brr, %0d kills, %0d overflows",
           SEEDS[i], checked_windows, woken_checked, count_dispatch, count_wait, count_brr,
           count_kill, count_overflow);
+      $display("  %0d cycles with several completions, %0d new wakes served first",
+               count_multi_done, count_fresh_first);
     end
-    if (errors == 0 && checked_windows > 0 && woken_checked > 0) begin
+    if (errors == 0 && checked_windows > 0 && woken_checked > 0 && count_multi_done > 0
+        && count_fresh_first > 0) begin
       $display("PASS");
     end else begin
       $error("FAIL with %0d errors", errors);
