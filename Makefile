@@ -41,7 +41,9 @@ KNOWN_FAILING := dv/known_failing.txt
 UNITS := $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f))
 CASE_RUNNER := dv/run_case.py
 TOP_CASES ?= $(if $(wildcard $(CASE_RUNNER)),$(basename $(notdir $(wildcard dv/tests/cases/*.tmg))))
-TESTS := $(addprefix unit/,$(UNITS)) $(addprefix case/,$(TOP_CASES))
+DIRECTED ?= $(if $(wildcard $(CASE_RUNNER)),$(shell python3 $(CASE_RUNNER) --list))
+TESTS := $(addprefix unit/,$(UNITS)) $(addprefix case/,$(TOP_CASES)) \
+	$(addprefix directed/,$(DIRECTED)) $(addprefix directed-small/,$(DIRECTED))
 
 test: $(TESTS:%=$(TEST_DIR)/%.result)
 	@$(call REPORT,$(TESTS))
@@ -73,6 +75,20 @@ $(TEST_DIR)/case/%.result: FORCE
 	@status=0; \
 	TMG_SIM="$(SIM) $(call SIM_RANDOM_START,$(TOP))" TMG_OUT=$(abspath $(@D)/$*) \
 	  python3 $(CASE_RUNNER) dv/tests/cases/$*.tmg > $(@:.result=.log) 2>&1 || status=$$?; \
+	$(JUDGE)
+
+$(TEST_DIR)/directed/%.result: FORCE
+	@mkdir -p $(@D)/$*
+	@status=0; \
+	TMG_SIM="$(SIM) $(call SIM_RANDOM_START,$(TOP))" TMG_OUT=$(abspath $(@D)/$*) \
+	  python3 $(CASE_RUNNER) --directed $* > $(@:.result=.log) 2>&1 || status=$$?; \
+	$(JUDGE)
+
+$(TEST_DIR)/directed-small/%.result: FORCE
+	@mkdir -p $(@D)/$*
+	@status=0; \
+	TMG_SIM="$(SIM) $(call SIM_RANDOM_START,$(TOP))" TMG_OUT=$(abspath $(@D)/$*) \
+	  python3 $(CASE_RUNNER) --directed $* --build small > $(@:.result=.log) 2>&1 || status=$$?; \
 	$(JUDGE)
 
 # one line a test, then the totals. fails on a failure that is not listed in
