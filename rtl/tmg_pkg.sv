@@ -410,7 +410,7 @@ package tmg_pkg;
   localparam int unsigned ENV_LAT = 5;
   localparam int unsigned MIX_LAT = 2;
 
-  // constant helpers
+  // constant functions
   function automatic logic [TIME_W-1:0] word_of(input logic [TIME_W-1:0] t);
     return (t >> WORD_SHIFT) << WORD_SHIFT;
   endfunction

@@ -324,11 +324,11 @@ def run(args):
             return "NO BUILD", "the simulator did not compile it, the row leaves the table"
         return "KILLED", result
 
-    todo = [row for row in rows if row["test"] not in broken]
+    runnable = [row for row in rows if row["test"] not in broken]
     with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
-        results = list(pool.map(one, todo))
+        results = list(pool.map(one, runnable))
     counts = {}
-    for row, (verdict, note) in zip(todo, results):
+    for row, (verdict, note) in zip(runnable, results):
         counts[verdict] = counts.get(verdict, 0) + 1
         print(f"{verdict} {row['id']} {row['file']}:{row['line']} {row['test']}: {note}")
     killed = counts.get("KILLED", 0)

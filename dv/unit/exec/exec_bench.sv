@@ -161,7 +161,7 @@ module exec_bench
   int count_reason[REASONS];
   int count_lane[LANES];
 
-  // encoding helpers
+  // encoding functions
   function automatic logic [BUNDLE_W-1:0] put_ctl(logic [BUNDLE_W-1:0] b, int unsigned op,
                                                   int unsigned rd, int unsigned rs1, bit imm_sel,
                                                   logic [31:0] imm);

@@ -394,7 +394,7 @@ module tb
     end
   end
 
-  // stimulus helpers, driven after the falling edge
+  // stimulus tasks, driven after the falling edge
   task automatic idle_inputs();
     ro_result = '0;
     ro_drop = '0;
