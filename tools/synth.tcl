@@ -7,6 +7,11 @@ if {![info exists env(FLOW_HOME)]} {
   exit 1
 }
 set lib_dir $env(FLOW_HOME)/platforms/asap7/lib/NLDM
+set threads 4
+if {[info exists env(SYNTH_THREADS)]} {
+  set threads $env(SYNTH_THREADS)
+}
+set_thread_count $threads
 
 # sources of a file list, with nested -f lists
 proc list_sources {file_list} {
@@ -46,9 +51,18 @@ foreach parameter $parameters {
 read_rtl {*}$rtl_options [list_sources $file_list]
 read_sdc $sdc
 
-synthesize
-report_results
-report_checks -path_delay min_max
-report_cell_usage
+# the stages guide the equivalence check of the routed netlist
 file mkdir $out_dir
+file delete -force $out_dir/stages
+synthesize -stages $out_dir/stages
 write_netlist $out_dir/$top.v
+write_reference -findings $out_dir/reference.findings $out_dir/reference.v
+
+# reports
+report_results
+report_design_area
+report_cell_usage
+report_memories
+report_estimate -path_count 4
+report_checks -path_delay max -group_path_count 20 -format end
+report_checks -path_delay max -group_path_count 5

@@ -21,12 +21,21 @@ SIM_ERROR_LINE := ^(ERROR|FATAL)\b|: error:
 ELAB_EXE := gatesyn
 ELAB = $(ELAB_EXE) lint --top $(TOP) --rules chip --no-latches --portable --blackbox tmg_clk_gate -f $(1) $(2)
 
-# synthesis, $(1) build, $(2) output folder
+# synthesis, $(1) top module, $(2) file list, $(3) output folder,
+# $(4) parameters
 SYNTH_EXE := gatesyn
-SYNTH = $(SYNTH_EXE) tools/synth.tcl $(TOP) rtl/tmg_$(1).f syn/tmg.sdc $(2) $(PARAMS_$(1))
+SYNTH = $(SYNTH_EXE) tools/synth.tcl $(1) $(2) syn/tmg.sdc $(3) $(4)
 
 # layout under the OpenROAD flow scripts, $(1) netlist, $(2) work folder,
 # $(3) top module
 PNR_EXE := laypnr
-PNR = $(MAKE) -C $(2) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+PNR = $(MAKE) -j1 -C $(2) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	DESIGN_NAME=$(3) OPENROAD_EXE=$$(command -v $(PNR_EXE)) SYNTH_NETLIST_FILES=$(abspath $(1))
+
+# equivalence of a routed netlist with its RTL, $(1) synthesis folder,
+# $(2) layout folder, $(3) top module
+EQUIV_EXE := eqcheck
+EQUIV = tools/equiv.sh $(1) $(2) $(3)
+
+# figures of synthesis and layout runs, $(1) synth or pnr, $(2) run folders
+IMPL_SUMMARY = python3 tools/summary.py $(1) $(2)

@@ -1,0 +1,60 @@
+#!/usr/bin/env bash
+# tools/equiv.sh SYNTH_DIR PNR_DIR TOP
+# proves the routed netlist of PNR_DIR equal to the reference that synthesis
+# wrote into SYNTH_DIR, guided by its stages
+set -euo pipefail
+synth_dir=$(realpath "$1")
+pnr_dir=$(realpath "$2")
+top=$3
+lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
+
+# eqcheck refuses inputs in its working folder and paths through links, so
+# the inputs are copied into a folder below a real one
+work=$pnr_dir/equiv
+rm -rf "$work"
+mkdir -p "$work/in/lib"
+cd "$work"
+cp "$synth_dir/reference.v" "$synth_dir/reference.v.boxes" in/
+cp "$pnr_dir/results/asap7/$top/base/6_final.v" in/routed.v
+cp -r "$synth_dir/stages" in/stages
+
+libs=()
+for group in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 \
+             SEQ_RVT_SS_nldm_220123 SIMPLE_RVT_SS_nldm_211120; do
+  source_lib=$(ls "$lib_dir"/asap7sc7p5t_$group.lib*)
+  case $source_lib in
+    *.gz) gunzip -c "$source_lib" > in/lib/$group.lib ;;
+    *) cp "$source_lib" in/lib/$group.lib ;;
+  esac
+  libs+=("'in/lib/$group.lib'")
+done
+for macro in fakeram_256x128 fakeram7_128x64; do
+  cp "$lib_dir/$macro.lib" in/lib/
+  libs+=("'in/lib/$macro.lib'")
+done
+
+cat > job.yaml <<EOF
+input_paths:
+  - ['in/reference.v', 'in/reference.v.boxes']
+  - ['in/routed.v', 'in/reference.v.boxes']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: [$(IFS=,; echo "${libs[*]}")]
+mode: replace
+golden_x: free
+coarse_cells: true
+clock: ['clk']
+hints: ['in/stages']
+ignored_cells: ['TAPCELL*', 'FILLER*', 'DECAP*']
+budget_wall_s: 1800
+report_json: report.json
+log_file: equiv.log
+EOF
+
+status=0
+eqcheck --config job.yaml > run.log 2>&1 || status=$?
+tail -5 run.log
+if [ $status -ne 0 ]; then
+  echo "equivalence check of $top failed with exit status $status, see $work/run.log"
+fi
+exit $status
