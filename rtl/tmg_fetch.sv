@@ -242,7 +242,8 @@ module tmg_fetch
   assign host_go = host_fetch_mem_i.valid && !host_busy_q && !sched_fetch_running_i;
   assign pick = round_robin(request, rr_q);
   assign pick_thread = index_of(pick);
-  assign pick_pc = pick_tbuf ? tbuf_want_pc[pick_thread] : fetch_pc_q[pick_thread];
+  assign pick_pc = pick_tbuf ? tbuf_want_pc[pick_thread[THR_IDX_W-1:0]]
+      : fetch_pc_q[pick_thread[THR_IDX_W-1:0]];
   assign issue = |pick && !host_go;
   assign issue_kept = issue && !flush[pick_thread[THR_IDX_W-1:0]]
       && !resp_refetch[pick_thread[THR_IDX_W-1:0]]

@@ -125,6 +125,7 @@ module tmg_host
   localparam int unsigned SHARE_SUM_W = SHARE_W + 3;
   localparam logic [SHARE_SUM_W-1:0] SHARE_LIMIT = SHARE_SUM_W'(WINDOW_CYCLES);
   localparam int unsigned TB_STEP = DAC_SAMPLES;
+  localparam int unsigned THR_IDX_W = (N_THR > 1) ? $clog2(N_THR) : 1;
 
   // field positions
   localparam int unsigned CTRL_RUN = 0;
@@ -290,7 +291,7 @@ module tmg_host
   assign wr_share = wr_dec.kind == CLASS_THREAD && wr_dec.field == 2'd1;
 
   always_comb begin
-    share_sum_next = share_sum_q - SHARE_SUM_W'(thread_share_q[wr_dec.thread])
+    share_sum_next = share_sum_q - SHARE_SUM_W'(thread_share_q[wr_dec.thread[THR_IDX_W-1:0]])
         + SHARE_SUM_W'(s_axil_wdata[SHARE_W-1:0]);
     wr_share_bad = s_axil_wdata > WINDOW_CYCLES || share_sum_next > SHARE_LIMIT;
   end
@@ -353,20 +354,20 @@ module tmg_host
       if (wr_do) begin
         if (wr_dec.kind == CLASS_THREAD) begin
           unique case (wr_dec.field)
-            2'd0: thread_start_q[wr_dec.thread] <= s_axil_wdata[PC_W-1:0];
+            2'd0: thread_start_q[wr_dec.thread[THR_IDX_W-1:0]] <= s_axil_wdata[PC_W-1:0];
             2'd1: begin
-              thread_share_q[wr_dec.thread] <= s_axil_wdata[SHARE_W-1:0];
+              thread_share_q[wr_dec.thread[THR_IDX_W-1:0]] <= s_axil_wdata[SHARE_W-1:0];
               share_sum_q <= share_sum_next;
             end
-            default: thread_wake_q[wr_dec.thread] <= s_axil_wdata[WAKE_W-1:0];
+            default: thread_wake_q[wr_dec.thread[THR_IDX_W-1:0]] <= s_axil_wdata[WAKE_W-1:0];
           endcase
         end else if (wr_dec.kind == CLASS_RO_SHIFT) begin
-          ro_shift_q[wr_dec.ro] <= s_axil_wdata[SHIFT_W-1:0];
+          ro_shift_q[(N_RO > 1) ? int'(wr_dec.ro) : 0] <= s_axil_wdata[SHIFT_W-1:0];
         end else if (wr_dec.kind == CLASS_TONE) begin
           unique case (wr_dec.field)
-            2'd0: ro_disc_q[wr_dec.ro][wr_dec.tone].coef_i <= s_axil_wdata[DISC_COEF_W-1:0];
-            2'd1: ro_disc_q[wr_dec.ro][wr_dec.tone].coef_q <= s_axil_wdata[DISC_COEF_W-1:0];
-            default: ro_disc_q[wr_dec.ro][wr_dec.tone].threshold <= s_axil_wdata;
+            2'd0: ro_disc_q[(N_RO > 1) ? int'(wr_dec.ro) : 0][wr_dec.tone].coef_i <= s_axil_wdata[DISC_COEF_W-1:0];
+            2'd1: ro_disc_q[(N_RO > 1) ? int'(wr_dec.ro) : 0][wr_dec.tone].coef_q <= s_axil_wdata[DISC_COEF_W-1:0];
+            default: ro_disc_q[(N_RO > 1) ? int'(wr_dec.ro) : 0][wr_dec.tone].threshold <= s_axil_wdata;
           endcase
         end else begin
           unique case (wr_addr)
@@ -466,17 +467,17 @@ module tmg_host
       rd_access = ACC_DECERR;
     end else if (rd_dec.kind == CLASS_THREAD) begin
       unique case (rd_dec.field)
-        2'd0: rd_value = AXIL_DATA_W'(thread_start_q[rd_dec.thread]);
-        2'd1: rd_value = AXIL_DATA_W'(thread_share_q[rd_dec.thread]);
-        default: rd_value = AXIL_DATA_W'(thread_wake_q[rd_dec.thread]);
+        2'd0: rd_value = AXIL_DATA_W'(thread_start_q[rd_dec.thread[THR_IDX_W-1:0]]);
+        2'd1: rd_value = AXIL_DATA_W'(thread_share_q[rd_dec.thread[THR_IDX_W-1:0]]);
+        default: rd_value = AXIL_DATA_W'(thread_wake_q[rd_dec.thread[THR_IDX_W-1:0]]);
       endcase
     end else if (rd_dec.kind == CLASS_RO_SHIFT) begin
-      rd_value = AXIL_DATA_W'(ro_shift_q[rd_dec.ro]);
+      rd_value = AXIL_DATA_W'(ro_shift_q[(N_RO > 1) ? int'(rd_dec.ro) : 0]);
     end else if (rd_dec.kind == CLASS_TONE) begin
       unique case (rd_dec.field)
-        2'd0: rd_value = AXIL_DATA_W'(ro_disc_q[rd_dec.ro][rd_dec.tone].coef_i);
-        2'd1: rd_value = AXIL_DATA_W'(ro_disc_q[rd_dec.ro][rd_dec.tone].coef_q);
-        default: rd_value = ro_disc_q[rd_dec.ro][rd_dec.tone].threshold;
+        2'd0: rd_value = AXIL_DATA_W'(ro_disc_q[(N_RO > 1) ? int'(rd_dec.ro) : 0][rd_dec.tone].coef_i);
+        2'd1: rd_value = AXIL_DATA_W'(ro_disc_q[(N_RO > 1) ? int'(rd_dec.ro) : 0][rd_dec.tone].coef_q);
+        default: rd_value = ro_disc_q[(N_RO > 1) ? int'(rd_dec.ro) : 0][rd_dec.tone].threshold;
       endcase
     end else begin
       unique case (rd_addr)

@@ -116,6 +116,7 @@ module tmg_sched
   logic                                                    class_rr;
   logic          [   N_THR-1:0]                            grant;
   logic          [THREAD_W-1:0]                            grant_thread;
+  logic [THR_IDX_W-1:0] grant_index;
   logic                                                    dispatch;
   logic                                                    charge;
   logic          [THREAD_W-1:0]                            rr_q;
@@ -249,6 +250,7 @@ module tmg_sched
     end
   end
 
+  assign grant_index = grant_thread[THR_IDX_W-1:0];
   assign undo_d1 = d1_valid_q && exec_kill[d1_thread_q[THR_IDX_W-1:0]];
   assign undo_d2 = d2_valid_q && exec_sched_illegal_i.valid
       && exec_sched_illegal_i.thread == d2_thread_q;
@@ -266,7 +268,7 @@ module tmg_sched
     end
 
     assign take.valid = dispatch && head_queue_valid[grant_thread[THR_IDX_W-1:0]]
-        && head_queue[grant_thread] == QUEUE_W'(q);
+        && head_queue[grant_index] == QUEUE_W'(q);
     assign take.thread = grant_thread;
     assign undo_first.valid = undo_d1 && d1_queue_valid_q && d1_queue_q == QUEUE_W'(q);
     assign undo_first.thread = d1_thread_q;
@@ -295,9 +297,9 @@ module tmg_sched
     thread_pulse_t clear;
 
     assign take.valid = dispatch && head_acq_valid[grant_thread[THR_IDX_W-1:0]]
-        && head_acq_lane[grant_thread] == RO_W'(r);
+        && head_acq_lane[grant_index] == RO_W'(r);
     assign take.thread = grant_thread;
-    assign take.tones = head_acq_tones[grant_thread];
+    assign take.tones = head_acq_tones[grant_index];
     assign undo_first.valid = undo_d1 && d1_acq_valid_q && d1_acq_lane_q == RO_W'(r);
     assign undo_first.thread = d1_thread_q;
     assign undo_first.tones = d1_acq_tones_q;
@@ -374,7 +376,11 @@ module tmg_sched
       wait_ready[t] = pending_q[t] != '0 || fb_sched_event_count_i[t] != '0;
       wait_done[t] = wait_head[t] && wait_ready[t];
       brr_head[t] = quiet[t] && head_brr[t];
-      brr_ready[t] = acq_clear_next[head_brr_lane[t]][t][head_brr_tone[t]];
+      if (N_RO > 1) begin
+        brr_ready[t] = acq_clear_next[head_brr_lane[t]][t][head_brr_tone[t]];
+      end else begin
+        brr_ready[t] = acq_clear_next[0][t][head_brr_tone[t]];
+      end
       brr_taken[t] = fb_sched_bit_i[source] == head_bundle[t].ctl.imm[0];
       done_time[t] = head_wait[t] ? fb_sched_event_time_i[t] : fb_sched_bit_time_i[source];
       sleep[t] = (wait_head[t] && !wait_ready[t]) || (brr_head[t] && !brr_ready[t]);
@@ -556,10 +562,10 @@ module tmg_sched
     if (dispatch) begin
       d1_thread_q      <= grant_thread;
       d1_queue_valid_q <= head_queue_valid[grant_thread[THR_IDX_W-1:0]];
-      d1_queue_q       <= head_queue[grant_thread];
+      d1_queue_q       <= head_queue[grant_index];
       d1_acq_valid_q   <= head_acq_valid[grant_thread[THR_IDX_W-1:0]];
-      d1_acq_lane_q    <= head_acq_lane[grant_thread];
-      d1_acq_tones_q   <= head_acq_tones[grant_thread];
+      d1_acq_lane_q    <= head_acq_lane[grant_index];
+      d1_acq_tones_q   <= head_acq_tones[grant_index];
     end
     if (d1_valid_q) begin
       d2_thread_q      <= d1_thread_q;
@@ -585,9 +591,9 @@ module tmg_sched
       issue_q.valid <= dispatch;
       if (dispatch) begin
         issue_q.thread     <= grant_thread;
-        issue_q.pc         <= fetch_sched_head_i[grant_thread].pc;
-        issue_q.pred_taken <= fetch_sched_head_i[grant_thread].pred_taken;
-        issue_q.bundle     <= fetch_sched_head_i[grant_thread].bundle;
+        issue_q.pc         <= fetch_sched_head_i[grant_index].pc;
+        issue_q.pred_taken <= fetch_sched_head_i[grant_index].pred_taken;
+        issue_q.bundle     <= fetch_sched_head_i[grant_index].bundle;
       end
       start_q.valid <= |start_pick;
       exec_start_q.valid <= |start_pick;

@@ -1,0 +1,308 @@
+==============
+Implementation
+==============
+
+The block is implemented on the ASAP7 PDK with one clock of 320 MHz
+(3125 ps) for all logic. Synthesis maps to the RVT cells of the slow corner
+(SS) and to the fakeram macros behind the RAM wrapper. Layout runs the stock
+OpenROAD-flow-scripts and times setup at the slow corner (WC) and hold at the
+fast corner (BC). The tools that run each step are listed in
+``tools/README.rst``.
+
+Flow
+====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - target
+     - what it runs
+   * - ``make synth``
+     - Synthesis of the large build whole, and of ``tmg_lane``, ``tmg_ro``,
+       ``tmg_fetch``, ``tmg_sched``, ``tmg_exec``, ``tmg_host`` and
+       ``tmg_fb`` alone at the parameters of the large build, which are
+       their defaults. Prints cells, area and worst setup slack of each run.
+   * - ``make synth UNIT=<name>``
+     - Synthesis of one unit (``tmg_lane`` or ``lane``).
+   * - ``make synth-small``
+     - Synthesis of the small build whole.
+   * - ``make pnr``
+     - Layout of the small build whole, and of the large build unit by unit
+       (``tmg_lane``, ``tmg_ro``, and the sequencer core as ``tmg_fetch``,
+       ``tmg_sched`` and ``tmg_exec``), then the equivalence check of each
+       routed netlist against its RTL.
+   * - ``make pnr UNIT=<name>``
+     - Layout and equivalence check of one unit.
+
+Every run synthesizes afresh. Results go to ``build/synth/<run>`` and
+``build/pnr/<run>``. All layout runs take the same ``syn/config.mk`` and
+``syn/tmg.sdc``. A layout run passes when the final report has no setup or
+hold violation at either corner, the router leaves no DRC violation and has
+taken every net of the design, and the routed netlist is proved equal to the
+RTL.
+
+Constraints
+===========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - constraint
+     - value
+     - reason
+   * - clock period
+     - 3125 ps
+     - 8 samples a word at 2.56 GS/s
+   * - setup and hold uncertainty
+     - 50 ps, 10 ps
+     -
+   * - input delay, max and min
+     - 625 ps, 300 ps
+     - the driving flops sit behind a clock tree as deep as the block's
+   * - output delay, max and min
+     - 625 ps, -20 ps
+     -
+   * - ``rst_n``
+     - false path
+     - asserted asynchronously, released by the reset synchronizer
+   * - ``trig_i``
+     - false path
+     - asynchronous, enters through two-flop synchronizers
+
+The unit runs use the same figures at the unit ports. A unit input that
+comes from a flop of another unit therefore has 625 ps less than a full
+cycle, which is pessimistic for registered inputs.
+
+Results
+=======
+
+Synthesis
+---------
+
+Measured by ``make synth`` and ``make synth-small``. Slacks are at the
+slow corner with ideal clocks and unbuffered nets, which is pessimistic on
+nets of high fan-out. The layout estimate of synthesis adds buffers, wires
+and a clock tree. Hold is not timed in synthesis.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - cells
+     - registers
+     - area (um2)
+     - worst setup (ps)
+     - layout estimate (ps)
+   * - large build
+     - 3,066,546
+     - 344,554
+     - 555,184
+     - -546
+     - -276
+   * - small build
+     - 976,553
+     - 119,393
+     - 175,255
+     - -357
+     - -224
+   * - ``tmg_lane``
+     - 276,164
+     - 28,378
+     - 49,050
+     - -590
+     - -300
+   * - ``tmg_ro``
+     - 358,719
+     - 45,031
+     - 60,592
+     - -360
+     - +119
+   * - ``tmg_fetch``
+     - 28,977
+     - 6,954
+     - 26,287
+     - -195
+     - +15
+   * - ``tmg_sched``
+     - 19,221
+     - 1,854
+     - 2,563
+     - -77
+     - +42
+   * - ``tmg_exec``
+     - 21,255
+     - 5,245
+     - 3,107
+     - -99
+     - +73
+   * - ``tmg_host``
+     - 9,427
+     - 1,792
+     - 1,371
+     - +106
+     - +391
+   * - ``tmg_fb``
+     - 57,422
+     - 12,073
+     - 8,559
+     - -88
+     - +57
+
+Areas include the macros (256 ``fakeram7_128x64`` and 32
+``fakeram_256x128`` in the large build, 16 ``fakeram_256x128`` in
+``tmg_fetch``).
+
+Layout
+------
+
+Measured by ``make pnr-<run>`` (the targets that ``make pnr`` runs), each
+from the netlist of the synthesis run in the table above. Setup
+is the worst slack at the slow corner and hold the worst at the fast corner,
+both after routing. Cells and cell area count tap cells and the buffers of
+the layout, not fill.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - cells
+     - macros
+     - cell area (um2)
+     - macro area (um2)
+     - setup, slow (ps)
+     - hold, fast (ps)
+     - DRC
+     - equivalence
+   * - ``tmg_lane``
+     - 321,826
+     - 32
+     - 41,324
+     - 11,557
+     - +325
+     - +17.3
+     - 0
+     - equal
+   * - ``tmg_ro``
+     - 413,619
+     - 8
+     - 53,353
+     - 11,236
+     - +446
+     - +14.8
+     - 0
+     - equal
+   * - ``tmg_fetch``
+     - 42,884
+     - 16
+     - 5,096
+     - 22,472
+     - +761
+     - +16.9
+     - 0
+     - equal
+   * - ``tmg_sched``
+     - 24,367
+     - 0
+     - 2,905
+     - 0
+     - +201
+     - +24.0
+     - 0
+     - equal
+   * - ``tmg_exec``
+     - 24,232
+     - 0
+     - 3,320
+     - 0
+     - +566
+     - +23.8
+     - 0
+     - equal
+
+Every run routed all of its nets (335,234 in ``tmg_lane`` and 443,690 in
+``tmg_ro``) with no violation left by the router, and its final report
+counts no setup or hold violation. On an 8-core machine shared with other
+jobs, layout and equivalence check took 65 minutes for ``tmg_lane``, 57 for
+``tmg_ro`` and 15 to 21 for each unit of the sequencer core.
+
+Timing cases
+============
+
+Every unit laid out alone meets setup and hold after routing. The whole
+builds miss the clock in the layout estimate of synthesis, by 224 ps (small)
+and 276 ps (large). The paths below must be changed in the RTL, not by
+relaxing the clock. The first two are the misses of the whole builds, and
+the next two are the worst paths by synthesis timing, which meet after
+routing only through the repair of the layout flow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 26 16 44
+
+   * - unit
+     - path
+     - slack (ps)
+     - change
+   * - ``tmg_fb``
+     - ``host_timebase_i`` to ``timer_time_q1``: a 48-bit add of
+       ``TIMER_LEAD``, a 48-bit compare and the enable of 48 flops per
+       thread
+     - -224 (small build, estimate)
+     - Register the horizon one cycle ahead, so that the compare starts at
+       a flop.
+   * - ``tmg_ro``
+     - ``ctrl_q`` of the word control pipeline to ``acc_q_q6``: one flop
+       selects the first word for both accumulators of eight tones, after
+       the accumulate add
+     - -276 (large build, estimate)
+     - Give each tone a registered copy of ``first`` and the enable, and
+       clear by gating the accumulator operand ahead of the add.
+   * - ``tmg_lane``
+     - ``u_frame.front_q1`` to ``u_frame.g_slot.u_slot.slot_q``: the two
+       entries of a pair are allocated in series, each with 48-bit
+       compares, a subtract, an equality and a priority pick
+     - -590 (report), -300 (estimate), +325 (routed)
+     - Compare both entries against the slot state in parallel and resolve
+       the pair with a final mux. Keep ``start + SPACING`` in the slot.
+   * - ``tmg_nco``
+     - ``nco_fine_q2`` to ``nco_cos_raw_q3``: a 17 x 16 multiply, the
+       rounding add and the table add in one stage
+     - -360 (report in ``tmg_ro``), routed meets
+     - Register the products and add in the next stage, or fold the table
+       value and the rounding constant into the multiplier's partial
+       products.
+
+Paths that start at unit inputs with the full input delay (the threshold of
+``tmg_ro``, the issue port of ``tmg_exec``, the redirect port of
+``tmg_sched``) miss by up to 108 ps in synthesis timing and meet after
+routing.
+
+Not run
+=======
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - step
+     - reason
+   * - layout of the small build whole (``make pnr-small``)
+     - Started and stopped during the floorplan. Its synthesis misses the
+       clock by 224 ps (``tmg_fb`` above), so it cannot pass until that path
+       is changed, and at 976,553 cells it is far past the size at which a
+       block is laid out unit by unit.
+   * - equivalence check of the small build
+     - Follows its layout.
+   * - layout of ``tmg_host`` and ``tmg_fb`` alone
+     - Not part of ``make pnr``. Timed in synthesis only.
+   * - hold before layout
+     - Synthesis times setup only. Hold figures are from the routed runs.
+   * - the synthesized netlist in one top-level test, started from X
+     - Not set up yet.
+   * - power of an idle and a playing lane
+     - Not set up yet.
+
+The figures above are of the RTL as it stood when they were measured. Units
+edited since must be measured again with ``make synth`` and ``make pnr``.
