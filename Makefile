@@ -143,8 +143,8 @@ synth-%: FORCE
 # router DRC violation, no setup or hold violation at either corner, and a
 # routed netlist proved equal to its RTL. UNIT=<name> lays out one unit.
 PNR_DIR := $(OUT)/pnr
-PNR_UNITS := tmg_lane tmg_ro tmg_fetch tmg_sched tmg_exec
-PNR_RUNS := $(if $(UNIT_MODULE),$(UNIT_MODULE),small $(PNR_UNITS))
+PNR_UNITS := tmg_lane tmg_ro tmg_fetch tmg_sched tmg_exec tmg_host tmg_fb
+PNR_RUNS := $(if $(UNIT_MODULE),$(UNIT_MODULE),$(PNR_UNITS))
 
 pnr: $(addprefix pnr-,$(PNR_RUNS))
 	@$(call IMPL_SUMMARY,pnr,$(addprefix $(PNR_DIR)/,$(PNR_RUNS)))

@@ -28,10 +28,14 @@ Flow
    * - ``make synth-small``
      - Synthesis of the small build whole.
    * - ``make pnr``
-     - Layout of the small build whole, and of the large build unit by unit
-       (``tmg_lane``, ``tmg_ro``, and the sequencer core as ``tmg_fetch``,
-       ``tmg_sched`` and ``tmg_exec``), then the equivalence check of each
-       routed netlist against its RTL.
+     - Layout unit by unit (``tmg_lane``, ``tmg_ro``, the sequencer core as
+       ``tmg_fetch``, ``tmg_sched`` and ``tmg_exec``, then ``tmg_host`` and
+       ``tmg_fb``), then the equivalence check of each routed netlist
+       against its RTL. Both builds pass 40,000 cells by far (the small
+       build has about 977,000 after synthesis), so neither is laid out
+       whole. The lanes and readout lanes of the two builds are the same
+       modules. The small build's core differs only in its thread count and
+       instruction memory and is not laid out on its own.
    * - ``make pnr UNIT=<name>``
      - Layout and equivalence check of one unit.
 
