@@ -56,24 +56,56 @@ every datapath format are specified in `doc/interface.rst`. Software uses
 
 CI runs `bash .ci/run`, which installs what it needs and runs
 
-    make lint test elab
+    make lint test elab coverage formal mutants
 
-`make unit UNIT=<name>` runs one unit testbench from `dv/unit/`. The tools
-that run each step, and their versions, are listed in `tools/README.rst`.
+| target | what it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on both builds, waivers in `rtl/lint/` |
+| `make test` | unit testbenches in `dv/unit/`, top-level cases in `dv/tests/cases/` compared word for word with the reference model in `dv/model/`, and directed host tests on both builds |
+| `make elab` | synthesis lint of both builds for latches, loops and undriven or multiply driven nets |
+| `make coverage` | line and branch coverage of the same tests under Verilator |
+| `make formal` | SymbiYosys proofs in `dv/formal/` |
+| `make mutants` | the 30 planted faults of `dv/mutants/table.csv` against their tests |
+| `make feedback`, `make purity`, `make share`, `make power` | the measured targets below |
+| `make synth`, `make pnr` | synthesis and layout, outside CI (`doc/implementation.rst`) |
 
-`make pnr` is not part of CI. It is meant to take the small build whole and
-the large build unit by unit (`tmg_lane`, `tmg_ro` and the sequencer core)
-from one configuration in `syn/`.
+`make unit UNIT=<name>` runs one unit testbench. The tools that run each step,
+and their versions, are listed in `tools/README.rst`. Tests that are known to
+fail are listed with their reason in `dv/known_failing.txt`, run, and
+reported without failing the target.
+
+`make pnr` lays out the design unit by unit (`tmg_lane`, `tmg_ro`, the
+sequencer core as `tmg_fetch`, `tmg_sched` and `tmg_exec`, then `tmg_host`
+and `tmg_fb`) from one configuration and constraint file in `syn/`. Both
+builds are far past 40,000 cells, so neither is laid out whole.
 
 ## Measured results
 
-No target has been measured yet. Each figure will name the make target that
-measured it.
+| figure | requirement | measured | target |
+|---|---|---|---|
+| feedback, eighth thread with seven busy | at most 48 cycles | 34 cycles | `make feedback` |
+| feedback, last of eight simultaneous wakes | at most 48 cycles | 41 cycles | `make feedback` |
+| SFDR, full-scale tones across the band | at least 90 dBc | 107.8 to 118.9 dBc | `make purity` |
+| error against the double-precision model | at most 1.5 LSB rms | 0.23 to 0.31 LSB rms | `make purity` |
+| share, 100,000 saturated cycles | k issues in every window | met in every window | `make share` |
+| event to first issue | within 4 cycles | at most 3 cycles | `make share` |
+| line and branch coverage | 90% | 97.3% lines, 94.9% branches | `make coverage` |
+
+Layout figures per unit are in `doc/implementation.rst`.
 
 ## Known issues
 
-- The top-level testbench and the comparison against the reference model
-  are not complete.
-- `make coverage`, `make formal`, `make mutants`, `make feedback`,
-  `make purity`, `make power`, `make synth` and `make pnr` are not yet
-  filled in and fail when run.
+- The small and large builds miss 320 MHz in synthesis's layout estimate
+  (224 ps and 276 ps short, measured by `make synth-small` and `make synth`).
+  Every unit laid out alone meets it (`make pnr`).
+- The queue proof is bounded at depth 7. Deeper runs did not finish within
+  the time-out.
+- For up to two cycles after a timebase load the queues judge release and
+  lateness against the timebase they predicted, so a load that moves the
+  timebase backwards can release an entry early.
+- Time comparisons in the slot and window logic do not handle the wrap of
+  the 48-bit timebase (after about 30 hours).
+- Fetch weights its arbitration by share only coarsely: among threads with
+  equal window levels, those with a nonzero share go first.
+- The host memory port takes a waveform beat every two cycles and serves
+  read beats one at a time.
