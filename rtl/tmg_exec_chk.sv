@@ -19,7 +19,8 @@ module tmg_exec_chk
     input tq_entry_t                 exec_tq_entry_o,
     input logic          [N_OUT-1:0] exec_lane_insert_o,
     input logic          [ N_RO-1:0] exec_ro_insert_o,
-    input thread_time_t              exec_fb_timer_o
+    input thread_time_t              exec_fb_timer_o,
+    input logic         [TIME_W-1:0] timebase_q1
 );
 
   logic insert_any;
@@ -113,6 +114,11 @@ module tmg_exec_chk
       {exec_sched_halt_o.thread, exec_sched_illegal_o.thread}
   ));
 
+  // a timed operation naming a time the timebase has already reached at its dispatch
+  c_time_now :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && insert_any && exec_tq_entry_o.time_stamp <= $past(timebase_q1));
+
 endmodule
 
 bind tmg_exec tmg_exec_chk #(
@@ -132,5 +138,6 @@ bind tmg_exec tmg_exec_chk #(
     .exec_tq_entry_o        (exec_tq_entry_o),
     .exec_lane_insert_o     (exec_lane_insert_o),
     .exec_ro_insert_o       (exec_ro_insert_o),
-    .exec_fb_timer_o        (exec_fb_timer_o)
+    .exec_fb_timer_o        (exec_fb_timer_o),
+    .timebase_q1            (timebase_q1)
 );

@@ -73,6 +73,13 @@ module tmg_fb_chk
     end
   end
 
+  // cover points
+  c_fifo_full :
+  cover property (@(posedge clk) disable iff (!rst_n) 32'(fifo_level_q) == RESULT_FIFO_DEPTH);
+
+  c_record_held :
+  cover property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && !m_axis_tready);
+
 endmodule
 
 bind tmg_fb tmg_fb_chk #(

@@ -23,6 +23,8 @@ module tmg_fetch_chk
 );
 
   // host port
+  a_host_error_answers :
+  assert property (@(posedge clk) disable iff (!rst_n) host_rsp_error |-> host_rsp_ready);
   a_host_one_beat :
   assert property (@(posedge clk) disable iff (!rst_n) host_rsp_ready |=> !host_rsp_ready);
   a_host_answered :

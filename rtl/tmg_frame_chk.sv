@@ -111,6 +111,33 @@ module tmg_frame_chk
   // collision is a single-cycle pulse per cycle of allocation
   cover property (@(posedge clk) disable iff (!rst_n) frame_collision_o);
 
+  if (!READOUT) begin : g_corner
+    logic [SLOTS-1:0] straddle;
+    logic [SLOTS-1:0] retune;
+
+    // a start at offset 7 runs on into the next word when it is longer than one sample
+    always_comb begin
+      for (int unsigned s = 0; s < SLOTS; s++) begin
+        straddle[s] = 1'b0;
+        retune[s]   = 1'b0;
+        for (int unsigned c = 0; c < 2; c++) begin
+          straddle[s] = straddle[s] || (frame_word_o[s].change[c].valid &&
+              frame_word_o[s].change[c].start && frame_word_o[s].change[c].offset == '1 &&
+              frame_word_o[s].change[c].length > PULSE_LEN_W'(1));
+          retune[s] = retune[s] || (frame_word_o[s].change[c].valid &&
+              !frame_word_o[s].change[c].start);
+        end
+      end
+    end
+
+    c_offset7_straddle :
+    cover property (@(posedge clk) disable iff (!rst_n) |straddle);
+
+    // a frequency, phase or vz change that reaches a pulse already playing
+    c_retune_mid_pulse :
+    cover property (@(posedge clk) disable iff (!rst_n) |retune);
+  end
+
 endmodule
 
 bind tmg_frame tmg_frame_chk #(

@@ -262,6 +262,23 @@ module tmg_sched_chk
   end
 `endif
 
+  // cover points
+  logic [N_THR-1:0] event_at_full;
+  logic [N_THR-1:0] event_in;
+
+  always_comb begin
+    for (int unsigned t = 0; t < N_THR; t++) begin
+      event_in[t] = fb_sched_event_count_i[t] != '0;
+      event_at_full[t] = event_in[t] && pending_q[t] == '1;
+    end
+  end
+
+  c_event_at_15 :
+  cover property (@(posedge clk) disable iff (!rst_n) |event_at_full);
+
+  c_every_thread_woken :
+  cover property (@(posedge clk) disable iff (!rst_n) &event_in);
+
 endmodule
 /* verilator lint_on SYNCASYNCNET */
 

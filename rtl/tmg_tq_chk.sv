@@ -100,6 +100,30 @@ module tmg_tq_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       host_seq_abort_i |=> held == '0 && tq_frame_release_o[0].valid == 1'b0);
 
+  // cover points
+  logic late_out;
+  logic equal_pair;
+  logic equal_next;
+
+  assign late_out = |{tq_frame_release_o[1].valid && tq_frame_release_o[1].late,
+                      tq_frame_release_o[0].valid && tq_frame_release_o[0].late};
+  assign equal_pair = tq_frame_release_o[1].valid &&
+      tq_frame_release_o[1].entry.time_stamp == tq_frame_release_o[0].entry.time_stamp &&
+      tq_frame_release_o[1].entry.thread != tq_frame_release_o[0].entry.thread;
+  assign equal_next = tq_frame_release_o[0].valid && ordered_valid_q &&
+      tq_frame_release_o[0].entry.time_stamp == ordered_key_q[KEY_W-1-:TIME_W] &&
+      tq_frame_release_o[0].entry.thread != ordered_key_q[THREAD_W-1:0];
+
+  c_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) &tq_valid_q);
+
+  c_late_entry :
+  cover property (@(posedge clk) disable iff (!rst_n) late_out);
+
+  // two threads with one timestamp, in one release pair or in consecutive ones
+  c_equal_time :
+  cover property (@(posedge clk) disable iff (!rst_n) equal_pair || equal_next);
+
 endmodule
 
 bind tmg_tq tmg_tq_chk #(

@@ -269,6 +269,12 @@ module tb;
     sched_fetch_brr <= '0;
   endtask
 
+  // no response without an access, from the first cycle after reset on
+  always @(negedge clk) begin
+    if (rst_n && !fetch_host_mem.ready && (fetch_host_mem.error || fetch_host_mem.rdata != '0))
+      fail("host response outside an access");
+  end
+
   initial begin
     repeat (WATCHDOG * NUM_SEEDS) @(posedge clk);
     $fatal(1, "watchdog expired");
