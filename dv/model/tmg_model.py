@@ -131,6 +131,7 @@ class Lane:
         self.frames = [[(-1, (0, 0, 0))] for _ in range(frames)]
         self.faults = {"LATE": False, "COLLISION": False}
         self.fault_words = []
+        self.fault_raised = {"LATE": [], "COLLISION": []}
         self.pulses = []
 
     def apply_frame(self, entry):
@@ -624,6 +625,7 @@ class Model:
             if entry.get("late"):
                 lane.faults["LATE"] = True
                 lane.fault_words.append(max(word, 8 * (entry["dispatch_lb"] + INSERT_DELAY)))
+                lane.fault_raised["LATE"].append(lane.fault_words[-1])
                 self.log.append(("late", lane.index, t, entry["thread"], entry["op"]))
                 if entry["op"] in FRAME_OPS:
                     lane.apply_frame(entry)
@@ -667,6 +669,7 @@ class Model:
     def collision(self, lane, word, why, entry):
         lane.faults["COLLISION"] = True
         lane.fault_words.append(word)
+        lane.fault_raised["COLLISION"].append(word)
         self.log.append(("collision", lane.index, word, why, entry and entry["thread"]))
 
     def lane_samples(self, lane, first_cycle, count):
@@ -715,10 +718,22 @@ class Model:
         count = self.cycles - first_cycle if count is None else count
         return {lane.index: self.lane_samples(lane, first_cycle, count) for lane in self.out_lanes}
 
+    def lane_fault_set(self, lane, kind):
+        """A lane fault bit stays set when it was raised after the last write of one that clears it."""
+        if not lane.faults[kind]:
+            return False
+        bit = lane.index + (8 if kind == "COLLISION" else 0)
+        clears = [8 * (w["cycle"] + 1) for w in self.timed_writes
+                  if w["addr"] == REG_LANE_FAULT and (w["value"] >> bit) & 1]
+        if not clears or not lane.fault_raised[kind]:
+            return True
+        return max(lane.fault_raised[kind]) >= max(clears)
+
     def faults(self):
         return {
-            "lane_late": [k for k, l in enumerate(self.out_lanes) if l.faults["LATE"]],
-            "lane_collision": [k for k, l in enumerate(self.out_lanes) if l.faults["COLLISION"]],
+            "lane_late": [k for k, l in enumerate(self.out_lanes) if self.lane_fault_set(l, "LATE")],
+            "lane_collision": [k for k, l in enumerate(self.out_lanes)
+                               if self.lane_fault_set(l, "COLLISION")],
             "ro_late": [k for k, l in enumerate(self.ro_lanes) if l.faults["LATE"]],
             "ro_collision": [k for k, l in enumerate(self.ro_lanes) if l.faults["COLLISION"]],
             "thread": {k: sorted(v) for k, v in self.thread_faults.items()},
