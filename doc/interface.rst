@@ -754,8 +754,10 @@ timed operation within 4 cycles, the insert follows 2 cycles later, and
 the entry must be inserted at least one cycle before its release cycle,
 16 cycles before its word. The shortest on-time delay after M is
 therefore 37 cycles (M + 296 samples) for one woken thread and 41 cycles
-(M + 328 samples) for the last of eight simultaneous wakes. Programs use
-M + 41 words or more.
+(M + 328 samples) for the last of eight simultaneous wakes whose threads
+each resolve a ``brr``. A thread that runs ``wait`` and then ``brr``
+completes them in consecutive cycles, so the last of eight such wakes needs
+42 cycles. Programs use M + 42 words or more.
 
 Known limits
 ============
@@ -764,6 +766,9 @@ Known limits
   k-th of them issues k cycles after the event at best, so the 4-cycle wake
   figure does not hold for the fifth to eighth of eight simultaneous wakes.
   They issue within 8 cycles, which the feedback figure covers.
+* A ``wait`` and the ``brr`` that follows it complete in consecutive
+  cycles, never in one, which adds one cycle to the feedback path of a
+  thread that uses both.
 * A late entry is dropped, never slipped.
 * A result time is taken from the timebase at the end of the window, so a
   timebase load during a window shifts that window's M by the size of the
