@@ -249,11 +249,35 @@ MEASURED := feedback purity share
 $(MEASURED):
 	@TMG_SIM="$(SIM) $(call SIM_RANDOM_START,$(TOP))" python3 scripts/measure.py $@ --out $(OUT)
 
-# not set up yet
-PENDING := power
-.PHONY: $(PENDING)
-$(PENDING):
-	@echo "make $@: this flow is not set up yet" >&2; exit 1
+# power. the synthesized lane runs dv/power/tb.sv, one instance playing and
+# one idle, and the flops of both are counted over one window of cycles. the
+# timing tool then reports the power of each from the same activity, at the
+# typical corner.
+POWER_DIR := $(OUT)/power
+POWER_WINDOW_START := 600
+POWER_WINDOW_CYCLES := 2000
+POWER_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
+POWER_LIBS = $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/,asap7sc7p5t_AO_RVT_TT_nldm_211120.lib.gz \
+	asap7sc7p5t_INVBUF_RVT_TT_nldm_220122.lib.gz asap7sc7p5t_OA_RVT_TT_nldm_211120.lib.gz \
+	asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib asap7sc7p5t_SIMPLE_RVT_TT_nldm_211120.lib.gz fakeram7_128x64.lib)
+POWER_NETLIST := $(POWER_DIR)/synth/tmg_lane.v
+
+.PHONY: power
+power: $(POWER_NETLIST)
+	@test -n "$(POWER_CELLS)" || { echo "power: no cell models under FLOW_HOME"; exit 1; }
+	@{ echo rtl/tmg_pkg.sv; echo dv/power/tb.sv; echo $<; grep -v ICG rtl/tmg_macros.f; \
+	  printf '%s\n' $(POWER_CELLS); } > $(POWER_DIR)/netlist.f
+	@echo "simulation of the lane netlist in $(POWER_DIR)"
+	@SEED=$(SEED) tools/power_sim.sh $(POWER_DIR)/netlist.f $(POWER_DIR)/activity.saif \
+	  $(POWER_WINDOW_START) $(POWER_WINDOW_CYCLES) > $(POWER_DIR)/sim.log 2>&1 || { tail -20 $(POWER_DIR)/sim.log; exit 1; }
+	@grep -qx PASS $(POWER_DIR)/sim.log || { echo "power: testbench failed, see $(POWER_DIR)/sim.log"; exit 1; }
+	@python3 scripts/power.py --netlist $< --saif $(POWER_DIR)/activity.saif --sdc syn/tmg.sdc \
+	  --lib $(POWER_LIBS) --out $(POWER_DIR)
+
+$(POWER_NETLIST): $(shell grep '^rtl/.*\.sv$$' rtl/tmg_common.f) rtl/tmg_large.f tools/synth.tcl syn/tmg.sdc
+	@rm -rf $(@D) && mkdir -p $(@D)
+	@echo "synthesis of tmg_lane into $(@D)"
+	@$(call SYNTH,tmg_lane,rtl/tmg_large.f,$(@D)) > $(@D)/synth.log 2>&1 || { tail -20 $(@D)/synth.log; exit 1; }
 
 clean:
 	rm -rf $(OUT)

@@ -283,6 +283,50 @@ Paths that start at unit inputs with the full input delay (the threshold of
 ``tmg_sched``) miss by up to 108 ps in synthesis timing and meet after
 routing.
 
+Power
+=====
+
+``make power`` measures the power target on the synthesized ``tmg_lane``.
+The testbench ``dv/power/tb.sv`` holds two instances of the netlist side by
+side, with one timebase, one host memory port and the same lane enable and
+bank select. Both get the same envelope rows in bank 1, which is then made
+active. One lane then plays continuously. Each of its two slots starts a
+64-sample pulse every 8 cycles, on frames 0 and 1 with interpolation 1 and 2,
+and every pulse is retuned once mid-pulse (a ``vz`` on frame 0, a ``freq`` on
+frame 1). The entries enter the lane's queue port 48 cycles ahead of their
+word, one per cycle at most. The other lane gets no entry.
+
+Over a window of 2,000 cycles, which opens once playback is steady, the
+simulator writes the activity of every net of both instances. A flop toggle is a change of the output of a flop cell
+(``DFFHQN*`` and ``DFFASRHQN*``, 28,404 in a lane). The memory macros and the
+testbench are not counted. Flop cells start from values drawn from the seed,
+so a flop that is never loaded still holds a defined value and does not
+count as unknown. The same activity, copied onto the pins of every cell,
+drives ``report_power`` of the timing tool at the typical corner (TT, RVT)
+with the clock of ``syn/tmg.sdc`` and no wire parasitics.
+
+.. list-table::
+   :header-rows: 1
+
+   * - lane
+     - flop toggles per cycle
+   * - playing
+     - 3,331.7
+   * - idle
+     - 5.25
+
+The idle lane toggles 0.158% as many flops per cycle as the playing lane,
+against a limit of 3%. All of its toggles come from copies of the timebase,
+which advance every cycle whether the lane plays or not: ``lane_timebase_q``
+and the three word limits of the queue, ``u_tq.tq_insert_limit_q1``,
+``u_tq.tq_due_limit_q1`` and ``u_tq.tq_late_limit_q1``. Per-register figures
+of a run are written to ``build/power/play_registers.txt`` and
+``build/power/idle_registers.txt``.
+
+The ``report_power`` totals of the two cases are not recorded yet. On the
+flat lane netlist of 276,000 cells the timing tool had not finished one
+report after 10 minutes.
+
 Not run
 =======
 

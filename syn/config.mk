@@ -24,3 +24,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# the host has a port to every memory, so its pins, not its cells, set its size
+ifeq ($(DESIGN_NAME),tmg_host)
+export CORE_UTILIZATION = 8
+endif

@@ -1,0 +1,18 @@
+rtl/tmg_pkg.sv
+rtl/tmg_ram_sp.sv
+rtl/tmg_tq.sv
+rtl/tmg_frame_mul.sv
+rtl/tmg_frame_slot.sv
+rtl/tmg_frame_window.sv
+rtl/tmg_frame_out.sv
+rtl/tmg_frame_tone.sv
+rtl/tmg_frame.sv
+rtl/tmg_nco_table.sv
+rtl/tmg_nco.sv
+rtl/tmg_env_recip.sv
+rtl/tmg_env_slot.sv
+rtl/tmg_env_interp.sv
+rtl/tmg_env.sv
+rtl/tmg_mix.sv
+rtl/tmg_lane.sv
+dv/power/tb.sv
