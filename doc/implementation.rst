@@ -224,10 +224,31 @@ the layout, not fill.
      - +23.8
      - 0
      - equal
+   * - ``tmg_host``
+     - 14,579
+     - 0
+     - 1,667
+     - 0
+     - +956.8
+     - +27.6
+     - 0
+     - equal
+   * - ``tmg_fb``
+     - 71,624
+     - 0
+     - 9,551
+     - 0
+     - +915.8
+     - +19.4
+     - 0
+     - equal
 
 Every run routed all of its nets (335,234 in ``tmg_lane`` and 443,690 in
 ``tmg_ro``) with no violation left by the router, and its final report
-counts no setup or hold violation. On an 8-core machine shared with other
+counts no setup or hold violation. ``tmg_host`` and ``tmg_fb`` were laid out
+from a later version of the RTL than the other units, each synthesized
+afresh by its ``make pnr`` run. ``tmg_host`` is sized by its 5,130 pins,
+so its floorplan uses a core utilization of 8%. On an 8-core machine shared with other
 jobs, layout and equivalence check took 65 minutes for ``tmg_lane``, 57 for
 ``tmg_ro`` and 15 to 21 for each unit of the sequencer core.
 
@@ -336,21 +357,20 @@ Not run
 
    * - step
      - reason
-   * - layout of the small build whole (``make pnr-small``)
-     - Started and stopped during the floorplan. Its synthesis misses the
-       clock by 224 ps (``tmg_fb`` above), so it cannot pass until that path
-       is changed, and at 976,553 cells it is far past the size at which a
-       block is laid out unit by unit.
-   * - equivalence check of the small build
-     - Follows its layout.
-   * - layout of ``tmg_host`` and ``tmg_fb`` alone
-     - Not part of ``make pnr``. Timed in synthesis only.
+   * - layout of the small build whole
+     - Not part of ``make pnr``. At 976,553 cells it is far past the size at
+       which a block is laid out unit by unit, and its synthesis estimate
+       misses the clock by 224 ps.
+   * - layout of the small build's sequencer core at four threads
+     - Not run. The large build's core units were laid out.
    * - hold before layout
      - Synthesis times setup only. Hold figures are from the routed runs.
    * - the synthesized netlist in one top-level test, started from X
      - Not set up yet.
-   * - power of an idle and a playing lane
-     - Not set up yet.
+   * - report_power totals of the idle and the playing lane
+     - The timing tool did not finish a report on the flat lane netlist
+       within ten minutes. The toggle counts of ``make power`` were
+       measured.
 
 The figures above are of the RTL as it stood when they were measured. Units
 edited since must be measured again with ``make synth`` and ``make pnr``.
