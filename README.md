@@ -84,16 +84,33 @@ builds are far past 40,000 cells, so neither is laid out whole.
 | figure | requirement | measured | target |
 |---|---|---|---|
 | feedback, eighth thread with seven busy | at most 48 cycles | 34 cycles | `make feedback` |
-| feedback, last of eight simultaneous wakes | at most 48 cycles | 41 cycles | `make feedback` |
+| feedback, last of eight simultaneous wakes | at most 48 cycles | 41 cycles, 42 when each thread runs `wait` before its result branch | `make feedback`, cases `wake_eight` and `wake_eight_wait` |
 | SFDR, full-scale tones across the band | at least 90 dBc | 107.8 to 118.9 dBc | `make purity` |
 | error against the double-precision model | at most 1.5 LSB rms | 0.23 to 0.31 LSB rms | `make purity` |
 | share, 100,000 saturated cycles | k issues in every window | met in every window | `make share` |
 | event to first issue | within 4 cycles | at most 3 cycles | `make share` |
+| idle to playing lane, flop toggles per cycle | at most 3% | 0.16% (5.25 against 3,331.65) | `make power` |
 | line and branch coverage | 90% | 97.3% lines, 94.9% branches | `make coverage` |
 
-Layout figures per unit are in `doc/implementation.rst`.
+Every unit laid out alone (`tmg_lane`, `tmg_ro`, `tmg_fetch`, `tmg_sched`,
+`tmg_exec`, `tmg_host`, `tmg_fb`) meets 320 MHz at the slow and fast corners
+with every net routed, no router DRC violation, and a routed netlist proved
+equal to its RTL (`make pnr`). The figures are in `doc/implementation.rst`.
 
 ## Known issues
+
+- `make power` records no report_power totals: the timing tool did not
+  finish a power report on the flat lane netlist within ten minutes, so the
+  target fails after printing the toggle ratio.
+- The synthesized netlist has not been run through a top-level test or
+  started from X to check that every control output leaves reset known.
+- The small build's sequencer core at four threads has not been laid out
+  on its own.
+- Two of the 30 mutants are waived as equivalent without a proof
+  (`dv/mutants/table.csv` gives the reasons).
+- An idle lane's queue keeps three registered limits that follow the
+  timebase, so an idle lane toggles about 3 flops a cycle more than its
+  timebase copy.
 
 - The small and large builds miss 320 MHz in synthesis's layout estimate
   (224 ps and 276 ps short, measured by `make synth-small` and `make synth`).
