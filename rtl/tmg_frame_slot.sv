@@ -36,6 +36,68 @@ module tmg_frame_slot
     logic [COUNT_W-1:0] change_count;
   } slot_state_t;
 
+  // a slot as seen by one entry
+  typedef struct packed {
+    logic               free;
+    logic               crowded;
+    logic               covered;
+    logic [COUNT_W-1:0] count;
+  } slot_check_t;
+
+  typedef struct packed {
+    logic [SLOTS-1:0] start;
+    logic [SLOTS-1:0] retune;
+    logic             collision;
+  } slot_pick_t;
+
+  function automatic slot_check_t check_slot(input slot_state_t slot,
+                                             input logic [FRAME_W-1:0] frame,
+                                             input logic [TIME_W-1:0] time_stamp);
+    slot_check_t check;
+    check.free = !slot.used || (slot.stop < time_stamp);
+    check.crowded = slot.used && ((time_stamp - slot.start) < SPACING);
+    check.covered = slot.used && (slot.frame == frame) && (slot.start <= time_stamp) &&
+        (time_stamp <= slot.stop);
+    check.count = (slot.change_word == word_of(time_stamp)) ? slot.change_count : '0;
+    return check;
+  endfunction
+
+  // lowest free slot for a pulse, every covering slot for a retune
+  function automatic slot_pick_t pick_slot(input logic play, input logic retune,
+                                           input slot_check_t [SLOTS-1:0] check);
+    slot_pick_t pick;
+    logic found;
+    pick  = '0;
+    found = 1'b0;
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      if (!found && check[s].free) begin
+        found = 1'b1;
+        if (play) begin
+          if (check[s].crowded || (check[s].count == MAX_CHANGES)) begin
+            pick.collision = 1'b1;
+          end else begin
+            pick.start[s] = 1'b1;
+          end
+        end
+      end
+    end
+    if (play && !found) begin
+      pick.collision = 1'b1;
+    end
+    if (retune) begin
+      for (int unsigned s = 0; s < SLOTS; s++) begin
+        if (check[s].covered) begin
+          if (check[s].count == MAX_CHANGES) begin
+            pick.collision = 1'b1;
+          end else begin
+            pick.retune[s] = 1'b1;
+          end
+        end
+      end
+    end
+    return pick;
+  endfunction
+
   slot_state_t [SLOTS-1:0] slot_q;
   slot_state_t [SLOTS-1:0] slot_d;
   logic [SLOTS-1:0] slot_enable;
@@ -48,81 +110,103 @@ module tmg_frame_slot
   logic [TIME_W-1:0] prefetch_due_word;
   logic [SLOTS-1:0] prefetch_due;
 
-  // entries in queue order against the slot state left by the older one
+  logic [PAIR-1:0] entry_play;
+  logic [PAIR-1:0] entry_retune;
+  logic [PAIR-1:0][TIME_W-1:0] entry_word;
+  slot_check_t [SLOTS-1:0] older_check;
+  slot_check_t [SLOTS-1:0] newer_check_kept;
+  slot_check_t [SLOTS-1:0] newer_check_retuned;
+  slot_check_t [SLOTS-1:0] newer_check_started;
+  slot_check_t [SLOTS-1:0] newer_check;
+  slot_pick_t older_pick;
+  slot_pick_t newer_pick;
+  logic same_word;
+  logic newer_free_after_older;
+  logic newer_crowded_by_older;
+  logic newer_covered_by_older;
+
+  for (genvar k = 0; k < PAIR; k++) begin : g_entry
+    assign entry_play[k]   = front_valid_i[k] && !front_late_i[k] && front_play_i[k];
+    assign entry_retune[k] = front_valid_i[k] && !front_late_i[k] && front_frame_op_i[k];
+    assign entry_word[k]   = word_of(front_time_i[k]);
+  end
+
+  // The newer entry is checked against the three states the older one can leave in each
+  // slot, all in parallel, and the older entry's pick selects among them. A pulse and a frame
+  // operation are different ops, so one entry never does both.
+  assign same_word = entry_word[0] == entry_word[1];
+  assign newer_free_after_older = front_end_i[0] < front_time_i[1];
+  assign newer_crowded_by_older = (front_time_i[1] - front_time_i[0]) < SPACING;
+  assign newer_covered_by_older = (front_frame_i[0] == front_frame_i[1]) &&
+      (front_time_i[0] <= front_time_i[1]) && (front_time_i[1] <= front_end_i[0]);
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_check
+    assign older_check[s] = check_slot(slot_q[s], front_frame_i[0], front_time_i[0]);
+    assign newer_check_kept[s] = check_slot(slot_q[s], front_frame_i[1], front_time_i[1]);
+
+    always_comb begin
+      newer_check_retuned[s] = newer_check_kept[s];
+      newer_check_retuned[s].count = same_word ? older_check[s].count + COUNT_W'(1) : '0;
+      newer_check_started[s].free = newer_free_after_older;
+      newer_check_started[s].crowded = newer_crowded_by_older;
+      newer_check_started[s].covered = newer_covered_by_older;
+      newer_check_started[s].count = same_word ? older_check[s].count + COUNT_W'(1) : '0;
+    end
+
+    assign newer_check[s] = older_pick.start[s] ? newer_check_started[s] :
+        older_pick.retune[s] ? newer_check_retuned[s] : newer_check_kept[s];
+  end
+
+  assign older_pick = pick_slot(entry_play[0], entry_retune[0], older_check);
+  assign newer_pick = pick_slot(entry_play[1], entry_retune[1], newer_check);
+
+  // outputs and next slot state
   always_comb begin
     slot_d = slot_q;
     slot_enable = '0;
-    slot_collision_o = '0;
     slot_write_o = '0;
     slot_position_o = '0;
-    slot_accept_o = '0;
     prefetch_set = '0;
     prefetch_word_d = '0;
     prefetch_row_d = '0;
-    for (int unsigned k = 0; k < PAIR; k++) begin
-      logic [TIME_W-1:0] word;
-      logic [SLOTS-1:0][COUNT_W-1:0] count;
-      logic [SLOTS-1:0] free;
-      logic found;
-      int unsigned chosen;
+    slot_accept_o[0] = |older_pick.start;
+    slot_accept_o[1] = |newer_pick.start;
+    slot_collision_o[0] = older_pick.collision;
+    slot_collision_o[1] = newer_pick.collision;
 
-      word = word_of(front_time_i[k]);
-      for (int unsigned s = 0; s < SLOTS; s++) begin
-        count[s] = (slot_d[s].change_word == word) ? slot_d[s].change_count : '0;
-        free[s]  = !slot_d[s].used || (slot_d[s].stop < front_time_i[k]);
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      if (older_pick.start[s] || older_pick.retune[s]) begin
+        slot_write_o[0][s] = 1'b1;
+        slot_position_o[0][s] = older_check[s].count[0];
+        slot_enable[s] = 1'b1;
+        slot_d[s].change_word = entry_word[0];
+        slot_d[s].change_count = older_check[s].count + COUNT_W'(1);
+      end
+      if (older_pick.start[s]) begin
+        slot_d[s].used = 1'b1;
+        slot_d[s].frame = front_frame_i[0];
+        slot_d[s].start = front_time_i[0];
+        slot_d[s].stop = front_end_i[0];
+        prefetch_set[s] = 1'b1;
+        prefetch_word_d[s] = entry_word[0];
+        prefetch_row_d[s] = front_env_row_i[0];
       end
 
-      // lowest free slot at the first sample
-      found  = 1'b0;
-      chosen = 0;
-      for (int unsigned s = 0; s < SLOTS; s++) begin
-        if (!found && free[s]) begin
-          found  = 1'b1;
-          chosen = s;
-        end
+      if (newer_pick.start[s] || newer_pick.retune[s]) begin
+        slot_write_o[1][s] = 1'b1;
+        slot_position_o[1][s] = newer_check[s].count[0];
+        slot_enable[s] = 1'b1;
+        slot_d[s].change_word = entry_word[1];
+        slot_d[s].change_count = newer_check[s].count + COUNT_W'(1);
       end
-
-      if (front_valid_i[k] && !front_late_i[k] && front_play_i[k]) begin
-        if (!found) begin
-          slot_collision_o[k] = 1'b1;
-        end else if (slot_d[chosen].used &&
-                     (front_time_i[k] - slot_d[chosen].start) < SPACING) begin
-          slot_collision_o[k] = 1'b1;
-        end else if (count[chosen] == MAX_CHANGES) begin
-          slot_collision_o[k] = 1'b1;
-        end else begin
-          slot_accept_o[k] = 1'b1;
-          slot_write_o[k][chosen] = 1'b1;
-          slot_position_o[k][chosen] = count[chosen][0];
-          slot_enable[chosen] = 1'b1;
-          slot_d[chosen].used = 1'b1;
-          slot_d[chosen].frame = front_frame_i[k];
-          slot_d[chosen].start = front_time_i[k];
-          slot_d[chosen].stop = front_end_i[k];
-          slot_d[chosen].change_word = word;
-          slot_d[chosen].change_count = count[chosen] + COUNT_W'(1);
-          prefetch_set[chosen] = 1'b1;
-          prefetch_word_d[chosen] = word;
-          prefetch_row_d[chosen] = front_env_row_i[k];
-        end
-      end
-
-      // retune of every slot playing on the frame at this sample
-      if (front_valid_i[k] && !front_late_i[k] && front_frame_op_i[k]) begin
-        for (int unsigned s = 0; s < SLOTS; s++) begin
-          if (slot_d[s].used && slot_d[s].frame == front_frame_i[k] &&
-              slot_d[s].start <= front_time_i[k] && front_time_i[k] <= slot_d[s].stop) begin
-            if (count[s] == MAX_CHANGES) begin
-              slot_collision_o[k] = 1'b1;
-            end else begin
-              slot_write_o[k][s] = 1'b1;
-              slot_position_o[k][s] = count[s][0];
-              slot_enable[s] = 1'b1;
-              slot_d[s].change_word = word;
-              slot_d[s].change_count = count[s] + COUNT_W'(1);
-            end
-          end
-        end
+      if (newer_pick.start[s]) begin
+        slot_d[s].used = 1'b1;
+        slot_d[s].frame = front_frame_i[1];
+        slot_d[s].start = front_time_i[1];
+        slot_d[s].stop = front_end_i[1];
+        prefetch_set[s] = 1'b1;
+        prefetch_word_d[s] = entry_word[1];
+        prefetch_row_d[s] = front_env_row_i[1];
       end
     end
   end

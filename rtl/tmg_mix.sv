@@ -23,7 +23,7 @@ module tmg_mix
   logic [SLOTS-1:0][DAC_SAMPLES-1:0][TERM_W-1:0] mix_term_q1;
   logic mix_busy_q2;
 
-  // stage 1: real part per slot, held while the slot is silent
+  // stage 1: real part per sample, held while the sample is silent
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
     for (genvar sample = 0; sample < DAC_SAMPLES; sample ++) begin : g_sample
       logic signed [TERM_W-1:0] mix_term;
@@ -33,7 +33,7 @@ module tmg_mix
           TERM_W'(signed'(env_mix_q_i[slot][sample])) * TERM_W'(signed'(nco_mix_sin_i[slot][sample]));
 
       always_ff @(posedge clk) begin
-        if (|env_mix_valid_i[slot]) begin
+        if (env_mix_valid_i[slot][sample]) begin
           mix_term_q1[slot][sample] <= unsigned'(mix_term);
         end
       end

@@ -334,6 +334,24 @@ module tmg_ro
       end
     end
 
+    // Own copy of the accumulate controls, one stage early. First is gated with the tone's
+    // enable so that synthesis cannot merge the eight copies back into one flop.
+    logic tone_acc_en_q;
+    logic tone_acc_first_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        tone_acc_en_q    <= 1'b0;
+        tone_acc_first_q <= 1'b0;
+      end else if (host_seq_abort_i) begin
+        tone_acc_en_q    <= 1'b0;
+        tone_acc_first_q <= 1'b0;
+      end else begin
+        tone_acc_en_q <= word_tones[CMD_LEAD+ACC_CYCLE-1][k];
+        tone_acc_first_q <= word_tones[CMD_LEAD+ACC_CYCLE-1][k] && ctrl[CMD_LEAD+ACC_CYCLE-1].first;
+      end
+    end
+
     tmg_ro_tone u_tone (
         .clk                  (clk),
         .ro_tone_adc_i        (adc_q1),
@@ -345,8 +363,8 @@ module tmg_ro
         .ro_tone_weight_i_i   (weight_rdata[k*TONE_WEIGHT_W+:WEIGHT_W]),
         .ro_tone_weight_q_i   (weight_rdata[k*TONE_WEIGHT_W+WEIGHT_W+:WEIGHT_W]),
         .ro_tone_term_en_i    (word_tones[CMD_LEAD+TERM_CYCLE][k]),
-        .ro_tone_acc_en_i     (word_tones[CMD_LEAD+ACC_CYCLE][k]),
-        .ro_tone_acc_first_i  (ctrl[CMD_LEAD+ACC_CYCLE].first),
+        .ro_tone_acc_en_i     (tone_acc_en_q),
+        .ro_tone_acc_first_i  (tone_acc_first_q),
         .ro_tone_shift_en_i   (last_tones[CMD_LEAD+SHIFT_CYCLE][k]),
         .ro_tone_shift_i      (host_ro_shift_i),
         .ro_tone_sat_en_i     (last_tones[CMD_LEAD+SAT_CYCLE][k]),

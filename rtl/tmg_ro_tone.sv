@@ -107,16 +107,17 @@ module tmg_ro_tone
   // integrate
   logic signed [ACC_W-1:0] acc_i_q6;
   logic signed [ACC_W-1:0] acc_q_q6;
+  logic signed [ACC_W-1:0] acc_i_base;
+  logic signed [ACC_W-1:0] acc_q_base;
+
+  // the first word clears the operand ahead of the add
+  assign acc_i_base = ro_tone_acc_first_i ? '0 : acc_i_q6;
+  assign acc_q_base = ro_tone_acc_first_i ? '0 : acc_q_q6;
 
   always_ff @(posedge clk) begin
     if (ro_tone_acc_en_i) begin
-      if (ro_tone_acc_first_i) begin
-        acc_i_q6 <= ACC_W'(term_i_q5);
-        acc_q_q6 <= ACC_W'(term_q_q5);
-      end else begin
-        acc_i_q6 <= acc_i_q6 + ACC_W'(term_i_q5);
-        acc_q_q6 <= acc_q_q6 + ACC_W'(term_q_q5);
-      end
+      acc_i_q6 <= acc_i_base + ACC_W'(term_i_q5);
+      acc_q_q6 <= acc_q_base + ACC_W'(term_q_q5);
     end
   end
 
