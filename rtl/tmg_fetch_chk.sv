@@ -19,8 +19,36 @@ module tmg_fetch_chk
     input logic [N_THR-1:0]                   brr_swap,
     input logic                               issue,
     input logic                               host_go,
-    input logic                               ram_en
+    input logic                               ram_en,
+    input logic [N_THR-1:0]                   active_q,
+    input logic [N_THR-1:0]                   pick,
+    input logic                               pick_tbuf,
+    input logic                               issue_kept
 );
+
+  // a restarted or redirected thread reads its first line before any other
+  // thread reads a line of its window
+  logic [N_THR-1:0] owed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_q <= '0;
+    end else if (host_seq_abort_i) begin
+      owed_q <= '0;
+    end else begin
+      for (int t = 0; t < N_THR; t++) begin
+        if (flush[t]) begin
+          owed_q[t] <= !brr_swap[t];
+        end else if (issue_kept && !pick_tbuf && pick[t]) begin
+          owed_q[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_redirect_first :
+  assert property (@(posedge clk) disable iff (!rst_n || host_seq_abort_i)
+      issue_kept && |(owed_q & active_q) |-> |(pick & owed_q & active_q));
 
   // host port
   a_host_error_answers :
@@ -74,5 +102,9 @@ bind tmg_fetch tmg_fetch_chk #(
     .brr_swap             (brr_swap),
     .issue                (issue),
     .host_go              (host_go),
-    .ram_en               (ram_en)
+    .ram_en               (ram_en),
+    .active_q             (active_q),
+    .pick                 (pick),
+    .pick_tbuf            (pick_tbuf),
+    .issue_kept           (issue_kept)
 );

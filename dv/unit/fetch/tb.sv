@@ -263,6 +263,18 @@ module tb;
     sched_fetch_brr <= brr;
     exec_fetch_redirect <= redirect;
     sched_fetch_start <= '0;
+    // now and then a restart meets a redirect, so two threads wait for their first line
+    if (redirect.valid && rand_range(0, 1) == 0) begin
+      int other;
+      other = (int'(redirect.thread) + rand_range(1, N_THR - 1)) % N_THR;
+      if (started[other] && !pop[other]) begin
+        sched_fetch_start <= '{
+            valid: 1'b1,
+            thread: THREAD_W'(other),
+            pc: PC_W'(rand_range(0, IMEM_DEPTH - 1))
+        };
+      end
+    end
     // pops and swaps act in the cycle they are presented
     @(posedge clk);
     sched_fetch_pop <= '0;
