@@ -199,8 +199,12 @@ COV_SIM := scripts/cov_sim.sh
 COV_FILES := $(filter-out rtl/tmg_pkg.sv %_chk.sv,$(shell grep -h '^rtl/.*\.sv$$' rtl/tmg_common.f))
 
 .PHONY: coverage
-coverage: $(TESTS:%=$(COV_DIR)/%.result)
-	@$(call REPORT,$(TESTS),$(COV_DIR),verilator,/dev/null); status=$$?; \
+# the top-level model is built for the large build only, so the directed
+# tests of the small build run in make test alone
+COV_TESTS := $(filter-out directed-small/%,$(TESTS))
+
+coverage: $(COV_TESTS:%=$(COV_DIR)/%.result)
+	@$(call REPORT,$(COV_TESTS),$(COV_DIR),verilator,/dev/null); status=$$?; \
 	rm -f $(COV_DIR)/merged.dat; \
 	verilator_coverage --write $(COV_DIR)/merged.dat $$(find $(COV_DIR) -name '*.dat' ! -name 'V*.dat') || status=1; \
 	python3 scripts/coverage.py $(COV_DIR)/merged.dat --files $(COV_FILES) \
