@@ -335,7 +335,8 @@ def run(args):
     survived = counts.get("SURVIVED", 0) + counts.get("WAIVED", 0)
     others = ", ".join(f"{n} {v.lower()}" for v, n in sorted(counts.items())
                        if v not in ("KILLED", "SURVIVED", "WAIVED"))
-    print(f"{killed} killed, {survived} survived" + (f" ({others})" if others else ""))
+    print(f"{killed} killed, {survived} survived, {counts.get('WAIVED', 0)} of them waived"
+          + (f" ({others})" if others else ""))
     waived = sum(row["status"].startswith("waived") for row in read_table(args.table))
     if waived > MAX_WAIVED:
         print(f"{waived} waivers, at most {MAX_WAIVED} allowed")
