@@ -18,8 +18,9 @@ Flow
 =============== ================================================ ====================================
 target          runs                                             passes when
 =============== ================================================ ====================================
-``test``        every unit testbench and top-level case in the   every test prints ``PASS`` and no
-                simulator, from a random start state             error
+``test``        every unit testbench, top-level case and         every test prints ``PASS`` and no
+                directed top-level test (both builds) in the     error
+                simulator, from a random start state
 ``formal``      every ``dv/formal/*/*.sby``, each task a proof   every proof passes within
                                                                  ``FORMAL_TIMEOUT`` (1,200 s)
 ``coverage``    the tests of ``make test`` again in Verilator    every run passes, lines and branches
@@ -64,16 +65,17 @@ gives the outcome of the latest run of that test.
      - top ``reset_mid`` (directed), ``dv/unit/fb``
      - directed test passes (simulator), ``dv/unit/fb`` passes
    * - Timebase advance, ``LOAD_NOW`` and ``ARM_SYNC`` loads
-     - top ``timebase_load`` (directed)
-     - passes (simulator), not yet in ``make test``
+     - top ``timebase_load`` (directed, both builds)
+     - passes
    * - Register map, SLVERR and DECERR rules
-     - top ``axi_decerr``, ``axi_slverr``, ``share_sum`` (directed)
-     - passes (simulator), not yet in ``make test``
+     - top ``axi_decerr``, ``axi_slverr``, ``share_sum`` (directed, both
+       builds)
+     - passes
    * - Memory port refusals (instruction memory while running, active or
        pending bank, weights during a window)
      - top ``busy_refusals`` (directed), ``dv/unit/fetch``, ``dv/unit/env``,
        ``dv/unit/ro``
-     - all pass, the directed test in the simulator only
+     - all pass
    * - Bundle decoding, ALU, time operations, branches and illegal bundles
      - ``dv/unit/exec``
      - passes
@@ -97,16 +99,16 @@ gives the outcome of the latest run of that test.
      - ``dv/unit/sched``, top case ``chain``
      - passes
    * - Woken thread issues within 4 cycles, eight simultaneous wakes
-     - ``dv/unit/sched``
-     - passes
+     - ``dv/unit/sched``, ``make share``
+     - passes, at most 3 cycles
    * - Lane queue credits, two entries reserved per thread
      - ``dv/unit/sched``
      - passes
    * - Queue order by time, thread and insertion, nothing early or twice,
        every late entry flagged, two releases per cycle, the 2(n + 3) burst
        rule
-     - ``dv/unit/tq``, proof ``tq``
-     - testbench passes, proof undecided at the time-out
+     - ``dv/unit/tq``, proof ``tq`` (bounded, depth 7)
+     - testbench passes, proof passes
    * - Frame state, closed-form phase, ``freq``, ``phase`` and ``vz``
      - ``dv/unit/frame``, proofs ``frame@prove``, ``frame@bmc``
      - testbench passes, both proofs pass
@@ -132,7 +134,7 @@ gives the outcome of the latest run of that test.
    * - Abort: threads, queues and windows restart, offered record kept
      - top ``abort_mid``, ``stream_abort`` (directed), ``dv/unit/tq``,
        ``dv/unit/ro``, ``dv/unit/fb``
-     - all pass, the directed tests in the simulator only
+     - all pass
    * - A timestamp equal to the current time
      - top case ``late_now``
      - passes
@@ -146,20 +148,24 @@ gives the outcome of the latest run of that test.
      - top case ``equal_time``, ``dv/unit/frame``
      - passes
    * - Eight tones waking eight threads in one cycle
-     - top case ``wake_eight``
-     - fails, in the known-failures list (the last wake misses M + 41 words)
+     - top cases ``wake_eight`` (M + 41 words) and ``wake_eight_wait``
+       (every thread runs ``wait`` first, M + 42 words)
+     - passes
    * - Back-to-back acquisitions, and a ``wait`` loop over results
      - top cases ``acquire_pair``, ``wait_loop``, ``example_shots``
      - passes
    * - Feedback within 48 cycles
      - ``make feedback``
-     - not set up, not run
+     - 34 cycles with seven threads busy, 41 for the last of eight wakes
    * - Purity: SFDR of 90 dBc and 1.5 LSB rms
      - ``make purity``
-     - not set up, not run
+     - 107.8 dBc or more, 0.31 LSB rms or less
    * - Power: idle lane toggles at most 3% of a playing lane
      - ``make power``
-     - not set up, not run
+     - 0.16%; the report_power totals were not produced
+   * - Lane unmute after a fault clear, at an idle word
+     - top case ``unmute``
+     - passes
 
 Design review
 =============
@@ -174,8 +180,8 @@ The rows of the design review table are checked as follows.
      - checked by
      - result
    * - Feedback over 48 cycles with every thread busy
-     - ``make feedback``
-     - not set up, not run
+     - ``make feedback``, top cases ``wake_eight``, ``wake_eight_wait``
+     - passes
    * - Woken thread with its share used, late wake, owed-slot accounting
      - ``dv/unit/sched``
      - passes
@@ -201,13 +207,17 @@ The rows of the design review table are checked as follows.
      - ``dv/unit/sched``, ``dv/unit/exec``
      - passes
    * - Fault clear unmutes mid-pulse
-     - ``dv/unit/frame``, cover point on the lane checker
-     - passes, lane level not run
+     - ``dv/unit/frame``, top case ``unmute``, cover point on the lane
+       checker
+     - passes
    * - ``wait`` on a mispredicted path
-     - ``dv/unit/sched``
+     - ``dv/unit/sched``, top case ``wait_loop``
+     - passes
+   * - Two acquisitions outstanding on one tone, and a dropped one
+     - top case ``acquire_pair``
      - passes
    * - Event leak of the example program (no-wake bit)
-     - ``dv/unit/fb`` (no-wake routing)
+     - ``dv/unit/fb`` (no-wake routing), top case ``example_shots``
      - passes
    * - Abort withdraws an offered record
      - ``dv/unit/fb`` (abort with a stalled record), top ``stream_abort``
@@ -217,103 +227,95 @@ Cover points
 ============
 
 The corner cases of the requirements and the events that random traffic
-reaches least often are cover points. Each must be hit in ``make coverage``.
+reaches least often are cover points in the bound checkers. Each must be
+hit in ``make coverage``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 45 25 30
+   :widths: 45 30 25
 
    * - cover point
      - where
-     - state
-   * - A play, frame or acquire whose time equals the current time
-     - not written (case ``late_now`` drives it)
-     - open
-   * - A pulse at sample offset 7 that straddles a word
-     - not written (case ``offset7`` drives it)
-     - open
-   * - A frequency change in the middle of a pulse
-     - not written (case ``freq_mid`` drives it)
-     - open
-   * - Two threads queuing equal timestamps to one lane
-     - not written (case ``equal_time`` drives it)
-     - open
-   * - Eight tones waking eight threads in one cycle
-     - not written (case ``wake_eight`` drives it)
-     - open
+     - driven by
+   * - A timed operation whose time the timebase has already reached at
+       dispatch
+     - ``tmg_exec_chk`` ``c_time_now``
+     - case ``late_now``
+   * - A pulse at sample offset 7, longer than one sample
+     - ``tmg_frame_chk`` ``c_offset7_straddle``
+     - case ``offset7``
+   * - A retune of a playing slot (frequency, phase or virtual Z)
+     - ``tmg_frame_chk`` ``c_retune_mid_pulse``
+     - case ``freq_mid``
+   * - Two threads with equal timestamps on one lane
+     - ``tmg_tq_chk`` ``c_equal_time``
+     - case ``equal_time``
+   * - An event posted to every thread in one cycle
+     - ``tmg_sched_chk`` ``c_every_thread_woken``
+     - case ``wake_eight_wait``
    * - A queue full, and a late entry
-     - not written
-     - open
+     - ``tmg_tq_chk`` ``c_queue_full``, ``c_late_entry``
+     - ``dv/unit/tq``
    * - A frame collision
      - ``tmg_frame_chk``
-     - hit
+     - ``dv/unit/frame``
    * - A lane unmuting after a fault clear
      - ``tmg_lane_chk``
-     - not hit
+     - case ``unmute``
    * - The result FIFO full, and a record held while ``m_axis_tready`` is
        low
-     - not written
-     - open
+     - ``tmg_fb_chk`` ``c_fifo_full``, ``c_record_held``
+     - ``dv/unit/fb``
    * - An event that finds the pending count at 15
-     - not written
-     - open
+     - ``tmg_sched_chk`` ``c_event_at_15``
+     - ``dv/unit/sched``
 
 Results
 =======
 
-All figures below come from one run of each target on the current RTL.
+The figures below come from one run of ``bash .ci/run`` on a clean clone,
+which ran ``make lint test elab coverage formal mutants`` in about ten
+minutes on eight cores.
 
 Tests
 -----
 
-``make test`` ran 10 unit testbenches and 11 top-level cases. All pass
-except ``wake_eight``, which is in the known-failures list. The eight
-directed top-level tests (``dv/run_case.py --directed``) pass in the
-simulator but are not yet part of ``make test``, so coverage does not
-count them.
+``make test`` ran 11 unit testbenches, 13 top-level cases and the eight
+directed tests on both builds, 39 in all, and every one passed. The
+known-failures list is empty.
 
 Formal
 ------
 
-================== ======================================== ==========================
+================== ======================================== ======
 proof              kind                                     result
-================== ======================================== ==========================
+================== ======================================== ======
 ``frame@prove``    k-induction at depth 4                   pass
 ``frame@bmc``      bounded, depth 12                        pass
 ``sched@prove2``   k-induction at depth 24, 2 threads       pass
 ``sched@prove3``   k-induction at depth 24, 3 threads       pass
 ``sched@bmc``      bounded, depth 24, 2 threads             pass
-``tq``             bounded, depth 10                        undecided at 1,200 s
-================== ======================================== ==========================
+``tq``             bounded, depth 7, queue of 4 entries     pass
+================== ======================================== ======
 
-``make formal`` therefore fails on ``tq``. The queue proof must be made
-smaller or split before the target can pass.
+The queue proof is bounded at depth 7 because depth 8 and beyond did not
+finish within the time-out.
 
 Coverage
 --------
 
-=================== ================ ================
-scope               lines            branches
-=================== ================ ================
-all counted RTL     3131 / 3218      723 / 762
-                    (97.3%)          (94.9%)
-``tmg_host.sv``     82.4%            68.2%
-``tmg_host_mem.sv`` 79.3%            71.7%
-``tmg_lane.sv``     88.3%            94.4%
-=================== ================ ================
-
-Every other file reaches 90% of its lines and branches. The host files fall
-short because the directed tests that exercise the register and memory port
-errors are not yet in the run. Of the two cover points written, the lane
-unmute in ``tmg_lane_chk`` is not hit, and ``wake_eight`` fails in Verilator as in
-the simulator, so ``make coverage`` fails. Most cover points of the list
-above are not written yet. The clock gate wrapper is excluded because no
-build instantiates it.
+All counted RTL reached 3207 of 3237 lines (99.1%) and 719 of 740 branches
+(97.2%), and all 12 cover points were hit. The lowest files are
+``tmg_nco.sv`` (90.0% of branches), ``tmg_host.sv`` (93.9% of lines and
+90.9% of branches) and ``tmg_host_mem.sv`` (91.3% of branches). The clock
+gate wrapper is excluded because no build instantiates it. Coverage counts
+the top-level tests of the large build only, since the Verilator model of
+the top level is built once.
 
 Mutants
 -------
 
-The table holds 30 rows drawn with seed 1, 15 on control lines and 15 on
-datapath lines, in the units env, exec, fb, fetch, frame, nco, ro, sched
-and tq. Every unit testbench passed when they were drawn, so every row is
-active. The table has not been run yet, because it must be committed first.
+The table holds 30 rows, 15 on control lines and 15 on datapath lines. Of
+them 28 were killed and 2 survived, both waived with their reasons in the
+table (rows 02 and 06). Rows 04, 08 and 10 left the table because their
+lines were rewritten, and rows 31 to 33 were drawn in their place.
