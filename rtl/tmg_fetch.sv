@@ -133,34 +133,6 @@ module tmg_fetch
     return op_of(bundle) == CTL_BRR;
   endfunction
 
-  function automatic logic [N_THR-1:0] round_robin(input logic [N_THR-1:0] req,
-                                                   input logic [THREAD_W-1:0] start);
-    logic [N_THR-1:0] upper;
-    logic [N_THR-1:0] grant;
-    for (int i = 0; i < N_THR; i++) begin
-      upper[i] = req[i] && THREAD_W'(i) >= start;
-    end
-    grant = '0;
-    for (int i = N_THR - 1; i >= 0; i--) begin
-      if (|upper ? upper[i] : req[i]) begin
-        grant = '0;
-        grant[i] = 1'b1;
-      end
-    end
-    return grant;
-  endfunction
-
-  function automatic logic [THREAD_W-1:0] index_of(input logic [N_THR-1:0] onehot);
-    logic [THREAD_W-1:0] index;
-    index = '0;
-    for (int i = 0; i < N_THR; i++) begin
-      if (onehot[i]) begin
-        index = index | THREAD_W'(i);
-      end
-    end
-    return index;
-  endfunction
-
   // flushes
   always_comb begin
     for (int t = 0; t < N_THR; t++) begin
@@ -240,8 +212,8 @@ module tmg_fetch
   end
 
   assign host_go = host_fetch_mem_i.valid && !host_busy_q && !sched_fetch_running_i;
-  assign pick = round_robin(request, rr_q);
-  assign pick_thread = index_of(pick);
+  assign pick = N_THR'(round_robin(MAX_THREADS'(request), rr_q));
+  assign pick_thread = index_of(MAX_THREADS'(pick));
   assign pick_pc = pick_tbuf ? tbuf_want_pc[pick_thread[THR_IDX_W-1:0]]
       : fetch_pc_q[pick_thread[THR_IDX_W-1:0]];
   assign issue = |pick && !host_go;

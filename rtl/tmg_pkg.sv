@@ -410,6 +410,35 @@ package tmg_pkg;
   localparam int unsigned ENV_LAT = 5;
   localparam int unsigned MIX_LAT = 2;
 
+  // thread picks: the first request at or after start, wrapping, as one-hot
+  function automatic logic [MAX_THREADS-1:0] round_robin(input logic [MAX_THREADS-1:0] request,
+                                                         input logic [THREAD_W-1:0] start);
+    logic [MAX_THREADS-1:0] upper;
+    logic [MAX_THREADS-1:0] grant;
+    for (int i = 0; i < MAX_THREADS; i++) begin
+      upper[i] = request[i] && THREAD_W'(i) >= start;
+    end
+    grant = '0;
+    for (int i = MAX_THREADS - 1; i >= 0; i--) begin
+      if (|upper ? upper[i] : request[i]) begin
+        grant = '0;
+        grant[i] = 1'b1;
+      end
+    end
+    return grant;
+  endfunction
+
+  function automatic logic [THREAD_W-1:0] index_of(input logic [MAX_THREADS-1:0] onehot);
+    logic [THREAD_W-1:0] index;
+    index = '0;
+    for (int i = 0; i < MAX_THREADS; i++) begin
+      if (onehot[i]) begin
+        index = index | THREAD_W'(i);
+      end
+    end
+    return index;
+  endfunction
+
   // constant functions
   function automatic logic [TIME_W-1:0] word_of(input logic [TIME_W-1:0] t);
     return (t >> WORD_SHIFT) << WORD_SHIFT;

@@ -176,34 +176,6 @@ module tmg_sched
     return pick;
   endfunction
 
-  function automatic logic [THREAD_W-1:0] index_of(input logic [N_THR-1:0] onehot);
-    logic [THREAD_W-1:0] index;
-    index = '0;
-    for (int i = 0; i < N_THR; i++) begin
-      if (onehot[i]) begin
-        index = index | THREAD_W'(i);
-      end
-    end
-    return index;
-  endfunction
-
-  function automatic logic [N_THR-1:0] round_robin(input logic [N_THR-1:0] request,
-                                                   input logic [THREAD_W-1:0] start);
-    logic [N_THR-1:0] upper;
-    logic [N_THR-1:0] pick;
-    for (int i = 0; i < N_THR; i++) begin
-      upper[i] = request[i] && THREAD_W'(i) >= start;
-    end
-    pick = '0;
-    for (int i = N_THR - 1; i >= 0; i--) begin
-      if (|upper ? upper[i] : request[i]) begin
-        pick = '0;
-        pick[i] = 1'b1;
-      end
-    end
-    return pick;
-  endfunction
-
   // head decode
   always_comb begin
     for (int t = 0; t < N_THR; t++) begin
@@ -307,7 +279,7 @@ module tmg_sched
     assign undo_second.thread = d2_thread_q;
     assign undo_second.tones = d2_acq_tones_q;
     assign clear.valid = |start_pick;
-    assign clear.thread = index_of(start_pick);
+    assign clear.thread = index_of(MAX_THREADS'(start_pick));
 
     tmg_sched_acq #(
         .N_THR(N_THR)
@@ -357,10 +329,11 @@ module tmg_sched
     end else begin
       class_mask = eligible;
     end
-    grant = class_rr ? round_robin(class_mask, rr_q) : lowest_first(class_mask);
+    grant = class_rr ? N_THR'(round_robin(MAX_THREADS'(class_mask), rr_q))
+        : lowest_first(class_mask);
   end
 
-  assign grant_thread = index_of(grant);
+  assign grant_thread = index_of(MAX_THREADS'(grant));
   assign dispatch = |eligible;
   assign charge = |(grant & below_share);
 
@@ -598,9 +571,9 @@ module tmg_sched
       start_q.valid <= |start_pick;
       exec_start_q.valid <= |start_pick;
       if (|start_pick) begin
-        start_q.thread <= index_of(start_pick);
-        start_q.pc <= host_thread_cfg_i[index_of(start_pick)].start_pc;
-        exec_start_q.thread <= index_of(start_pick);
+        start_q.thread <= index_of(MAX_THREADS'(start_pick));
+        start_q.pc <= host_thread_cfg_i[index_of(MAX_THREADS'(start_pick))].start_pc;
+        exec_start_q.thread <= index_of(MAX_THREADS'(start_pick));
       end
     end
   end
