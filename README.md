@@ -113,8 +113,12 @@ equal to its RTL (`make pnr`). The figures are in `doc/implementation.rst`.
   timebase copy.
 
 - The small and large builds miss 320 MHz in synthesis's layout estimate
-  (224 ps and 276 ps short, measured by `make synth-small` and `make synth`).
-  Every unit laid out alone meets it (`make pnr`).
+  (224 ps and 276 ps short, measured by `make synth-small` and `make synth`
+  before the last round of path fixes in the readout accumulator, the slot
+  allocator and the mixer, and not measured again since). Every unit laid
+  out alone meets it (`make pnr`). NCO stage 3 holds a multiply and two adds
+  in one stage, one add over the budget; a fix was tried and reverted
+  because it made the lane worse.
 - The queue proof is bounded at depth 7. Deeper runs did not finish within
   the time-out.
 - For up to two cycles after a timebase load the queues judge release and
