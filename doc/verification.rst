@@ -274,7 +274,7 @@ Results
 =======
 
 The figures below come from one run of ``bash .ci/run`` on a clean clone,
-which ran ``make lint test elab coverage formal mutants`` in about ten
+which ran ``make lint test elab coverage formal mutants`` in about eleven
 minutes on eight cores.
 
 Tests
@@ -304,8 +304,8 @@ finish within the time-out.
 Coverage
 --------
 
-All counted RTL reached 3207 of 3237 lines (99.1%) and 719 of 740 branches
-(97.2%), and all 12 cover points were hit. The lowest files are
+All counted RTL reached 3172 of 3202 lines (99.1%) and 711 of 732 branches
+(97.1%), and all 12 cover points were hit. The lowest files are
 ``tmg_nco.sv`` (90.0% of branches), ``tmg_host.sv`` (93.9% of lines and
 90.9% of branches) and ``tmg_host_mem.sv`` (91.3% of branches). The clock
 gate wrapper is excluded because no build instantiates it. Coverage counts

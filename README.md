@@ -90,7 +90,7 @@ builds are far past 40,000 cells, so neither is laid out whole.
 | share, 100,000 saturated cycles | k issues in every window | met in every window | `make share` |
 | event to first issue | within 4 cycles | at most 3 cycles | `make share` |
 | idle to playing lane, flop toggles per cycle | at most 3% | 0.16% (5.25 against 3,331.65) | `make power` |
-| line and branch coverage | 90% | 99.1% lines, 97.2% branches, 12 of 12 cover points | `make coverage` |
+| line and branch coverage | 90% | 99.1% lines, 97.1% branches, 12 of 12 cover points | `make coverage` |
 
 Every unit laid out alone (`tmg_lane`, `tmg_ro`, `tmg_fetch`, `tmg_sched`,
 `tmg_exec`, `tmg_host`, `tmg_fb`) meets 320 MHz at the slow and fast corners
