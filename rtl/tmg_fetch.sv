@@ -33,7 +33,6 @@ module tmg_fetch
   localparam int unsigned LEVEL_W = $clog2(FETCH_WINDOW + 1);
   localparam logic [PC_W-1:0] PC_MASK = PC_W'(IMEM_DEPTH - 1);
   localparam int unsigned GROUPS = 2 + 2 * FETCH_WINDOW;
-  localparam int unsigned TARGET_LSB = TIMED_FIELD_W + BRANCH_TARGET_LSB;
 
   // windows
   logic [   N_THR-1:0][FETCH_WINDOW-1:0]               win_valid_q;
@@ -107,14 +106,14 @@ module tmg_fetch
   logic [   ROW_W-1:0]                                 ram_row;
   logic [  ADDR_W-1:0]                                 host_addr;
 
-  // field extractors take the whole bundle
+  // field extractors take the whole bundle, in the package's layout
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [PC_W-1:0] target_of(input logic [BUNDLE_W-1:0] bundle);
-    return bundle[TARGET_LSB+:PC_W] & PC_MASK;
+  function automatic logic [PC_W-1:0] target_of(input bundle_t bundle);
+    return bundle.ctl.imm[BRANCH_TARGET_LSB+:PC_W] & PC_MASK;
   endfunction
 
-  function automatic ctl_op_e op_of(input logic [BUNDLE_W-1:0] bundle);
-    return ctl_op_e'(bundle[BUNDLE_W-1-:$bits(ctl_op_e)]);
+  function automatic ctl_op_e op_of(input bundle_t bundle);
+    return bundle.ctl.op;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
