@@ -87,15 +87,46 @@ equals W.
 
 Samples and ADC values are two's complement.
 
+All time arithmetic is modulo 2^48, and the timebase wraps from
+2^48 - 8 to 0 like any other step. Two times are ordered by their
+difference: a is before b when a - b, taken modulo 2^48 and read as a signed
+48-bit number, is negative. A time more than 2^47 samples ahead of the
+timebase therefore counts as past. Every comparison of times in the block
+follows this rule, among them the queue order, release and lateness, slot
+and window ends, timers, and the result times. The rule orders correctly any
+two times less than 2^47 samples (about 15 hours) apart.
+
 The host loads the timebase with the value in ``TB_LOAD`` (low three bits
 ignored), either at once or at the next ``sync_i`` pulse after arming. With
 ``TB_CTRL.LOAD_NOW`` the value appears on ``timebase_o`` in the second cycle
 after the register write handshake. With ``TB_CTRL.ARM_SYNC``, if ``sync_i``
 is high in a cycle in which the block is armed, ``timebase_o`` equals the
 load value in the next cycle and the block disarms. Chips that share the
-clock and ``sync_i`` therefore load identical timebases. Queued operations
-are always judged against the current timebase, so a load can make queued
-entries late or keep them waiting.
+clock and ``sync_i`` therefore load identical timebases.
+
+Timebase loads
+--------------
+
+A load takes effect in the *load cycle*, the first cycle in which
+``timebase_o`` shows the loaded value. It acts the same way whether it moves
+the timebase forwards or backwards.
+
+* A queue entry that has not been released is judged against the timebase
+  on ``timebase_o`` in every cycle, the load cycle included. It is never
+  released before its release cycle and is late when it is still queued
+  after R + 3 (see Lane queues). A forward load past its word makes it
+  late, and a backward load keeps it waiting.
+* A timer fires in the first cycle, from the cycle after it is armed, in
+  which the word of its time t is not after ``timebase_o``. A forward load
+  past t fires it in the load cycle, and a backward load delays it.
+* Thread registers, T, M, pending counts, outstanding counts and the
+  latest result bits are not changed. ``tnow`` reads the timebase of its
+  dispatch cycle.
+* Frame operations released before the load cycle have updated their
+  frames.
+* Pulses that are playing or that were released before the load cycle are
+  cut, and readout windows that are open or accepted are dropped, as
+  specified in the output and readout lane sections.
 
 Program model
 =============
@@ -773,5 +804,3 @@ Known limits
 * A result time is taken from the timebase at the end of the window, so a
   timebase load during a window shifts that window's M by the size of the
   jump.
-* Time comparisons in the slot and window logic do not handle the wrap of
-  the 48-bit timebase, which happens after about 30 hours at 2.56 GS/s.

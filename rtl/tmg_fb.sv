@@ -8,6 +8,8 @@ module tmg_fb
     input logic rst_n,
     input logic host_seq_abort_i,
     input logic [TIME_W-1:0] host_timebase_i,
+    input logic              host_tb_load_i,
+    input logic [TIME_W-1:0] host_tb_value_i,
     input thread_cfg_t [N_THR-1:0] host_thread_cfg_i,
 
     input ro_result_t   [    N_RO-1:0][TONES-1:0] ro_fb_result_i,

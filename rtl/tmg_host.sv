@@ -63,6 +63,8 @@ module tmg_host
   output logic                                  irq_o,
 
   output logic [TIME_W-1:0]                     host_timebase_o,
+  output logic                                  host_tb_load_o,
+  output logic [TIME_W-1:0]                     host_tb_value_o,
   output logic                                  host_seq_run_o,
   output logic                                  host_seq_abort_o,
   output thread_cfg_t [N_THR-1:0]               host_thread_cfg_o,
@@ -154,6 +156,7 @@ module tmg_host
   logic [TIME_W-1:0]                tb_load_q;
   logic                             tb_armed_q;
   logic                             tb_load_now_q;
+  logic                             tb_load;
   logic                             tb_arm_q;
   logic                             tb_disarm_q;
   logic [TIME_W-1-REG_W:0]          tb_now_hi_q;
@@ -434,12 +437,14 @@ module tmg_host
   end
 
   // timebase
+  assign tb_load = tb_load_now_q || (tb_armed_q && sync_i);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       timebase_q <= '0;
       tb_armed_q <= 1'b0;
     end else begin
-      if (tb_load_now_q || (tb_armed_q && sync_i)) begin
+      if (tb_load) begin
         timebase_q <= word_of(tb_load_q);
       end else begin
         timebase_q <= timebase_q + TIME_W'(TB_STEP);
@@ -576,6 +581,8 @@ module tmg_host
   // outputs
   assign irq_o = irq_q;
   assign host_timebase_o = timebase_q;
+  assign host_tb_load_o = tb_load;
+  assign host_tb_value_o = word_of(tb_load_q);
   assign host_seq_run_o = ctrl_run_q;
   assign host_seq_abort_o = ctrl_abort_q;
   assign host_lane_enable_o = lane_en_q;

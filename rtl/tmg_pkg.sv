@@ -439,6 +439,14 @@ package tmg_pkg;
     return index;
   endfunction
 
+  // time order, the same everywhere: a is before b when a - b, read as a signed number, is
+  // negative, so a time more than 2^47 samples ahead counts as past
+  function automatic logic time_before(input logic [TIME_W-1:0] a, input logic [TIME_W-1:0] b);
+    logic [TIME_W-1:0] difference;
+    difference = a - b;
+    return difference[TIME_W-1];
+  endfunction
+
   // constant functions
   function automatic logic [TIME_W-1:0] word_of(input logic [TIME_W-1:0] t);
     return (t >> WORD_SHIFT) << WORD_SHIFT;

@@ -5,6 +5,8 @@ module tmg_ro
     input logic rst_n,
     input logic host_seq_abort_i,
     input logic [TIME_W-1:0] host_timebase_i,
+    input logic              host_tb_load_i,
+    input logic [TIME_W-1:0] host_tb_value_i,
 
     input  logic                       exec_ro_insert_i,
     input  tq_entry_t                  exec_tq_entry_i,

@@ -82,6 +82,8 @@ module tmg_top
 
   // host side
   logic          [                     TIME_W-1:0]                    host_timebase;
+  logic                                                               host_tb_load;
+  logic          [                     TIME_W-1:0]                    host_tb_value;
   logic                                                               host_seq_run;
   logic                                                               host_seq_abort;
   thread_cfg_t   [                      N_THR-1:0]                    host_thread_cfg;
@@ -205,6 +207,8 @@ module tmg_top
       .sync_i                   (sync_i),
       .irq_o                    (irq_o),
       .host_timebase_o          (host_timebase),
+      .host_tb_load_o           (host_tb_load),
+      .host_tb_value_o          (host_tb_value),
       .host_seq_run_o           (host_seq_run),
       .host_seq_abort_o         (host_seq_abort),
       .host_thread_cfg_o        (host_thread_cfg),
@@ -313,6 +317,8 @@ module tmg_top
         .rst_n                  (rst_sync_n),
         .host_seq_abort_i       (host_seq_abort),
         .host_timebase_i        (host_timebase),
+        .host_tb_load_i         (host_tb_load),
+        .host_tb_value_i        (host_tb_value),
         .exec_lane_insert_i     (exec_lane_insert[lane]),
         .exec_tq_entry_i        (exec_tq_entry),
         .lane_sched_free_o      (lane_sched_free[lane]),
@@ -332,6 +338,8 @@ module tmg_top
         .rst_n                (rst_sync_n),
         .host_seq_abort_i     (host_seq_abort),
         .host_timebase_i      (host_timebase),
+        .host_tb_load_i       (host_tb_load),
+        .host_tb_value_i      (host_tb_value),
         .exec_ro_insert_i     (exec_ro_insert[ro]),
         .exec_tq_entry_i      (exec_tq_entry),
         .ro_sched_free_o      (ro_sched_free[ro]),
@@ -355,6 +363,8 @@ module tmg_top
       .rst_n                    (rst_sync_n),
       .host_seq_abort_i         (host_seq_abort),
       .host_timebase_i          (host_timebase),
+      .host_tb_load_i           (host_tb_load),
+      .host_tb_value_i          (host_tb_value),
       .host_thread_cfg_i        (host_thread_cfg),
       .ro_fb_result_i           (ro_fb_result),
       .ro_fb_drop_i             (ro_fb_drop),
