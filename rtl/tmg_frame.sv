@@ -8,6 +8,8 @@ module tmg_frame
     input  logic                           rst_n,
     input  logic                           host_seq_abort_i,
     input  logic          [    TIME_W-1:0] lane_frame_timebase_i,
+    input  logic                           lane_frame_tb_load_i,
+    input  logic          [    TIME_W-1:0] lane_frame_tb_value_i,
     input  tq_release_t   [TQ_RELEASE-1:0] tq_frame_release_i,
     output slot_word_t    [  CHANNELS-1:0] frame_word_o,
     output env_prefetch_t [     SLOTS-1:0] frame_env_prefetch_o,

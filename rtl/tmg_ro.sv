@@ -80,6 +80,8 @@ module tmg_ro
       .rst_n             (rst_n),
       .host_seq_abort_i  (host_seq_abort_i),
       .lane_tq_timebase_i(host_timebase_i),
+      .lane_tq_tb_load_i (host_tb_load_i),
+      .lane_tq_tb_value_i(host_tb_value_i),
       .lane_tq_insert_i  (exec_ro_insert_i),
       .lane_tq_entry_i   (exec_tq_entry_i),
       .tq_frame_release_o(tq_frame_release)
@@ -92,6 +94,8 @@ module tmg_ro
       .rst_n                (rst_n),
       .host_seq_abort_i     (host_seq_abort_i),
       .lane_frame_timebase_i(host_timebase_i),
+      .lane_frame_tb_load_i (host_tb_load_i),
+      .lane_frame_tb_value_i(host_tb_value_i),
       .tq_frame_release_i   (tq_frame_release),
       .frame_word_o         (frame_word),
       .frame_env_prefetch_o (frame_env_prefetch),

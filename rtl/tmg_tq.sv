@@ -7,6 +7,8 @@ module tmg_tq
     input  logic                         rst_n,
     input  logic                         host_seq_abort_i,
     input  logic        [    TIME_W-1:0] lane_tq_timebase_i,
+    input  logic                         lane_tq_tb_load_i,
+    input  logic        [    TIME_W-1:0] lane_tq_tb_value_i,
     input  logic                         lane_tq_insert_i,
     input  tq_entry_t                    lane_tq_entry_i,
     output tq_release_t [TQ_RELEASE-1:0] tq_frame_release_o

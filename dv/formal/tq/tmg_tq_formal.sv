@@ -57,6 +57,8 @@ module tmg_tq_formal
       .rst_n             (rst_n),
       .host_seq_abort_i  (host_seq_abort_i),
       .lane_tq_timebase_i(lane_tq_timebase_i),
+      .lane_tq_tb_load_i (1'b0),
+      .lane_tq_tb_value_i('0),
       .lane_tq_insert_i  (lane_tq_insert_i),
       .lane_tq_entry_i   (insert_entry),
       .tq_frame_release_o(release_port)

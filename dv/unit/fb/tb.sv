@@ -42,6 +42,8 @@ module tb
       .rst_n                    (rst_n),
       .host_seq_abort_i         (host_seq_abort),
       .host_timebase_i          (timebase),
+      .host_tb_load_i           (1'b0),
+      .host_tb_value_i          ('0),
       .host_thread_cfg_i        (thread_cfg),
       .ro_fb_result_i           (ro_result),
       .ro_fb_drop_i             (ro_drop),

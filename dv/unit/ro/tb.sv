@@ -34,6 +34,8 @@ module tb;
       .rst_n                (rst_n),
       .host_seq_abort_i     (host_seq_abort),
       .host_timebase_i      (timebase),
+      .host_tb_load_i       (1'b0),
+      .host_tb_value_i      ('0),
       .exec_ro_insert_i     (ro_insert),
       .exec_tq_entry_i      (ro_entry),
       .ro_sched_free_o      (sched_free),

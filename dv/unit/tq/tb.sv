@@ -26,6 +26,8 @@ module tb;
       .rst_n             (rst_n),
       .host_seq_abort_i  (abort),
       .lane_tq_timebase_i(timebase),
+      .lane_tq_tb_load_i (1'b0),
+      .lane_tq_tb_value_i('0),
       .lane_tq_insert_i  (insert),
       .lane_tq_entry_i   (entry),
       .tq_frame_release_o(release_port)
