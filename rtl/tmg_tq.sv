@@ -1,7 +1,9 @@
 module tmg_tq
   import tmg_pkg::*;
 #(
-    parameter int unsigned DEPTH = TQ_DEPTH
+    parameter int unsigned DEPTH   = TQ_DEPTH,
+    // the queue orders and judges times on their low STAMP_W bits, modulo 2^STAMP_W
+    parameter int unsigned STAMP_W = TIME_W
 ) (
     input  logic                         clk,
     input  logic                         rst_n,
@@ -14,20 +16,20 @@ module tmg_tq
     output tq_release_t [TQ_RELEASE-1:0] tq_frame_release_o
 );
 
-  localparam int unsigned WORD_W = TIME_W - WORD_SHIFT;
-  localparam int unsigned LIMIT_W = WORD_W + 1;
-  localparam int unsigned KEY_W = TIME_W + THREAD_W;
+  localparam int unsigned WORD_W = STAMP_W - WORD_SHIFT;
   localparam int unsigned MERGED = DEPTH + TQ_RELEASE;
   localparam int unsigned COUNT_W = $clog2(TQ_RELEASE + 1);
 
-  // The timebase is registered here, so every limit is the registered word plus the cycles
-  // up to the cycle it is used in. The limits assume that the timebase advances one word a cycle.
-  localparam int unsigned INSERT_CYCLES = LOOKAHEAD_CYCLES + 1;
-  localparam int unsigned DUE_CYCLES = LOOKAHEAD_CYCLES + 2;
-  localparam int unsigned LATE_CYCLES = DUE_CYCLES - RELEASE_SLACK - 1;
-  localparam logic [LIMIT_W-1:0] INSERT_LEAD = LIMIT_W'(INSERT_CYCLES);
-  localparam logic [LIMIT_W-1:0] DUE_LEAD = LIMIT_W'(DUE_CYCLES);
-  localparam logic [LIMIT_W-1:0] LATE_LEAD = LIMIT_W'(LATE_CYCLES);
+  typedef logic [WORD_W-1:0] word_t;
+
+  // Every limit is a word of the timebase plus a lead. The insert limit is the word of this
+  // cycle plus the lookahead. The due and overdue limits judge the entries released in this
+  // cycle, which appear on the port in the next one, so they look one word further ahead.
+  localparam int unsigned OVERDUE_CYCLES = LOOKAHEAD_CYCLES - RELEASE_SLACK - 1;
+
+  localparam word_t INSERT_LEAD = word_t'(LOOKAHEAD_CYCLES);
+  localparam word_t DUE_LEAD = word_t'(LOOKAHEAD_CYCLES);
+  localparam word_t OVERDUE_LEAD = word_t'(OVERDUE_CYCLES);
 
   typedef struct packed {
     logic      valid;
@@ -35,26 +37,77 @@ module tmg_tq
     tq_entry_t entry;
   } slot_t;
 
-  function automatic logic [KEY_W-1:0] key_of(input logic [TIME_W-1:0] time_stamp,
-                                              input logic [THREAD_W-1:0] thread);
-    return {time_stamp, thread};
+  // a slot with its judgement against the timebase of the next cycle
+  typedef struct packed {
+    logic  due;
+    logic  overdue;
+    slot_t slot;
+  } head_t;
+
+  // times and words are ordered by the package rule, on their own width
+  function automatic logic stamp_before(input logic [TIME_W-1:0] a, input logic [TIME_W-1:0] b);
+    return time_before(a << (TIME_W - STAMP_W), b << (TIME_W - STAMP_W));
   endfunction
 
-  function automatic logic [LIMIT_W-1:0] word_index(input logic [TIME_W-1:0] time_stamp);
-    return LIMIT_W'(time_stamp >> WORD_SHIFT);
+  function automatic logic word_before(input word_t a, input word_t b);
+    return time_before(TIME_W'(a) << (TIME_W - WORD_W), TIME_W'(b) << (TIME_W - WORD_W));
   endfunction
 
-  // timebase copies
-  logic [LIMIT_W-1:0] tq_insert_limit_q1;
-  logic [LIMIT_W-1:0] tq_due_limit_q1;
-  logic [LIMIT_W-1:0] tq_late_limit_q1;
+  function automatic logic key_before(input logic [TIME_W-1:0] a_time,
+                                      input logic [THREAD_W-1:0] a_thread,
+                                      input logic [TIME_W-1:0] b_time,
+                                      input logic [THREAD_W-1:0] b_thread);
+    logic same_stamp;
+    same_stamp = (a_time << (TIME_W - STAMP_W)) == (b_time << (TIME_W - STAMP_W));
+    return stamp_before(a_time, b_time) || (same_stamp && a_thread < b_thread);
+  endfunction
+
+  function automatic word_t word_index(input logic [TIME_W-1:0] time_stamp);
+    return word_t'(time_stamp >> WORD_SHIFT);
+  endfunction
+
+  function automatic logic not_after(input logic [TIME_W-1:0] time_stamp, input word_t limit);
+    return !word_before(limit, word_index(time_stamp));
+  endfunction
+
+  typedef struct packed {
+    word_t due;
+    word_t overdue;
+  } limits_t;
+
+  function automatic head_t judged(input slot_t slot, input logic load, input limits_t step,
+                                   input limits_t loaded);
+    logic [TIME_W-1:0] time_stamp;
+    time_stamp = slot.entry.time_stamp;
+    // both compares run in parallel and the strobe only picks a result; shared compares put
+    // the strobe in front of a 45-bit carry chain
+    judged.slot = slot;
+    judged.due = (load && not_after(time_stamp, loaded.due)) ||
+        (!load && not_after(time_stamp, step.due));
+    judged.overdue = (load && not_after(time_stamp, loaded.overdue)) ||
+        (!load && not_after(time_stamp, step.overdue));
+  endfunction
+
+  // timebase limits
+  word_t tq_next_word;
+  word_t tq_load_word;
+  word_t tq_insert_limit_q1;
+  limits_t tq_step_limits_q1;
+  limits_t tq_load_limits;
+
+  assign tq_load_word = word_index(lane_tq_tb_value_i);
+  assign tq_next_word = lane_tq_tb_load_i ? tq_load_word : word_index(lane_tq_timebase_i) + 1'b1;
 
   // Loaded in reset too, so that an insert in the first cycle after reset is judged right.
   always_ff @(posedge clk) begin
-    tq_insert_limit_q1 <= word_index(lane_tq_timebase_i) + INSERT_LEAD;
-    tq_due_limit_q1 <= word_index(lane_tq_timebase_i) + DUE_LEAD;
-    tq_late_limit_q1 <= word_index(lane_tq_timebase_i) + LATE_LEAD;
+    tq_insert_limit_q1 <= tq_next_word + INSERT_LEAD;
+    tq_step_limits_q1.due <= tq_next_word + 1'b1 + DUE_LEAD;
+    tq_step_limits_q1.overdue <= tq_next_word + 1'b1 + OVERDUE_LEAD;
   end
+
+  // A load strobe in this cycle moves the timebase of the next one, on which the entries
+  // released now are judged, so their limits come from the load value instead.
+  assign tq_load_limits = '{due: tq_load_word + DUE_LEAD, overdue: tq_load_word + OVERDUE_LEAD};
 
   // queue array, sorted, valid entries first
   logic [DEPTH-1:0] tq_valid_q;
@@ -63,25 +116,52 @@ module tmg_tq
 
   logic tq_insert;
   logic tq_insert_late;
+  logic [DEPTH-1:0] tq_insert_ahead;
   logic [DEPTH-1:0] tq_insert_before;
   logic [DEPTH-1:0] tq_shift;
-  slot_t tq_insert_slot;
-  slot_t [MERGED-1:0] tq_merged;
+  head_t tq_insert_head;
+  head_t [DEPTH-1:0] tq_stored;
+  head_t [MERGED-1:0] tq_merged;
   logic [TQ_RELEASE-1:0] tq_release;
   logic [COUNT_W-1:0] tq_release_count;
   logic [DEPTH-1:0] tq_entry_enable;
 
   assign tq_insert = lane_tq_insert_i && !host_seq_abort_i;
-  assign tq_insert_late = word_index(lane_tq_entry_i.time_stamp) <= tq_insert_limit_q1;
-  assign tq_insert_slot = '{valid: tq_insert, late: tq_insert_late, entry: lane_tq_entry_i};
+  assign tq_insert_late = not_after(lane_tq_entry_i.time_stamp, tq_insert_limit_q1);
+  assign tq_insert_head = judged(
+      '{valid: tq_insert, late: tq_insert_late, entry: lane_tq_entry_i},
+      lane_tq_tb_load_i,
+      tq_step_limits_q1,
+      tq_load_limits
+  );
 
-  // the new entry goes behind every entry with an equal key
+  // only the heads can be released, so only they are judged
+  for (genvar index = 0; index < DEPTH; index++) begin : g_stored
+    slot_t tq_slot;
+
+    assign tq_slot = '{valid: tq_valid_q[index], late: tq_late_q[index], entry: tq_entry_q[index]};
+
+    if (index < TQ_RELEASE) begin : g_head
+      assign tq_stored[index] = judged(
+          tq_slot, lane_tq_tb_load_i, tq_step_limits_q1, tq_load_limits
+      );
+    end else begin : g_rest
+      assign tq_stored[index] = '{due: 1'b0, overdue: 1'b0, slot: tq_slot};
+    end
+  end
+
+  // The new entry goes behind every entry with an equal key and ahead of the first later one.
+  // Every place from there on shifts, so that times too far apart for the rule to order as one
+  // sequence still give a single place and lose no entry.
   for (genvar index = 0; index < DEPTH; index++) begin : g_compare
-    assign tq_insert_before[index] = !tq_valid_q[index] || (key_of(
-        lane_tq_entry_i.time_stamp, lane_tq_entry_i.thread
-    ) < key_of(
-        tq_entry_q[index].time_stamp, tq_entry_q[index].thread
-    ));
+    assign tq_insert_ahead[index] = !tq_valid_q[index] || key_before(
+        lane_tq_entry_i.time_stamp,
+        lane_tq_entry_i.thread,
+        tq_entry_q[index].time_stamp,
+        tq_entry_q[index].thread
+    );
+
+    assign tq_insert_before[index] = |tq_insert_ahead[index:0];
   end
 
   // queue with the new entry in place
@@ -91,20 +171,12 @@ module tmg_tq
     for (int unsigned index = 0; index < MERGED; index++) begin
       tq_merged[index] = '0;
       if (index < DEPTH && !tq_shift[index]) begin
-        tq_merged[index] = '{
-            valid: tq_valid_q[index],
-            late: tq_late_q[index],
-            entry: tq_entry_q[index]
-        };
+        tq_merged[index] = tq_stored[index];
       end else if (index < DEPTH ? (index == 0 || !tq_shift[index-1]) :
                    (index == DEPTH && tq_insert && !tq_shift[DEPTH-1])) begin
-        tq_merged[index] = tq_insert_slot;
+        tq_merged[index] = tq_insert_head;
       end else if (index >= 1 && index <= DEPTH && tq_shift[index-1]) begin
-        tq_merged[index] = '{
-            valid: tq_valid_q[index-1],
-            late: tq_late_q[index-1],
-            entry: tq_entry_q[index-1]
-        };
+        tq_merged[index] = tq_stored[index-1];
       end
     end
   end
@@ -112,8 +184,8 @@ module tmg_tq
   // head release, in key order
   always_comb begin
     for (int unsigned index = 0; index < TQ_RELEASE; index++) begin
-      tq_release[index] = tq_merged[index].valid && !host_seq_abort_i &&
-          word_index(tq_merged[index].entry.time_stamp) <= tq_due_limit_q1;
+      tq_release[index] = tq_merged[index].slot.valid && tq_merged[index].due &&
+          !host_seq_abort_i;
       if (index > 0) tq_release[index] = tq_release[index] && tq_release[index-1];
     end
   end
@@ -129,9 +201,9 @@ module tmg_tq
     slot_t tq_next;
 
     always_comb begin
-      tq_next = tq_merged[index];
+      tq_next = tq_merged[index].slot;
       for (int unsigned shift = 1; shift <= TQ_RELEASE; shift++) begin
-        if (32'(tq_release_count) == shift) tq_next = tq_merged[index+shift];
+        if (32'(tq_release_count) == shift) tq_next = tq_merged[index+shift].slot;
       end
     end
 
@@ -169,16 +241,10 @@ module tmg_tq
   end
 
   for (genvar index = 0; index < TQ_RELEASE; index++) begin : g_release
-    logic tq_release_late;
-
-    assign tq_release_late = tq_merged[index].late || (word_index(
-        tq_merged[index].entry.time_stamp
-    ) <= tq_late_limit_q1);
-
     always_ff @(posedge clk) begin
       if (tq_release[index]) begin
-        tq_release_late_q[index]  <= tq_release_late;
-        tq_release_entry_q[index] <= tq_merged[index].entry;
+        tq_release_late_q[index]  <= tq_merged[index].slot.late || tq_merged[index].overdue;
+        tq_release_entry_q[index] <= tq_merged[index].slot.entry;
       end
     end
 
