@@ -5,8 +5,10 @@ module tb;
   localparam int unsigned LEAD = LOOKAHEAD_CYCLES * DAC_SAMPLES;
   localparam int unsigned SLACK = RELEASE_SLACK * DAC_SAMPLES;
 
+  typedef logic [TIME_W-1:0] stamp_t;
+
   typedef struct {
-    longint unsigned time_stamp;
+    stamp_t          time_stamp;
     int unsigned     thread;
     int unsigned     tag;
     bit              late;
@@ -17,6 +19,8 @@ module tb;
   logic rst_n;
   logic abort;
   logic [TIME_W-1:0] timebase;
+  logic load;
+  logic [TIME_W-1:0] load_value;
   logic insert;
   tq_entry_t entry;
   tq_release_t [TQ_RELEASE-1:0] release_port;
@@ -26,8 +30,8 @@ module tb;
       .rst_n             (rst_n),
       .host_seq_abort_i  (abort),
       .lane_tq_timebase_i(timebase),
-      .lane_tq_tb_load_i (1'b0),
-      .lane_tq_tb_value_i('0),
+      .lane_tq_tb_load_i (load),
+      .lane_tq_tb_value_i(load_value),
       .lane_tq_insert_i  (insert),
       .lane_tq_entry_i   (entry),
       .tq_frame_release_o(release_port)
@@ -47,37 +51,59 @@ module tb;
   int unsigned full_cycles;
   bit insert_pending;
   model_entry_t pending_entry;
-  longint unsigned last_key_time;
+  stamp_t last_key_time;
   int unsigned last_key_thread;
   bit have_last_key;
+  bit load_pending;
+  stamp_t load_pending_value;
+  bit loaded_last_cycle;
+  stamp_t previous_timebase;
+  int unsigned load_count;
+  int unsigned load_release_count;
+  int unsigned held_back_count;
+  int unsigned pulled_in_count;
+  int unsigned wrap_release_count;
+  int unsigned blocked_count;
 
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
   end
 
+  // the timebase steps one word a cycle, or shows the load value in the cycle after the strobe
   always @(posedge clk) begin
-    timebase <= timebase + TIME_W'(DAC_SAMPLES);
+    timebase <= load ? load_value : timebase + TIME_W'(DAC_SAMPLES);
     cycle <= cycle + 1;
     if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog expired");
   end
 
+  // a is before b when a - b, as a signed 48-bit number, is negative
+  function automatic bit earlier(stamp_t a, stamp_t b);
+    stamp_t difference = a - b;
+    return difference[TIME_W-1];
+  endfunction
+
   function automatic bit key_less(model_entry_t a, model_entry_t b);
-    if (a.time_stamp != b.time_stamp) return a.time_stamp < b.time_stamp;
+    if (a.time_stamp != b.time_stamp) return earlier(a.time_stamp, b.time_stamp);
     return a.thread < b.thread;
   endfunction
 
-  function automatic longint unsigned word_of_time(longint unsigned t);
-    return t & ~longint'(DAC_SAMPLES - 1);
+  function automatic stamp_t word_of_time(stamp_t t);
+    return t & ~stamp_t'(DAC_SAMPLES - 1);
   endfunction
 
-  // release cycle of an entry reached: timebase >= W - 128
-  function automatic bit is_due(longint unsigned t, longint unsigned now);
-    return now + LEAD >= word_of_time(t);
+  // release cycle R, in which the timebase equals W - 128
+  function automatic stamp_t release_cycle(stamp_t t);
+    return word_of_time(t) - stamp_t'(LEAD);
   endfunction
 
-  function automatic bit is_release_late(longint unsigned t, longint unsigned now);
-    return now + LEAD > word_of_time(t) + SLACK;
+  function automatic bit is_due(stamp_t t, stamp_t now);
+    return !earlier(now, release_cycle(t));
+  endfunction
+
+  // still queued after R + 3
+  function automatic bit is_release_late(stamp_t t, stamp_t now);
+    return earlier(release_cycle(t) + stamp_t'(SLACK), now);
   endfunction
 
   task automatic report(string text);
@@ -88,7 +114,18 @@ module tb;
 
   // expected releases of this cycle, compared with the port
   task automatic check_release();
-    longint unsigned now = longint'(timebase);
+    stamp_t now = timebase;
+    if (model_queue.size() > 0 && loaded_last_cycle) begin
+      stamp_t predicted = previous_timebase + stamp_t'(DAC_SAMPLES);
+      bit due_now = is_due(model_queue[0].time_stamp, now);
+      bit due_predicted = is_due(model_queue[0].time_stamp, predicted);
+      if (due_predicted && !due_now) held_back_count++;
+      if (due_now && !due_predicted) pulled_in_count++;
+    end
+    if (model_queue.size() > 1 && !is_due(model_queue[0].time_stamp, now) &&
+        is_due(model_queue[1].time_stamp, now)) begin
+      blocked_count++;
+    end
     for (int unsigned index = 0; index < TQ_RELEASE; index++) begin
       bit expect_valid = model_queue.size() > 0 && is_due(model_queue[0].time_stamp, now);
       if (index > 0 && !release_port[index-1].valid) expect_valid = 1'b0;
@@ -113,7 +150,7 @@ module tb;
           report($sformatf(
                  "tag %0d late %b, expected %b", head.tag, release_port[index].late, expect_late));
         end
-        if (!is_due(longint'(release_port[index].entry.time_stamp), now)) begin
+        if (!is_due(release_port[index].entry.time_stamp, now)) begin
           report($sformatf("tag %0d released early", tag));
         end
         if (released_tags.exists(tag)) report($sformatf("tag %0d released twice", tag));
@@ -121,18 +158,22 @@ module tb;
         released_tags[tag] = 1'b1;
         live_tags.delete(tag);
         if (!head.late) begin
-          if (have_last_key && (head.time_stamp < last_key_time ||
+          if (have_last_key && (earlier(head.time_stamp, last_key_time) ||
               (head.time_stamp == last_key_time && head.thread < last_key_thread))) begin
             report($sformatf("tag %0d out of order", head.tag));
           end
         end
-        have_last_key = 1'b1;
-        if (!head.late || head.time_stamp > last_key_time) begin
+        if (!have_last_key || !head.late || earlier(last_key_time, head.time_stamp)) begin
           last_key_time   = head.time_stamp;
           last_key_thread = head.thread;
         end
+        have_last_key = 1'b1;
         released_count++;
         if (expect_late) late_count++;
+        if (loaded_last_cycle) load_release_count++;
+        if (earlier(head.time_stamp, 48'd1 << 47) && !earlier(now, 48'd1 << 47)) begin
+          wrap_release_count++;
+        end
       end
     end
   endtask
@@ -149,13 +190,13 @@ module tb;
     live_tags[item.tag] = 1'b1;
   endtask
 
-  function automatic model_entry_t make_entry(longint unsigned time_stamp, int unsigned thread);
+  function automatic model_entry_t make_entry(stamp_t time_stamp, int unsigned thread);
     model_entry_t item;
     item.time_stamp = time_stamp;
     item.thread = thread;
     item.tag = next_tag++;
-    item.late = !(longint'(timebase) + LEAD < word_of_time(time_stamp));
-    item.entry.time_stamp = TIME_W'(time_stamp);
+    item.late = !earlier(timebase, release_cycle(time_stamp));
+    item.entry.time_stamp = time_stamp;
     item.entry.thread = THREAD_W'(thread);
     item.entry.op = timed_op_e'($urandom_range(7, 0));
     item.entry.frame = FRAME_W'($urandom);
@@ -163,13 +204,28 @@ module tb;
     return item;
   endfunction
 
-  // one cycle: check the port, then drive this cycle's abort and insert
+  // the timebase shows value, word-aligned, from the cycle after the next step
+  task automatic request_load(stamp_t value);
+    load_pending = 1'b1;
+    load_pending_value = word_of_time(value);
+  endtask
+
+  // one cycle: check the port, then drive this cycle's abort, load and insert
   task automatic step(bit do_abort, bit do_insert, model_entry_t item);
     @(negedge clk);
     check_release();
+    loaded_last_cycle = load;
+    previous_timebase = timebase;
     if (model_queue.size() >= TQ_DEPTH) full_cycles++;
     abort  = do_abort;
     insert = 1'b0;
+    load = load_pending;
+    load_value = load_pending_value;
+    load_pending = 1'b0;
+    if (load) begin
+      load_count++;
+      have_last_key = 1'b0;
+    end
     if (do_abort) begin
       foreach (model_queue[index]) live_tags.delete(model_queue[index].tag);
       model_queue.delete();
@@ -177,9 +233,10 @@ module tb;
     end
     if (do_insert) begin
       if (model_queue.size() >= TQ_DEPTH) $fatal(1, "test bench overfilled the queue");
-      item.late = !(longint'(timebase) + LEAD < word_of_time(item.time_stamp));
+      item.late = !earlier(timebase, release_cycle(item.time_stamp));
       if (item.late) late_insert_count++;
-      if (model_queue.size() > 0 && is_due(model_queue[0].time_stamp, longint'(timebase) + 8))
+      if (model_queue.size() > 0 &&
+          is_due(model_queue[0].time_stamp, load ? load_value : timebase + stamp_t'(DAC_SAMPLES)))
         same_cycle_count++;
       insert = 1'b1;
       entry  = item.entry;
@@ -200,23 +257,23 @@ module tb;
   task automatic random_traffic(int unsigned cycles, int unsigned insert_percent,
                                 int unsigned min_ahead, int unsigned max_ahead,
                                 int unsigned threads);
-    longint unsigned shared_times[4];
+    stamp_t shared_times[4];
     foreach (shared_times[index]) begin
-      shared_times[index] = longint'(timebase) + 8 * $urandom_range(max_ahead, min_ahead) +
+      shared_times[index] = timebase + 8 * $urandom_range(max_ahead, min_ahead) +
           $urandom_range(7, 0);
     end
     repeat (cycles) begin
       model_entry_t item;
       bit do_insert = $urandom_range(99, 0) < insert_percent && has_room();
-      longint unsigned time_stamp;
+      stamp_t time_stamp;
       if ($urandom_range(3, 0) == 0) begin
         time_stamp = shared_times[$urandom_range(3, 0)];
       end else begin
-        time_stamp = longint'(timebase) + 8 * $urandom_range(max_ahead, min_ahead) +
+        time_stamp = timebase + 8 * $urandom_range(max_ahead, min_ahead) +
             $urandom_range(7, 0);
       end
       if ($urandom_range(15, 0) == 0) begin
-        shared_times[$urandom_range(3, 0)] = longint'(timebase) +
+        shared_times[$urandom_range(3, 0)] = timebase +
             8 * $urandom_range(max_ahead, min_ahead) + $urandom_range(7, 0);
       end
       item = make_entry(time_stamp, $urandom_range(threads - 1, 0));
@@ -227,7 +284,7 @@ module tb;
   // n words with eight entries in the first and two in each other, so every entry
   // leaves exactly at R + 3; an extra entry goes to the last word and must be late
   task automatic burst(int unsigned words, bit extra);
-    longint unsigned base = word_of_time(longint'(timebase)) + 8 * (LOOKAHEAD_CYCLES + 40);
+    stamp_t base = word_of_time(timebase) + 8 * (LOOKAHEAD_CYCLES + 40);
     int unsigned count = 2 * (words + RELEASE_SLACK);
     int unsigned late_before = late_count;
     model_entry_t items[$];
@@ -255,24 +312,74 @@ module tb;
   task automatic same_cycle_traffic(int unsigned cycles);
     repeat (cycles) begin
       model_entry_t item;
-      longint unsigned next_word = word_of_time(longint'(timebase)) + LEAD + 8;
+      stamp_t next_word = word_of_time(timebase) + LEAD + 8;
       int unsigned pick = $urandom_range(3, 0);
-      longint unsigned time_stamp = pick == 0 ? next_word - 8 : next_word + 8 * (pick - 1);
+      stamp_t time_stamp = pick == 0 ? next_word - 8 : next_word + 8 * (pick - 1);
       item = make_entry(time_stamp + $urandom_range(7, 0), $urandom_range(7, 0));
       step(1'b0, has_room() && $urandom_range(1, 0) == 1, item);
     end
   endtask
 
   task automatic fill_queue();
-    longint unsigned base = longint'(timebase) + 8 * 200;
+    stamp_t base = timebase + 8 * 200;
     while (has_room()) begin
       step(1'b0, 1'b1, make_entry(base + $urandom_range(40, 0), $urandom_range(7, 0)));
     end
     idle(20);
   endtask
 
+  // random traffic near the release cycles, with loads that move the timebase a few words
+  // either way, now and then far
+  task automatic load_traffic(int unsigned cycles);
+    repeat (cycles) begin
+      model_entry_t item;
+      bit do_insert = $urandom_range(99, 0) < 60 && has_room();
+      stamp_t time_stamp = timebase + 8 * $urandom_range(24, 12) + $urandom_range(7, 0);
+      item = make_entry(time_stamp, $urandom_range(7, 0));
+      if ($urandom_range(7, 0) == 0) begin
+        int shift = $urandom_range(3, 0) == 0 ? $urandom_range(60, 0) - 30 :
+            $urandom_range(8, 0) - 4;
+        request_load(timebase + stamp_t'(8 * (shift + 1)));
+      end
+      step(1'b0, do_insert, item);
+    end
+  endtask
+
+  // two entries a hundred words apart, then a load that puts the first almost half the
+  // range ahead and the second past it: the head waits and blocks the second, which leaves
+  // only after a load back
+  task automatic blocked_head();
+    stamp_t first = word_of_time(timebase) + 8 * 100;
+    stamp_t second = first + 8 * 100;
+    idle(LOOKAHEAD_CYCLES + 40);
+    if (model_queue.size() != 0) report("queue not empty before the blocked head");
+    step(1'b0, 1'b1, make_entry(first, 0));
+    step(1'b0, 1'b1, make_entry(second, 1));
+    request_load(release_cycle(first) - (stamp_t'(1) << (TIME_W - 1)) + 8);
+    idle(20);
+    if (model_queue.size() != 2) report("blocked entries left the queue");
+    request_load(release_cycle(first) - 8 * 5);
+    idle(LOOKAHEAD_CYCLES + 120);
+  endtask
+
+  // entries on both sides of the wrap, several with one key, inserted in random order
+  task automatic equal_across_wrap();
+    model_entry_t items[$];
+    stamp_t times[3] = '{-stamp_t'(8), '0, stamp_t'(8)};
+    idle(LOOKAHEAD_CYCLES + 40);
+    request_load(-stamp_t'(8 * (LOOKAHEAD_CYCLES + TQ_DEPTH + 10)));
+    idle(2);
+    repeat (TQ_DEPTH - 4) begin
+      stamp_t time_stamp = times[$urandom_range(2, 0)] + stamp_t'($urandom_range(1, 0) * 5);
+      items.push_back(make_entry(time_stamp, $urandom_range(2, 0)));
+    end
+    items.shuffle();
+    foreach (items[index]) step(1'b0, 1'b1, items[index]);
+    idle(LOOKAHEAD_CYCLES + 40);
+  endtask
+
   task automatic abort_now();
-    model_entry_t item = make_entry(longint'(timebase) + 8 * 40, 0);
+    model_entry_t item = make_entry(timebase + 8 * 40, 0);
     step(1'b1, $urandom_range(1, 0) == 1, item);
   endtask
 
@@ -290,6 +397,9 @@ module tb;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
     timebase = TIME_W'(64'($urandom_range(1 << 20, 0)) << WORD_SHIFT);
+    load = 1'b0;
+    load_value = '0;
+    load_pending = 1'b0;
     cycle = 0;
     next_tag = 1;
     entry = '0;
@@ -324,12 +434,33 @@ module tb;
     random_traffic(500, 50, 10, 40, 8);
     idle(100);
 
+    // loads near release cycles, forwards and backwards
+    load_traffic(4000);
+    idle(60);
+    blocked_head();
+
+    // the wrap of the timebase
+    request_load(-stamp_t'(8 * 150));
+    idle(2);
+    random_traffic(400, 60, 0, 40, 8);
+    request_load(-stamp_t'(8 * 100));
+    idle(2);
+    load_traffic(400);
+    idle(60);
+    equal_across_wrap();
+
     if (model_queue.size() != 0) report("entries left in the model");
     if (live_tags.num() != 0) report("entries never released");
-    if (late_insert_count == 0 || late_count == 0 || full_cycles == 0 || same_cycle_count == 0)
+    if (late_insert_count == 0 || late_count == 0 || full_cycles == 0 || same_cycle_count == 0 ||
+        load_release_count == 0 || held_back_count == 0 || pulled_in_count == 0 ||
+        wrap_release_count == 0 || blocked_count == 0)
       report("a scenario was not reached");
     $display("released %0d, late %0d, late inserts %0d, full cycles %0d, busy inserts %0d",
              released_count, late_count, late_insert_count, full_cycles, same_cycle_count);
+    $display("loads %0d, releases in a load cycle %0d, heads held back %0d, pulled in %0d",
+             load_count, load_release_count, held_back_count, pulled_in_count);
+    $display("releases past the wrap %0d, cycles with a blocked head %0d", wrap_release_count,
+             blocked_count);
     if (errors == 0) $display("PASS");
     $finish;
   end
