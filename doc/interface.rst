@@ -393,8 +393,13 @@ Lane queues
 ===========
 
 Every output and readout lane has a 32-entry timestamp queue. Entries are
-kept in order of time, then thread number, then insertion. Each queue
-reserves two entries for every thread of the build and shares the rest. A
+kept in order of time, then thread number, then insertion. A new entry is
+placed directly ahead of the first queued entry that it comes before, by
+time and then thread, or at the end when there is none. While the times in
+a queue lie within 2^46 samples of one another this gives exactly that
+order. Times further apart still get one place each, so no entry is lost or
+duplicated. Each queue reserves two entries for every thread of the build
+and shares the rest. A
 thread's timed operation can issue to a lane only while the thread has fewer
 than two entries there, or the shared part has room, counting entries in
 flight. A thread that fills a lane far ahead therefore never locks another
@@ -403,14 +408,16 @@ thread out of it.
 Insertion is ``INSERT_DELAY`` = 2 cycles after dispatch. An entry with time
 t has word W and release cycle R, the cycle in which ``timebase_o`` equals
 W - 128 (16 cycles before its word). The queue releases nothing before R.
-From R on it releases up to two head entries per cycle, in queue order. The
-release slack S is 3. An entry is *late* when it is inserted in or after
-its release cycle, or is still in the queue after cycle R + 3. Late
-entries leave the queue through the same two release places per cycle. A
-timed
+From R on it releases up to two head entries per cycle, in queue order. An
+entry whose release cycle has come therefore waits behind a head whose
+release cycle has not, which a timebase load can bring about. The release
+slack S is 3. An entry is *late* when it is inserted in or after its
+release cycle, or is still in the queue after cycle R + 3. Late entries
+leave the queue through the same two release places per cycle. A timed
 operation dispatched in the cycle in which ``timebase_o`` equals X is
-therefore on time when W >= X + 152 and late when W < X + 152, provided the
-queue is not backed up. Up to 2(n + 3) entries can fall in any n
+therefore on time when W - X, read by the rule of the Time section, is at
+least 152, and late otherwise, provided that the queue is not backed up and
+no load comes between. Up to 2(n + 3) entries can fall in any n
 consecutive words of one lane and all be released on time.
 
 A late entry is dropped, sets the lane's ``LATE`` fault and mutes the lane,
