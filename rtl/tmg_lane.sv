@@ -36,8 +36,6 @@ module tmg_lane
   logic frame_collision;
   logic [SLOTS-1:0][DAC_SAMPLES-1:0][NCO_W-1:0] nco_cos;
   logic [SLOTS-1:0][DAC_SAMPLES-1:0][NCO_W-1:0] nco_sin;
-  logic [SLOTS-1:0][DAC_SAMPLES-1:0][NCO_W-1:0] nco_mix_cos_q;
-  logic [SLOTS-1:0][DAC_SAMPLES-1:0][NCO_W-1:0] nco_mix_sin_q;
   logic [SLOTS-1:0][DAC_SAMPLES-1:0][SAMPLE_W-1:0] env_mix_i;
   logic [SLOTS-1:0][DAC_SAMPLES-1:0][SAMPLE_W-1:0] env_mix_q;
   logic [SLOTS-1:0][DAC_SAMPLES-1:0] env_mix_valid;
@@ -48,7 +46,6 @@ module tmg_lane
   // slot activity of each word on its way to the port, index 0 one cycle after frame_word
   logic [ACTIVE_DEPTH-1:0][SLOTS-1:0] active_q;
   logic active_shift;
-  logic [SLOTS-1:0] active_nco_out;
   logic [SLOTS-1:0] active_port_next;
   logic [SLOTS-1:0] active_port;
 
@@ -184,26 +181,14 @@ module tmg_lane
 
   assign collision_at_port = collision_delay_q[WORD_LAT-1];
 
-  // the envelope path is one cycle longer than the nco path
-  assign active_nco_out = active_q[NCO_LAT-1];
-
-  always_ff @(posedge clk) begin
-    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      if (active_nco_out[slot]) begin
-        nco_mix_cos_q[slot] <= nco_cos[slot];
-        nco_mix_sin_q[slot] <= nco_sin[slot];
-      end
-    end
-  end
-
   tmg_mix u_mix (
       .clk            (clk),
       .rst_n          (rst_n),
       .env_mix_i_i    (env_mix_i),
       .env_mix_q_i    (env_mix_q),
       .env_mix_valid_i(env_mix_valid),
-      .nco_mix_cos_i  (nco_mix_cos_q),
-      .nco_mix_sin_i  (nco_mix_sin_q),
+      .nco_mix_cos_i  (nco_cos),
+      .nco_mix_sin_i  (nco_sin),
       .mix_lane_data_o(mix_lane_data)
   );
 

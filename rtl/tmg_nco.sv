@@ -25,12 +25,11 @@ module tmg_nco
   localparam int unsigned CORRECTION_SHIFT = 24;
   localparam int unsigned CORRECTION_PRODUCT_W = TABLE_W + 1 + DELTA_W;
   localparam int unsigned RAW_W = NCO_W + 1;
+  localparam int unsigned CORRECTION_W = CORRECTION_PRODUCT_W - CORRECTION_SHIFT;
   localparam int unsigned STEP_W = $clog2(DAC_SAMPLES);
 
   // slope of the first-order correction, 2 pi / 2048 in units of 2^-24
   localparam logic signed [SLOPE_W-1:0] SLOPE = SLOPE_W'(51472);
-  localparam logic signed [CORRECTION_PRODUCT_W-1:0] CORRECTION_ROUND =
-      CORRECTION_PRODUCT_W'(1) <<< (CORRECTION_SHIFT - 1);
   localparam logic signed [RAW_W-1:0] NCO_MAX = RAW_W'((1 << (NCO_W - 1)) - 1);
 
   typedef struct packed {
@@ -62,6 +61,7 @@ module tmg_nco
   logic active_q1;
   logic active_q2;
   logic active_q3;
+  logic active_q4;
 
   logic [PHASES-1:0][ANGLE_W-1:0] nco_angle_q1;
   logic [PHASES-1:0][QUADRANT_W-1:0] nco_quadrant_q2;
@@ -69,8 +69,15 @@ module tmg_nco
   logic [PHASES-1:0][TABLE_W-1:0] nco_table_cos_q2;
   logic [PHASES-1:0][DELTA_W-1:0] nco_fine_q2;
   logic [PHASES-1:0][QUADRANT_W-1:0] nco_quadrant_q3;
-  logic [PHASES-1:0][RAW_W-1:0] nco_sin_raw_q3;
-  logic [PHASES-1:0][RAW_W-1:0] nco_cos_raw_q3;
+  logic [PHASES-1:0][TABLE_W-1:0] nco_table_sin_q3;
+  logic [PHASES-1:0][TABLE_W-1:0] nco_table_cos_q3;
+  logic [PHASES-1:0][CORRECTION_W-1:0] nco_sin_correction_q3;
+  logic [PHASES-1:0][CORRECTION_W-1:0] nco_cos_correction_q3;
+  logic [PHASES-1:0] nco_sin_round_q3;
+  logic [PHASES-1:0] nco_cos_round_q3;
+  logic [PHASES-1:0][QUADRANT_W-1:0] nco_quadrant_q4;
+  logic [PHASES-1:0][RAW_W-1:0] nco_sin_raw_q4;
+  logic [PHASES-1:0][RAW_W-1:0] nco_cos_raw_q4;
 
   // segment of each sample
   always_comb begin
@@ -109,14 +116,17 @@ module tmg_nco
       active_q1 <= 1'b0;
       active_q2 <= 1'b0;
       active_q3 <= 1'b0;
+      active_q4 <= 1'b0;
     end else if (host_seq_abort_i) begin
       active_q1 <= 1'b0;
       active_q2 <= 1'b0;
       active_q3 <= 1'b0;
+      active_q4 <= 1'b0;
     end else begin
       active_q1 <= frame_nco_word_i.active;
       active_q2 <= active_q1;
       active_q3 <= active_q2;
+      active_q4 <= active_q3;
     end
   end
 
@@ -171,24 +181,42 @@ module tmg_nco
         CORRECTION_PRODUCT_W'(signed'(nco_fine_q2[sample]));
     assign nco_cos_product = CORRECTION_PRODUCT_W'(signed'({1'b0, nco_table_sin_q2[sample]})) *
         CORRECTION_PRODUCT_W'(signed'(nco_fine_q2[sample]));
-    assign nco_sin_correction = RAW_W'((nco_sin_product + CORRECTION_ROUND) >>> CORRECTION_SHIFT);
-    assign nco_cos_correction = RAW_W'((nco_cos_product + CORRECTION_ROUND) >>> CORRECTION_SHIFT);
 
+    // the rounding constant is not added here. bit 23 of the product is kept instead and enters
+    // the table add of stage 4 as its carry, so that this stage holds the multiply alone.
     always_ff @(posedge clk) begin
       if (active_q2) begin
         nco_quadrant_q3[sample] <= nco_quadrant_q2[sample];
-        nco_sin_raw_q3[sample] <= unsigned'(RAW_W'(signed'({1'b0, nco_table_sin_q2[sample]})) + nco_sin_correction);
-        nco_cos_raw_q3[sample] <= unsigned'(RAW_W'(signed'({1'b0, nco_table_cos_q2[sample]})) - nco_cos_correction);
+        nco_table_sin_q3[sample] <= nco_table_sin_q2[sample];
+        nco_table_cos_q3[sample] <= nco_table_cos_q2[sample];
+        nco_sin_correction_q3[sample] <= nco_sin_product[CORRECTION_PRODUCT_W-1:CORRECTION_SHIFT];
+        nco_cos_correction_q3[sample] <= nco_cos_product[CORRECTION_PRODUCT_W-1:CORRECTION_SHIFT];
+        nco_sin_round_q3[sample] <= nco_sin_product[CORRECTION_SHIFT-1];
+        nco_cos_round_q3[sample] <= nco_cos_product[CORRECTION_SHIFT-1];
       end
     end
 
-    // stage 4: clamp and quadrant
-    assign nco_cos_clamped = clamp_nco(signed'(nco_cos_raw_q3[sample]));
-    assign nco_sin_clamped = clamp_nco(signed'(nco_sin_raw_q3[sample]));
+    // stage 4: table add
+    assign nco_sin_correction = RAW_W'(signed'(nco_sin_correction_q3[sample]));
+    assign nco_cos_correction = RAW_W'(signed'(nco_cos_correction_q3[sample]));
 
     always_ff @(posedge clk) begin
       if (active_q3) begin
-        unique case (nco_quadrant_q3[sample])
+        nco_quadrant_q4[sample] <= nco_quadrant_q3[sample];
+        nco_sin_raw_q4[sample] <= unsigned'(RAW_W'(signed'({1'b0, nco_table_sin_q3[sample]})) +
+            nco_sin_correction + RAW_W'(nco_sin_round_q3[sample]));
+        nco_cos_raw_q4[sample] <= unsigned'(RAW_W'(signed'({1'b0, nco_table_cos_q3[sample]})) +
+            ~nco_cos_correction + RAW_W'(!nco_cos_round_q3[sample]));
+      end
+    end
+
+    // stage 5: clamp and quadrant
+    assign nco_cos_clamped = clamp_nco(signed'(nco_cos_raw_q4[sample]));
+    assign nco_sin_clamped = clamp_nco(signed'(nco_sin_raw_q4[sample]));
+
+    always_ff @(posedge clk) begin
+      if (active_q4) begin
+        unique case (nco_quadrant_q4[sample])
           2'd0: begin
             nco_cos_o[sample] <= NCO_W'(unsigned'(nco_cos_clamped));
             nco_sin_o[sample] <= NCO_W'(unsigned'(nco_sin_clamped));

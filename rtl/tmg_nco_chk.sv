@@ -8,13 +8,13 @@ module tmg_nco_chk
     input slot_word_t                         frame_nco_word_i,
     input logic       [PHASES-1:0][NCO_W-1:0] nco_cos_o,
     input logic       [PHASES-1:0][NCO_W-1:0] nco_sin_o,
-    input logic                               active_q3
+    input logic                               active_q4
 );
 
   localparam logic [NCO_W-1:0] NCO_MIN = {1'b1, {(NCO_W - 1) {1'b0}}};
 
   // idle pipeline holds its outputs
-  assert property (@(posedge clk) disable iff (!rst_n) !active_q3 |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) !active_q4 |=> $stable(
       nco_cos_o
   ) && $stable(
       nco_sin_o
@@ -29,7 +29,7 @@ module tmg_nco_chk
   // outputs stay inside the clamp
   for (genvar sample = 0; sample < PHASES; sample ++) begin : g_sample
     assert property (@(posedge clk) disable iff (!rst_n)
-        active_q3 |=> nco_cos_o[sample] != NCO_MIN && nco_sin_o[sample] != NCO_MIN);
+        active_q4 |=> nco_cos_o[sample] != NCO_MIN && nco_sin_o[sample] != NCO_MIN);
   end
 
 endmodule
@@ -42,5 +42,5 @@ bind tmg_nco tmg_nco_chk #(
     .frame_nco_word_i(frame_nco_word_i),
     .nco_cos_o       (nco_cos_o),
     .nco_sin_o       (nco_sin_o),
-    .active_q3       (active_q3)
+    .active_q4       (active_q4)
 );

@@ -406,7 +406,7 @@ package tmg_pkg;
   localparam int unsigned LANE_CMD_LEAD = 8;
   localparam int unsigned ENV_PREFETCH_LEAD = 10;
   localparam int unsigned INSERT_DELAY = 2;
-  localparam int unsigned NCO_LAT = 4;
+  localparam int unsigned NCO_LAT = 5;
   localparam int unsigned ENV_LAT = 5;
   localparam int unsigned MIX_LAT = 2;
 

@@ -2,7 +2,6 @@ module tb;
   import tmg_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 100000;
-  localparam int unsigned NCO_LAT = 4;
   localparam int unsigned WORDS = 20000;
   localparam int unsigned OUT_PHASES = DAC_SAMPLES;
   localparam int unsigned RO_PHASES = ADC_SAMPLES;
