@@ -66,6 +66,8 @@ module tmg_lane
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lane_timebase_q <= '0;
+    end else if (host_tb_load_i) begin
+      lane_timebase_q <= host_tb_value_i;
     end else begin
       lane_timebase_q <= host_timebase_i + TIME_W'(DAC_SAMPLES);
     end

@@ -21,12 +21,8 @@ module tmg_lane_chk
 
   localparam int unsigned PORT_STAGE = ACTIVE_DEPTH - 1;
 
-  // own timebase copy follows timebase_o while it counts
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n
-  ) && host_timebase_i == $past(
-      host_timebase_i
-  ) + TIME_W'(DAC_SAMPLES) |-> lane_timebase_q == host_timebase_i);
+  // own timebase copy equals timebase_o, loads included
+  assert property (@(posedge clk) disable iff (!rst_n) lane_timebase_q == host_timebase_i);
 
   // one credit back for every released entry
   for (genvar k = 0; k < TQ_RELEASE; k++) begin : g_free
