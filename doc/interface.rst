@@ -572,6 +572,43 @@ slots are idle in all eight samples, so the DAC never receives a pulse from
 its middle. While muted the lane keeps processing its queue, so frames,
 slots and banks stay in step.
 
+Clock gating
+------------
+
+The large data register groups of an output lane take their clock through a
+clock gate, and the gate passes a clock edge only in a cycle in which some
+register of its group can load. Each enable is a register, or an OR of a few
+registers, of the same clock, so it adds nothing to the clock period, and no
+pipeline changes its latency. The queue, the frame unit, the envelope read
+and bank control, the valid bits of every pipeline, the faults, the mute and
+the output register stay on the free clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 40 35
+
+   * - gate
+     - registers
+     - clock runs
+   * - NCO, one per slot
+     - running phase and frequency, the five NCO stages
+     - in a cycle in which the slot's word is active, and while that word
+       is in the five stages
+   * - envelope, one per slot
+     - pulse parameters, stream ring, next-pulse row pair, sample select and
+       operand registers, the three interpolation stages
+     - in a cycle in which the slot's word is active or its pulse continues,
+       in the four cycles after such a cycle, and in a cycle in which a
+       waveform read of the slot returns
+   * - mixer
+     - products and the lane sum
+     - from the first cycle with a valid envelope sample through the second
+       cycle after the last
+
+An idle lane therefore clocks none of these groups. The NCO takes five cycles
+(``NCO_LAT``), the envelope five (``ENV_LAT``) and the mixer two
+(``MIX_LAT``).
+
 Readout lanes
 =============
 

@@ -83,31 +83,44 @@ module tmg_env
   logic [ SLOTS-1:0][DAC_SAMPLES-1:0][       SAMPLE_W-1:0] mix_q;
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
+    logic data_clk_en;
+    logic data_clk;
+
+    tmg_clk_gate u_data_clk_gate (
+        .clk    (clk),
+        .en     (data_clk_en),
+        .test_en(1'b0),
+        .gclk   (data_clk)
+    );
+
     tmg_env_slot u_slot (
-        .clk                  (clk),
-        .rst_n                (rst_n),
-        .host_seq_abort_i     (host_seq_abort_i),
-        .env_slot_word_i      (frame_env_word_i[slot]),
-        .env_slot_prefetch_i  (frame_env_prefetch_i[slot]),
-        .env_slot_turn_i      (turn_q == 1'(slot)),
-        .slot_env_read_o      (slot_read[slot]),
-        .slot_env_read_row_o  (slot_read_row[slot]),
-        .env_slot_return_i    (slot_return[slot]),
-        .env_slot_pair_i      (read_pair),
-        .slot_env_announced_o (slot_announced[slot]),
-        .slot_interp_valid_o  (interp_valid[slot]),
-        .slot_interp_new_o    (interp_new[slot]),
-        .slot_interp_base_i_o (interp_base_i[slot]),
-        .slot_interp_base_q_o (interp_base_q[slot]),
-        .slot_interp_diff_i_o (interp_diff_i[slot]),
-        .slot_interp_diff_q_o (interp_diff_q[slot]),
-        .slot_interp_weight_o (interp_weight[slot]),
-        .slot_interp_amp_old_o(interp_amp_old[slot]),
-        .slot_interp_amp_new_o(interp_amp_new[slot])
+        .clk                   (clk),
+        .data_clk              (data_clk),
+        .rst_n                 (rst_n),
+        .host_seq_abort_i      (host_seq_abort_i),
+        .slot_env_data_clk_en_o(data_clk_en),
+        .env_slot_word_i       (frame_env_word_i[slot]),
+        .env_slot_prefetch_i   (frame_env_prefetch_i[slot]),
+        .env_slot_turn_i       (turn_q == 1'(slot)),
+        .slot_env_read_o       (slot_read[slot]),
+        .slot_env_read_row_o   (slot_read_row[slot]),
+        .env_slot_return_i     (slot_return[slot]),
+        .env_slot_pair_i       (read_pair),
+        .slot_env_announced_o  (slot_announced[slot]),
+        .slot_interp_valid_o   (interp_valid[slot]),
+        .slot_interp_new_o     (interp_new[slot]),
+        .slot_interp_base_i_o  (interp_base_i[slot]),
+        .slot_interp_base_q_o  (interp_base_q[slot]),
+        .slot_interp_diff_i_o  (interp_diff_i[slot]),
+        .slot_interp_diff_q_o  (interp_diff_q[slot]),
+        .slot_interp_weight_o  (interp_weight[slot]),
+        .slot_interp_amp_old_o (interp_amp_old[slot]),
+        .slot_interp_amp_new_o (interp_amp_new[slot])
     );
 
     tmg_env_interp u_interp (
         .clk                  (clk),
+        .data_clk             (data_clk),
         .rst_n                (rst_n),
         .host_seq_abort_i     (host_seq_abort_i),
         .slot_interp_valid_i  (interp_valid[slot]),

@@ -111,6 +111,9 @@ module tmg_env_chk
     a_start_spacing :
     assert property (start |->
         (32'(words_q) * DAC_SAMPLES + 32'(start_offset) >= SLOT_SPACING + 32'(last_offset_q)));
+    // the slot's data clock runs in active words, which must hold every start
+    a_start_active :
+    assert property (start |-> frame_env_word_i[slot].active);
     a_read_turn :
     assert property (slot_read[slot] |-> turn_q == 1'(slot));
 

@@ -2,6 +2,7 @@ module tmg_env_interp
   import tmg_pkg::*;
 (
     input logic clk,
+    input logic data_clk,
     input logic rst_n,
     input logic host_seq_abort_i,
 
@@ -79,7 +80,7 @@ module tmg_env_interp
         {1'b0, slot_interp_weight_i[j]}
     ) + base_q;
 
-    always_ff @(posedge clk) begin
+    always_ff @(posedge data_clk) begin
       if (slot_interp_valid_i[j]) begin
         s3_point_i_q <= product_i[FRAC_W+:SAMPLE_W];
         s3_point_q_q <= product_q[FRAC_W+:SAMPLE_W];
@@ -91,7 +92,7 @@ module tmg_env_interp
     assign scaled_i = s3_point_i_q * s3_amp_q + HALF_LSB;
     assign scaled_q = s3_point_q_q * s3_amp_q + HALF_LSB;
 
-    always_ff @(posedge clk) begin
+    always_ff @(posedge data_clk) begin
       if (s3_valid_q[j]) begin
         s4_scaled_i_q <= scaled_i[SCALED_W-1:FRAC_W];
         s4_scaled_q_q <= scaled_q[SCALED_W-1:FRAC_W];
@@ -99,7 +100,7 @@ module tmg_env_interp
     end
 
     // saturate
-    always_ff @(posedge clk) begin
+    always_ff @(posedge data_clk) begin
       if (s4_valid_q[j]) begin
         interp_mix_i_o[j] <= (s4_scaled_i_q > SAMPLE_MAX) ? SAMPLE_MAX[SAMPLE_W-1:0] :
             (s4_scaled_i_q < SAMPLE_MIN) ? SAMPLE_MIN[SAMPLE_W-1:0] : s4_scaled_i_q[SAMPLE_W-1:0];

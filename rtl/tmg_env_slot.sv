@@ -3,9 +3,11 @@ module tmg_env_slot
 #(
     localparam int unsigned PAIR_W = 2 * ENV_ROW_BITS
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic host_seq_abort_i,
+    input  logic clk,
+    input  logic data_clk,
+    input  logic rst_n,
+    input  logic host_seq_abort_i,
+    output logic slot_env_data_clk_en_o,
 
     // activity, phase and frequency are used elsewhere
     /* verilator lint_off UNUSEDSIGNAL */
@@ -44,6 +46,7 @@ module tmg_env_slot
   localparam int unsigned RING_COUNT_W = 2;
   localparam int unsigned FETCH_N_W = PULSE_LEN_W + 2;
   localparam int unsigned ROWS_PER_READ = 2;
+  localparam int unsigned DATA_TRAIL = 4;
   localparam logic [RING_IDX_W-1:0] RING_LAST = RING_IDX_W'(RING_ENTRIES - 1);
   localparam logic [RING_COUNT_W-1:0] RING_FULL = RING_COUNT_W'(RING_ENTRIES);
   localparam logic [PAIR_OFFSET_W-1:0] PAIR_POINTS_OFFSET = PAIR_OFFSET_W'(PAIR_POINTS);
@@ -331,7 +334,7 @@ module tmg_env_slot
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge data_clk) begin
     if (start) begin
       recip_q <= start_recip;
       amp_q <= start_change.amp;
@@ -369,6 +372,24 @@ module tmg_env_slot
     end
   end
 
+  // data registers take the clock while the slot plays, for the four cycles after, and when a
+  // read returns. Every data register loads only under one of these, because a sample is valid
+  // only in a word that is active or continues a pulse.
+  logic                  data_run;
+  logic [DATA_TRAIL-1:0] data_run_q;
+
+  assign data_run = env_slot_word_i.active || busy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_run_q <= '0;
+    end else begin
+      data_run_q <= {data_run_q[DATA_TRAIL-2:0], data_run};
+    end
+  end
+
+  assign slot_env_data_clk_en_o = data_run || (data_run_q != '0) || env_slot_return_i;
+
   // stage 2 controls
   logic [    DAC_SAMPLES-1:0]                    s2_valid_q;
   logic [    DAC_SAMPLES-1:0]                    s2_new_q;
@@ -399,7 +420,7 @@ module tmg_env_slot
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge data_clk) begin
     if (s2_enable) begin
       s2_new_q <= sample_new;
       s2_point_q <= sample_point;
@@ -419,7 +440,7 @@ module tmg_env_slot
   assign stream_return = env_slot_return_i && !flight_next_q && (flight_gen_q == gen_q);
 
   for (genvar entry = 0; entry < RING_ENTRIES; entry++) begin : g_ring
-    always_ff @(posedge clk) begin
+    always_ff @(posedge data_clk) begin
       if (s2_start_q && (entry == 0)) begin
         ring_q[entry] <= next_pair_q;
       end else if (stream_return && (flight_entry_q == RING_IDX_W'(entry))) begin
@@ -428,7 +449,7 @@ module tmg_env_slot
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge data_clk) begin
     if (env_slot_return_i && flight_next_q) begin
       next_pair_q <= env_slot_pair_i;
     end
@@ -502,7 +523,7 @@ module tmg_env_slot
     assign b_i = point_b[j][SAMPLE_W-1:0];
     assign b_q = point_b[j][POINT_W-1:SAMPLE_W];
 
-    always_ff @(posedge clk) begin
+    always_ff @(posedge data_clk) begin
       if (s2_valid_q[j]) begin
         slot_interp_new_o[j] <= s2_new_q[j];
         slot_interp_base_i_o[j] <= a_i;
@@ -514,7 +535,7 @@ module tmg_env_slot
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge data_clk) begin
     if (|s2_valid_q) begin
       slot_interp_amp_old_o <= s2_amp_old_q;
       slot_interp_amp_new_o <= s2_amp_new_q;

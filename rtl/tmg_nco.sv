@@ -79,6 +79,20 @@ module tmg_nco
   logic [PHASES-1:0][RAW_W-1:0] nco_sin_raw_q4;
   logic [PHASES-1:0][RAW_W-1:0] nco_cos_raw_q4;
 
+  // data registers take the clock only while a word is in the pipeline
+  logic data_clk_enable;
+  logic data_clk;
+
+  assign data_clk_enable = frame_nco_word_i.active || active_q1 || active_q2 || active_q3 ||
+      active_q4;
+
+  tmg_clk_gate u_data_clk_gate (
+      .clk    (clk),
+      .en     (data_clk_enable),
+      .test_en(1'b0),
+      .gclk   (data_clk)
+  );
+
   // segment of each sample
   always_comb begin
     nco_word_last = nco_run_state_q;
@@ -103,7 +117,7 @@ module tmg_nco
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge data_clk) begin
     if (frame_nco_word_i.active) begin
       nco_run_state_q.phase <= nco_word_last.phase + (nco_word_last.freq << WORD_SHIFT);
       nco_run_state_q.freq  <= nco_word_last.freq;
@@ -147,7 +161,7 @@ module tmg_nco
         nco_sample_segment[sample].freq, STRIDE * sample
     )) >> ANGLE_LSB);
 
-    always_ff @(posedge clk) begin
+    always_ff @(posedge data_clk) begin
       if (frame_nco_word_i.active) begin
         nco_angle_q1[sample] <= nco_angle;
       end
@@ -167,7 +181,7 @@ module tmg_nco
         .nco_table_value_o(nco_table_cos)
     );
 
-    always_ff @(posedge clk) begin
+    always_ff @(posedge data_clk) begin
       if (active_q1) begin
         nco_quadrant_q2[sample] <= nco_angle_q1[sample][ANGLE_W-1-:QUADRANT_W];
         nco_table_sin_q2[sample] <= nco_table_sin;
@@ -184,7 +198,7 @@ module tmg_nco
 
     // the rounding constant is not added here. bit 23 of the product is kept instead and enters
     // the table add of stage 4 as its carry, so that this stage holds the multiply alone.
-    always_ff @(posedge clk) begin
+    always_ff @(posedge data_clk) begin
       if (active_q2) begin
         nco_quadrant_q3[sample] <= nco_quadrant_q2[sample];
         nco_table_sin_q3[sample] <= nco_table_sin_q2[sample];
@@ -200,7 +214,7 @@ module tmg_nco
     assign nco_sin_correction = RAW_W'(signed'(nco_sin_correction_q3[sample]));
     assign nco_cos_correction = RAW_W'(signed'(nco_cos_correction_q3[sample]));
 
-    always_ff @(posedge clk) begin
+    always_ff @(posedge data_clk) begin
       if (active_q3) begin
         nco_quadrant_q4[sample] <= nco_quadrant_q3[sample];
         nco_sin_raw_q4[sample] <= unsigned'(RAW_W'(signed'({1'b0, nco_table_sin_q3[sample]})) +
@@ -214,7 +228,7 @@ module tmg_nco
     assign nco_cos_clamped = clamp_nco(signed'(nco_cos_raw_q4[sample]));
     assign nco_sin_clamped = clamp_nco(signed'(nco_sin_raw_q4[sample]));
 
-    always_ff @(posedge clk) begin
+    always_ff @(posedge data_clk) begin
       if (active_q4) begin
         unique case (nco_quadrant_q4[sample])
           2'd0: begin
