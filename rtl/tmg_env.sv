@@ -83,22 +83,22 @@ module tmg_env
   logic [ SLOTS-1:0][DAC_SAMPLES-1:0][       SAMPLE_W-1:0] mix_q;
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
-    logic data_clk_en;
-    logic data_clk;
+    logic env_clk_en;
+    logic env_clk;
 
-    tmg_clk_gate u_data_clk_gate (
+    tmg_clk_gate u_gate_env (
         .clk    (clk),
-        .en     (data_clk_en),
+        .en     (env_clk_en),
         .test_en(1'b0),
-        .gclk   (data_clk)
+        .gclk   (env_clk)
     );
 
     tmg_env_slot u_slot (
         .clk                   (clk),
-        .data_clk              (data_clk),
+        .data_clk              (env_clk),
         .rst_n                 (rst_n),
         .host_seq_abort_i      (host_seq_abort_i),
-        .slot_env_data_clk_en_o(data_clk_en),
+        .slot_env_data_clk_en_o(env_clk_en),
         .env_slot_word_i       (frame_env_word_i[slot]),
         .env_slot_prefetch_i   (frame_env_prefetch_i[slot]),
         .env_slot_turn_i       (turn_q == 1'(slot)),
@@ -120,7 +120,7 @@ module tmg_env
 
     tmg_env_interp u_interp (
         .clk                  (clk),
-        .data_clk             (data_clk),
+        .data_clk             (env_clk),
         .rst_n                (rst_n),
         .host_seq_abort_i     (host_seq_abort_i),
         .slot_interp_valid_i  (interp_valid[slot]),

@@ -117,12 +117,31 @@ module tmg_lane
       .frame_collision_o    (frame_collision)
   );
 
+  // each nco clocks its data while its slot's word is active and for the stages after it
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_nco
+    logic nco_clk_en;
+    logic nco_clk;
+
+    always_comb begin
+      nco_clk_en = frame_word[slot].active;
+      for (int unsigned stage = 0; stage < NCO_LAT - 1; stage++) begin
+        nco_clk_en = nco_clk_en || active_q[stage][slot];
+      end
+    end
+
+    tmg_clk_gate u_gate_nco (
+        .clk    (clk),
+        .en     (nco_clk_en),
+        .test_en(1'b0),
+        .gclk   (nco_clk)
+    );
+
     tmg_nco #(
         .PHASES(DAC_SAMPLES),
         .STRIDE(1)
     ) u_nco (
         .clk             (clk),
+        .data_clk        (nco_clk),
         .rst_n           (rst_n),
         .host_seq_abort_i(host_seq_abort_i),
         .frame_nco_word_i(frame_word[slot]),

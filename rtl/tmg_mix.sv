@@ -22,17 +22,17 @@ module tmg_mix
   logic [SLOTS-1:0][DAC_SAMPLES-1:0] mix_valid_q1;
   logic [SLOTS-1:0][DAC_SAMPLES-1:0][TERM_W-1:0] mix_term_q1;
   logic mix_busy_q2;
-  logic data_clk_enable;
-  logic data_clk;
+  logic mix_clk_en;
+  logic mix_clk;
 
   // data registers take the clock from the first valid sample through two cycles after the last
-  assign data_clk_enable = (env_mix_valid_i != '0) || (mix_valid_q1 != '0) || mix_busy_q2;
+  assign mix_clk_en = (env_mix_valid_i != '0) || (mix_valid_q1 != '0) || mix_busy_q2;
 
-  tmg_clk_gate u_data_clk_gate (
+  tmg_clk_gate u_gate_mix (
       .clk    (clk),
-      .en     (data_clk_enable),
+      .en     (mix_clk_en),
       .test_en(1'b0),
-      .gclk   (data_clk)
+      .gclk   (mix_clk)
   );
 
   // stage 1: real part per sample, held while the sample is silent
@@ -44,7 +44,7 @@ module tmg_mix
           TERM_W'(signed'(env_mix_i_i[slot][sample])) * TERM_W'(signed'(nco_mix_cos_i[slot][sample])) -
           TERM_W'(signed'(env_mix_q_i[slot][sample])) * TERM_W'(signed'(nco_mix_sin_i[slot][sample]));
 
-      always_ff @(posedge data_clk) begin
+      always_ff @(posedge mix_clk) begin
         if (env_mix_valid_i[slot][sample]) begin
           mix_term_q1[slot][sample] <= unsigned'(mix_term);
         end
@@ -85,7 +85,7 @@ module tmg_mix
       if (!mix_any) mix_sample = '0;
     end
 
-    always_ff @(posedge data_clk) begin
+    always_ff @(posedge mix_clk) begin
       if (|mix_valid_q1 || mix_busy_q2) begin
         mix_lane_data_o[sample*SAMPLE_W+:SAMPLE_W] <= mix_sample;
       end

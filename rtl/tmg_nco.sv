@@ -5,6 +5,7 @@ module tmg_nco
     parameter int unsigned STRIDE = 1
 ) (
     input  logic                               clk,
+    input  logic                               data_clk,
     input  logic                               rst_n,
     input  logic                               host_seq_abort_i,
     input  slot_word_t                         frame_nco_word_i,
@@ -78,20 +79,6 @@ module tmg_nco
   logic [PHASES-1:0][QUADRANT_W-1:0] nco_quadrant_q4;
   logic [PHASES-1:0][RAW_W-1:0] nco_sin_raw_q4;
   logic [PHASES-1:0][RAW_W-1:0] nco_cos_raw_q4;
-
-  // data registers take the clock only while a word is in the pipeline
-  logic data_clk_enable;
-  logic data_clk;
-
-  assign data_clk_enable = frame_nco_word_i.active || active_q1 || active_q2 || active_q3 ||
-      active_q4;
-
-  tmg_clk_gate u_data_clk_gate (
-      .clk    (clk),
-      .en     (data_clk_enable),
-      .test_en(1'b0),
-      .gclk   (data_clk)
-  );
 
   // segment of each sample
   always_comb begin

@@ -24,11 +24,27 @@ module tb;
   logic [RO_PHASES-1:0][NCO_W-1:0] ro_cos;
   logic [RO_PHASES-1:0][NCO_W-1:0] ro_sin;
 
+  // data clock gated as in the lane, while a word is active or in the pipeline
+  logic [NCO_LAT-2:0] active_history;
+  logic data_clk;
+
+  always @(posedge clk) begin
+    active_history <= rst_n ? {active_history[NCO_LAT-3:0], word.active} : '0;
+  end
+
+  tmg_clk_gate u_gate_nco (
+      .clk    (clk),
+      .en     (word.active || (active_history != '0)),
+      .test_en(1'b0),
+      .gclk   (data_clk)
+  );
+
   tmg_nco #(
       .PHASES(OUT_PHASES),
       .STRIDE(1)
   ) u_out (
       .clk             (clk),
+      .data_clk        (data_clk),
       .rst_n           (rst_n),
       .host_seq_abort_i(1'b0),
       .frame_nco_word_i(word),
@@ -41,6 +57,7 @@ module tb;
       .STRIDE(RO_STRIDE)
   ) u_ro (
       .clk             (clk),
+      .data_clk        (data_clk),
       .rst_n           (rst_n),
       .host_seq_abort_i(1'b0),
       .frame_nco_word_i(word),
