@@ -112,6 +112,13 @@ module tmg_env_slot
 
   assign start_first_samples = WORD_SAMPLES - PULSE_LEN_W'(start_change.offset);
 
+  // a cut drops the running pulse and the announced start before the word is used
+  logic cut;
+  logic running;
+
+  assign cut = env_slot_word_i.cut;
+  assign running = busy_q && !cut;
+
   tmg_env_recip u_recip (
       .interp_m1_i(start_change.interp_m1),
       .recip_o    (start_recip)
@@ -191,7 +198,7 @@ module tmg_env_slot
         if (is_new) begin
           sample_valid[j] = PULSE_LEN_W'(j - int'(start_change.offset)) < start_change.length;
         end else begin
-          sample_valid[j] = busy_q && (PULSE_LEN_W'(j) < remain_q);
+          sample_valid[j] = running && (PULSE_LEN_W'(j) < remain_q);
         end
       end else begin
         end_point   = point;
@@ -245,7 +252,7 @@ module tmg_env_slot
   assign start_more = start_change.length >= PULSE_LEN_W'(SECOND_PAIR_SLOPE * start_change.interp_m1)
       + PULSE_LEN_W'(SECOND_PAIR_SLOPE + 2);
   assign stream_more = start ? start_more : (fetch_need_q <= fetch_limit_q);
-  assign stream_ok = (start || busy_q) && stream_more && (stream_count != RING_FULL);
+  assign stream_ok = (start || running) && stream_more && (stream_count != RING_FULL);
   assign stream_urgent = stream_ok && (stream_count < RING_COUNT_W'(2));
   always_comb begin
     unique case (stream_count)
@@ -264,7 +271,7 @@ module tmg_env_slot
         read_stream = 1'b1;
       end else if (env_slot_prefetch_i.valid) begin
         read_next_in = 1'b1;
-      end else if (next_state_q == NEXT_WAIT) begin
+      end else if (next_state_q == NEXT_WAIT && !cut) begin
         read_next_wait = 1'b1;
       end else if (stream_ok) begin
         read_stream = 1'b1;
@@ -281,8 +288,8 @@ module tmg_env_slot
   logic ring_pop;
   logic pulse_ends;
 
-  assign pulse_ends = busy_q && !(remain_q > WORD_SAMPLES);
-  assign ring_pop   = !start && busy_q && !pulse_ends && (end_point >= PAIR_POINTS_OFFSET);
+  assign pulse_ends = running && !(remain_q > WORD_SAMPLES);
+  assign ring_pop   = !start && running && !pulse_ends && (end_point >= PAIR_POINTS_OFFSET);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -299,6 +306,10 @@ module tmg_env_slot
       point_q <= end_point;
       residue_q <= end_residue;
       gen_q <= !gen_q;
+    end else if (cut) begin
+      // reads still in flight for the dropped pulse return to an old generation
+      busy_q <= 1'b0;
+      gen_q  <= !gen_q;
     end else if (busy_q) begin
       if (pulse_ends) begin
         busy_q <= 1'b0;
@@ -322,7 +333,7 @@ module tmg_env_slot
       ring_count_q <= '0;
     end else begin
       ring_head_q <= ring_pop ? ring_inc(stream_head) : stream_head;
-      if (pulse_ends && !start) begin
+      if ((pulse_ends || cut) && !start) begin
         ring_count_q <= '0;
       end else begin
         ring_count_q <= stream_count + RING_COUNT_W'(read_stream) - RING_COUNT_W'(ring_pop);
@@ -362,6 +373,8 @@ module tmg_env_slot
       if (env_slot_prefetch_i.valid) begin
         next_row_q   <= env_slot_prefetch_i.env_row;
         next_state_q <= read_next_in ? NEXT_FLIGHT : NEXT_WAIT;
+      end else if (cut) begin
+        next_state_q <= NEXT_EMPTY;
       end else if (read_next_wait) begin
         next_state_q <= NEXT_FLIGHT;
       end else if (start) begin

@@ -86,6 +86,7 @@ module tb;
   sel_event_t sel_events[$];
   notice_t lost_notices[$];
   longint abort_cycles[$];
+  longint cut_cycles[$];
   longint reset_cycle;
   int model_active;
   int model_sel;
@@ -307,6 +308,7 @@ module tb;
           changes.push_back(change);
         end
       end
+      foreach (cut_cycles[k]) if (cut_cycles[k] == c) word.cut = 1'b1;
       for (int k = 0; k < changes.size(); k++) word.change[k] = changes[k];
       if (changes.size() < 2) begin
         word.change[1].valid = 1'b0;
@@ -661,6 +663,46 @@ module tb;
     t = 8 * now;
     add_pulse(0, t + 8 * 2 + 5, 400, 60, 3, random_amp(), 2);
     add_pulse(1, t + 8 * 4, 120, 61, 0, random_amp(), 2);
+
+    // timebase load: the first word after it cuts the pulses playing and the starts announced
+    // in the two cycles before it, and new pulses start from the fourth word after it
+    now = all_idle_cycle() + 20;
+    t   = 8 * now;
+    add_pulse(0, t + 3, 900, 44, 0, random_amp(), 2);
+    add_pulse(1, t + 6, 700, 45, 5, random_amp(), 3);
+    begin
+      longint  cut_at;
+      notice_t notice;
+      cut_at = now + 37;
+      notice.cycle = cut_at - 2;
+      notice.slot  = 0;
+      notice.row   = 11;
+      lost_notices.push_back(notice);
+      notice.cycle = cut_at - 1;
+      notice.slot  = 1;
+      notice.row   = 12;
+      lost_notices.push_back(notice);
+      cut_cycles.push_back(cut_at);
+      truncate_at(cut_at);
+      now = cut_at + 4;
+    end
+    t = 8 * now;
+    add_pulse(0, t + 1, 300, 46, 2, random_amp(), 2);
+    add_pulse(1, t + 8 + 4, 200, 47, 0, random_amp(), 2);
+
+    // a load while only an announced start waits
+    now = all_idle_cycle() + 20;
+    begin
+      notice_t notice;
+      notice.cycle = now - 1;
+      notice.slot  = 1;
+      notice.row   = 13;
+      lost_notices.push_back(notice);
+      cut_cycles.push_back(now);
+    end
+    now = now + 4;
+    t   = 8 * now;
+    add_pulse(1, t + 7, 100, 48, 1, random_amp(), 2);
 
     // reset in mid-pulse with a swap pending, host access in the first cycle after it
     now = all_idle_cycle() + 20;
