@@ -16,6 +16,7 @@ module tmg_lane_chk
     input logic                                       collision_q,
     input logic                                       muted_q,
     input logic         [ACTIVE_DEPTH-1:0][SLOTS-1:0] active_q,
+    input slot_word_t   [       SLOTS-1:0]            frame_word,
     input logic         [  DAC_WORD_W-1:0]            lane_dac_data_o
 );
 
@@ -58,6 +59,10 @@ module tmg_lane_chk
 
   cover property (@(posedge clk) disable iff (!rst_n) $fell(muted_q));
 
+  // the word cut by a timebase load reaches the port as zero
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_word[0].cut |-> ##(ACTIVE_DEPTH) lane_dac_data_o == '0);
+
 endmodule
 
 bind tmg_lane tmg_lane_chk u_tmg_lane_chk (
@@ -74,5 +79,6 @@ bind tmg_lane tmg_lane_chk u_tmg_lane_chk (
     .collision_q            (collision_q),
     .muted_q                (muted_q),
     .active_q               (active_q),
+    .frame_word             (frame_word),
     .lane_dac_data_o        (lane_dac_data_o)
 );
