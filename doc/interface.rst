@@ -560,26 +560,14 @@ q    cos       sin
 3    sinq      -cosq
 ==== ========= =========
 
-Mute, faults and unmute
------------------------
-
-``LATE`` and ``COLLISION`` are sticky and mute the lane from the word of the
-offending entry. When that word has already reached the DAC by the time the
-fault is found, the lane mutes from the first word after the fault reaches
-the output stage. Writing one to a lane's fault bits clears them. The
-lane then unmutes at the first word in which no fault bit is set and both
-slots are idle in all eight samples, so the DAC never receives a pulse from
-its middle. While muted the lane keeps processing its queue, so frames,
-slots and banks stay in step.
-
 Clock gating
 ------------
 
 The large data register groups of an output lane take their clock through a
-clock gate, and the gate passes a clock edge only in a cycle in which some
-register of its group can load. Each enable is a register, or an OR of a few
-registers, of the same clock, so it adds nothing to the clock period, and no
-pipeline changes its latency. The queue, the frame unit, the envelope read
+clock gate. A gate passes the clock in the cycles listed below, which include
+every cycle in which a register of its group loads. Each enable is a
+register, or an OR of a few registers, of the same clock, so it adds nothing
+to the clock period, and no pipeline changes its latency. The queue, the frame unit, the envelope read
 and bank control, the valid bits of every pipeline, the faults, the mute and
 the output register stay on the free clock.
 
@@ -608,6 +596,18 @@ the output register stay on the free clock.
 An idle lane therefore clocks none of these groups. The NCO takes five cycles
 (``NCO_LAT``), the envelope five (``ENV_LAT``) and the mixer two
 (``MIX_LAT``).
+
+Mute, faults and unmute
+-----------------------
+
+``LATE`` and ``COLLISION`` are sticky and mute the lane from the word of the
+offending entry. When that word has already reached the DAC by the time the
+fault is found, the lane mutes from the first word after the fault reaches
+the output stage. Writing one to a lane's fault bits clears them. The
+lane then unmutes at the first word in which no fault bit is set and both
+slots are idle in all eight samples, so the DAC never receives a pulse from
+its middle. While muted the lane keeps processing its queue, so frames,
+slots and banks stay in step.
 
 Readout lanes
 =============
