@@ -46,6 +46,9 @@ module tmg_ro
   localparam int unsigned CTRL_STAGES = CMD_LEAD + RESULT_CYCLE;
   localparam int unsigned NCO_DELAY = CMD_LEAD - NCO_LAT + MIX_CYCLE;
   localparam int unsigned NCO_OUT_STAGE = NCO_LAT;
+  localparam int unsigned WORD_FIRST = NCO_OUT_STAGE;
+  localparam int unsigned WORD_LAST = CMD_LEAD + ACC_CYCLE;
+  localparam int unsigned RESULT_FIRST = CMD_LEAD + SHIFT_CYCLE;
   localparam logic [TIME_W-1:0] RESULT_AGE = TIME_W'((RESULT_CYCLE) << WORD_SHIFT);
   localparam int unsigned ACCEPT_WAIT_CYCLES = LOOKAHEAD_CYCLES - LANE_CMD_LEAD;
   localparam int unsigned ACCEPT_WAIT_W = $clog2(ACCEPT_WAIT_CYCLES + 1);
@@ -234,6 +237,36 @@ module tmg_ro
   assign ro_busy = acquire_released || (accept_wait_q != '0) || frame_ro_window.valid ||
       window_active_q || (|ctrl_valid);
 
+  // clock gate enables, one cycle ahead of the stages they cover
+  logic [TONES-1:0] word_gate_d;
+  logic [TONES-1:0] result_gate_d;
+  logic [TONES-1:0] word_gate_q;
+  logic [TONES-1:0] result_gate_q;
+  logic adc_gate_q;
+
+  always_comb begin
+    word_gate_d   = '0;
+    result_gate_d = '0;
+    for (int n = WORD_FIRST - 1; n < WORD_LAST; n++) begin
+      word_gate_d = word_gate_d | word_tones[n];
+    end
+    for (int n = RESULT_FIRST - 1; n < CTRL_STAGES; n++) begin
+      result_gate_d = result_gate_d | last_tones[n];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_gate_q   <= '0;
+      result_gate_q <= '0;
+      adc_gate_q    <= 1'b0;
+    end else begin
+      word_gate_q   <= word_gate_d;
+      result_gate_q <= result_gate_d;
+      adc_gate_q    <= ctrl[CMD_LEAD-1].valid;
+    end
+  end
+
   // weight memory, host beats are half rows
   logic host_start;
   logic host_access;
@@ -296,9 +329,17 @@ module tmg_ro
   assign ro_host_mem_o.rdata = host_read_q ? weight_rdata[host_half_q*WEIGHT_SLICE_W+:WEIGHT_SLICE_W] : '0;
 
   // adc capture
+  logic adc_clk;
   logic [ADC_SAMPLES-1:0][ADC_W-1:0] adc_q1;
 
-  always_ff @(posedge clk) begin
+  tmg_clk_gate u_gate_adc (
+      .clk    (clk),
+      .en     (adc_gate_q),
+      .test_en(1'b0),
+      .gclk   (adc_clk)
+  );
+
+  always_ff @(posedge adc_clk) begin
     if (ctrl[CMD_LEAD].valid) begin
       adc_q1 <= adc_ro_data_i;
     end
@@ -308,12 +349,28 @@ module tmg_ro
   logic [TONES-1:0] result_state;
   logic [TONES-1:0][RESULT_IQ_W-1:0] result_i;
   logic [TONES-1:0][RESULT_IQ_W-1:0] result_q;
+  logic [TONES-1:0] result_clk;
 
   for (genvar k = 0; k < TONES; k++) begin : g_tone
+    logic word_clk;
     logic [NCO_PHASES-1:0][NCO_W-1:0] nco_cos;
     logic [NCO_PHASES-1:0][NCO_W-1:0] nco_sin;
     logic [NCO_DELAY:0][NCO_PHASES-1:0][NCO_W-1:0] nco_cos_delay;
     logic [NCO_DELAY:0][NCO_PHASES-1:0][NCO_W-1:0] nco_sin_delay;
+
+    tmg_clk_gate u_gate_word (
+        .clk    (clk),
+        .en     (word_gate_q[k]),
+        .test_en(1'b0),
+        .gclk   (word_clk)
+    );
+
+    tmg_clk_gate u_gate_result (
+        .clk    (clk),
+        .en     (result_gate_q[k]),
+        .test_en(1'b0),
+        .gclk   (result_clk[k])
+    );
 
     tmg_nco #(
         .PHASES(NCO_PHASES),
@@ -327,12 +384,12 @@ module tmg_ro
         .nco_sin_o       (nco_sin)
     );
 
-    // the nco leads the adc word by four cycles
+    // nco output delayed to the adc word
     assign nco_cos_delay[0] = nco_cos;
     assign nco_sin_delay[0] = nco_sin;
 
     for (genvar d = 1; d <= NCO_DELAY; d++) begin : g_delay
-      always_ff @(posedge clk) begin
+      always_ff @(posedge word_clk) begin
         if (word_tones[NCO_OUT_STAGE+d-1][k]) begin
           nco_cos_delay[d] <= nco_cos_delay[d-1];
           nco_sin_delay[d] <= nco_sin_delay[d-1];
@@ -359,7 +416,8 @@ module tmg_ro
     end
 
     tmg_ro_tone u_tone (
-        .clk                  (clk),
+        .word_clk             (word_clk),
+        .result_clk           (result_clk[k]),
         .ro_tone_adc_i        (adc_q1),
         .ro_tone_cos_i        (nco_cos_delay[NCO_DELAY]),
         .ro_tone_sin_i        (nco_sin_delay[NCO_DELAY]),
@@ -409,7 +467,7 @@ module tmg_ro
       end
     end
 
-    always_ff @(posedge clk) begin
+    always_ff @(posedge result_clk[k]) begin
       if (result_load[k]) begin
         result_state_q[k]   <= result_state[k];
         result_no_wake_q[k] <= ctrl[CMD_LEAD+RESULT_CYCLE].no_wake;

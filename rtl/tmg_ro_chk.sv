@@ -2,13 +2,21 @@ module tmg_ro_chk
   import tmg_pkg::*;
 #(
     parameter int unsigned RESULT_CYCLES = 12,
-    parameter int unsigned CTRL_STAGES   = LANE_CMD_LEAD + RESULT_CYCLES - 1
+    parameter int unsigned CTRL_STAGES   = LANE_CMD_LEAD + RESULT_CYCLES - 1,
+    parameter int unsigned WORD_FIRST    = NCO_LAT,
+    parameter int unsigned WORD_LAST     = LANE_CMD_LEAD + 5,
+    parameter int unsigned RESULT_FIRST  = LANE_CMD_LEAD + 6
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
     input logic                                  host_seq_abort_i,
     input logic       [   TIME_W-1:0]            host_timebase_i,
+    input logic       [CTRL_STAGES:0][TONES-1:0] word_tones,
     input logic       [CTRL_STAGES:0][TONES-1:0] last_tones,
+    input logic       [CTRL_STAGES:0]            ctrl_valid,
+    input logic       [    TONES-1:0]            word_gate_q,
+    input logic       [    TONES-1:0]            result_gate_q,
+    input logic                                  adc_gate_q,
     input logic                                  window_notice,
     input logic                                  window_active_q,
     input logic                                  host_request,
@@ -48,6 +56,39 @@ module tmg_ro_chk
     end
   end
 
+  // every register behind a clock gate loads only while its gate is open
+  logic [TONES-1:0] word_busy;
+  logic [TONES-1:0] result_busy;
+
+  always_comb begin
+    word_busy   = '0;
+    result_busy = '0;
+    for (int n = WORD_FIRST; n <= WORD_LAST; n++) begin
+      word_busy = word_busy | word_tones[n];
+    end
+    for (int n = RESULT_FIRST; n <= CTRL_STAGES; n++) begin
+      result_busy = result_busy | last_tones[n];
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) (word_busy & ~word_gate_q) == '0)
+  else begin
+    $error("tone word stage active behind a closed clock gate");
+    failures++;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) (result_busy & ~result_gate_q) == '0)
+  else begin
+    $error("tone result stage active behind a closed clock gate");
+    failures++;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_valid[LANE_CMD_LEAD] |-> adc_gate_q)
+  else begin
+    $error("adc capture behind a closed clock gate");
+    failures++;
+  end
+
   // one window at a time
   assert property (@(posedge clk) disable iff (!rst_n) window_notice |-> !window_active_q)
   else begin
@@ -70,12 +111,21 @@ module tmg_ro_chk
 
 endmodule
 
-bind tmg_ro tmg_ro_chk u_ro_chk (
+bind tmg_ro tmg_ro_chk #(
+    .WORD_FIRST  (WORD_FIRST),
+    .WORD_LAST   (WORD_LAST),
+    .RESULT_FIRST(RESULT_FIRST)
+) u_ro_chk (
     .clk             (clk),
     .rst_n           (rst_n),
     .host_seq_abort_i(host_seq_abort_i),
     .host_timebase_i (host_timebase_i),
+    .word_tones      (word_tones),
     .last_tones      (last_tones),
+    .ctrl_valid      (ctrl_valid),
+    .word_gate_q     (word_gate_q),
+    .result_gate_q   (result_gate_q),
+    .adc_gate_q      (adc_gate_q),
     .window_notice   (frame_ro_window.valid),
     .window_active_q (window_active_q),
     .host_request    (host_ro_mem_i.valid),

@@ -1,7 +1,8 @@
 module tmg_ro_tone
   import tmg_pkg::*;
 (
-    input logic clk,
+    input logic word_clk,
+    input logic result_clk,
 
     input logic [ADC_SAMPLES-1:0][ADC_W-1:0] ro_tone_adc_i,
     input logic [ADC_SAMPLES-1:0][NCO_W-1:0] ro_tone_cos_i,
@@ -48,7 +49,7 @@ module tmg_ro_tone
   logic [ADC_SAMPLES-1:0][MIX_W-1:0] mix_cos_q2;
   logic [ADC_SAMPLES-1:0][MIX_W-1:0] mix_sin_q2;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge word_clk) begin
     if (ro_tone_mix_en_i) begin
       for (int j = 0; j < ADC_SAMPLES; j++) begin
         mix_cos_q2[j] <= $signed(ro_tone_adc_i[j]) * $signed(ro_tone_cos_i[j]);
@@ -72,7 +73,7 @@ module tmg_ro_tone
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge word_clk) begin
     if (ro_tone_demod_en_i) begin
       demod_i_q3 <= mix_cos_sum[DEMOD_SHIFT+:DEMOD_W];
       demod_q_q3 <= mix_sin_sum[DEMOD_SHIFT+:DEMOD_W];
@@ -85,7 +86,7 @@ module tmg_ro_tone
   logic signed [WEIGHTED_W-1:0] weighted_iq_q4;
   logic signed [WEIGHTED_W-1:0] weighted_qi_q4;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge word_clk) begin
     if (ro_tone_weight_en_i) begin
       weighted_ii_q4 <= demod_i_q3 * $signed(ro_tone_weight_i_i);
       weighted_qq_q4 <= demod_q_q3 * $signed(ro_tone_weight_q_i);
@@ -97,7 +98,7 @@ module tmg_ro_tone
   logic signed [TERM_W-1:0] term_i_q5;
   logic signed [TERM_W-1:0] term_q_q5;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge word_clk) begin
     if (ro_tone_term_en_i) begin
       term_i_q5 <= TERM_W'(weighted_ii_q4) - TERM_W'(weighted_qq_q4);
       term_q_q5 <= TERM_W'(weighted_iq_q4) + TERM_W'(weighted_qi_q4);
@@ -107,17 +108,18 @@ module tmg_ro_tone
   // integrate
   logic signed [ACC_W-1:0] acc_i_q6;
   logic signed [ACC_W-1:0] acc_q_q6;
-  logic signed [ACC_W-1:0] acc_i_base;
-  logic signed [ACC_W-1:0] acc_q_base;
+  logic signed [ACC_W-1:0] acc_i_sum;
+  logic signed [ACC_W-1:0] acc_q_sum;
 
-  // the first word clears the operand ahead of the add
-  assign acc_i_base = ro_tone_acc_first_i ? '0 : acc_i_q6;
-  assign acc_q_base = ro_tone_acc_first_i ? '0 : acc_q_q6;
+  // the first word of a window loads its term after the add rather than clearing the operand
+  // ahead of it, so that the late first flag only drives the final select
+  assign acc_i_sum = acc_i_q6 + ACC_W'(term_i_q5);
+  assign acc_q_sum = acc_q_q6 + ACC_W'(term_q_q5);
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge word_clk) begin
     if (ro_tone_acc_en_i) begin
-      acc_i_q6 <= acc_i_base + ACC_W'(term_i_q5);
-      acc_q_q6 <= acc_q_base + ACC_W'(term_q_q5);
+      acc_i_q6 <= ro_tone_acc_first_i ? ACC_W'(term_i_q5) : acc_i_sum;
+      acc_q_q6 <= ro_tone_acc_first_i ? ACC_W'(term_q_q5) : acc_q_sum;
     end
   end
 
@@ -125,7 +127,7 @@ module tmg_ro_tone
   logic signed [ACC_W-1:0] scaled_i_q7;
   logic signed [ACC_W-1:0] scaled_q_q7;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge result_clk) begin
     if (ro_tone_shift_en_i) begin
       scaled_i_q7 <= acc_i_q6 >>> ro_tone_shift_i;
       scaled_q_q7 <= acc_q_q6 >>> ro_tone_shift_i;
@@ -150,7 +152,7 @@ module tmg_ro_tone
   logic [REG_W-1:0] threshold_q8;
   logic [REG_W-1:0] threshold_q9;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge result_clk) begin
     if (ro_tone_sat_en_i) begin
       iq_i_q8 <= sat_iq(scaled_i_q7);
       iq_q_q8 <= sat_iq(scaled_q_q7);
@@ -168,7 +170,7 @@ module tmg_ro_tone
   logic [RESULT_IQ_W-1:0] iq_i_q9;
   logic [RESULT_IQ_W-1:0] iq_q_q9;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge result_clk) begin
     if (ro_tone_disc_mul_en_i) begin
       disc_i_hi_q9 <= $signed(coef_i_q8) * $signed(iq_i_q8[RESULT_IQ_W-1:HALF_W]);
       disc_i_lo_q9 <= $signed(coef_i_q8) * $signed({1'b0, iq_i_q8[HALF_W-1:0]});
@@ -185,7 +187,7 @@ module tmg_ro_tone
   logic [RESULT_IQ_W-1:0] iq_i_q10;
   logic [RESULT_IQ_W-1:0] iq_q_q10;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge result_clk) begin
     if (ro_tone_disc_sum_en_i) begin
       disc_hi_q10 <= DISC_SUM_W'(disc_i_hi_q9) + DISC_SUM_W'(disc_q_hi_q9) - DISC_SUM_W'($signed(
           threshold_q9
@@ -203,7 +205,7 @@ module tmg_ro_tone
 
   assign disc_total = (DISC_TOTAL_W'(disc_hi_q10) <<< HALF_W) + DISC_TOTAL_W'(disc_lo_q10);
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge result_clk) begin
     if (ro_tone_disc_cmp_en_i) begin
       state_q11 <= !disc_total[DISC_TOTAL_W-1];
       iq_i_q11  <= iq_i_q10;
