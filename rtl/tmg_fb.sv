@@ -37,8 +37,6 @@ module tmg_fb
 
   localparam int unsigned RECORDS = N_RO * TONES;
   localparam int unsigned SOURCES = WAKE_W;
-  localparam int unsigned ROUTE_CYCLES = 2;
-  localparam int unsigned TIMER_LEAD = ROUTE_CYCLES << WORD_SHIFT;
   localparam int unsigned LEVEL_W = $clog2(RESULT_FIFO_DEPTH + 1);
   localparam int unsigned PTR_W = $clog2(RESULT_FIFO_DEPTH);
   localparam int unsigned BANKS = RESULT_SOURCES;
@@ -47,12 +45,6 @@ module tmg_fb
   localparam int unsigned BANK_ROW_W = $clog2(BANK_ROWS);
   localparam int unsigned RANK_W = $clog2(RECORDS + 1);
   localparam int unsigned RECORD_PAD_W = 5;
-
-  function automatic logic time_later_eq(input logic [TIME_W-1:0] a, input logic [TIME_W-1:0] b);
-    logic [TIME_W-1:0] diff;
-    diff = a - b;
-    return !diff[TIME_W-1];
-  endfunction
 
   // result stage 1
   ro_result_t [RECORDS-1:0] result_q1;
@@ -104,7 +96,6 @@ module tmg_fb
   logic [TRIGGERS-1:0] trig_sync;
   logic [TRIGGERS-1:0] trig_prev_q;
   logic [TRIGGERS-1:0] trig_rise;
-  logic [TRIGGERS-1:0] trig_q1;
   logic [  TIME_W-1:0] trig_time_q1;
 
   tmg_sync2 #(
@@ -126,51 +117,50 @@ module tmg_fb
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      trig_q1 <= '0;
-    end else if ((|trig_rise) || (|trig_q1)) begin
-      trig_q1 <= host_seq_abort_i ? '0 : trig_rise;
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (|trig_rise) begin
       trig_time_q1 <= host_timebase_i;
     end
   end
 
-  // timers, compared two cycles ahead so the event reaches the thread at its word
-  logic [N_THR-1:0] timer_armed_q;
-  logic [N_THR-1:0][TIME_W-1:0] timer_time_q;
-  logic [N_THR-1:0] timer_fire;
+  // Timers. A timer is decided in the cycle before its event is counted, against the timebase
+  // of the next cycle: the load value when the load strobe is high, else the local copy plus one
+  // word, compared as the copy against the word of t less one word.
+  logic [TIME_W-1:0] timebase_q;
   logic [N_THR-1:0] timer_arm;
-  logic [N_THR-1:0] timer_q1;
-  logic [N_THR-1:0][TIME_W-1:0] timer_time_q1;
-  logic [TIME_W-1:0] timer_horizon_q;
+  logic [N_THR-1:0] timer_armed_q;
+  logic [N_THR-1:0] timer_new_q;
+  logic [N_THR-1:0] timer_ready_q;
+  logic [N_THR-1:0] timer_due;
+  logic [N_THR-1:0] timer_fire;
+  logic [N_THR-1:0][TIME_W-1:0] timer_time_q;
+  logic [N_THR-1:0][TIME_W-1:0] timer_word_q;
+  logic [N_THR-1:0][TIME_W-1:0] timer_lead_q;
 
-  // registered one word ahead, as the timebase advances one word a cycle
   always_ff @(posedge clk) begin
-    if ((|timer_armed_q) || (|timer_arm)) begin
-      timer_horizon_q <= host_timebase_i + TIME_W'(TIMER_LEAD + DAC_SAMPLES);
-    end
+    timebase_q <= host_tb_load_i ? host_tb_value_i : host_timebase_i + TIME_W'(DAC_SAMPLES);
   end
 
   for (genvar t = 0; t < N_THR; t++) begin : g_timer
     assign timer_arm[t] = exec_fb_timer_i.valid && (exec_fb_timer_i.thread == THREAD_W'(t));
-    assign timer_fire[t] = timer_armed_q[t] && !timer_arm[t] && time_later_eq(
-        timer_horizon_q, word_of(timer_time_q[t])
-    );
+    assign timer_due[t] = host_tb_load_i ? !time_before(host_tb_value_i, timer_word_q[t]) :
+        !time_before(timebase_q, timer_lead_q[t]);
+    assign timer_fire[t] = timer_ready_q[t] && !timer_arm[t] && timer_due[t];
 
+    // a new time is taken in the arm cycle and its compare words in the next one
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         timer_armed_q[t] <= 1'b0;
+        timer_new_q[t]   <= 1'b0;
+        timer_ready_q[t] <= 1'b0;
       end else if (host_seq_abort_i) begin
         timer_armed_q[t] <= 1'b0;
-      end else if (timer_arm[t]) begin
-        timer_armed_q[t] <= 1'b1;
-      end else if (timer_fire[t]) begin
-        timer_armed_q[t] <= 1'b0;
+        timer_new_q[t]   <= 1'b0;
+        timer_ready_q[t] <= 1'b0;
+      end else begin
+        timer_armed_q[t] <= timer_arm[t] || (timer_armed_q[t] && !timer_fire[t]);
+        timer_new_q[t]   <= timer_arm[t];
+        timer_ready_q[t] <= !timer_arm[t] && timer_armed_q[t] && !timer_fire[t];
       end
     end
 
@@ -180,17 +170,35 @@ module tmg_fb
       end
     end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        timer_q1[t] <= 1'b0;
-      end else if (timer_fire[t] || timer_q1[t]) begin
-        timer_q1[t] <= timer_fire[t] && !host_seq_abort_i;
+    always_ff @(posedge clk) begin
+      if (timer_new_q[t]) begin
+        timer_word_q[t] <= word_of(timer_time_q[t]);
+        timer_lead_q[t] <= word_of(timer_time_q[t]) - TIME_W'(DAC_SAMPLES);
+      end
+    end
+  end
+
+  // event time order, compared a cycle ahead of the selection
+  logic trig_after_result_q1;
+  logic [N_THR-1:0] timer_after_trig_q1;
+  logic [N_THR-1:0] timer_after_result_q1;
+
+  always_ff @(posedge clk) begin
+    if (|trig_rise && |result_valid_in) begin
+      trig_after_result_q1 <= !time_before(host_timebase_i, result_time_in);
+    end
+  end
+
+  for (genvar t = 0; t < N_THR; t++) begin : g_timer_order
+    always_ff @(posedge clk) begin
+      if (|trig_rise) begin
+        timer_after_trig_q1[t] <= !time_before(timer_time_q[t], host_timebase_i);
       end
     end
 
     always_ff @(posedge clk) begin
-      if (timer_fire[t]) begin
-        timer_time_q1[t] <= timer_time_q[t];
+      if (|result_valid_in) begin
+        timer_after_result_q1[t] <= !time_before(timer_time_q[t], result_time_in);
       end
     end
   end
@@ -198,6 +206,7 @@ module tmg_fb
   // wake matching
   logic [N_THR-1:0][SOURCES-1:0] event_hit_in;
   logic [N_THR-1:0][SOURCES-1:0] event_hit_q1;
+  logic [N_THR-1:0] timer_hit;
 
   always_comb begin
     for (int t = 0; t < N_THR; t++) begin
@@ -211,7 +220,7 @@ module tmg_fb
         event_hit_in[t][SRC_TRIGGER_BASE+i] = trig_rise[i] &&
             host_thread_cfg_i[t].wake_mask[SRC_TRIGGER_BASE+i];
       end
-      event_hit_in[t][SRC_TIMER] = timer_fire[t] && host_thread_cfg_i[t].wake_mask[SRC_TIMER];
+      timer_hit[t] = timer_fire[t] && host_thread_cfg_i[t].wake_mask[SRC_TIMER];
     end
   end
 
@@ -225,7 +234,7 @@ module tmg_fb
     end
   end
 
-  // event count and latest time per thread
+  // event count and latest time per thread; a timer joins here, a cycle after the other sources
   logic [N_THR-1:0][EVENT_COUNT_W-1:0] event_count;
   logic [N_THR-1:0][TIME_W-1:0] event_time;
   logic [N_THR-1:0] event_any;
@@ -236,27 +245,23 @@ module tmg_fb
     for (int t = 0; t < N_THR; t++) begin
       logic any_result;
       logic any_trigger;
+      logic first_trigger;
+      logic timer_later;
       logic [TIME_W-1:0] first_time;
-      event_count[t] = '0;
+      event_count[t] = EVENT_COUNT_W'(timer_hit[t]);
       for (int s = 0; s < SOURCES; s++) begin
         event_count[t] = event_count[t] + EVENT_COUNT_W'(event_hit_q1[t][s]);
       end
       any_result   = |event_hit_q1[t][RECORDS-1:0];
       any_trigger  = |event_hit_q1[t][SRC_TRIGGER_BASE+:TRIGGERS];
-      event_any[t] = |event_hit_q1[t];
+      event_any[t] = (|event_hit_q1[t]) || timer_hit[t];
 
-      if (any_result && any_trigger) begin
-        first_time = time_later_eq(trig_time_q1, result_time_q1) ? trig_time_q1 : result_time_q1;
-      end else if (any_trigger) begin
-        first_time = trig_time_q1;
-      end else begin
-        first_time = result_time_q1;
-      end
+      first_trigger = any_trigger && (!any_result || trig_after_result_q1);
+      first_time = first_trigger ? trig_time_q1 : result_time_q1;
+      timer_later = first_trigger ? timer_after_trig_q1[t] : timer_after_result_q1[t];
 
-      if (event_hit_q1[t][SRC_TIMER] && (any_result || any_trigger)) begin
-        event_time[t] = time_later_eq(timer_time_q1[t], first_time) ? timer_time_q1[t] : first_time;
-      end else if (event_hit_q1[t][SRC_TIMER]) begin
-        event_time[t] = timer_time_q1[t];
+      if (timer_hit[t] && (timer_later || !(any_result || any_trigger))) begin
+        event_time[t] = timer_time_q[t];
       end else begin
         event_time[t] = first_time;
       end

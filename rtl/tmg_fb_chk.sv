@@ -7,6 +7,10 @@ module tmg_fb_chk
     input logic                                                    clk,
     input logic                                                    rst_n,
     input logic                                                    host_seq_abort_i,
+    input logic       [                     TIME_W-1:0]            host_timebase_i,
+    input logic       [                     TIME_W-1:0]            timebase_q,
+    input logic       [                      N_THR-1:0]            timer_fire,
+    input logic       [                      N_THR-1:0][TIME_W-1:0] timer_time_q,
     input ro_result_t [                       N_RO-1:0][TONES-1:0] ro_fb_result_i,
     input tq_free_t   [             RESULT_SOURCES-1:0]            fb_sched_result_o,
     input logic       [                   RESULT_W-1:0]            m_axis_tdata,
@@ -73,6 +77,24 @@ module tmg_fb_chk
     end
   end
 
+  // the local timebase copy is the timebase of its own cycle
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> timebase_q == host_timebase_i)
+  else begin
+    $error("timebase copy differs from the timebase");
+    failures++;
+  end
+
+  // a timer is counted in a cycle whose timebase has reached its word, never earlier
+  for (genvar t = 0; t < N_THR; t++) begin : g_timer
+    assert property (@(posedge clk) disable iff (!rst_n) timer_fire[t] |=> !time_before(
+        host_timebase_i, word_of($past(timer_time_q[t]))
+    ))
+    else begin
+      $error("timer %0d fired before its word", t);
+      failures++;
+    end
+  end
+
   // cover points
   c_fifo_full :
   cover property (@(posedge clk) disable iff (!rst_n) 32'(fifo_level_q) == RESULT_FIFO_DEPTH);
@@ -89,6 +111,10 @@ bind tmg_fb tmg_fb_chk #(
     .clk                (clk),
     .rst_n              (rst_n),
     .host_seq_abort_i   (host_seq_abort_i),
+    .host_timebase_i    (host_timebase_i),
+    .timebase_q         (timebase_q),
+    .timer_fire         (timer_fire),
+    .timer_time_q       (timer_time_q),
     .ro_fb_result_i     (ro_fb_result_i),
     .fb_sched_result_o  (fb_sched_result_o),
     .m_axis_tdata       (m_axis_tdata),

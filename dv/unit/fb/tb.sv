@@ -14,6 +14,8 @@ module tb
   logic rst_n;
   logic host_seq_abort;
   logic [TIME_W-1:0] timebase;
+  logic tb_load;
+  logic [TIME_W-1:0] tb_value;
   thread_cfg_t [N_THR-1:0] thread_cfg;
   ro_result_t [N_RO-1:0][TONES-1:0] ro_result;
   ro_drop_t [N_RO-1:0] ro_drop;
@@ -42,8 +44,8 @@ module tb
       .rst_n                    (rst_n),
       .host_seq_abort_i         (host_seq_abort),
       .host_timebase_i          (timebase),
-      .host_tb_load_i           (1'b0),
-      .host_tb_value_i          ('0),
+      .host_tb_load_i           (tb_load),
+      .host_tb_value_i          (tb_value),
       .host_thread_cfg_i        (thread_cfg),
       .ro_fb_result_i           (ro_result),
       .ro_fb_drop_i             (ro_drop),
@@ -76,7 +78,7 @@ module tb
       timebase <= TIME_W'(48'h7fff_ffff_ff00);
     end else begin
       cycle    <= cycle + 1;
-      timebase <= timebase + TIME_W'(DAC_SAMPLES);
+      timebase <= tb_load ? tb_value : timebase + TIME_W'(DAC_SAMPLES);
     end
   end
 
@@ -105,7 +107,9 @@ module tb
   // timer model
   logic model_timer_armed[N_THR];
   logic [TIME_W-1:0] model_timer_time[N_THR];
-  logic [TIME_W-1:0] model_timer_due[N_THR];
+  int model_timer_earliest[N_THR];
+  int timers_fired;
+  int timers_fired_by_load;
 
   // trigger history, sampled values of the last cycles
   logic [TRIGGERS-1:0] trig_seen[4];
@@ -244,25 +248,31 @@ module tb
       end
     end
 
-    // timers post at their word, or three cycles after a late arm
-    for (int t = 0; t < N_THR; t++) begin
-      if (model_timer_armed[t] && model_timer_due[t] == timebase + TIME_W'(2 * DAC_SAMPLES) &&
-          !(timer_arm.valid && timer_arm.thread == THREAD_W'(t))) begin
-        model_timer_armed[t] = 1'b0;
-        if (!host_seq_abort && thread_cfg[t].wake_mask[SRC_TIMER]) begin
-          post_event(slot_out, t, model_timer_time[t]);
+    // A timer posts in the first cycle, three or more after its arm, whose timebase has reached
+    // its word. The next cycle's timebase is known now, loads included.
+    begin
+      logic [TIME_W-1:0] next_timebase;
+      next_timebase = tb_load ? tb_value : timebase + TIME_W'(DAC_SAMPLES);
+      for (int t = 0; t < N_THR; t++) begin
+        if (model_timer_armed[t] && cycle + 1 >= model_timer_earliest[t] &&
+            !(timer_arm.valid && timer_arm.thread == THREAD_W'(t)) &&
+            later_eq(next_timebase, word_of(model_timer_time[t]))) begin
+          model_timer_armed[t] = 1'b0;
+          if (!host_seq_abort) begin
+            timers_fired++;
+            if (tb_load) timers_fired_by_load++;
+            if (thread_cfg[t].wake_mask[SRC_TIMER]) begin
+              post_event((cycle + 1) % HISTORY, t, model_timer_time[t]);
+            end
+          end
         end
-      end
-      if (host_seq_abort) begin
-        model_timer_armed[t] = 1'b0;
-      end else if (timer_arm.valid && timer_arm.thread == THREAD_W'(t)) begin
-        logic [TIME_W-1:0] word;
-        logic [TIME_W-1:0] earliest;
-        word = word_of(timer_arm.time_stamp);
-        earliest = timebase + TIME_W'(3 * DAC_SAMPLES);
-        model_timer_armed[t] = 1'b1;
-        model_timer_time[t] = timer_arm.time_stamp;
-        model_timer_due[t] = later_eq(word, earliest) ? word : earliest;
+        if (host_seq_abort) begin
+          model_timer_armed[t] = 1'b0;
+        end else if (timer_arm.valid && timer_arm.thread == THREAD_W'(t)) begin
+          model_timer_armed[t] = 1'b1;
+          model_timer_time[t] = timer_arm.time_stamp;
+          model_timer_earliest[t] = cycle + 3;
+        end
       end
     end
   endtask
@@ -403,6 +413,7 @@ module tb
     timer_arm = '0;
     host_seq_abort = 1'b0;
     overflow_clear = 1'b0;
+    tb_load = 1'b0;
   endtask
 
   task automatic next_cycle();
@@ -423,6 +434,8 @@ module tb
       end
     end
   endtask
+
+  int load_permille = 0;
 
   task automatic random_traffic(int cycles, int window_percent, int ready_percent);
     for (int c = 0; c < cycles; c++) begin
@@ -450,7 +463,23 @@ module tb
       if ($urandom_range(999) < 3) begin
         overflow_clear = 1'b1;
       end
+      if ($urandom_range(999) < load_permille) begin
+        load_timebase(timebase + TIME_W'(DAC_SAMPLES) + TIME_W'($urandom_range(1200)) -
+                      TIME_W'(600));
+      end
     end
+  endtask
+
+  // the load strobe is high in the cycle before the timebase shows the word-aligned value
+  task automatic load_timebase(logic [TIME_W-1:0] value);
+    tb_load  = 1'b1;
+    tb_value = word_of(value);
+  endtask
+
+  task automatic arm_timer(int thread, logic [TIME_W-1:0] when);
+    timer_arm.valid = 1'b1;
+    timer_arm.thread = THREAD_W'(thread);
+    timer_arm.time_stamp = when;
   endtask
 
   task automatic model_reset();
@@ -463,7 +492,8 @@ module tb
     model_overflow = 1'b0;
     for (int t = 0; t < N_THR; t++) begin
       model_timer_armed[t] = 1'b0;
-      model_event_time[t]  = '0;
+      model_timer_earliest[t] = 0;
+      model_event_time[t] = '0;
     end
     for (int s = 0; s < RESULT_SOURCES; s++) begin
       model_bit[s] = 1'b0;
@@ -485,6 +515,9 @@ module tb
   initial begin
     void'($urandom(SEED));
     errors = 0;
+    timers_fired = 0;
+    timers_fired_by_load = 0;
+    tb_value = '0;
     rst_n = 1'b0;
     trig = '0;
     tready = 1'b0;
@@ -528,10 +561,57 @@ module tb
     trig = 4'b0000;
     repeat (10) next_cycle();
 
-    // random traffic with backpressure and mixed masks
+    // timers across the wrap of the timebase, and one more than 2^47 ahead, which counts as past
+    load_timebase(48'hffff_ffff_fd00);
+    next_cycle();
+    next_cycle();
+    arm_timer(0, 48'hffff_ffff_fe03);
+    next_cycle();
+    arm_timer(1, 48'h0000_0000_0011);
+    next_cycle();
+    arm_timer(2, 48'h0000_0000_0000);
+    next_cycle();
+    arm_timer(3 % N_THR, timebase + 48'h8000_0000_0100);
+    repeat (120) next_cycle();
+
+    // a forward load past an armed time fires it in the load cycle, a backward one delays it
+    arm_timer(0, timebase + TIME_W'(800));
+    arm_timer(1, timebase);
+    next_cycle();
+    arm_timer(1, timebase + TIME_W'(200));
+    next_cycle();
+    arm_timer(2, timebase + TIME_W'(64));
+    next_cycle();
+    load_timebase(timebase + TIME_W'(1000));
+    next_cycle();
+    next_cycle();
+    arm_timer(3 % N_THR, timebase + TIME_W'(40));
+    next_cycle();
+    load_timebase(timebase - TIME_W'(4000));
+    next_cycle();
+    load_timebase(timebase + TIME_W'(8));
+    next_cycle();
+    repeat (520) next_cycle();
+
+    // a load in each of the cycles around a timer's word
+    for (int offset = -3; offset <= 3; offset++) begin
+      arm_timer(4 % N_THR, timebase + TIME_W'(80));
+      repeat (7 + offset) next_cycle();
+      load_timebase(timebase - TIME_W'(48));
+      next_cycle();
+      repeat (20) next_cycle();
+      arm_timer(5 % N_THR, timebase + TIME_W'(80));
+      repeat (7 + offset) next_cycle();
+      load_timebase(timebase + TIME_W'(48));
+      next_cycle();
+      repeat (20) next_cycle();
+    end
+
+    // random traffic with backpressure, mixed masks and timebase loads
     for (int t = 0; t < N_THR; t++) begin
       thread_cfg[t].wake_mask = WAKE_W'($urandom());
     end
+    load_permille = 10;
     random_traffic(2000, 20, 60);
 
     // burst into a stalled stream overflows the fifo
@@ -565,6 +645,11 @@ module tb
     tready = 1'b1;
     repeat (100) next_cycle();
 
+    $display("%0d timers fired, %0d of them by a load", timers_fired, timers_fired_by_load);
+    if (timers_fired < 100 || timers_fired_by_load < 3) begin
+      $error("too few timers fired");
+      errors++;
+    end
     errors += u_dut.u_fb_chk.failures;
     if (errors == 0) begin
       $display("PASS");
