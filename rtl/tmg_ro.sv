@@ -281,7 +281,7 @@ module tmg_ro
   logic [WEIGHT_ROW_BITS-1:0] weight_rdata;
   logic [WEIGHT_ROW_BITS-1:0] weight_wdata;
 
-  assign host_start = host_ro_mem_i.valid && !host_ready_q;
+  assign host_start = host_ro_mem_i.valid;
   assign host_refuse = host_start && ro_busy;
   assign host_access = host_start && !ro_busy;
 

@@ -96,16 +96,16 @@ module tmg_ro_chk
     failures++;
   end
 
-  // host port answers every request in the next cycle, for one cycle
-  assert property (@(posedge clk) disable iff (!rst_n) host_request && !host_ready |=> host_ready)
+  // host port answers every request in the next cycle, one beat a cycle
+  assert property (@(posedge clk) disable iff (!rst_n) host_request |=> host_ready)
   else begin
     $error("weight port did not answer");
     failures++;
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) host_ready |=> !host_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) host_ready |-> $past(host_request))
   else begin
-    $error("weight port ready longer than a cycle");
+    $error("weight port answered no request");
     failures++;
   end
 

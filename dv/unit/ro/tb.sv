@@ -306,16 +306,17 @@ module tb;
     mem_req.write = write;
     mem_req.addr  = MEM_ADDR_W'(beat);
     mem_req.wdata = wdata;
-    do begin
-      @(posedge clk);
-    end while (!mem_rsp.ready);
+    @(negedge clk);
+    mem_req = '0;
+    if (!mem_rsp.ready) begin
+      $error("beat %0d not answered in the next cycle", beat);
+      errors++;
+    end
     rdata = mem_rsp.rdata;
     if (mem_rsp.error != expect_error) begin
       $error("beat %0d error %0b expected %0b", beat, mem_rsp.error, expect_error);
       errors++;
     end
-    @(negedge clk);
-    mem_req = '0;
   endtask
 
   function automatic logic [AXI_DATA_W-1:0] weight_beat(int beat);
