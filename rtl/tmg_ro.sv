@@ -49,7 +49,6 @@ module tmg_ro
   localparam int unsigned WORD_FIRST = NCO_OUT_STAGE;
   localparam int unsigned WORD_LAST = CMD_LEAD + ACC_CYCLE;
   localparam int unsigned RESULT_FIRST = CMD_LEAD + SHIFT_CYCLE;
-  localparam logic [TIME_W-1:0] RESULT_AGE = TIME_W'((RESULT_CYCLE) << WORD_SHIFT);
   localparam int unsigned ACCEPT_WAIT_CYCLES = LOOKAHEAD_CYCLES - LANE_CMD_LEAD;
   localparam int unsigned ACCEPT_WAIT_W = $clog2(ACCEPT_WAIT_CYCLES + 1);
   localparam int unsigned WEIGHT_SLICE_W = AXI_DATA_W;
@@ -69,11 +68,11 @@ module tmg_ro
   // queue and tone frames
   tq_release_t [TQ_RELEASE-1:0] tq_frame_release;
   slot_word_t [TONES-1:0] frame_word;
-  // envelope prefetch is zero in readout mode, and the result time is taken from the timebase
+  // envelope prefetch is zero in readout mode
   /* verilator lint_off UNUSEDSIGNAL */
   env_prefetch_t [SLOTS-1:0] frame_env_prefetch;
-  acq_window_t frame_ro_window;
   /* verilator lint_on UNUSEDSIGNAL */
+  acq_window_t frame_ro_window;
   ro_drop_t frame_ro_drop;
   logic frame_late;
   logic frame_collision;
@@ -122,7 +121,15 @@ module tmg_ro
   logic [TONES-1:0] window_tones_q;
   logic [THREAD_W-1:0] window_thread_q;
   logic window_no_wake_q;
+  logic [TIME_W-1:0] window_end_q;
+  logic [TIME_W-1:0] notice_end;
+  logic [TIME_W-1:0] cmd_end;
   word_ctrl_t cmd_ctrl;
+
+  // result time M, the word of the window's last adc word
+  assign notice_end = frame_ro_window.start_word +
+      (TIME_W'(frame_ro_window.length - ACQ_LEN_W'(1)) << WORD_SHIFT);
+  assign cmd_end = frame_ro_window.valid ? notice_end : window_end_q;
 
   always_comb begin
     cmd_ctrl = '0;
@@ -166,6 +173,7 @@ module tmg_ro
       window_tones_q   <= frame_ro_window.tones;
       window_thread_q  <= frame_ro_window.thread;
       window_no_wake_q <= frame_ro_window.no_wake;
+      window_end_q     <= notice_end;
     end else if (window_active_q) begin
       window_row_q <= window_row_q + WEIGHT_ROW_W'(1);
     end
@@ -195,6 +203,46 @@ module tmg_ro
 
   for (genvar n = 0; n <= CTRL_STAGES; n++) begin : g_ctrl_valid
     assign ctrl_valid[n] = ctrl[n].valid;
+  end
+
+  // The result time travels with the last word of each window, so that a timebase load while
+  // the result is in the pipeline does not move it. Stages from the second on sit behind a gate.
+  logic [CTRL_STAGES:0] last_valid;
+  logic [CTRL_STAGES:1][TIME_W-1:0] end_time_q;
+  logic end_gate_q;
+  logic end_clk;
+
+  for (genvar n = 0; n <= CTRL_STAGES; n++) begin : g_last_valid
+    assign last_valid[n] = ctrl[n].valid && ctrl[n].last;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_gate_q <= 1'b0;
+    end else begin
+      end_gate_q <= |last_valid[CTRL_STAGES-1:0];
+    end
+  end
+
+  tmg_clk_gate u_gate_end (
+      .clk    (clk),
+      .en     (end_gate_q),
+      .test_en(1'b0),
+      .gclk   (end_clk)
+  );
+
+  always_ff @(posedge clk) begin
+    if (last_valid[0]) begin
+      end_time_q[1] <= cmd_end;
+    end
+  end
+
+  for (genvar n = 2; n <= CTRL_STAGES; n++) begin : g_end_time
+    always_ff @(posedge end_clk) begin
+      if (last_valid[n-1]) begin
+        end_time_q[n] <= end_time_q[n-1];
+      end
+    end
   end
 
   // tone enables per stage
@@ -449,14 +497,19 @@ module tmg_ro
   logic [TONES-1:0] result_state_q;
   logic [TONES-1:0] result_no_wake_q;
   logic [TONES-1:0][THREAD_W-1:0] result_thread_q;
-  logic [TONES-1:0][TIME_W-1:0] result_time_q;
+  logic [TIME_W-1:0] result_time_q;
   logic [TONES-1:0][RESULT_IQ_W-1:0] result_i_q;
   logic [TONES-1:0][RESULT_IQ_W-1:0] result_q_q;
   logic [TONES-1:0] result_load;
-  logic [TIME_W-1:0] result_time;
 
   assign result_load = last_tones[CMD_LEAD+RESULT_CYCLE];
-  assign result_time = host_timebase_i - RESULT_AGE;
+
+  // all tones of a window share one time, and a tone's time is read only while it is valid
+  always_ff @(posedge end_clk) begin
+    if (last_valid[CTRL_STAGES]) begin
+      result_time_q <= end_time_q[CTRL_STAGES];
+    end
+  end
 
   for (genvar k = 0; k < TONES; k++) begin : g_result
     always_ff @(posedge clk or negedge rst_n) begin
@@ -472,7 +525,6 @@ module tmg_ro
         result_state_q[k]   <= result_state[k];
         result_no_wake_q[k] <= ctrl[CMD_LEAD+RESULT_CYCLE].no_wake;
         result_thread_q[k]  <= ctrl[CMD_LEAD+RESULT_CYCLE].thread;
-        result_time_q[k]    <= result_time;
         result_i_q[k]       <= result_i[k];
         result_q_q[k]       <= result_q[k];
       end
@@ -482,7 +534,7 @@ module tmg_ro
     assign ro_fb_result_o[k].state      = result_state_q[k];
     assign ro_fb_result_o[k].no_wake    = result_no_wake_q[k];
     assign ro_fb_result_o[k].thread     = result_thread_q[k];
-    assign ro_fb_result_o[k].time_stamp = result_time_q[k];
+    assign ro_fb_result_o[k].time_stamp = result_time_q;
     assign ro_fb_result_o[k].i_value    = result_i_q[k];
     assign ro_fb_result_o[k].q_value    = result_q_q[k];
   end

@@ -11,6 +11,7 @@ module tmg_ro_chk
     input logic                                  rst_n,
     input logic                                  host_seq_abort_i,
     input logic       [   TIME_W-1:0]            host_timebase_i,
+    input logic                                  host_tb_load_i,
     input logic       [CTRL_STAGES:0][TONES-1:0] word_tones,
     input logic       [CTRL_STAGES:0][TONES-1:0] last_tones,
     input logic       [CTRL_STAGES:0]            ctrl_valid,
@@ -27,6 +28,17 @@ module tmg_ro_chk
   int failures = 0;
 
   localparam logic [TIME_W-1:0] RESULT_AGE = TIME_W'(RESULT_CYCLES << WORD_SHIFT);
+
+  // cycles since the last timebase load, saturating
+  int load_age = 0;
+
+  always @(posedge clk) begin
+    if (host_tb_load_i) begin
+      load_age <= 0;
+    end else if (load_age <= RESULT_CYCLES + LANE_CMD_LEAD) begin
+      load_age <= load_age + 1;
+    end
+  end
 
   // result exactly twelve cycles after the last adc word
   for (genvar k = 0; k < TONES; k++) begin : g_tone
@@ -48,8 +60,11 @@ module tmg_ro_chk
     end
     /* verilator lint_on TICKCOUNT */
 
+    // A load leaves the adc words of its next eight cycles in the old count, so a result's time
+    // follows the timebase only when no load came in the command lead before its last word.
     assert property (@(posedge clk) disable iff (!rst_n)
-        ro_fb_result_o[k].valid |-> ro_fb_result_o[k].time_stamp == host_timebase_i - RESULT_AGE)
+        ro_fb_result_o[k].valid && (load_age > RESULT_CYCLES + LANE_CMD_LEAD) |->
+        ro_fb_result_o[k].time_stamp == host_timebase_i - RESULT_AGE)
     else begin
       $error("tone %0d result time is not the last word", k);
       failures++;
@@ -120,6 +135,7 @@ bind tmg_ro tmg_ro_chk #(
     .rst_n           (rst_n),
     .host_seq_abort_i(host_seq_abort_i),
     .host_timebase_i (host_timebase_i),
+    .host_tb_load_i  (host_tb_load_i),
     .word_tones      (word_tones),
     .last_tones      (last_tones),
     .ctrl_valid      (ctrl_valid),

@@ -16,6 +16,9 @@ module tb;
   logic rst_n;
   logic host_seq_abort;
   logic [TIME_W-1:0] timebase;
+  logic tb_load;
+  logic [TIME_W-1:0] tb_value;
+  longint cycle;
   logic ro_insert;
   tq_entry_t ro_entry;
   tq_free_t [TQ_RELEASE-1:0] sched_free;
@@ -34,8 +37,8 @@ module tb;
       .rst_n                (rst_n),
       .host_seq_abort_i     (host_seq_abort),
       .host_timebase_i      (timebase),
-      .host_tb_load_i       (1'b0),
-      .host_tb_value_i      ('0),
+      .host_tb_load_i       (tb_load),
+      .host_tb_value_i      (tb_value),
       .exec_ro_insert_i     (ro_insert),
       .exec_tq_entry_i      (ro_entry),
       .ro_sched_free_o      (sched_free),
@@ -56,14 +59,18 @@ module tb;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       timebase <= '0;
+      cycle    <= 0;
     end else begin
-      timebase <= timebase + TIME_W'(DAC_SAMPLES);
+      timebase <= tb_load ? tb_value : timebase + TIME_W'(DAC_SAMPLES);
+      cycle    <= cycle + 1;
     end
   end
 
   int errors;
 
-  // adc samples, resonator-like sum of tones
+  // Adc samples, resonator-like sum of tones, indexed by the cycle so that the words around a
+  // timebase load stay those of the old count. A word time maps to its cycle by the timebase
+  // and cycle at the time a window is set up.
   int adc_mem[SIM_WORDS][ADC_SAMPLES];
   real tone_amp[TONES];
   real tone_phase[TONES];
@@ -71,7 +78,7 @@ module tb;
 
   always_comb begin
     for (int j = 0; j < ADC_SAMPLES; j++) begin
-      adc_word[j*ADC_W+:ADC_W] = ADC_W'(adc_mem[int'(timebase>>WORD_SHIFT)%SIM_WORDS][j]);
+      adc_word[j*ADC_W+:ADC_W] = ADC_W'(adc_mem[int'(cycle%SIM_WORDS)][j]);
     end
   end
 
@@ -97,6 +104,7 @@ module tb;
   } expect_drop_t;
 
   expect_t expected[TONES][$];
+  longint expected_cycle[TONES][$];
   expect_drop_t expected_drops[$];
   int results_seen;
   int states_set;
@@ -152,6 +160,12 @@ module tb;
     return frame_phase[tone] + PHASE_W'(frame_freq[tone] * elapsed);
   endfunction
 
+  function automatic int word_cycle(logic [TIME_W-1:0] word);
+    logic [TIME_W-1:0] ahead;
+    ahead = word - word_of(timebase);
+    return int'(cycle + longint'(ahead >> WORD_SHIFT));
+  endfunction
+
   function automatic longint wrap_acc(longint value);
     return (value <<< (64 - ACC_W)) >>> (64 - ACC_W);
   endfunction
@@ -191,7 +205,7 @@ module tb;
         longint s;
         longint x;
         nco(frame_phi(tone, word + TIME_W'(2 * j)), c, s);
-        x = adc_mem[int'(word>>WORD_SHIFT)%SIM_WORDS][j];
+        x = adc_mem[word_cycle(word)%SIM_WORDS][j];
         sum_i += x * c;
         sum_q -= x * s;
       end
@@ -235,8 +249,10 @@ module tb;
             errors++;
           end else begin
             expect_t e;
+            longint  when;
             e = expected[k].pop_front();
-            if (timebase != e.time_stamp + TIME_W'(RESULT_LATENCY * DAC_SAMPLES) ||
+            when = expected_cycle[k].pop_front();
+            if (cycle != when ||
                 result[k].time_stamp != e.time_stamp || result[k].thread != e.thread ||
                 result[k].no_wake != e.no_wake || result[k].state != e.state ||
                 result[k].i_value != e.i_value || result[k].q_value != e.q_value) begin
@@ -248,8 +264,7 @@ module tb;
               errors++;
             end
           end
-        end else if (expected[k].size() != 0 &&
-                     timebase == expected[k][0].time_stamp + TIME_W'(RESULT_LATENCY * DAC_SAMPLES)) begin
+        end else if (expected[k].size() != 0 && cycle == expected_cycle[k][0]) begin
           $error("tone %0d missing result at %0h", k, timebase);
           errors++;
         end
@@ -294,6 +309,7 @@ module tb;
     ro_insert = 1'b0;
     fault_clear = '0;
     host_seq_abort = 1'b0;
+    tb_load = 1'b0;
   endtask
 
   task automatic wait_until(logic [TIME_W-1:0] when);
@@ -378,6 +394,8 @@ module tb;
           expected[k].push_back(
               model_window(
               k, word_of(when), length, row, THREAD_W'(thread), no_wake, shift, ro_disc[k]));
+          expected_cycle[k].push_back(
+              longint'(word_cycle(window_end(when, length))) + RESULT_LATENCY);
         end
       end
     end
@@ -419,6 +437,8 @@ module tb;
     host_seq_abort = 1'b0;
     ro_shift = '0;
     ro_disc = '0;
+    tb_load = 1'b0;
+    tb_value = '0;
 
     for (int k = 0; k < TABLE_SIZE; k++) begin
       nco_table[k] = $rtoi((2.0 ** 17 - 1.0) * $sin(TWO_PI * (k + 0.5) / 2048.0) + 0.5);
@@ -547,6 +567,21 @@ module tb;
       wait_until(next_start + TIME_W'(40 * DAC_SAMPLES));
     end
 
+    // Timebase loads late in a window and after its last word, with its result still in the
+    // pipeline. Both windows end before the load's cut and keep the time of their own last word.
+    set_disc(12, 1 << 12);
+    for (int i = 0; i < 2; i++) begin
+      logic [TIME_W-1:0] last_word;
+      next_start = word_of(timebase) + TIME_W'(60 * DAC_SAMPLES);
+      acquire(next_start, 8'h96, 200 + i, 20, 1 + i, 1'b0, 1'b0, 12);
+      last_word = window_end(next_start, 20);
+      wait_until(i == 0 ? last_word - TIME_W'(4 * DAC_SAMPLES) : last_word + TIME_W'(5 * DAC_SAMPLES));
+      tb_load  = 1'b1;
+      tb_value = word_of(timebase) + TIME_W'((5000 + i) * DAC_SAMPLES);
+      next_cycle();
+      repeat (40) next_cycle();
+    end
+
     // abort in the middle of a window, weight access in the next cycle, then a fresh start
     set_disc(12, 1 << 12);
     next_start = word_of(timebase) + TIME_W'(60 * DAC_SAMPLES);
@@ -556,6 +591,7 @@ module tb;
     next_cycle();
     for (int k = 0; k < TONES; k++) begin
       expected[k].delete();
+      expected_cycle[k].delete();
       frame_freq[k]  = '0;
       frame_phase[k] = '0;
       frame_tref[k]  = '0;
@@ -581,6 +617,7 @@ module tb;
     rst_n = 1'b0;
     for (int k = 0; k < TONES; k++) begin
       expected[k].delete();
+      expected_cycle[k].delete();
       frame_freq[k]  = '0;
       frame_phase[k] = '0;
       frame_tref[k]  = '0;
