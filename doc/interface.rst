@@ -659,6 +659,9 @@ address                         memory                layout
 
 Bursts must be INCR with ``AxSIZE`` of 4 (16 bytes) and 16-byte aligned
 addresses. The port accepts one write burst and one read burst at a time.
+Within a burst it takes one write beat in every cycle and returns one read
+beat in every cycle in which ``RREADY`` is high, whichever memory the beats
+go to. When write and read beats wait together, the write beat goes first.
 Each beat is judged on its own:
 
 * a beat whose address is outside the map gets DECERR;

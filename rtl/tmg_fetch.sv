@@ -69,7 +69,7 @@ module tmg_fetch
   logic                                                rd_tbuf_q;
   logic [THREAD_W-1:0]                                 rd_thread_q;
   logic [    PC_W-1:0]                                 rd_pc_q;
-  logic                                                host_busy_q;
+  logic                                                host_answer_q;
   logic                                                host_error_q;
   logic                                                host_odd_q;
 
@@ -210,7 +210,7 @@ module tmg_fetch
     end
   end
 
-  assign host_go = host_fetch_mem_i.valid && !host_busy_q && !sched_fetch_running_i;
+  assign host_go = host_fetch_mem_i.valid && !sched_fetch_running_i;
   assign pick = N_THR'(round_robin(MAX_THREADS'(request), rr_q));
   assign pick_thread = index_of(MAX_THREADS'(pick));
   assign pick_pc = pick_tbuf ? tbuf_want_pc[pick_thread[THR_IDX_W-1:0]]
@@ -408,11 +408,11 @@ module tmg_fetch
   // host port
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      host_busy_q  <= 1'b0;
+      host_answer_q  <= 1'b0;
       host_error_q <= 1'b0;
     end else begin
-      host_busy_q  <= host_fetch_mem_i.valid && !host_busy_q;
-      host_error_q <= host_fetch_mem_i.valid && !host_busy_q && sched_fetch_running_i;
+      host_answer_q  <= host_fetch_mem_i.valid;
+      host_error_q <= host_fetch_mem_i.valid && sched_fetch_running_i;
     end
   end
 
@@ -422,8 +422,8 @@ module tmg_fetch
     end
   end
 
-  assign fetch_host_mem_o.ready = host_busy_q;
+  assign fetch_host_mem_o.ready = host_answer_q;
   assign fetch_host_mem_o.error = host_error_q;
-  assign fetch_host_mem_o.rdata = (host_busy_q && !host_error_q) ? line[host_odd_q] : '0;
+  assign fetch_host_mem_o.rdata = (host_answer_q && !host_error_q) ? line[host_odd_q] : '0;
 
 endmodule

@@ -53,15 +53,13 @@ module tmg_fetch_chk
   // host port
   a_host_error_answers :
   assert property (@(posedge clk) disable iff (!rst_n) host_rsp_error |-> host_rsp_ready);
-  a_host_one_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) host_rsp_ready |=> !host_rsp_ready);
   a_host_answered :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      host_req_valid && !host_rsp_ready |=> host_rsp_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) host_req_valid |=> host_rsp_ready);
+  a_host_asked :
+  assert property (@(posedge clk) disable iff (!rst_n) host_rsp_ready |-> $past(host_req_valid));
   a_host_refused_running :
   assert property (@(posedge clk) disable iff (!rst_n)
-      host_req_valid && !host_rsp_ready && sched_fetch_running_i |=>
-      host_rsp_error);
+      host_req_valid && sched_fetch_running_i |=> host_rsp_error);
   a_port_shared :
   assert property (@(posedge clk) disable iff (!rst_n) !(issue && host_go));
   a_host_stopped :

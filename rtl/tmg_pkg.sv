@@ -316,7 +316,7 @@ package tmg_pkg;
     logic [TIME_W-1:0]      time_stamp;
   } result_record_t;
 
-  // host memory port, request held until ready
+  // host memory port, a request in any cycle, answered with ready in the next
   typedef struct packed {
     logic                  valid;
     logic                  write;

@@ -531,6 +531,98 @@ task automatic test_stream_abort();
     fail($sformatf("held record %032h: lane, tone, thread or zero field wrong", held));
 endtask
 
+// write and read bursts of 256 beats stream at one beat a cycle
+task automatic test_mem_rate();
+  localparam int BEATS = 256;
+  logic [31:0] bases[$];
+  string names[$];
+  bit watch;
+  bases = '{IMEM_BASE, wave_addr(N_OUT - 1, 1, 0), weight_addr(N_RO - 1, 0)};
+  names = '{"instruction", "waveform", "weight"};
+  foreach (bases[region]) begin
+    mem_burst burst;
+    mem_burst back;
+    int first_cycle;
+    int last_cycle;
+    int beats_seen;
+
+    // write
+    burst = new(bases[region], BEATS);
+    for (int k = 0; k < BEATS; k++) burst.data[k] = pattern(1000 * region + k);
+    beats_seen = 0;
+    watch = 1'b1;
+    fork
+      mem_write(burst);
+      while (watch) begin
+        @(posedge clk);
+        if (s_axi_wvalid && s_axi_wready) begin
+          if (beats_seen == 0) first_cycle = cycle;
+          last_cycle = cycle;
+          beats_seen++;
+          watch = beats_seen < BEATS;
+        end
+      end
+    join
+    expect_resp($sformatf("%s burst write", names[region]), burst.resp[0], OKAY);
+    $display("%s write burst: %0d beats in %0d cycles after the first", names[region], BEATS,
+             last_cycle - first_cycle);
+    if (beats_seen != BEATS || last_cycle - first_cycle != BEATS - 1)
+      fail($sformatf("%s write burst below one beat a cycle", names[region]));
+
+    // read with rready held high
+    back = new(bases[region], BEATS);
+    beats_seen = 0;
+    watch = 1'b1;
+    fork
+      mem_read(back);
+      while (watch) begin
+        @(posedge clk);
+        if (s_axi_rvalid && s_axi_rready) begin
+          if (beats_seen == 0) first_cycle = cycle;
+          last_cycle = cycle;
+          beats_seen++;
+          watch = beats_seen < BEATS;
+        end
+      end
+    join
+    $display("%s read burst: %0d beats in %0d cycles after the first", names[region], BEATS,
+             last_cycle - first_cycle);
+    if (beats_seen != BEATS || last_cycle - first_cycle != BEATS - 1)
+      fail($sformatf("%s read burst below one beat a cycle", names[region]));
+    for (int k = 0; k < BEATS; k++) begin
+      expect_resp($sformatf("%s read beat %0d", names[region], k), back.resp[k], OKAY);
+      if (back.data[k] !== burst.data[k])
+        fail($sformatf("%s read beat %0d: %032h, want %032h", names[region], k, back.data[k],
+                       burst.data[k]));
+    end
+
+    // read again under random rready; a held beat must not change
+    back = new(bases[region], BEATS);
+    watch = 1'b1;
+    fork
+      mem_read(back);
+      begin
+        logic [MEM_DATA_W+2:0] held;
+        bit holding = 1'b0;
+        while (watch) begin
+          @(posedge clk);
+          if (holding && (!s_axi_rvalid || {s_axi_rlast, s_axi_rresp, s_axi_rdata} !== held))
+            fail($sformatf("%s read beat changed while rready was low", names[region]));
+          holding = s_axi_rvalid && !s_axi_rready;
+          held = {s_axi_rlast, s_axi_rresp, s_axi_rdata};
+          if (s_axi_rvalid && s_axi_rready && s_axi_rlast) watch = 1'b0;
+          s_axi_rready <= 1'($urandom_range(0, 2) != 0);
+        end
+        s_axi_rready <= 1'b1;
+      end
+    join
+    for (int k = 0; k < BEATS; k++) begin
+      if (back.resp[k] !== OKAY || back.data[k] !== burst.data[k])
+        fail($sformatf("%s read beat %0d under backpressure", names[region], k));
+    end
+  end
+endtask
+
 task automatic run_directed(string name);
   max_cycles = 100000;
   reset_block();
@@ -544,6 +636,7 @@ task automatic run_directed(string name);
     "abort_mid": test_abort_mid();
     "timebase_load": test_timebase_load();
     "stream_abort": test_stream_abort();
+    "mem_rate": test_mem_rate();
     "share_target": test_share_target();
     default: $fatal(1, "unknown test %s", name);
   endcase

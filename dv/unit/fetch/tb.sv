@@ -122,10 +122,31 @@ module tb;
     host_fetch_mem.write <= write;
     host_fetch_mem.addr  <= MEM_ADDR_W'(index);
     host_fetch_mem.wdata <= data;
+    @(posedge clk);
+    host_fetch_mem.valid <= 1'b0;
     do @(posedge clk); while (!fetch_host_mem.ready);
     rdata = fetch_host_mem.rdata;
     error = fetch_host_mem.error;
+  endtask
+
+  // one read a cycle, each answered in the next
+  task automatic host_stream_read(input int first, input int count);
+    int answered = 0;
+    @(posedge clk);
+    for (int k = 0; k <= count; k++) begin
+      host_fetch_mem.valid <= k < count;
+      host_fetch_mem.write <= 1'b0;
+      host_fetch_mem.addr  <= MEM_ADDR_W'((first + k) % IMEM_DEPTH);
+      @(posedge clk);
+      if (k > 0) begin
+        if (!fetch_host_mem.ready || fetch_host_mem.error
+            || fetch_host_mem.rdata !== program_mem[(first + k - 1) % IMEM_DEPTH])
+          fail($sformatf("streamed read of bundle %0d", (first + k - 1) % IMEM_DEPTH));
+        answered++;
+      end
+    end
     host_fetch_mem.valid <= 1'b0;
+    if (answered != count) fail("streamed reads not all answered");
   endtask
 
   task automatic run_seed(input int unsigned seed);
@@ -161,6 +182,7 @@ module tb;
       host_access(1'b0, n, '0, rdata, error);
       if (error || rdata !== program_mem[n]) fail($sformatf("read back of bundle %0d", n));
     end
+    host_stream_read(rand_range(0, IMEM_DEPTH - 1), 64);
 
     // refused while running
     sched_fetch_running <= 1'b1;
