@@ -55,6 +55,8 @@ module tmg_sched
   localparam int unsigned THR_IDX_W = (N_THR > 1) ? $clog2(N_THR) : 1;
   localparam int unsigned QUEUE_W = $clog2(N_QUEUES + 1);
   localparam int unsigned RO_W = (N_RO > 1) ? $clog2(N_RO) : 1;
+  localparam int unsigned QUEUE_SLOTS = 1 << QUEUE_W;
+  localparam int unsigned RO_SLOTS = 1 << RO_W;
   localparam int unsigned WIN_W = $clog2(WINDOW);
   localparam int unsigned DEBT_W = $clog2(WINDOW * WINDOW) + 2;
   localparam int unsigned PEND_SUM_W = EVENT_COUNT_W + 1;
@@ -156,8 +158,10 @@ module tmg_sched
 
   // credits and outstanding acquisitions
   logic          [N_QUEUES-1:0][     N_THR-1:0]            queue_ok;
+  logic          [QUEUE_SLOTS-1:0][    N_THR-1:0]            queue_ok_slot;
   tq_free_t      [N_QUEUES-1:0][TQ_RELEASE-1:0]            queue_free;
   logic          [    N_RO-1:0][     N_THR-1:0][TONES-1:0] acq_full;
+  logic          [RO_SLOTS-1:0][     N_THR-1:0][TONES-1:0] acq_full_slot;
   logic          [    N_RO-1:0][     N_THR-1:0][TONES-1:0] acq_clear_next;
 
   issue_t                                                  issue_q;
@@ -298,11 +302,20 @@ module tmg_sched
     );
   end
 
+  // lookups padded with zeros to the full index range, so that no read passes the end
+  always_comb begin
+    queue_ok_slot = '0;
+    queue_ok_slot[N_QUEUES-1:0] = queue_ok;
+    acq_full_slot = '0;
+    acq_full_slot[N_RO-1:0] = acq_full;
+  end
+
   // eligibility
   always_comb begin
     for (int t = 0; t < N_THR; t++) begin
-      credit_ok[t] = !head_queue_valid[t] || queue_ok[head_queue[t]][t];
-      acq_ok[t] = !head_acq_valid[t] || !(|(acq_full[head_acq_lane[t]][t] & head_acq_tones[t]));
+      credit_ok[t] = !head_queue_valid[t] || queue_ok_slot[head_queue[t]][t];
+      acq_ok[t] = !head_acq_valid[t]
+          || !(|(acq_full_slot[head_acq_lane[t]][t] & head_acq_tones[t]));
       eligible[t] = (state_q[t] == THR_RUNNING || state_q[t] == THR_WOKEN)
           && fetch_sched_head_i[t].valid && !head_wait[t] && !head_brr[t]
           && !start_now[t] && !exec_kill[t] && credit_ok[t] && acq_ok[t] && !host_seq_abort_i;
