@@ -311,6 +311,8 @@ module tmg_sched
   end
 
   // eligibility
+  // the abort stays off the pick: every register that a dispatch writes is cleared or held by
+  // the abort itself, which keeps the host's abort fan-out off the path into the credit sums
   always_comb begin
     for (int t = 0; t < N_THR; t++) begin
       credit_ok[t] = !head_queue_valid[t] || queue_ok_slot[head_queue[t]][t];
@@ -318,7 +320,7 @@ module tmg_sched
           || !(|(acq_full_slot[head_acq_lane[t]][t] & head_acq_tones[t]));
       eligible[t] = (state_q[t] == THR_RUNNING || state_q[t] == THR_WOKEN)
           && fetch_sched_head_i[t].valid && !head_wait[t] && !head_brr[t]
-          && !start_now[t] && !exec_kill[t] && credit_ok[t] && acq_ok[t] && !host_seq_abort_i;
+          && !start_now[t] && !exec_kill[t] && credit_ok[t] && acq_ok[t];
       class_woken[t] = eligible[t] && state_q[t] == THR_WOKEN && below_share[t];
       class_fresh[t] = class_woken[t] && wake_fresh_q[t];
       class_owed[t] = eligible[t] && owed[t];
@@ -377,7 +379,7 @@ module tmg_sched
   assign brr_done = brr_head & brr_ready;
   assign done = wait_done | brr_done;
 
-  assign sched_fetch_pop_o = grant | done;
+  assign sched_fetch_pop_o = (host_seq_abort_i ? '0 : grant) | done;
   assign sched_fetch_brr_o = brr_done & brr_taken;
 
   // pending events
@@ -527,7 +529,7 @@ module tmg_sched
           end
         end
       end
-      if (dispatch) begin
+      if (dispatch && !host_seq_abort_i) begin
         rr_q <= (grant_thread == THREAD_W'(N_THR - 1)) ? '0 : grant_thread + THREAD_W'(1);
       end
     end
