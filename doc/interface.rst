@@ -126,7 +126,8 @@ the timebase forwards or backwards.
   frames.
 * Pulses that are playing or that were released before the load cycle are
   cut, and readout windows that are open or accepted are dropped, as
-  specified in the output and readout lane sections.
+  specified in Timebase loads on an output lane and Timebase loads on a
+  readout lane.
 
 Program model
 =============
@@ -572,6 +573,37 @@ slots are idle in all eight samples, so the DAC never receives a pulse from
 its middle. While muted the lane keeps processing its queue, so frames,
 slots and banks stay in step.
 
+Timebase loads on an output lane
+--------------------------------
+
+Let L be the load cycle and T the value that ``timebase_o`` would have
+shown in cycle L without the load, which is its value in cycle L - 1
+plus 8. The words on ``dac_data_o`` in cycles L to L + 8 were computed
+before the load. They are exactly the words the lane would have output
+without it, the samples T to T + 71 of the old count, with every pulse
+start, retune and pulse end that falls in them.
+
+From cycle L + 9 on the lane plays only pulses released in or after
+cycle L. Every pulse released before L is cut at sample T + 72 of the old
+count. A pulse that is playing there stops, and a released ``play`` whose
+first sample is not before T + 72 never starts. The lane therefore outputs
+zero from cycle L + 9 until a pulse released in or after L starts. Such a
+pulse is on time only from the word of cycle L + 13 on, so the words of
+cycles L + 9 to L + 12 are always zero.
+
+An entry released before L whose word is not before T + 72 raises no
+``COLLISION``. Its ``play`` takes no slot, and its frame operation retunes no slot
+but still updates its frame. Entries released before L with earlier words
+are processed as without the load, ``COLLISION`` included. ``LATE`` is
+decided when an entry leaves the queue and is not changed by the load.
+
+Entries released in or after L find both slots free. Slot choice, change
+counts, the envelope spacing rule and retunes take only pulses released in
+or after L into account. Frames keep their state across the load, frame
+operations released before L apply before every entry released from L on,
+and the phase of a sample after the load follows the formula of Frames
+with the stored t_ref.
+
 Readout lanes
 =============
 
@@ -641,6 +673,29 @@ record that finds it full is dropped, sets the sticky ``RESULT_OVERFLOW``
 flag and adds one to ``RESULT_DROPS`` (saturating). The routing of results
 to threads is never delayed or dropped. The stream holds ``m_axis_tvalid``
 and its record stable until ``m_axis_tready``.
+
+Timebase loads on a readout lane
+--------------------------------
+
+With L and T as for output lanes, the ADC words on ``adc_data_i`` in
+cycles L to L + 8 are integrated as without the load. A window released
+before L whose last word is before T + 72 in the old count ends normally.
+Its results carry the result time M = w0 + 8 (length - 1) of its own
+words, so the load does not shift it.
+
+Every other ``acquire`` released before L that was not late is dropped,
+whether its window is open or only accepted. A dropped window gives no
+result, posts no event and sets no fault. Each tone of it subtracts one
+from the issuing thread's outstanding count, as for a late ``acquire``, and
+these drops reach the threads within 24 cycles of the load cycle. A ``brr``
+that waits on such a tone then resolves with the latest state bit and time
+that the tone had before. An ``acquire`` released before L that is refused
+as a collision is dropped once as usual, and it sets ``COLLISION`` only
+when its first word is before T + 72.
+
+``acquire`` entries released in or after L are checked against windows
+released in or after L only. Tone frames keep their state as output frames
+do.
 
 Host memory port
 ================
@@ -801,6 +856,3 @@ Known limits
   cycles, never in one, which adds one cycle to the feedback path of a
   thread that uses both.
 * A late entry is dropped, never slipped.
-* A result time is taken from the timebase at the end of the window, so a
-  timebase load during a window shifts that window's M by the size of the
-  jump.
