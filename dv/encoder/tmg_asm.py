@@ -22,6 +22,14 @@ REG_CTRL = 0x008
 REG_THREAD_EN = 0x024
 REG_LANE_EN = 0x028
 REG_BANK_SEL = 0x02C
+REG_TB_LOAD_LO = 0x010
+REG_TB_LOAD_HI = 0x014
+REG_TB_CTRL = 0x018
+TB_LOAD_NOW = 1
+TB_ARM_SYNC = 2
+TIME_MASK = (1 << 48) - 1
+# a timed write takes a few cycles to its response, so writes stand apart
+WRITE_SPACING = 6
 WAVE_BASE = 0x0010_0000
 WEIGHT_BASE = 0x0020_0000
 FRAC_BITS = 40
@@ -146,6 +154,7 @@ class Assembler:
         self.bank_select = None
         self.adc = {}
         self.triggers = []
+        self.syncs = []
         self.cycles = 4096
         self.run_cycle = 64
 
@@ -275,6 +284,29 @@ class Assembler:
         if len(args) > 3 and args[2] == "at":
             write["cycle"] = int(args[3])
         self.timed_writes.append(write)
+
+    # load VALUE at CYCLE, or load VALUE on sync at CYCLE arm CYCLE. CYCLE is
+    # the load cycle, the first in which timebase_o shows VALUE. A negative
+    # VALUE counts back from 2^48.
+    def directive_load(self, args):
+        value = int(args[0], 0) & TIME_MASK
+        params = keywords(args[1:])
+        load = int(params["at"])
+        if params.get("on") == "sync":
+            arm = int(params["arm"])
+            if arm + 2 > load:
+                raise AsmError("sync load must come after its arm")
+            first = arm
+            self.syncs.append(load - 1)
+            control = (arm, TB_ARM_SYNC)
+        else:
+            first = load - 2
+            control = (first, TB_LOAD_NOW)
+        self.timed_writes += [
+            {"addr": REG_TB_LOAD_LO, "value": value & 0xFFFFFFFF,
+             "cycle": first - 2 * WRITE_SPACING},
+            {"addr": REG_TB_LOAD_HI, "value": value >> 32, "cycle": first - WRITE_SPACING},
+            {"addr": REG_TB_CTRL, "value": control[1], "cycle": control[0]}]
 
     def directive_trig(self, args):
         self.triggers.append({"input": int(args[0]), "cycle": int(args[-1])})
@@ -479,8 +511,13 @@ class Assembler:
         regs += self.regs
         regs.append((REG_THREAD_EN, enable))
         writes = [{"addr": a, "value": v} for a, v in regs]
-        writes.append({"addr": REG_CTRL, "value": 1, "cycle": self.run_cycle - 1})
-        writes += self.timed_writes
+        timed = [{"addr": REG_CTRL, "value": 1, "cycle": self.run_cycle - 1}] + self.timed_writes
+        timed.sort(key=lambda w: w["cycle"])
+        for before, after in zip(timed, timed[1:]):
+            if after["cycle"] - before["cycle"] < WRITE_SPACING:
+                raise AsmError(f"timed writes at cycles {before['cycle']} and {after['cycle']}"
+                               f" are closer than {WRITE_SPACING} cycles")
+        writes += timed
         return {
             "build": self.build,
             "run_cycle": self.run_cycle,
@@ -492,6 +529,7 @@ class Assembler:
             "mem_writes": self.beats(bundles, wave, weights),
             "adc": list(self.adc.values()),
             "triggers": self.triggers,
+            "syncs": sorted(self.syncs),
             "labels": self.labels,
         }
 
