@@ -139,6 +139,9 @@ def write_stimulus(case, expected, stim):
     with open(os.path.join(stim, "trig.txt"), "w") as handle:
         for trigger in case.get("triggers", []):
             handle.write(f"{trigger['input']} {trigger['cycle']}\n")
+    with open(os.path.join(stim, "sync.txt"), "w") as handle:
+        for cycle in case.get("syncs", []):
+            handle.write(f"{cycle}\n")
     for r in range(case["build"]["n_ro"]):
         source = os.path.join(expected, f"adc{r}.hex")
         if os.path.exists(source):
@@ -150,24 +153,38 @@ def read_hex(path):
         return [int(line, 16) for line in handle.read().split()]
 
 
-def compare_dac(case, expected, work):
-    differences = []
+def dac_seen(work):
+    """DAC words by (lane, case cycle), with the timebase seen in that cycle.
+    A capture line without its case cycle is keyed by its timebase."""
     seen = {}
     with open(os.path.join(work, "dac_seen.txt")) as handle:
         for line in handle:
-            lane, time, word = line.split()
-            seen[(int(lane), int(time, 16))] = int(word, 16)
+            fields = line.split()
+            if len(fields) not in (3, 4):
+                raise CaseError(f"unparsed DAC capture line: {line.strip()}")
+            time = int(fields[1], 16)
+            cycle = int(fields[3]) if len(fields) == 4 else time // 8
+            seen[(int(fields[0]), cycle)] = (int(fields[2], 16), time)
+    return seen
+
+
+def compare_dac(case, expected, work):
+    differences = []
+    seen = dac_seen(work)
+    timebase = read_hex(os.path.join(expected, "timebase.hex"))
     for lane in range(case["build"]["n_out"]):
         path = os.path.join(expected, f"dac{lane}.hex")
         if not os.path.exists(path):
             raise CaseError(f"expected file {path} missing")
         for k, word in enumerate(read_hex(path)):
-            got = seen.get((lane, 8 * k))
-            if got != word:
-                differences.append((8 * k, lane, word, got))
+            got, time = seen.get((lane, k), (None, None))
+            if got != word or time != timebase[k]:
+                differences.append((k, lane, word, got, time))
     differences.sort()
-    return [f"lane {lane}, timebase {time}: expected {word:032x}, seen "
-            + ("nothing" if got is None else f"{got:032x}") for time, lane, word, got in differences]
+    return [f"lane {lane}, cycle {k} (timebase {timebase[k]:012x}, seen "
+            + ("nothing" if time is None else f"{time:012x}") + f"): expected {word:032x}, seen "
+            + ("nothing" if got is None else f"{got:032x}")
+            for k, lane, word, got, time in differences]
 
 
 def compare_records(expected, work):

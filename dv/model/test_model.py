@@ -12,6 +12,7 @@ import datapath as dp  # noqa: E402
 import ideal  # noqa: E402
 import sched  # noqa: E402
 import tmg_asm  # noqa: E402
+import timeline  # noqa: E402
 import tmg_model  # noqa: E402
 
 
@@ -21,8 +22,8 @@ def empty_model():
 
 
 def entry(op, t, seq, **fields):
-    base = {"op": op, "t": t, "lane": 0, "thread": 0, "seq": seq, "dispatch_lb": 0,
-            "margin": 100}
+    base = {"op": op, "t": t, "lane": 0, "thread": 0, "seq": seq, "dispatch_lb": -1002,
+            "insert": -1000, "margin": 100}
     base.update(fields)
     return base
 
@@ -140,8 +141,8 @@ def test_slot_end_and_start_in_one_word():
 def test_third_pulse_collision():
     model, lane = run_lane([play(0, 0, length=800), play(8, 1, length=200), play(100, 2)])
     assert len(lane.pulses) == 2
-    assert lane.faults["COLLISION"] and lane.fault_words == [96]
-    assert model.muted(lane, 96) and not model.muted(lane, 88)
+    assert lane.faults["COLLISION"] and lane.fault_cycles == [12]
+    assert model.muted(lane, 12) and not model.muted(lane, 11)
 
 
 def test_spacing_rule():
@@ -158,13 +159,13 @@ def test_third_change_in_word():
     vz = [entry("vz", 8 + k, 1 + k, frame=0, step=1 << 30) for k in range(3)]
     model, lane = run_lane([play(8, 0, length=100)] + vz)
     assert lane.faults["COLLISION"]
-    assert len(lane.frames[0]) == 4
+    assert len(lane.frames[0]) == 3
 
 
 def test_release_burst_rule():
     model = empty_model()
     entries = [entry("vz", 800, k, frame=0, step=1) for k in range(9)]
-    model.release_check(entries)
+    model.release(entries)
     assert [bool(e.get("late")) for e in entries] == [False] * 8 + [True]
 
 
@@ -376,6 +377,144 @@ def test_purity_case():
     y = model.dac(128, 8192)[0].ravel()
     assert ideal.error_rms(y, ideal.lane_output(model, 0, 128, 8192)) < 1.5
     assert ideal.sfdr_dbc(y) >= 90
+
+
+# time order, timebase loads and the wrap
+
+def test_time_order_modular():
+    top = 1 << 48
+    assert timeline.time_diff(5, top - 3) == 8
+    assert timeline.before(top - 8, 0) and not timeline.before(0, top - 8)
+    assert timeline.time_diff((1 << 47) - 1, 0) == (1 << 47) - 1
+    assert timeline.before(1 << 47, 0)
+
+
+def test_timeline_loads():
+    writes = [{"addr": 0x010, "value": 0xFFFF_F000, "cycle": 20},
+              {"addr": 0x014, "value": 0xFFFF, "cycle": 26},
+              {"addr": 0x018, "value": 1, "cycle": 32},
+              {"addr": 0x010, "value": 0x1007, "cycle": 50},
+              {"addr": 0x014, "value": 0, "cycle": 56},
+              {"addr": 0x018, "value": 2, "cycle": 62}]
+    line = timeline.Timeline.from_case(writes, syncs=[61, 99, 140])
+    assert line.timebase(33) == 264 and line.timebase(34) == (1 << 48) - 4096
+    assert line.timebase(100) == 0x1000 and line.timebase(99) == (1 << 48) - 4096 + 8 * 65
+    assert line.timebase(141) == 0x1000 + 8 * 41
+    assert line.reach((1 << 48) - 4096 + 8 * 60, 40) == 94
+    assert line.reach(8, 40) == 100
+    assert line.reach(0x1000 + 80, 90) == 110
+    assert line.output_segment(108) == 1 and line.output_segment(109) == 2
+    assert line.cut(1) == line.unwrapped(99) + 8 * 10
+
+
+def load_model(loads, entries):
+    model = empty_model()
+    model.timeline = timeline.Timeline(loads)
+    lane = model.out_lanes[0]
+    lane.entries = entries
+    model.process_output(lane)
+    return model, lane
+
+
+def test_queue_backward_load_waits():
+    # release cycle 84; a load in cycle 83 takes the timebase back 50 words
+    model, lane = load_model([(83, 8 * 33)], [play(800, 0, length=16)])
+    assert not lane.entries[0]["late"] and lane.entries[0]["cycle"] == 134
+    assert lane.pulses[0]["first_cycle"] == 150
+
+
+def test_queue_forward_load_slack():
+    entries = [play(800, 0, length=16, frame=0), play(800, 1, length=16, frame=1)]
+    for lag, late in ((0, False), (24, False), (32, True)):
+        model, lane = load_model([(40, 672 + lag)], [dict(e) for e in entries[:1]])
+        assert lane.entries[0]["late"] == late and lane.entries[0]["cycle"] == 40
+        assert lane.faults["LATE"] == late
+
+
+def test_queue_release_across_wrap():
+    top = 1 << 48
+    entries = [play(40, 0, length=16), play(top - 120, 1, length=16, frame=1)]
+    model, lane = load_model([(-1000, top - 8 * 1100)], entries)
+    # the timebase wraps in cycle 100
+    assert [e["cycle"] for e in entries] == [89, 69]
+    assert not any(e["late"] for e in entries)
+    assert [p["first_cycle"] for p in lane.pulses] == [85, 105]
+
+
+def test_pulse_cut_at_load():
+    model = empty_model()
+    model.wave[(0, 0)] = np.full(4096, 16384, dtype=np.int64)
+    model.timeline = timeline.Timeline([(60, 8 * 400)])
+    lane = model.out_lanes[0]
+    # playing at the load, starting in the lag words, and starting after them
+    lane.entries = [play(8 * 50, 0, length=400), play(8 * 65, 1, length=100, frame=1),
+                    play(8 * 69, 2, length=40, frame=2)]
+    model.process_output(lane)
+    assert [p["seq"] for p in lane.pulses] == [0, 1]
+    words = model.dac(40, 40)[0]
+    assert all(words[60 - 40 + k].any() for k in range(9))
+    assert not words[69 - 40:].any()
+    assert not lane.faults["COLLISION"]
+
+
+def test_slots_free_after_load():
+    model, lane = load_model([(60, 8 * 400)], [
+        play(8 * 50, 0, length=400), play(8 * 52, 1, length=400, frame=1),
+        dict(play(8 * 400 + 8 * 20, 2, length=40, frame=2), insert=62)])
+    assert [p["slot"] for p in lane.pulses] == [0, 1, 0]
+    assert not lane.faults["COLLISION"]
+
+
+def test_timer_across_load():
+    forward = timeline.Timeline([(30, 8000)])
+    assert forward.reach(4000, 11) == 30
+    backward = timeline.Timeline([(30, 0)])
+    assert backward.reach(400, 11) == 80
+
+
+WINDOW_LOAD = """
+start 16
+run 400
+shift r0 4
+disc r0.t0 ci 1 cq 0 th 0
+weights w0 lane r0 row 0 len 20 tones 0 wi 1.0 wq 0
+stim r0 seed 3 noise 0
+stim r0.t0 freq 0 MHz amp 1000 phase0 0.5 phase1 0
+shot r0 at 0 state t0=1
+load 0x8000 at 130
+thread t0 share 64/64
+        tabs 100
+        acquire r0 tones 0 weights w0 at T+0 len 4
+        acquire r0 tones 0 weights w0 at T+20 len 20
+        br r0.t0 == 1 -> one
+        halt
+one:    halt
+"""
+
+
+def test_window_dropped_at_load():
+    model = run_text(WINDOW_LOAD)
+    assert len(model.records) == 1 and model.records[0]["m"] == 800 + 24
+    brr = model.branches[0]
+    assert brr["m"] == 824 and brr["taken"] and brr["cycle_lb"] >= 130
+    assert model.faults()["ro_collision"] == [] and model.faults()["ro_late"] == []
+    assert model.threads[0].outstanding[(0, 0)] == 0
+
+
+def test_wrap_shift_invariance():
+    path = os.path.join(HERE, "..", "tests", "cases", "wrap.tmg")
+    with open(path) as handle:
+        text = handle.read()
+    shifted = text.replace("load -4096 at 40", "load 0xfffff000 at 40") \
+        .replace("        tabs 0\n", "        tabs 536870537\n").replace("tadd -375", "tadd 0")
+    assert shifted != text
+    wrapped = run_text(text)
+    plain = run_text(shifted)
+    assert wrapped.records[0]["m"] == 592
+    assert plain.records[0]["m"] == (1 << 32) + 592
+    for lane in range(8):
+        assert np.array_equal(wrapped.dac()[lane], plain.dac()[lane])
+    assert wrapped.records[0]["i"] == plain.records[0]["i"]
 
 
 def main():

@@ -5,6 +5,13 @@ timestamps. Pipeline cycles are not modelled, so the model keeps for every
 thread a lower bound of the cycle in which it can dispatch its next bundle
 (dispatch_lb) and decides only from that bound.
 
+Time is modulo 2^48 and ordered by the signed difference of two times
+(timeline.time_diff). Cycles are case cycles, counted from the cycle in
+which the testbench's restarted timebase shows zero, and the timeline gives
+the timebase of every cycle through the case's timebase loads. Between two
+loads the timebase is taken unwrapped, so a segment that crosses 2^48 is
+one straight run.
+
 What it decides exactly:
   * every DAC sample of every output lane, given the accepted entries;
   * frame state, closed-form phases, retunes, slot allocation per sample,
@@ -15,7 +22,11 @@ What it decides exactly:
   * thread control flow, registers, T, M, pending counts, outstanding
     acquisitions, brr and wait outcomes, ILLEGAL and EVENT_OVERFLOW;
   * queue release with two entries per cycle and the R + 3 slack rule,
-    for entries that were inserted on time.
+    judged in every cycle against that cycle's timebase, for entries that
+    were inserted on time;
+  * timebase loads: entries still queued wait or turn late against the new
+    timebase, timers fire on it, and pulses and windows released before
+    the load cycle are cut or dropped at it.
 
 What it decides only approximately:
   * the dispatch cycle of a bundle. A thread starts at run_cycle + 1,
@@ -24,12 +35,15 @@ What it decides only approximately:
     word + 14 cycles). Fetch stalls, sharing of dispatch slots with other
     threads, queue credits and hazards are ignored, so the real cycle is
     later. An entry is judged late only when it is late at this lower
-    bound; every entry gets a margin in cycles (word cycle - 16 - 3 -
-    dispatch_lb) and tests keep margins of at least 8 cycles;
-  * tnow reads 8 x dispatch_lb, so programs under test use tabs or tfromm;
-  * the cycle in which a late entry is found, hence the word in which LATE
-    mutes the lane (taken as the later of the entry's word and the word of
-    its insertion at the lower bound);
+    bound; every entry gets a margin in cycles (release cycle - 1 - its
+    insert cycle at the lower bound) and tests keep margins of at least 8
+    cycles. A window dropped by a load reaches its thread within 24 cycles
+    of the load cycle, and the model takes the load cycle;
+  * tnow reads the timebase of dispatch_lb, so programs under test use tabs,
+    tadd or tfromm;
+  * the cycle in which a late entry is found, hence the cycle in which LATE
+    mutes the lane (taken as the later of the cycle of the entry's word and
+    the cycle in which it is found);
   * which of several events a wait sees when events arrive close to the
     cycle in which the wait is reached (M is the latest time recorded by
     then);
@@ -37,9 +51,9 @@ What it decides only approximately:
   * the timer, armed two cycles after dispatch.
 
 What it does not model: the AXI ports and their responses, the result FIFO
-level and overflow (the stream is assumed always ready), timebase loads,
-abort, and share scheduling inside the thread model (see Scheduler for the
-share rule on its own).
+level and overflow (the stream is assumed always ready), abort, and share
+scheduling inside the thread model (see Scheduler for the share rule on its
+own).
 """
 
 import heapq
@@ -50,11 +64,13 @@ import numpy as np
 
 from datapath import (PHASE_MASK, TIME_MASK, frame_phase, interpolate, mix_sum, nco,
                       demod_word, discriminate, sat, scale, signed)
+from timeline import LOAD_LAG, Timeline, time_diff, word_of
 
 RESULT_DELAY = 14
 RELEASE_LEAD = 16
 SLACK = 3
 INSERT_DELAY = 2
+TRIGGER_DELAY = 2
 SPACING = 32
 
 (IDLE, RUNNING, WAITING, WOKEN, HALTED, FAULTED) = range(6)
@@ -75,10 +91,6 @@ REG_LANE_FAULT = 0x040
 
 def field(word, high, low):
     return (word >> low) & ((1 << (high - low + 1)) - 1)
-
-
-def word_of(t):
-    return t & ~7 & TIME_MASK
 
 
 class Bundle:
@@ -128,16 +140,17 @@ class Lane:
     def __init__(self, index, frames):
         self.index = index
         self.entries = []
-        self.frames = [[(-1, (0, 0, 0))] for _ in range(frames)]
+        self.frames = [[] for _ in range(frames)]
         self.faults = {"LATE": False, "COLLISION": False}
-        self.fault_words = []
+        self.fault_cycles = []
         self.fault_raised = {"LATE": [], "COLLISION": []}
         self.pulses = []
 
     def apply_frame(self, entry):
         frame = entry["frame"]
         t = entry["t"]
-        freq, phase, t_ref = self.frames[frame][-1][1]
+        history = self.frames[frame]
+        freq, phase, t_ref = history[-1][2] if history else (0, 0, 0)
         if entry["op"] == "frame":
             new = (entry["freq"], entry["phase"], t)
         elif entry["op"] == "freq":
@@ -147,18 +160,30 @@ class Lane:
             new = (freq, entry["phase"], t)
         else:
             new = (freq, (phase + entry["step"]) & PHASE_MASK, t_ref)
-        self.frames[frame].append((t, new))
-        self.frames[frame].sort(key=lambda item: item[0])
+        history.append((entry.get("seg", 0), entry.get("u", t), new))
 
 
-def phases(history, samples):
+def phases(history, samples, seg=0):
+    """Phases of a frame at unwrapped samples of segment seg. Operations of
+    earlier segments have all taken effect, and those of seg from their own
+    sample on."""
     samples = np.asarray(samples, dtype=np.int64)
-    times = np.array([h[0] for h in history], dtype=np.int64)
-    which = np.searchsorted(times, samples, side="right") - 1
+    initial = (0, 0, 0)
+    points = []
+    for op_seg, u, state in history:
+        if op_seg < seg:
+            initial = state
+            points = []
+        elif op_seg == seg:
+            points.append((u, state))
+    points.sort(key=lambda item: item[0])
+    states = [initial] + [state for _, state in points]
+    times = np.array([u for u, _ in points], dtype=np.int64)
+    which = np.searchsorted(times, samples, side="right")
     out = np.zeros(len(samples), dtype=np.int64)
     for k in np.unique(which):
         sel = which == k
-        out[sel] = frame_phase(history[k][1], samples[sel])
+        out[sel] = frame_phase(states[k], samples[sel] & TIME_MASK)
     return out
 
 
@@ -185,6 +210,7 @@ class Model:
                 mem[(block["row"] + k) % 1024] = words
         self.adc = adc_record if adc_record is not None else {}
         self.triggers = case.get("triggers", [])
+        self.timeline = Timeline.from_case(case.get("regs", []), case.get("syncs", []))
         self.regs = {}
         self.timed_writes = []
         for write in case.get("regs", []):
@@ -350,7 +376,7 @@ class Model:
             offset = signed(src, 32)
             if name == "tnow":
                 self.log.append(("tnow_approximate", thread.index, thread.pc, dispatch))
-                thread.time_t = (8 * dispatch + offset) & TIME_MASK
+                thread.time_t = (self.timeline.timebase(dispatch) + offset) & TIME_MASK
             elif name == "tadd":
                 thread.time_t = (thread.time_t + offset) & TIME_MASK
             elif name == "tfromm":
@@ -376,10 +402,11 @@ class Model:
         entry = {"t": t, "op": name, "lane": b.lane, "thread": thread.index,
                  "seq": thread.seq, "dispatch_lb": dispatch, "pc": thread.pc}
         thread.seq += 1
-        entry["margin"] = word_of(t) // 8 - RELEASE_LEAD - 1 - INSERT_DELAY - dispatch
+        insert = dispatch + INSERT_DELAY
+        entry["insert"] = insert
+        entry["margin"] = time_diff(due_time(t), self.timeline.timebase(insert)) // 8 - 1
         if name == "timer":
-            arm = dispatch + INSERT_DELAY
-            fire = max(word_of(t) // 8, arm + 1)
+            fire = self.timeline.reach(word_of(t), insert + 1)
             thread.timer_id += 1
             self.push(fire, "timer", (thread.index, thread.timer_id, t))
             self.log.append(("timer_armed", thread.index, t, fire))
@@ -411,6 +438,13 @@ class Model:
                     thread.outstanding[key] = thread.outstanding.get(key, 0) + 1
         self.entries.append(entry)
         if b.lane >= 8:
+            if entry["margin"] < 0:
+                entry["late"] = True
+                entry["cycle"] = insert
+            else:
+                entry["cycle"] = self.timeline.reach(due_time(t), insert)
+                lag = time_diff(self.timeline.timebase(entry["cycle"]), due_time(t))
+                entry["late"] = lag > 8 * SLACK
             self.ro_lanes[b.lane - 8].entries.append(entry)
         else:
             self.out_lanes[b.lane].entries.append(entry)
@@ -469,14 +503,16 @@ class Model:
 
     def process_ro(self, lane_index, upto_cycle):
         lane = self.ro_lanes[lane_index]
-        pending = [e for e in lane.entries if not e.get("done")
-                   and word_of(e["t"]) // 8 - RELEASE_LEAD <= upto_cycle]
-        pending.sort(key=lambda e: (e["t"], e["thread"], e["seq"]))
+        timeline = self.timeline
+        pending = [e for e in lane.entries if not e.get("done") and e["cycle"] <= upto_cycle]
+        pending.sort(key=lambda e: (e["cycle"], queue_key(e, timeline.timebase(e["cycle"]))))
         for entry in pending:
             entry["done"] = True
-            release = word_of(entry["t"]) // 8 - RELEASE_LEAD
-            if entry["margin"] < 0 or entry.get("late"):
-                entry["late"] = True
+            cycle = entry["cycle"]
+            seg = timeline.segment(cycle)
+            entry["seg"] = seg
+            entry["u"] = timeline.to_unwrapped(entry["t"], cycle)
+            if entry["late"]:
                 lane.faults["LATE"] = True
                 self.log.append(("ro_late", lane_index, entry["t"], entry["thread"]))
             if entry["op"] in FRAME_OPS:
@@ -484,23 +520,35 @@ class Model:
                 continue
             if entry["op"] != "acquire":
                 continue
-            w0 = word_of(entry["t"])
-            last = w0 + 8 * (entry["length"] - 1)
+            w0_u = entry["u"] & ~7
+            last_u = w0_u + 8 * (entry["length"] - 1)
+            cut = timeline.cut(seg)
             windows = self.windows[lane_index]
-            overlap = windows and w0 <= windows[-1]["m"]
-            if entry.get("late") or overlap:
-                if overlap:
+            overlap = bool(windows) and windows[-1]["seg"] == seg and w0_u <= windows[-1]["last_u"]
+            if entry["late"] or overlap:
+                if overlap and (cut is None or w0_u < cut):
                     lane.faults["COLLISION"] = True
                     self.log.append(("ro_collision", lane_index, entry["t"], entry["thread"]))
-                thread = self.threads[entry["thread"]]
-                for k in range(8):
-                    if (entry["mask"] >> k) & 1:
-                        thread.outstanding[(lane_index, k)] -= 1
-                self.push(release, "drop", None)
+                self.push(cycle, "drop", dict(entry, lane_index=lane_index))
                 continue
-            window = dict(entry, w0=w0, m=last, lane_index=lane_index)
+            window = dict(entry, w0=w0_u & TIME_MASK, m=last_u & TIME_MASK, w0_u=w0_u,
+                          last_u=last_u, c0=timeline.cycle_of(w0_u, seg), lane_index=lane_index)
             windows.append(window)
-            self.push(last // 8 + RESULT_DELAY, "result", window)
+            if cut is not None and last_u >= cut:
+                # the drop reaches the thread within 24 cycles of the load;
+                # the load cycle is the lower bound
+                load = timeline.segment_end(seg)
+                self.log.append(("ro_cut", lane_index, entry["t"], entry["thread"], load))
+                self.push(load, "drop", window)
+                continue
+            self.push(timeline.cycle_of(last_u, seg) + RESULT_DELAY, "result", window)
+
+    def drop(self, entry):
+        thread = self.threads[entry["thread"]]
+        for k in range(8):
+            if (entry["mask"] >> k) & 1:
+                key = (entry["lane_index"], k)
+                thread.outstanding[key] = max(thread.outstanding.get(key, 0) - 1, 0)
 
     def adc_words(self, lane_index, first_cycle, count):
         record = self.adc.get(lane_index)
@@ -516,10 +564,12 @@ class Model:
     def result(self, cycle, window):
         r = window["lane_index"]
         lane = self.ro_lanes[r]
-        first = window["w0"] // 8
         n = window["length"]
+        first = window.get("c0", window["w0"] // 8)
+        w0_u = window.get("w0_u", window["w0"])
+        seg = window.get("seg", 0)
         x = self.adc_words(r, first, n)
-        samples = (8 * np.arange(first, first + n, dtype=np.int64))[:, None] + 2 * np.arange(4)
+        samples = (w0_u + 8 * np.arange(n, dtype=np.int64))[:, None] + 2 * np.arange(4)
         weights = self.weights.get(r, np.zeros((1024, 8), dtype=np.int64))
         rows = (window["wrow"] + np.arange(n)) % 1024
         shift = self.reg(0x200 + 256 * r) & 31
@@ -527,7 +577,7 @@ class Model:
         for k in range(8):
             if not (window["mask"] >> k) & 1:
                 continue
-            theta = phases(lane.frames[k], samples.ravel()).reshape(n, 4)
+            theta = phases(lane.frames[k], samples.ravel(), seg).reshape(n, 4)
             cos, sin = nco(theta)
             d_i, d_q = demod_word(x, cos, sin)
             w_i = signed_array(weights[rows, k] & 0xFFFF)
@@ -547,22 +597,22 @@ class Model:
                       "thread": window["thread"], "i": value_i, "q": value_q, "cycle": cycle}
             self.records.append(record)
             self.latest_bit[(r, k)] = (bit, window["m"])
-            thread.outstanding[(r, k)] -= 1
+            thread.outstanding[(r, k)] = max(thread.outstanding.get((r, k), 0) - 1, 0)
             exclude = window["thread"] if window["nowake"] else None
             self.post(cycle, 8 * r + k, window["m"], exclude)
 
     def run(self):
         self.start_threads()
         for trig in self.triggers:
-            self.push(trig["cycle"] + 2, "trigger", trig["input"])
+            self.push(trig["cycle"] + TRIGGER_DELAY, "trigger", trig["input"])
         end = self.cycles
         while True:
             self.run_threads(end)
             candidates = [h[0] for h in self.heap[:1]]
-            for r, lane in enumerate(self.ro_lanes):
-                rel = [word_of(e["t"]) // 8 - RELEASE_LEAD for e in lane.entries if not e.get("done")]
-                if rel:
-                    candidates.append(min(rel))
+            for lane in self.ro_lanes:
+                cycles = [e["cycle"] for e in lane.entries if not e.get("done")]
+                if cycles:
+                    candidates.append(min(cycles))
             if not candidates:
                 break
             cycle = max(min(candidates), 0)
@@ -584,123 +634,186 @@ class Model:
                     if self.threads[index].timer_id == ident:
                         self.post(cycle, 20, t, only=index)
                 elif kind == "trigger":
-                    self.post(cycle, 16 + data, 8 * cycle)
+                    seen = self.timeline.timebase(cycle - TRIGGER_DELAY)
+                    self.post(cycle, 16 + data, (seen + 8 * TRIGGER_DELAY) & TIME_MASK)
+                elif kind == "drop":
+                    self.drop(data)
             self.unblock(cycle)
         for lane in self.out_lanes:
             self.process_output(lane)
         return self
 
-    def release_check(self, entries):
-        current = None
-        count = 0
-        for entry in entries:
-            if entry.get("late"):
-                continue
-            release = word_of(entry["t"]) // 8 - RELEASE_LEAD
-            cycle = release if current is None else max(release, current)
-            if cycle == current and count == 2:
-                cycle += 1
-            if cycle > release + SLACK:
-                entry["late"] = True
-                continue
-            if cycle != current:
-                current, count = cycle, 0
-            count += 1
+    def release(self, entries):
+        """Queue of one lane, cycle by cycle against the timeline. Sets each
+        entry's cycle (released, or found late) and its late flag."""
+        timeline = self.timeline
+        waiting = sorted(entries, key=lambda e: e["insert"])
+        queue = []
+        k = 0
+        cycle = waiting[0]["insert"] if waiting else 0
+        while k < len(waiting) or queue:
+            if not queue:
+                cycle = max(cycle, waiting[k]["insert"])
+
+            # inserts
+            while k < len(waiting) and waiting[k]["insert"] <= cycle:
+                entry = waiting[k]
+                k += 1
+                if time_diff(timeline.timebase(entry["insert"]), due_time(entry["t"])) >= 0:
+                    entry["late"], entry["cycle"] = True, entry["insert"]
+                    continue
+                entry["late"] = False
+                now = timeline.timebase(cycle)
+                place = next((i for i, other in enumerate(queue)
+                              if queue_key(entry, now) < queue_key(other, now)), len(queue))
+                queue.insert(place, entry)
+
+            # up to two releases at the head
+            count = 0
+            while queue and count < 2:
+                lag = time_diff(timeline.timebase(cycle), due_time(queue[0]["t"]))
+                if lag < 0:
+                    break
+                entry = queue.pop(0)
+                entry["cycle"] = cycle
+                entry["late"] = lag > 8 * SLACK
+                count += 1
+
+            following = []
+            if queue:
+                following.append(cycle + 1 if count == 2
+                                 else timeline.reach(due_time(queue[0]["t"]), cycle + 1))
+            if k < len(waiting):
+                following.append(waiting[k]["insert"])
+            if following:
+                cycle = max(min(following), cycle + 1)
 
     def process_output(self, lane):
-        entries = sorted(lane.entries, key=lambda e: (e["t"], e["thread"], e["seq"]))
-        for entry in entries:
-            if entry["margin"] < 0:
-                entry["late"] = True
-        self.release_check(entries)
+        timeline = self.timeline
+        self.release(lane.entries)
+        entries = sorted(lane.entries, key=lambda e: (
+            e["cycle"], queue_key(e, timeline.timebase(e["cycle"]))))
         lane.pulses = []
         slots = [[], []]
         changes = {}
+        seg = 0
         bank = (self.reg(REG_BANK_SEL) >> lane.index) & 1
-        requests = sorted((8 * (w["cycle"] + 1), (w["value"] >> lane.index) & 1)
+        requests = sorted((w["cycle"] + 1, (w["value"] >> lane.index) & 1)
                           for w in self.timed_writes if w["addr"] == REG_BANK_SEL)
         for entry in entries:
             t = entry["t"]
-            word = word_of(t)
-            if entry.get("late"):
+            cycle = entry["cycle"]
+            if timeline.segment(cycle) != seg:
+                # a load cuts every pulse released before it
+                seg = timeline.segment(cycle)
+                slots = [[], []]
+            u = timeline.to_unwrapped(t, cycle)
+            word = u & ~7
+            entry["seg"], entry["u"] = seg, u
+            word_cycle = timeline.cycle_of(word, seg)
+            cut = timeline.cut(seg)
+            if entry["late"]:
                 lane.faults["LATE"] = True
-                lane.fault_words.append(max(word, 8 * (entry["dispatch_lb"] + INSERT_DELAY)))
-                lane.fault_raised["LATE"].append(lane.fault_words[-1])
-                self.log.append(("late", lane.index, t, entry["thread"], entry["op"]))
+                found = max(cycle, word_cycle if cut is None or word < cut else cycle)
+                lane.fault_cycles.append(found)
+                lane.fault_raised["LATE"].append(found)
+                self.log.append(("late", lane.index, t, entry["thread"], entry["op"], cycle))
                 if entry["op"] in FRAME_OPS:
                     lane.apply_frame(entry)
+                continue
+            if cut is not None and word >= cut:
+                # released before a load, for a word the lane never outputs
+                if entry["op"] in FRAME_OPS:
+                    lane.apply_frame(entry)
+                self.log.append(("cut", lane.index, t, entry["thread"], entry["op"], cycle))
                 continue
             if entry["op"] in FRAME_OPS:
                 lane.apply_frame(entry)
                 for s, pulses in enumerate(slots):
                     if pulses and pulses[-1]["frame"] == entry["frame"] \
-                            and pulses[-1]["start"] <= t <= pulses[-1]["end"]:
-                        self.change(lane, changes, s, word)
+                            and pulses[-1]["start"] <= u <= pulses[-1]["end"]:
+                        self.change(lane, changes, (seg, s, word), word_cycle)
                 continue
             if entry["op"] != "play":
                 continue
-            while requests and requests[0][0] <= word:
-                idle = first_idle_word(lane.pulses, requests[0][0])
-                if idle >= word:
+            while requests and requests[0][0] <= word_cycle:
+                idle = first_idle_cycle(lane.pulses, requests[0][0])
+                if idle >= word_cycle:
                     break
                 bank = requests.pop(0)[1]
                 self.log.append(("bank", lane.index, idle, bank))
-            free = [s for s in (0, 1) if not slots[s] or slots[s][-1]["end"] < t]
+            free = [s for s in (0, 1) if not slots[s] or slots[s][-1]["end"] < u]
             if not free:
-                self.collision(lane, word, "both slots busy", entry)
+                self.collision(lane, word_cycle, "both slots busy", entry)
                 continue
             s = free[0]
-            if slots[s] and t - slots[s][-1]["start"] < SPACING:
-                self.collision(lane, word, "spacing", entry)
+            if slots[s] and u - slots[s][-1]["start"] < SPACING:
+                self.collision(lane, word_cycle, "spacing", entry)
                 continue
-            if changes.get((s, word), 0) >= 2:
-                self.collision(lane, word, "third change", entry)
+            if changes.get((seg, s, word), 0) >= 2:
+                self.collision(lane, word_cycle, "third change", entry)
                 continue
-            changes[(s, word)] = changes.get((s, word), 0) + 1
-            pulse = dict(entry, slot=s, start=t, end=t + entry["length"] - 1, bank=bank)
+            changes[(seg, s, word)] = changes.get((seg, s, word), 0) + 1
+            end = u + entry["length"] - 1
+            last_cycle = timeline.cycle_of(end, seg)
+            if cut is not None:
+                last_cycle = min(last_cycle, timeline.cycle_of(cut, seg) - 1)
+            pulse = dict(entry, slot=s, start=u, end=end, bank=bank, first_cycle=word_cycle,
+                         last_cycle=last_cycle)
             slots[s].append(pulse)
             lane.pulses.append(pulse)
 
-    def change(self, lane, changes, slot, word):
-        changes[(slot, word)] = changes.get((slot, word), 0) + 1
-        if changes[(slot, word)] > 2:
-            self.collision(lane, word, "third change", None)
+    def change(self, lane, changes, key, cycle):
+        changes[key] = changes.get(key, 0) + 1
+        if changes[key] > 2:
+            self.collision(lane, cycle, "third change", None)
 
-    def collision(self, lane, word, why, entry):
+    def collision(self, lane, cycle, why, entry):
         lane.faults["COLLISION"] = True
-        lane.fault_words.append(word)
-        lane.fault_raised["COLLISION"].append(word)
-        self.log.append(("collision", lane.index, word, why, entry and entry["thread"]))
+        lane.fault_cycles.append(cycle)
+        lane.fault_raised["COLLISION"].append(cycle)
+        self.log.append(("collision", lane.index, cycle, why, entry and entry["thread"]))
 
     def lane_samples(self, lane, first_cycle, count):
-        start = 8 * first_cycle
+        timeline = self.timeline
         total = np.zeros(8 * count, dtype=np.int64)
-        for pulse in lane.pulses:
-            lo = max(pulse["start"], start)
-            hi = min(pulse["end"], start + 8 * count - 1)
-            if hi < lo:
-                continue
-            s = np.arange(lo, hi + 1, dtype=np.int64)
-            n = s - pulse["start"]
-            mem = self.wave.get((lane.index, pulse["bank"]), np.zeros(4096, dtype=np.int64))
-            points = mem[(16 * pulse["row"] + np.arange(4096)) % 4096]
-            v_i = interpolate(signed_array(points & 0xFFFF), n, pulse["interp"])
-            v_q = interpolate(signed_array(points >> 16), n, pulse["interp"])
-            u_i = scale(v_i, pulse["amp"])
-            u_q = scale(v_q, pulse["amp"])
-            theta = phases(lane.frames[pulse["frame"]], s)
-            cos, sin = nco(theta)
-            total[lo - start:hi - start + 1] += u_i * cos - u_q * sin
+        for seg in range(timeline.output_segment(first_cycle),
+                         timeline.output_segment(first_cycle + count - 1) + 1):
+            low = first_cycle if seg == 0 else max(first_cycle, timeline.starts[seg] + LOAD_LAG)
+            cut = timeline.cut(seg)
+            last = first_cycle + count
+            if cut is not None:
+                last = min(last, timeline.cycle_of(cut, seg))
+            start = timeline.output_unwrapped(low)
+            offset = 8 * (low - first_cycle)
+            for pulse in lane.pulses:
+                if pulse["seg"] != seg:
+                    continue
+                lo = max(pulse["start"], start)
+                hi = min(pulse["end"], start + 8 * (last - low) - 1)
+                if hi < lo:
+                    continue
+                s = np.arange(lo, hi + 1, dtype=np.int64)
+                n = s - pulse["start"]
+                mem = self.wave.get((lane.index, pulse["bank"]), np.zeros(4096, dtype=np.int64))
+                points = mem[(16 * pulse["row"] + np.arange(4096)) % 4096]
+                v_i = interpolate(signed_array(points & 0xFFFF), n, pulse["interp"])
+                v_q = interpolate(signed_array(points >> 16), n, pulse["interp"])
+                u_i = scale(v_i, pulse["amp"])
+                u_q = scale(v_q, pulse["amp"])
+                theta = phases(lane.frames[pulse["frame"]], s, seg)
+                cos, sin = nco(theta)
+                total[offset + lo - start:offset + hi - start + 1] += u_i * cos - u_q * sin
         out = mix_sum(total).reshape(count, 8)
         for w in range(count):
-            if self.muted(lane, 8 * (first_cycle + w)):
+            if self.muted(lane, first_cycle + w):
                 out[w] = 0
         if not (self.reg(REG_LANE_EN) >> lane.index) & 1:
             out[:] = 0
         return out
 
-    def muted(self, lane, word):
-        raised = [f for f in lane.fault_words if f <= word]
+    def muted(self, lane, cycle):
+        raised = [f for f in lane.fault_cycles if f <= cycle]
         if not raised:
             return False
         last = max(raised)
@@ -709,10 +822,14 @@ class Model:
                 continue
             if not (write["value"] >> lane.index) & 0x101:
                 continue
-            cleared = 8 * (write["cycle"] + 1)
-            if cleared >= last and first_idle_word(lane.pulses, cleared) <= word:
+            cleared = write["cycle"] + 1
+            if cleared >= last and first_idle_cycle(lane.pulses, cleared) <= cycle:
                 return False
         return True
+
+    def timebases(self, first_cycle=0, count=None):
+        count = self.cycles - first_cycle if count is None else count
+        return [self.timeline.timebase(c) for c in range(first_cycle, first_cycle + count)]
 
     def dac(self, first_cycle=0, count=None):
         count = self.cycles - first_cycle if count is None else count
@@ -723,7 +840,7 @@ class Model:
         if not lane.faults[kind]:
             return False
         bit = lane.index + (8 if kind == "COLLISION" else 0)
-        clears = [8 * (w["cycle"] + 1) for w in self.timed_writes
+        clears = [w["cycle"] + 1 for w in self.timed_writes
                   if w["addr"] == REG_LANE_FAULT and (w["value"] >> bit) & 1]
         if not clears or not lane.fault_raised[kind]:
             return True
@@ -747,15 +864,23 @@ class Model:
         return min(margins) if margins else None
 
 
-def first_idle_word(pulses, word):
+def first_idle_cycle(pulses, cycle):
     moved = True
     while moved:
         moved = False
         for pulse in pulses:
-            if pulse["start"] <= word + 7 and pulse["end"] >= word:
-                word = word_of(pulse["end"]) + 8
+            if pulse["first_cycle"] <= cycle <= pulse["last_cycle"]:
+                cycle = pulse["last_cycle"] + 1
                 moved = True
-    return word
+    return cycle
+
+
+def due_time(t):
+    return (word_of(t) - 8 * RELEASE_LEAD) & TIME_MASK
+
+
+def queue_key(entry, reference):
+    return (time_diff(entry["t"], reference), entry["thread"], entry["seq"])
 
 
 def signed_array(values):
@@ -810,6 +935,8 @@ def main(argv):
         for lane, words in record.items():
             with open(os.path.join(args.out, f"adc{lane}.hex"), "w") as handle:
                 handle.write("\n".join(adc.word_hex(words)) + "\n")
+        with open(os.path.join(args.out, "timebase.hex"), "w") as handle:
+            handle.write("".join(f"{t:012x}\n" for t in model.timebases()))
         with open(os.path.join(args.out, "results.hex"), "w") as handle:
             handle.write("".join(record_hex(r) + "\n" for r in model.records))
         summary = {"records": model.records, "branches": model.branches,
