@@ -42,8 +42,10 @@ UNITS := $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f))
 CASE_RUNNER := dv/run_case.py
 TOP_CASES ?= $(if $(wildcard $(CASE_RUNNER)),$(basename $(notdir $(wildcard dv/tests/cases/*.tmg))))
 DIRECTED ?= $(if $(wildcard $(CASE_RUNNER)),$(shell python3 $(CASE_RUNNER) --list))
+MEASURED := feedback purity share
 TESTS := $(addprefix unit/,$(UNITS)) $(addprefix case/,$(TOP_CASES)) \
-	$(addprefix directed/,$(DIRECTED)) $(addprefix directed-small/,$(DIRECTED))
+	$(addprefix directed/,$(DIRECTED)) $(addprefix directed-small/,$(DIRECTED)) \
+	model/checks $(addprefix target/,$(MEASURED))
 
 test: $(TESTS:%=$(TEST_DIR)/%.result)
 	@$(call REPORT,$(TESTS))
@@ -84,6 +86,23 @@ $(TEST_DIR)/directed/%.result: FORCE
 	  python3 $(CASE_RUNNER) --directed $* > $(@:.result=.log) 2>&1 || status=$$?; \
 	$(JUDGE)
 
+# the model's own hand-worked checks
+$(TEST_DIR)/model/checks.result: FORCE
+	@mkdir -p $(@D)
+	@status=0; python3 dv/model/test_model.py > $(@:.result=.log) 2>&1 || status=$$?; \
+	$(JUDGE)
+
+# a target of the requirements, measured by scripts/measure.py, which ends
+# its log with a line PASS or FAIL and names its figure on a line figure:
+$(TEST_DIR)/target/%.result: FORCE
+	@mkdir -p $(@D)
+	@status=0; \
+	TMG_SIM="$(SIM) $(call SIM_RANDOM_START,$(TOP))" \
+	  python3 scripts/measure.py $* --out $(abspath $(@D)) > $(@:.result=.log) 2>&1 || status=$$?; \
+	sed -n 's/^figure: //p' $(@:.result=.log) > $(@:.result=.figure); \
+	test -s $(@:.result=.figure) || { echo "no figure line" > $(@:.result=.figure); status=1; }; \
+	$(JUDGE)
+
 $(TEST_DIR)/directed-small/%.result: FORCE
 	@mkdir -p $(@D)/$*
 	@status=0; \
@@ -94,8 +113,9 @@ $(TEST_DIR)/directed-small/%.result: FORCE
 # one line a test, then the totals. fails on a failure that is not listed in
 # the known failures, on a missing simulator, or when nothing ran. a line of
 # the known failures holds a test name as printed here (unit/<name> or
-# case/<name>) and the reason. $(2) to $(4) can name another result folder,
-# simulator and known-failure list.
+# case/<name>) and the reason. a measured target's figure follows its name.
+# $(2) to $(4) can name another result folder, simulator and known-failure
+# list.
 ERROR_LINE = $(SIM_ERROR_LINE)
 REPORT_DIR = $(or $(2),$(TEST_DIR))
 REPORT_TOOL = $(or $(3),$(SIM_EXE))
@@ -104,13 +124,14 @@ define REPORT
 passed=0; failed=0; unexpected=0; \
 for test in $(1); do \
   result=$$(cat $(REPORT_DIR)/$$test.result); \
+  figure=$$(cat $(REPORT_DIR)/$$test.figure 2>/dev/null); \
   known=$$(test -f $(REPORT_KNOWN) && awk -v name=$$test '$$1 == name { $$1 = ""; print substr($$0, 2) }' $(REPORT_KNOWN)); \
   if [ "$$result" = pass ]; then \
-    passed=$$((passed + 1)); echo "PASS $$test$${known:+ (listed as known failing)}"; \
+    passed=$$((passed + 1)); echo "PASS $$test$${figure:+: $$figure}$${known:+ (listed as known failing)}"; \
   else \
     failed=$$((failed + 1)); \
-    if [ -n "$$known" ]; then echo "FAIL $$test: $$result (known failing: $$known)"; \
-    else unexpected=$$((unexpected + 1)); echo "FAIL $$test: $$result, see $(REPORT_DIR)/$$test.log"; fi; \
+    if [ -n "$$known" ]; then echo "FAIL $$test: $$result$${figure:+, $$figure} (known failing: $$known)"; \
+    else unexpected=$$((unexpected + 1)); echo "FAIL $$test: $$result$${figure:+, $$figure}, see $(REPORT_DIR)/$$test.log"; fi; \
   fi; \
 done; \
 tool=ok; command -v $(REPORT_TOOL) > /dev/null || { tool=missing; echo "simulator $(REPORT_TOOL) not found"; }; \
@@ -200,8 +221,9 @@ COV_FILES := $(filter-out rtl/tmg_pkg.sv %_chk.sv,$(shell grep -h '^rtl/.*\.sv$$
 
 .PHONY: coverage
 # the top-level model is built for the large build only, so the directed
-# tests of the small build run in make test alone
-COV_TESTS := $(filter-out directed-small/%,$(TESTS))
+# tests of the small build run in make test alone, as do the model's checks
+# and the measured targets
+COV_TESTS := $(filter-out directed-small/% model/% target/%,$(TESTS))
 
 coverage: $(COV_TESTS:%=$(COV_DIR)/%.result)
 	@$(call REPORT,$(COV_TESTS),$(COV_DIR),verilator,/dev/null); status=$$?; \
@@ -246,9 +268,9 @@ mutants:
 	@python3 scripts/mutants.py run --table dv/mutants/table.csv --units "$(MUTANT_UNITS)" \
 	  --out $(OUT)/mutants --timeout $(MUTANT_TIMEOUT) --sim-seed $(SEED)
 
-# targets of the requirements, each run prints its figure and PASS or FAIL.
-# the share run observes dispatch at the scheduler's issue port by name.
-MEASURED := feedback purity share
+# targets of the requirements, each run prints its figure and PASS or FAIL;
+# make test runs them too. the share run observes dispatch at the
+# scheduler's issue port by name.
 .PHONY: $(MEASURED)
 $(MEASURED):
 	@TMG_SIM="$(SIM) $(call SIM_RANDOM_START,$(TOP))" python3 scripts/measure.py $@ --out $(OUT)

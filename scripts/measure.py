@@ -21,13 +21,16 @@ WINDOW = 64
 
 FEEDBACK_TARGET = 48
 WAKE_FIGURE = 4
+# the specification's known limit: the fifth to eighth of simultaneous wakes
+# issue within 8 cycles
+WAKE_LIMIT = 8
 SFDR_TARGET = 90.0
 ERROR_TARGET = 1.5
 # odd bins visit every phase of the 65,536-point record, and round
 # frequencies (100, 500 and 800 MHz) only a few, which concentrates the spurs
 PURITY_BINS = (1031, 2560, 9001, 12800, 17011, 20480, 25013, 29009)
 PURITY_START = 200
-SHARE_CONFIGS = ("A", "B", "C", "D")
+SHARE_CONFIGS = ("A", "B", "C", "D", "E")
 SHARE_CYCLES = 100_000
 
 
@@ -59,7 +62,7 @@ def dac_seen(work):
     seen = {}
     with open(os.path.join(work, "dac_seen.txt")) as handle:
         for line in handle:
-            lane, time, word = line.split()
+            lane, time, word = line.split()[:3]
             seen[(int(lane), int(time, 16))] = int(word, 16)
     return seen
 
@@ -237,6 +240,9 @@ def feedback(out):
         print(f"{title}: {figure} cycles from the last ADC word to the first DAC word "
               f"(smallest on-time delay M + {delay} words, first failing M + {first_fail}), "
               f"target at most {FEEDBACK_TARGET}: {verdict(passed)}")
+    print(f"figure: {figures.get('busy', 'none')} cycles with every thread busy, "
+          f"{figures.get('wake8', 'none')} for the last of eight simultaneous wakes "
+          f"(target at most {FEEDBACK_TARGET})")
     return ok
 
 
@@ -275,6 +281,7 @@ def purity(out):
     seen = dac_seen(work)
     words = ideal.FFT_SIZE // 8
     ok = True
+    worst_sfdr, worst_error = None, None
     print(f"{'lane':>4} {'MHz':>10} {'SFDR dBc':>9} {'error LSB rms':>14}")
     for lane, index in enumerate(PURITY_BINS):
         captured = []
@@ -291,9 +298,13 @@ def purity(out):
         error = ideal.error_rms(captured, reference)
         passed = sfdr >= SFDR_TARGET and error <= ERROR_TARGET
         ok &= passed
+        worst_sfdr = sfdr if worst_sfdr is None else min(worst_sfdr, sfdr)
+        worst_error = error if worst_error is None else max(worst_error, error)
         print(f"{lane:>4} {index * 2560.0 / ideal.FFT_SIZE:>10.4f} {sfdr:>9.2f} {error:>14.3f}")
     print(f"purity: SFDR at least {SFDR_TARGET} dBc and error at most {ERROR_TARGET} LSB rms "
           f"on every tone: {verdict(ok)}")
+    print(f"figure: SFDR at least {worst_sfdr:.1f} dBc (target 90), error at most "
+          f"{worst_error:.2f} LSB rms (target {ERROR_TARGET}) on {len(PURITY_BINS)} tones")
     return ok
 
 
@@ -353,7 +364,7 @@ def window_counts(issues, thread, first, count, phase=0):
     return np.bincount(cycles // WINDOW, minlength=count)
 
 
-def share_check(config, path):
+def share_check(config, path, figures):
     loops, timers, issues, start, end = read_issues(path)
     # skip two windows after the start so that the shares are in force
     first = (start // WINDOW + 3) * WINDOW
@@ -366,35 +377,57 @@ def share_check(config, path):
         counts = window_counts(issues, thread, first, count)
         short = int(np.sum(counts < share))
         ok &= short == 0
+        figures["windows"] += count
+        figures["short"] += short
         worst.append(f"t{thread} {share}/{int(counts.min())}"
                      + (f" ({short} windows short)" if short else ""))
-    phases_ok = [all(window_counts(issues, t, first, count - 1, p).min() >= s
-                     for t, s in loops.items()) for p in range(WINDOW)]
-    print(f"share {config}: {count} windows from cycle {first}, share/fewest issues in a window: "
-          + ", ".join(worst) + f": {verdict(ok)}")
-    if not ok and any(phases_ok):
-        print(f"  note: the bound holds for windows shifted by "
-              f"{[p for p, good in enumerate(phases_ok) if good][:8]} cycles")
-    latencies = []
+    if loops:
+        phases_ok = [all(window_counts(issues, t, first, count - 1, p).min() >= s
+                         for t, s in loops.items()) for p in range(WINDOW)]
+        print(f"share {config}: {count} windows from cycle {first}, share/fewest issues in a "
+              "window: " + ", ".join(worst) + f": {verdict(ok)}")
+        if not ok and any(phases_ok):
+            print(f"  note: the bound holds for windows shifted by "
+                  f"{[p for p, good in enumerate(phases_ok) if good][:8]} cycles")
+
+    # the k-th issue after an event shared by n threads
+    latencies = {}
     for thread, (event, step, pc) in sorted(timers.items()):
         mine = issues[(issues[:, 1] == thread) & (issues[:, 2] == pc), 0]
         while event + step < end - 64:
             after = mine[mine >= event]
             if after.size == 0:
                 raise Unmeasured(f"thread {thread}: no issue after the event at {event}")
-            latencies.append((int(after[0] - event), thread, event))
+            latencies.setdefault(event, []).append((int(after[0] - event), thread))
             event += step
     if timers:
         if not latencies:
             raise Unmeasured(f"{path}: no wake measured")
-        worst_latency = min(latencies, key=lambda item: (-item[0], item[2]))
-        over = sum(1 for item in latencies if item[0] > WAKE_FIGURE)
-        passed = over == 0
+        wakes = 0
+        over = []
+        worst = {}
+        for event, items in sorted(latencies.items()):
+            for rank, (latency, thread) in enumerate(sorted(items), 1):
+                wakes += 1
+                group = "first" if rank <= 4 else "later"
+                limit = WAKE_FIGURE if group == "first" else WAKE_LIMIT
+                if latency > worst.get(group, (-1,))[0]:
+                    worst[group] = (latency, thread, event, rank, len(items))
+                if latency > limit:
+                    over.append((event, thread, rank, latency))
+        passed = not over
         ok &= passed
-        print(f"share {config}: {len(latencies)} wakes, event to first issue at most "
-              f"{worst_latency[0]} cycles (first at thread {worst_latency[1]}, event at cycle "
-              f"{worst_latency[2]}; {over} wakes over), target within {WAKE_FIGURE}: "
-              f"{verdict(passed)}")
+        for group, (latency, thread, event, rank, size) in sorted(worst.items()):
+            figures[group] = max(figures.get(group, 0), latency)
+            title = ("first to fourth" if group == "first" else "fifth to eighth")
+            limit = WAKE_FIGURE if group == "first" else WAKE_LIMIT
+            print(f"share {config}: {wakes} wakes, event to first issue of the {title} of "
+                  f"simultaneous wakes at most {latency} cycles (thread {thread}, issue {rank} of "
+                  f"{size} at cycle {event}), {'target' if group == 'first' else 'known limit'} "
+                  f"within {limit}: {verdict(latency <= limit)}")
+        if over:
+            print(f"  {len(over)} wakes over, the first: " + ", ".join(
+                f"thread {t} issue {r} {lat} cycles after cycle {e}" for e, t, r, lat in over[:4]))
     return ok
 
 
@@ -403,9 +436,13 @@ def share(out):
     with ThreadPoolExecutor(len(SHARE_CONFIGS)) as pool:
         paths = list(pool.map(lambda c: share_run(c, out), SHARE_CONFIGS))
     ok = True
+    figures = {"windows": 0, "short": 0}
     for config, path in zip(SHARE_CONFIGS, paths):
-        ok &= share_check(config, path)
+        ok &= share_check(config, path, figures)
     print(f"share: {verdict(ok)}")
+    print(f"figure: {figures['short']} of {figures['windows']} thread windows below share; "
+          f"wake to first issue {figures.get('first')} cycles (target {WAKE_FIGURE}), fifth to "
+          f"eighth of eight wakes {figures.get('later')} cycles (known limit {WAKE_LIMIT})")
     return ok
 
 
@@ -419,7 +456,10 @@ def main(argv):
         ok = {"feedback": feedback, "purity": purity, "share": share}[args.target](out)
     except (Unmeasured, OSError, ValueError, KeyError) as error:
         print(f"{args.target}: cannot measure: {error}: FAIL")
+        print("figure: not measured")
+        print("FAIL")
         return 1
+    print(verdict(ok))
     return 0 if ok else 1
 
 

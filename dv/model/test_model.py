@@ -529,6 +529,7 @@ def main():
             failed += 1
             print("FAIL", name, type(error).__name__, error)
     print(f"{len(tests) - failed} passed, {failed} failed")
+    print("FAIL" if failed else "PASS")
     return 1 if failed else 0
 
 

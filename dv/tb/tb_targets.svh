@@ -49,6 +49,7 @@ endfunction
 // +share_config=B: eight loops, shares summing to 50
 // +share_config=C: six loops and two timer threads, shares summing to 64
 // +share_config=D: as C, with the timer armed by the first bundle after the wait
+// +share_config=E: eight timer threads as in D, all woken by timers of one cycle
 task automatic test_share_target();
   string config_name;
   string out;
@@ -68,17 +69,20 @@ task automatic test_share_target();
     "A": shares = '{1, 2, 3, 5, 7, 10, 16, 20};
     "B": shares = '{0, 1, 4, 6, 9, 12, 15, 3};
     "C", "D": shares = '{4, 6, 8, 10, 12, 16, 4, 4};
+    "E": shares = '{8, 8, 8, 8, 8, 8, 8, 8};
     default: $fatal(1, "unknown share config %s", config_name);
   endcase
-  foreach (timer_thread[t]) timer_thread[t] = (config_name inside {"C", "D"}) && t >= 6;
-  steps[6] = 96;
-  steps[7] = 128;
+  foreach (timer_thread[t])
+    timer_thread[t] = ((config_name inside {"C", "D"}) && t >= 6) || config_name == "E";
+  foreach (steps[t]) steps[t] = 128;
+  if (config_name != "E") steps[6] = 96;
   first_event = longint'(timebase_o >> 3) + 4000;
 
   foreach (shares[t]) begin
     starts[t] = bundles.size();
     if (timer_thread[t])
-      timer_loop(starts[t], 8 * first_event, 8 * steps[t], config_name == "D", bundles);
+      timer_loop(starts[t], 8 * first_event, 8 * steps[t], config_name inside {"D", "E"},
+                 bundles);
     else alu_loop(starts[t], bundles);
   end
   load_bundles(0, bundles);
@@ -103,6 +107,6 @@ task automatic test_share_target();
   $fwrite(issue_fd, "# end %0d\n", timebase_o >> 3);
   $fclose(issue_fd);
   issue_fd = 0;
-  reg_check(REG_THREAD_STATE, 32'h0011_1111, 32'h0077_7777);
+  if (config_name != "E") reg_check(REG_THREAD_STATE, 32'h0011_1111, 32'h0077_7777);
   abort_sequencer();
 endtask
