@@ -379,6 +379,18 @@ def test_purity_case():
     assert ideal.sfdr_dbc(y) >= 90
 
 
+def test_unmute_needs_every_bit_cleared():
+    model = empty_model()
+    lane = model.out_lanes[1]
+    lane.fault_raised = {"LATE": [10], "COLLISION": [30]}
+    model.timed_writes = [{"addr": 0x040, "value": 0x200, "cycle": 40}]
+    assert model.muted(lane, 20) and model.muted(lane, 50)
+    model.timed_writes.append({"addr": 0x040, "value": 0x002, "cycle": 60})
+    assert model.muted(lane, 60) and not model.muted(lane, 61)
+    model.timed_writes = [{"addr": 0x040, "value": 0x202, "cycle": 5}]
+    assert model.muted(lane, 50)
+
+
 # time order, timebase loads and the wrap
 
 def test_time_order_modular():

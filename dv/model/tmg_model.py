@@ -813,19 +813,23 @@ class Model:
         return out
 
     def muted(self, lane, cycle):
-        raised = [f for f in lane.fault_cycles if f <= cycle]
-        if not raised:
+        """Muted from a fault until every raised bit is cleared by a write of
+        its own, then until the first cycle with both slots idle."""
+        cleared_all = None
+        for kind, raised in lane.fault_raised.items():
+            raised = [f for f in raised if f <= cycle]
+            if not raised:
+                continue
+            bit = lane.index + (8 if kind == "COLLISION" else 0)
+            clears = [w["cycle"] + 1 for w in self.timed_writes
+                      if w["addr"] == REG_LANE_FAULT and (w["value"] >> bit) & 1
+                      and max(raised) <= w["cycle"] + 1 <= cycle]
+            if not clears:
+                return True
+            cleared_all = max(cleared_all or 0, min(clears))
+        if cleared_all is None:
             return False
-        last = max(raised)
-        for write in self.timed_writes:
-            if write["addr"] != REG_LANE_FAULT:
-                continue
-            if not (write["value"] >> lane.index) & 0x101:
-                continue
-            cleared = write["cycle"] + 1
-            if cleared >= last and first_idle_cycle(lane.pulses, cleared) <= cycle:
-                return False
-        return True
+        return first_idle_cycle(lane.pulses, cleared_all) > cycle
 
     def timebases(self, first_cycle=0, count=None):
         count = self.cycles - first_cycle if count is None else count
