@@ -1,0 +1,254 @@
+#!/usr/bin/env python3
+"""Run one random program seed on tmg_top and compare it with the model.
+
+A seed is named <build>-<number>, with -reset or -abort added for a seed
+whose first program is cut by rst_n or CTRL.ABORT in mid-run and followed by
+a second program. The uncut program is compared in full, the cut one up to
+the cut.
+"""
+import argparse
+import json
+import os
+import random
+import re
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.dirname(HERE))
+sys.path.insert(0, os.path.join(os.path.dirname(HERE), "model"))
+sys.path.insert(0, HERE)
+
+import adc  # noqa: E402
+import run_case  # noqa: E402
+import tmg_model  # noqa: E402
+from run_case import CaseError, report, run, tail  # noqa: E402
+from tmg_gen import Generator  # noqa: E402
+
+ROOT = run_case.ROOT
+BUILDS = {
+    "large": {"n_out": 8, "n_ro": 2, "n_thr": 8, "imem_depth": 4096},
+    "small": {"n_out": 2, "n_ro": 1, "n_thr": 4, "imem_depth": 1024},
+}
+CUTS = {"none": 0, "reset": 1, "abort": 2}
+
+# the order of the testbench's mark_kind_t
+MARKS = ["pair", "retune", "equal_time", "offset7", "interp16", "late", "collision",
+         "adjacent_windows", "overlap_window", "brr_taken", "brr_not_taken", "wait_wake",
+         "timer", "trigger", "reaction", "event_overflow"]
+LANE_MARKS = ("pair", "retune", "equal_time", "offset7", "interp16", "reaction")
+
+# records of a cut program that must have left the stream before the cut
+STREAM_DRAIN = 64
+# cycles from the last ADC word of a window to its result at the threads
+RESULT_DELAY = 14
+# an entry meant to be on time keeps this many cycles to its release at the
+# model's dispatch bound, and a deliberately late one is further than
+# DELIBERATE_LATE behind it, so the model decides both exactly
+MARGIN = 6
+DELIBERATE_LATE = -40
+
+
+def parse_name(name):
+    match = re.fullmatch(r"(large|small)-(\d+)(?:-(reset|abort))?", name)
+    if not match:
+        raise CaseError(f"bad seed name {name}, want <large|small>-<number>[-reset|-abort]")
+    return match.group(1), int(match.group(2)), match.group(3) or "none"
+
+
+def read_dac(path):
+    with open(path) as handle:
+        return [int(line, 16) for line in handle.read().split()]
+
+
+def marks_of(plan, summary, expected, n_out):
+    """Feature marks of one program, kept only where the model shows them."""
+    dac = {lane: read_dac(os.path.join(expected, f"dac{lane}.hex")) for lane in range(n_out)}
+    faults = summary["faults"]
+    kept = []
+    for name, cycle, lane in plan["marks"]:
+        if name in LANE_MARKS:
+            words = dac.get(lane, [])
+            if not 0 <= cycle < len(words) or words[cycle] == 0:
+                continue
+        if name in ("late", "late_acquire"):
+            if not (faults["lane_late"] or faults["ro_late"]):
+                continue
+            name, cycle = "late", plan["c0"]
+        if name == "collision" and not faults["lane_collision"]:
+            continue
+        if name == "overlap_window" and not faults["ro_collision"]:
+            continue
+        if name == "brr":
+            continue
+        kept.append((cycle, MARKS.index(name), lane if name in LANE_MARKS else -1))
+    for branch in summary.get("branches", []):
+        if branch.get("op") == "brr":
+            name = "brr_taken" if branch["taken"] else "brr_not_taken"
+            kept.append((branch["m"] // 8 + RESULT_DELAY, MARKS.index(name), -1))
+    if any("EVENT_OVERFLOW" in names for names in faults["thread"].values()):
+        kept.append((plan["cycles"] - 1, MARKS.index("event_overflow"), -1))
+    return sorted(kept)
+
+
+def prepare(work, name, text, plan, build):
+    folder = os.path.join(work, name)
+    expected = os.path.join(folder, "expected")
+    stim = os.path.join(folder, "stim")
+    os.makedirs(folder, exist_ok=True)
+    source = os.path.join(folder, f"{name}.tmg")
+    with open(source, "w") as handle:
+        handle.write(text)
+    case_json = os.path.join(folder, "case.json")
+    if run([sys.executable, run_case.ENCODER, source, "-o", case_json],
+           os.path.join(folder, "encoder.log")) != 0:
+        raise CaseError(f"encoder failed on {source}:\n{tail(os.path.join(folder, 'encoder.log'))}")
+    if run([sys.executable, run_case.MODEL, case_json, "--out", expected],
+           os.path.join(folder, "model.log"), cwd=os.path.dirname(run_case.MODEL)) != 0:
+        raise CaseError(f"model failed on {source}:\n{tail(os.path.join(folder, 'model.log'))}")
+    with open(case_json) as handle:
+        case = json.load(handle)
+    with open(os.path.join(expected, "expected.json")) as handle:
+        summary = json.load(handle)
+    model = tmg_model.Model(case, adc.record(case)).run()
+    close = [e for e in model.entries if DELIBERATE_LATE <= e["margin"] < MARGIN]
+    if close:
+        raise CaseError(f"generator fault in {source}, entries too close to their release: "
+                        + "; ".join(f"thread {e['thread']} {e['op']} at {e['t']} margin "
+                                    f"{e['margin']}" for e in close[:4]))
+    run_case.write_stimulus(case, expected, stim)
+    with open(os.path.join(stim, "marks.txt"), "w") as handle:
+        for cycle, kind, lane in marks_of(plan, summary, expected, build["n_out"]):
+            handle.write(f"{cycle} {kind} {lane}\n")
+    return {"folder": folder, "expected": expected, "stim": stim, "case": case,
+            "summary": summary, "plan": plan, "source": source}
+
+
+def compare_cut(part, cut, kind):
+    """A cut program: DAC words before the cut, records as a prefix."""
+    case, expected, folder = part["case"], part["expected"], part["folder"]
+    differences = []
+    seen = {}
+    with open(os.path.join(folder, "dac_seen.txt")) as handle:
+        for line in handle:
+            lane, time, word = line.split()
+            seen[(int(lane), int(time, 16))] = int(word, 16)
+    for lane in range(case["build"]["n_out"]):
+        for k, word in enumerate(read_dac(os.path.join(expected, f"dac{lane}.hex"))[:cut]):
+            got = seen.get((lane, 8 * k))
+            if got != word:
+                differences.append(f"lane {lane}, timebase {8 * k}: expected {word:032x}, seen "
+                                   + ("nothing" if got is None else f"{got:032x}"))
+    want = run_case.read_hex(os.path.join(expected, "results.hex"))
+    cycles = [r["cycle"] for r in part["summary"]["records"]]
+    with open(os.path.join(folder, "results_seen.txt")) as handle:
+        got = [int(line.split()[0], 16) for line in handle if line.strip()]
+    records = []
+    for k, value in enumerate(got):
+        if k >= len(want) or want[k] != value:
+            records.append(f"record {k}: seen {value:032x}, expected "
+                           + (f"{want[k]:032x}" if k < len(want) else "nothing"))
+    needed = sum(1 for c in cycles if c < cut - STREAM_DRAIN)
+    if len(got) < needed:
+        records.append(f"{len(got)} records seen, {needed} finished before cycle "
+                       f"{cut - STREAM_DRAIN}")
+    regs = {}
+    with open(os.path.join(folder, "regs_seen.txt")) as handle:
+        for line in handle:
+            address, value, resp = line.split()
+            regs[int(address, 16)] = int(value, 16)
+    state = []
+    if regs.get(run_case.REG_THREAD_STATE) != 0:
+        state.append(f"THREAD_STATE {regs.get(run_case.REG_THREAD_STATE):08x} after the {kind}")
+    if regs.get(run_case.REG_STATUS, 0) & 1:
+        state.append(f"STATUS.RUNNING set after the {kind}")
+    if kind == "reset":
+        for address in (run_case.REG_LANE_FAULT, run_case.REG_RO_FAULT,
+                        run_case.REG_THREAD_FAULT, run_case.REG_MISC_FAULT):
+            if regs.get(address) != 0:
+                state.append(f"register {address:03x} reads {regs.get(address):08x} after reset")
+    return differences, records, state
+
+
+def compare_full(part):
+    case, expected, folder = part["case"], part["expected"], part["folder"]
+    dac = run_case.compare_dac(case, expected, folder)
+    records, want, got = run_case.compare_records(expected, folder)
+    branches, _ = run_case.compare_branches(part["summary"], got)
+    faults = run_case.compare_faults(case, part["summary"], folder)
+    return dac, records, branches, faults, len(want), len(got)
+
+
+def main(argv):
+    parser = argparse.ArgumentParser(description="run one random seed on tmg_top")
+    parser.add_argument("name", help="<large|small>-<number>[-reset|-abort]")
+    parser.add_argument("--out", help="work folder")
+    parser.add_argument("--verilator", action="store_true", help="simulate in Verilator")
+    parser.add_argument("--files", default=run_case.TB_LIST)
+    args = parser.parse_args(argv)
+    try:
+        build_name, number, cut_kind = parse_name(args.name)
+        args.seed = number
+        work = os.path.abspath(args.out or os.environ.get("TMG_OUT")
+                               or os.path.join(ROOT, "build", "random", args.name))
+        os.makedirs(work, exist_ok=True)
+        build = BUILDS[build_name]
+
+        first_text, first_plan = Generator(f"{build_name}-{number}-0", build_name).generate()
+        parts = [prepare(work, "program0", first_text, first_plan, build)]
+        cut = 0
+        if cut_kind != "none":
+            rng = random.Random(f"{build_name}-{number}-cut")
+            cut = rng.randint(first_plan["c0"] + 40, first_plan["cycles"] - 80)
+            # an abort keeps the active banks, so the next program loads the other one
+            bank = 0 if cut_kind == "abort" else 1
+            text, plan = Generator(f"{build_name}-{number}-1", build_name, bank=bank).generate()
+            parts.append(prepare(work, "program1", text, plan, build))
+
+        plan_file = os.path.join(work, "plan.txt")
+        with open(plan_file, "w") as handle:
+            for k, part in enumerate(parts):
+                kind = CUTS[cut_kind] if k == 0 else 0
+                handle.write(f"{part['stim']} {part['folder']} {part['case']['cycles']} {kind} "
+                             f"{cut if k == 0 else 0}\n")
+        status, errors, warnings, log = run_case.simulate(
+            args, build, [f"+plan={plan_file}", f"+stream_seed={number}"], work)
+        for line in warnings:
+            print(line)
+        failed = status != 0 or bool(errors)
+        for k, part in enumerate(parts):
+            if not os.path.exists(os.path.join(part["folder"], "regs_seen.txt")):
+                raise CaseError(f"simulation ended early (exit {status}), see {log}\n{tail(log)}")
+            summary = part["summary"]
+            title = os.path.relpath(part["source"], work)
+            if k == 0 and cut_kind != "none":
+                dac, records, state = compare_cut(part, cut, cut_kind)
+                print(f"{title}: cut by {cut_kind} at cycle {cut} of {part['case']['cycles']}")
+                report("DAC words before the cut (lane, timebase, expected, seen)", dac)
+                report("result records before the cut", records)
+                report(f"state after the {cut_kind}", state)
+                failed |= bool(dac or records or state)
+            else:
+                dac, records, branches, faults, want, got = compare_full(part)
+                print(f"{title}: {part['case']['cycles']} cycles, {want} records expected, "
+                      f"{got} seen, {len(summary['branches'])} branches, faults "
+                      f"{json.dumps(summary['faults'])}, least margin {summary['min_margin']}")
+                report("DAC words (lane, timebase, expected, seen)", dac)
+                report("result records", records)
+                report("branch outcomes", branches)
+                report("fault registers", faults)
+                failed |= bool(dac or records or branches or faults)
+        if errors:
+            print(f"testbench errors ({len(errors)}), the first:")
+            for line in errors[:run_case.SHOWN]:
+                print("  " + line)
+        if status != 0:
+            print(f"simulator exit status {status}, see {log}")
+    except (CaseError, OSError) as error:
+        print(f"FAIL: {error}")
+        return 1
+    print("FAIL" if failed else "PASS")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv[1:]))

@@ -1,0 +1,699 @@
+#!/usr/bin/env python3
+"""Seeded random programs for tmg_top in the encoder's language.
+
+A program is laid out in absolute time before any code is written, so the
+generator knows the time of every entry, window, event and reaction. Times
+are kept far enough ahead of dispatch that the reference model decides them
+exactly: every bundle before the first sleep is dispatched by cycle D, and
+every on-time entry of that part lies at least 48 cycles past D. Entries
+after a wake are placed at M + 48 words or later.
+"""
+import argparse
+import json
+import random
+import sys
+
+BUILDS = {
+    "large": {"n_out": 8, "n_ro": 2, "n_thr": 8},
+    "small": {"n_out": 2, "n_ro": 1, "n_thr": 4},
+}
+
+# knobs, each a probability or a range
+KNOBS = {
+    "saturated_shares": 0.5,     # shares sum to exactly 64
+    "zero_share": 0.15,          # a thread gets share 0
+    "lane_disabled": 0.15,       # one output lane left out of LANE_EN
+    "blocks_per_thread": (2, 5),
+    "pair": 0.3,                 # overlapping pair on one lane
+    "equal_time": 0.15,          # entries of two threads at one time
+    "retune": 0.5,               # freq, phase or vz inside a pulse
+    "register_operand": 0.2,     # amplitude, offset or vz from a register
+    "packed_bundle": 0.3,        # ALU operation in the bundle of a play
+    "compare_branch": 0.2,       # register compare skipping a play
+    "loop": 0.3,                 # counted loop of plays at the end of a player
+    "late": 0.2,                 # deliberately late entry, per thread
+    "late_clear": 0.8,           # LATE cleared by the host afterwards
+    "collision": 0.12,           # deliberate collision, per block
+    "collision_clear": 0.7,
+    "windows": (2, 5),           # accepted windows per readout lane
+    "adjacent": 0.35,            # window starts one word after the last
+    "overlap": 0.3,              # dropped acquire inside a window
+    "nowake": 0.3,
+    "late_acquire": 0.1,
+    "brr": 0.8,                  # result branch on a window
+    "timer_waiter": 0.7,
+    "trigger_waiter": 0.6,
+    "result_waiter": 0.6,
+    "extra_wake": 0.5,           # random wake mask on a thread that never waits
+    "envelopes": (3, 5),
+    "interp": (1, 16),
+    "span_words": (500, 900),
+}
+
+SPACING = 32
+ENTRY_GAP = 40            # samples between reserved intervals of one lane
+REACTION_MIN = 48         # words after M
+
+
+def words(samples):
+    sign = "-" if samples < 0 else "+"
+    w, s = divmod(abs(samples), 8)
+    return f"{sign}{w}.{s}" if s else f"{sign}{w}"
+
+
+class Lane:
+    def __init__(self, index):
+        self.index = index
+        self.busy = []            # reserved [first, last] sample intervals
+        self.entries = {}         # thread -> count
+        self.words = []           # entry words
+
+    def free(self, first, last):
+        return all(last + ENTRY_GAP < a or first > b + ENTRY_GAP for a, b in self.busy)
+
+    def reserve(self, first, last):
+        self.busy.append((first, last))
+
+
+class Generator:
+    def __init__(self, seed, build, knobs=None, bank=1, run_cycle=64):
+        self.rng = random.Random(seed)
+        self.seed = seed
+        self.build_name = build
+        self.build = BUILDS[build]
+        self.knobs = dict(KNOBS, **(knobs or {}))
+        self.bank = bank
+        self.run_cycle = run_cycle
+        self.n_out = self.build["n_out"]
+        self.n_ro = self.build["n_ro"]
+        self.n_thr = self.build["n_thr"]
+        self.shared = 32 - 2 * self.n_thr
+        self.lanes = [Lane(k) for k in range(self.n_out)]
+        self.ro_lanes = [Lane(8 + r) for r in range(self.n_ro)]
+        self.threads = [{"pre": [], "post": [], "wake": set(), "waits": False,
+                         "labels": 0, "t_used": False} for _ in range(self.n_thr)]
+        self.writes = []          # (cycle, address, value), relative to C0 unless absolute
+        self.triggers = []        # (input, cycle relative to C0)
+        self.marks = []           # (feature, sample relative to C0, lane or -1)
+        self.shots = {r: [] for r in range(self.n_ro)}
+        self.late_lanes = []
+
+    def chance(self, name):
+        return self.rng.random() < self.knobs[name]
+
+    def between(self, name):
+        low, high = self.knobs[name]
+        return self.rng.randint(low, high)
+
+    # entry bookkeeping, conservative: every entry of a thread counts as queued
+    def room(self, lane, thread, count=1):
+        entries = dict(lane.entries)
+        entries[thread] = entries.get(thread, 0) + count
+        return sum(max(0, n - 2) for n in entries.values()) <= self.shared
+
+    def add_entry(self, lane, thread, sample):
+        lane.entries[thread] = lane.entries.get(thread, 0) + 1
+        lane.words.append(sample // 8)
+
+    def burst_ok(self, lane, samples):
+        moved = sorted(lane.words + [s // 8 for s in samples])
+        for i in range(len(moved)):
+            for j in range(i, len(moved)):
+                span = moved[j] - moved[i] + 1
+                if span <= 16 and j - i + 1 > 2 * span + 4:
+                    return False
+        return True
+
+    # shares, lanes, envelopes
+    def plan_setup(self):
+        rng = self.rng
+        total = 64 if self.chance("saturated_shares") else rng.randint(self.n_thr, 63)
+        cuts = sorted(rng.randint(0, total) for _ in range(self.n_thr - 1))
+        shares = [b - a for a, b in zip([0] + cuts, cuts + [total])]
+        rng.shuffle(shares)
+        for t in range(self.n_thr):
+            if shares[t] and self.chance("zero_share"):
+                shares[t] = 0
+        self.shares = shares
+        self.lane_enable = list(range(self.n_out))
+        if self.n_out > 1 and self.chance("lane_disabled"):
+            self.lane_enable.remove(rng.randrange(self.n_out))
+
+        self.envelopes = []
+        row = 0
+        for k in range(self.between("envelopes")):
+            # the first envelope has interpolation 16 and the second 1
+            interp = (16, 1)[k] if k < 2 else rng.randint(*self.knobs["interp"])
+            length = rng.randint(max(8, interp), min(400, 24 * interp + 40))
+            points = (length - 1) // interp + 2
+            rows = (points + 15) // 16
+            if row + rows > 256:
+                break
+            shape = rng.choice(("gauss", "drag", "const"))
+            amp = round(rng.uniform(0.3, 1.0), 3)
+            if shape == "const":
+                text = (f"shape const i {round(rng.uniform(-1, 1), 3)} "
+                        f"q {round(rng.uniform(-1, 1), 3)}")
+            else:
+                text = f"shape {shape} sigma {round(rng.uniform(0.1, 0.4) * length, 2)} amp {amp}"
+                if shape == "drag":
+                    text += f" beta {round(rng.uniform(-3, 3), 2)}"
+            self.envelopes.append({"name": f"e{k}", "row": row, "interp": interp,
+                                   "length": length, "text": text})
+            row += rows
+        self.frames_set = {}
+
+    def envelope(self):
+        return self.rng.choice(self.envelopes)
+
+    def amplitude(self):
+        return round(self.rng.choice((1, -1)) * self.rng.uniform(0.05, 1.0), 4)
+
+    def frequency(self):
+        return round(self.rng.uniform(-600, 600), 4)
+
+    # readout plan: windows, results and the reader's result branches
+    def plan_readout(self):
+        rng = self.rng
+        self.tone_freq = {}
+        self.windows = {r: [] for r in range(self.n_ro)}
+        readers = rng.sample(range(self.n_thr), self.n_ro)
+        self.readers = readers
+        for r, thread in enumerate(readers):
+            info = self.threads[thread]
+            info["role"] = "reader"
+            lane = self.ro_lanes[r]
+            freqs = rng.sample(range(20, 320, 12), 8)
+            for k in range(8):
+                self.tone_freq[(r, k)] = freqs[k]
+                info["pre"].append(f"frame r{r}.t{k} freq {freqs[k]} MHz phase 0 at T+{k}")
+                self.add_entry(lane, thread, 8 * k)
+            cursor = 8 * rng.randint(40, 80)
+            accepted = []
+            for n in range(self.between("windows")):
+                length = rng.randint(8, 40)
+                if accepted and self.chance("adjacent"):
+                    w0 = accepted[-1]["m"] + 8
+                else:
+                    w0 = cursor + 8 * rng.randint(16, 60)
+                mask = self.tone_range()
+                window = {"w0": w0, "m": w0 + 8 * (length - 1), "len": length, "mask": mask,
+                          "row": rng.randint(0, 127 - length), "thread": thread,
+                          "nowake": self.chance("nowake"), "lane": r}
+                accepted.append(window)
+                cursor = window["m"]
+                self.shots[r].append((w0 - 16, rng.randint(0, 255)))
+                if n and w0 == accepted[-2]["m"] + 8:
+                    self.marks.append(("adjacent_windows", window["m"] + 8 * 14, -1))
+            self.windows[r] = accepted
+            for window in accepted:
+                info["pre"].append(self.acquire_text(window))
+                self.add_entry(lane, thread, window["w0"])
+            # a dropped acquire starting inside an accepted window
+            if self.chance("overlap"):
+                inside = rng.choice(accepted)
+                w0 = inside["w0"] + 8 * rng.randint(1, max(1, inside["len"] - 1))
+                w0 = min(w0, inside["m"])
+                other = rng.choice([t for t in range(self.n_thr) if t not in readers] or [thread])
+                drop = {"w0": w0, "len": rng.randint(4, 20), "mask": self.tone_range(),
+                        "row": 0, "nowake": False, "lane": r}
+                self.threads[other]["pre"].append(self.acquire_text(drop))
+                self.add_entry(lane, other, w0)
+                self.overlap_droppers = getattr(self, "overlap_droppers", set()) | {other}
+                self.marks.append(("overlap_window", w0, -1))
+            if self.chance("late_acquire"):
+                info["pre"].append(f"acquire r{r} tones {rng.randint(0, 7)} row 0 len 4 "
+                                   f"at T{{late}}")
+                self.add_entry(lane, thread, 0)
+                self.marks.append(("late_acquire", 0, -1))
+
+    def tone_range(self):
+        low = self.rng.randrange(8)
+        high = self.rng.randint(low, 7) if self.rng.random() < 0.6 else low
+        return sum(1 << k for k in range(low, high + 1))
+
+    def acquire_text(self, window):
+        tones = [k for k in range(8) if (window["mask"] >> k) & 1]
+        text = (f"acquire r{window['lane']} tones {tones[0]}-{tones[-1]} row {window['row']} "
+                f"len {window['len']} at T{words(window['w0'] + self.rng.randint(0, 7))}")
+        return text + (" nowake" if window.get("nowake") else "")
+
+    # a play of both outcomes of a wake at event time m (samples)
+    def reaction(self, thread, m, labels=None):
+        rng = self.rng
+        for _ in range(40):
+            delay = 8 * rng.randint(REACTION_MIN, REACTION_MIN + 16) + rng.randint(0, 7)
+            lane = self.lanes[rng.choice(self.lane_enable)]
+            envs = [self.envelope() for _ in range(2)]
+            start = m + delay
+            last = start + max(e["length"] for e in envs)
+            if lane.free(start, last) and self.room(lane, thread, 2):
+                break
+        else:
+            return None
+        lane.reserve(start, last)
+        self.add_entry(lane, thread, start)
+        self.add_entry(lane, thread, start)
+        frame = rng.randrange(16)
+        self.marks.append(("reaction", start, lane.index))
+        plays = [f"play L{lane.index}.f{frame} env {e['name']} amp {self.amplitude()} "
+                 f"at M{words(delay)}" for e in envs]
+        return lane, frame, start, plays
+
+    def plan_branches(self):
+        rng = self.rng
+        for r, thread in enumerate(self.readers):
+            info = self.threads[thread]
+            accepted = self.windows[r]
+            last_m = None
+            for n, window in enumerate(accepted):
+                later = [w for w in accepted[n + 1:]]
+                tones = [k for k in range(8) if (window["mask"] >> k) & 1
+                         and not any((w["mask"] >> k) & 1 for w in later)]
+                if not tones or not self.chance("brr"):
+                    continue
+                if last_m is not None and window["m"] < last_m + 8 * 24:
+                    continue
+                found = self.reaction(thread, window["m"])
+                if not found:
+                    continue
+                lane, frame, start, plays = found
+                tone = rng.choice(tones)
+                value = rng.randint(0, 1)
+                relation = rng.choice(("==", "!="))
+                label = f"t{thread}b{n}"
+                info["post"] += [f"br r{r}.t{tone} {relation} {value} -> {label}",
+                                 plays[0], f"jmp {label}x", f"{label}: {plays[1]}", f"{label}x: nop"]
+                self.marks.append(("brr", window["m"] + 8 * 14, -1))
+                last_m = window["m"]
+
+    def result_events(self):
+        events = []
+        for r in range(self.n_ro):
+            for window in self.windows[r]:
+                for k in range(8):
+                    if (window["mask"] >> k) & 1:
+                        events.append({"source": 8 * r + k, "cycle": window["m"] // 8 + 14,
+                                       "m": window["m"], "thread": window["thread"],
+                                       "nowake": window["nowake"]})
+        return events
+
+    # waiters: a timer, a trigger input or one tone, each event well apart
+    def plan_waiters(self, span):
+        rng = self.rng
+        free = [t for t in range(self.n_thr) if self.threads[t].get("role") is None]
+        rng.shuffle(free)
+        kinds = []
+        if self.chance("timer_waiter"):
+            kinds.append("timer")
+        if self.chance("trigger_waiter"):
+            kinds.append("trigger")
+        if self.chance("result_waiter"):
+            kinds.append("result")
+        results = self.result_events()
+        for kind in kinds:
+            if not free:
+                break
+            thread = free.pop()
+            info = self.threads[thread]
+            times = []
+            if kind == "timer":
+                cursor = 8 * rng.randint(60, 120)
+                for _ in range(rng.randint(1, 4)):
+                    cursor += 8 * rng.randint(80, 160) + rng.randint(0, 7)
+                    times.append(cursor)
+                info["wake"].add(20)
+            elif kind == "trigger":
+                source = rng.randint(0, 3)
+                cursor = rng.randint(60, 120)
+                cycles = []
+                for _ in range(rng.randint(1, 3)):
+                    cursor += rng.randint(80, 160)
+                    cycles.append(cursor)
+                for cycle in cycles:
+                    self.triggers.append((source, cycle))
+                    times.append(8 * (cycle + 2))
+                    self.marks.append(("trigger", 8 * cycle, -1))
+                info["wake"].add(16 + source)
+            else:
+                by_source = {}
+                for event in results:
+                    if event["nowake"] and event["thread"] == thread:
+                        continue
+                    by_source.setdefault(event["source"], []).append(event)
+                choices = []
+                for source, events in by_source.items():
+                    cycles = sorted(e["cycle"] for e in events)
+                    if all(b - a >= 64 for a, b in zip(cycles, cycles[1:])):
+                        choices.append(source)
+                if not choices:
+                    free.append(thread)
+                    continue
+                source = rng.choice(choices)
+                events = sorted(by_source[source], key=lambda e: e["cycle"])
+                times = [e["m"] for e in events]
+                info["wake"].add(source)
+            info["role"] = "waiter"
+            info["waits"] = True
+            info["kind"] = kind
+            post = []
+            for n, m in enumerate(times):
+                if kind == "timer":
+                    arm = f"timer at T{words(m)}"
+                    (info["pre"] if n == 0 else post).append(arm)
+                    self.marks.append(("timer", m, -1))
+                post.append("wait")
+                self.marks.append(("wait_wake", m, -1))
+                found = self.reaction(thread, m)
+                if found:
+                    post.append(found[3][0])
+            # a last wait that no event ends
+            if rng.random() < 0.2:
+                post.append("wait")
+                info["sleeps"] = True
+            info["post"] += post
+        for thread in free:
+            info = self.threads[thread]
+            info["role"] = "player"
+            if self.chance("extra_wake"):
+                info["wake"] = {s for s in self.sources() if rng.random() < 0.3}
+
+    def sources(self):
+        return [8 * r + k for r in range(self.n_ro) for k in range(8)] + [16, 17, 18, 19]
+
+    # player blocks in the free time of the output lanes
+    def place(self, thread, length, count, lanes=None):
+        rng = self.rng
+        for _ in range(60):
+            lane = self.lanes[rng.choice(lanes or self.lane_enable)]
+            start = 8 * rng.randint(16, self.span) + rng.randint(0, 7)
+            if lane.free(start, start + length) and self.room(lane, thread, count):
+                return lane, start
+        return None, None
+
+    def block(self, thread):
+        rng = self.rng
+        env = self.envelope()
+        length = rng.randint(max(1, env["length"] // 2), env["length"])
+        collide = rng.choice(("third", "spacing")) if self.chance("collision") else None
+        pair = collide == "third" or (collide is None and length > 2 and self.chance("pair"))
+        equal = (not pair and collide is None and self.n_thr > 1 and self.chance("equal_time"))
+        lane, start = self.place(thread, length + 600, 6)
+        if lane is None:
+            return
+        name = f"L{lane.index}"
+        frame = rng.randrange(16)
+        own = [(start, f"frame {name}.f{frame} freq {self.frequency()} MHz "
+                       f"phase {round(rng.random(), 4)} at T{words(start)}")]
+        partner_lines = []
+        marks = []
+        writes = []
+        play = f"play {name}.f{frame} env {env['name']} amp {self.amplitude()} len {length}"
+        if collide == "spacing":
+            # a short pulse and a second one on its slot too soon after it
+            at = start + rng.randint(8, SPACING - 1)
+            own += [(start, f"play {name}.f{frame} env {env['name']} amp 0.5 len 4 "
+                            f"at T{words(start)}"),
+                    (at, f"play {name}.f{frame} env {env['name']} amp 0.5 at T{words(at)}")]
+            end = at + env["length"]
+        elif collide is None and self.chance("register_operand"):
+            register = rng.randint(4, 14)
+            choice = rng.randint(0, 1)
+            if choice == 0:
+                own.append((None, f"mov r{register} {rng.randint(-32768, 32767)}"))
+                own.append((start, f"play {name}.f{frame} env {env['name']} amp r{register} "
+                                   f"len {length} at T{words(start)}"))
+            else:
+                own.append((None, f"mov r{register} {start}"))
+                own.append((start, f"{play} at T+r{register}"))
+            end = start + length - 1
+        elif collide is None and self.chance("packed_bundle"):
+            own.append((start, f"add r{rng.randint(1, 3)} r{rng.randint(1, 3)} "
+                               f"{rng.randint(1, 99)} || {play} at T{words(start)}"))
+            end = start + length - 1
+        else:
+            own.append((start, f"{play} at T{words(start)}"))
+            end = start + length - 1
+        if collide != "spacing" and start % 8 == 7 and length > 1:
+            marks.append(("offset7", start, lane.index))
+        if collide is None and env["interp"] == 16:
+            marks.append(("interp16", start, lane.index))
+
+        starts = {start // 8}
+        if pair:
+            second = self.envelope()
+            at = start + rng.randint(1, max(1, min(length, second["length"]) - 2))
+            other = frame if rng.random() < 0.4 else (frame + 1 + rng.randrange(15)) % 16
+            if other != frame:
+                own.insert(1, (start, f"frame {name}.f{other} freq {self.frequency()} MHz "
+                                      f"phase {round(rng.random(), 4)} at T{words(start)}"))
+            own.append((at, f"play {name}.f{other} env {second['name']} "
+                            f"amp {self.amplitude()} at T{words(at)}"))
+            starts.add(at // 8)
+            end = max(end, at + second["length"] - 1)
+            if collide == "third":
+                third = at + 1
+                own.append((third, f"play {name}.f{frame} env {env['name']} amp 0.5 "
+                                   f"at T{words(third)}"))
+            else:
+                marks.append(("pair", at, lane.index))
+        if collide:
+            marks.append(("collision", start, -1))
+            if self.chance("collision_clear"):
+                clear = end // 8 + 48
+                writes.append((clear, 0x040, 1 << (8 + lane.index)))
+                end = 8 * (clear + 24)
+        elif self.chance("retune") and length > 24:
+            for op in rng.sample(("freq", "phase", "vz"), rng.randint(1, 3)):
+                at = start + rng.randint(8, length - 1)
+                if at // 8 in starts:
+                    continue
+                starts.add(at // 8)
+                value = (f"{self.frequency()} MHz" if op == "freq"
+                         else f"{round(rng.uniform(-1, 1), 4)}")
+                own.append((at, f"{op} {name}.f{frame} {value} at T{words(at)}"))
+                marks.append(("retune", at, lane.index))
+        partner = None
+        if equal:
+            partner = rng.choice([t for t in range(self.n_thr) if t != thread])
+            if rng.random() < 0.5:
+                # the partner sets the phase of the playing frame at its first sample
+                partner_lines = [(start, f"phase {name}.f{frame} {round(rng.random(), 4)} "
+                                         f"at T{words(start)}")]
+            else:
+                other = (frame + 1 + rng.randrange(15)) % 16
+                partner_lines = [
+                    (start, f"frame {name}.f{other} freq {self.frequency()} MHz phase 0 "
+                            f"at T{words(start)}"),
+                    (start, f"play {name}.f{other} env {self.envelope()['name']} "
+                            f"amp {self.amplitude()} at T{words(start)}")]
+                end = max(end, start + max(e["length"] for e in self.envelopes))
+            marks.append(("equal_time", start, lane.index))
+
+        samples = [at for at, _ in own + partner_lines if at is not None]
+        count = len([at for at, _ in own if at is not None])
+        if not self.room(lane, thread, count) or not lane.free(start, end):
+            return
+        if partner is not None and not self.room(lane, partner, len(partner_lines)):
+            return
+        if not self.burst_ok(lane, samples):
+            return
+        for at, _ in own:
+            if at is not None:
+                self.add_entry(lane, thread, at)
+        for at, _ in partner_lines:
+            self.add_entry(lane, partner, at)
+        lane.reserve(start, end)
+        self.threads[thread]["pre"] += [line for _, line in own]
+        if partner is not None:
+            self.threads[partner]["pre"] += [line for _, line in partner_lines]
+        self.marks += marks
+        self.writes += writes
+
+    def compare_block(self, thread):
+        rng = self.rng
+        a, b = rng.randint(-1000, 1000), rng.randint(-1000, 1000)
+        op, taken = rng.choice((("blt", a < b), ("bge", a >= b), ("beq", a == b), ("bne", a != b)))
+        env = self.envelope()
+        lane, start = self.place(thread, env["length"] + 8, 2)
+        if lane is None:
+            return
+        label = f"t{thread}c{self.threads[thread]['labels']}"
+        self.threads[thread]["labels"] += 1
+        play = (f"play L{lane.index}.f{rng.randrange(16)} env {env['name']} amp {self.amplitude()} "
+                f"at T{words(start)}")
+        self.threads[thread]["pre"] += [f"mov r8 {a}", f"mov r9 {b}", f"{op} r8 r9 {label}", play,
+                                        f"{label}: nop"]
+        self.add_entry(lane, thread, start)
+        lane.reserve(start, start + env["length"])
+
+    def loop_block(self, thread):
+        rng = self.rng
+        env = self.envelope()
+        length = min(env["length"], 8 * rng.randint(4, 20))
+        period = 8 * rng.randint(length // 8 + 6, length // 8 + 40)
+        count = rng.randint(2, 5)
+        for _ in range(40):
+            lane = self.lanes[rng.choice(self.lane_enable)]
+            start = 8 * rng.randint(16, self.span) + rng.randint(0, 7)
+            spans = [(start + k * period, start + k * period + length) for k in range(count)]
+            if all(lane.free(a, b) for a, b in spans) and self.room(lane, thread, count + 1):
+                break
+        else:
+            return
+        for a, b in spans:
+            lane.reserve(a, b)
+            self.add_entry(lane, thread, a)
+        self.add_entry(lane, thread, start)
+        frame = rng.randrange(16)
+        amp = rng.randint(-20000, 20000)
+        step = rng.randint(-3000, 3000)
+        self.threads[thread]["pre"] += [
+            f"frame L{lane.index}.f{frame} freq {self.frequency()} MHz phase 0 at T{words(start)}",
+            f"mov r1 {count}", f"mov r3 {amp}", f"tadd {words(start)[1:]}",
+            f"t{thread}loop: play L{lane.index}.f{frame} env {env['name']} amp r3 len {length} at T+0",
+            f"add r3 r3 {step}", f"tadd {words(period)[1:]}", "sub r1 r1 1",
+            f"bne r1 r0 t{thread}loop"]
+        self.threads[thread]["loop"] = True
+
+    def late_entry(self, thread):
+        rng = self.rng
+        lane = self.lanes[rng.choice(self.lane_enable)]
+        if not self.room(lane, thread):
+            return
+        env = self.envelope()
+        frame = rng.randrange(16)
+        if rng.random() < 0.5:
+            text = f"play L{lane.index}.f{frame} env {env['name']} amp 0.5 at T{{late}}"
+        else:
+            text = f"vz L{lane.index}.f{frame} {round(rng.random(), 4)} at T{{late}}"
+        self.threads[thread]["pre"].insert(0, text)
+        self.add_entry(lane, thread, 0)
+        self.late_lanes.append(lane.index)
+        self.marks.append(("late", 0, -1))
+
+    def generate(self):
+        rng = self.rng
+        self.plan_setup()
+        self.span = rng.randint(*self.knobs["span_words"])
+        self.plan_readout()
+        self.plan_branches()
+        self.plan_waiters(self.span)
+        for thread in range(self.n_thr):
+            info = self.threads[thread]
+            for _ in range(self.between("blocks_per_thread")):
+                if self.chance("compare_branch"):
+                    self.compare_block(thread)
+                else:
+                    self.block(thread)
+            if self.chance("late"):
+                self.late_entry(thread)
+        players = [t for t in range(self.n_thr) if self.threads[t]["role"] == "player"]
+        for thread in players:
+            if self.chance("loop"):
+                self.loop_block(thread)
+        return self.layout()
+
+    def bundles_before_sleep(self, info):
+        return 1 + len(info["pre"]) + (24 if info.get("loop") else 0)
+
+    def layout(self):
+        rng = self.rng
+        busy = sum(self.bundles_before_sleep(info) for info in self.threads)
+        dispatch_bound = self.run_cycle + 40 + 4 * busy
+        c0 = dispatch_bound + 48
+        late = -8 * c0 + 8 * rng.randint(1, 8)
+        ends = [b for lane in self.lanes + self.ro_lanes for _, b in lane.busy]
+        ends += [8 * w["m"] // 8 for r in self.windows for w in self.windows[r]]
+        ends += [8 * (cycle + 2) for _, cycle in self.triggers]
+        cycles = c0 + max(ends) // 8 + 120
+        out = [f"# random program, seed {self.seed}, {self.build_name} build",
+               f"build {self.build_name}", f"start {self.run_cycle}", f"run {cycles}"]
+        out.append("lanes " + " ".join(f"L{k}" for k in self.lane_enable))
+        for r in range(self.n_ro):
+            out.append(f"shift r{r} {rng.randint(6, 10)}")
+            for k in range(8):
+                out.append(f"disc r{r}.t{k} ci {rng.choice((-1, 1))} cq {rng.randint(-1, 1)} th 0")
+        lanes = ",".join(f"L{k}" for k in range(self.n_out))
+        for env in self.envelopes:
+            out.append(f"env {env['name']} lane {lanes} bank {self.bank} row {env['row']} "
+                       f"interp {env['interp']} len {env['length']} {env['text']}")
+        for r in range(self.n_ro):
+            out.append(f"weights w{r}a lane r{r} row 0 len 128 tones 0-7 "
+                       f"wi {round(rng.uniform(0.3, 1), 3)} wq {round(rng.uniform(-0.3, 0.3), 3)}")
+            out.append(f"stim r{r} seed {rng.randint(1, 1000)} noise 2.0 tau 20")
+            for k in range(8):
+                out.append(f"stim r{r}.t{k} freq {self.tone_freq[(r, k)]} MHz "
+                           f"amp {rng.randint(600, 1500)} phase0 0 phase1 0.5")
+            for at, state in sorted(self.shots[r]):
+                out.append(f"shot r{r} at {words(8 * c0 + at)[1:]} state {state:#x}")
+        for lane in self.late_lanes:
+            if rng.random() < self.knobs["late_clear"]:
+                self.writes.append((dispatch_bound + 16 - c0, 0x040, 1 << lane))
+        merged = {}
+        for cycle, address, value in self.writes:
+            merged[(c0 + cycle, address)] = merged.get((c0 + cycle, address), 0) | value
+        used = set()
+        for (cycle, address), value in sorted(merged.items()):
+            while any(abs(cycle - other) < 12 for other in used):
+                cycle += 4
+            used.add(cycle)
+            out.append(f"write {address:#05x} {value:#x} at {cycle}")
+        for source, cycle in self.triggers:
+            out.append(f"trig {source} at {c0 + cycle}")
+        for thread, info in enumerate(self.threads):
+            wake = " ".join(self.source_name(s) for s in sorted(info["wake"]))
+            out.append("")
+            out.append(f"thread t{thread} share {self.shares[thread]}/64"
+                       + (f" wake on {wake}" if wake else ""))
+            out.append(f"        tabs {c0}")
+            for line in info["pre"] + info["post"]:
+                line = line.replace("{late}", words(late))
+                if ":" in line.split()[0]:
+                    out.append(line)
+                else:
+                    out.append("        " + line)
+            if not info.get("sleeps"):
+                out.append("        halt")
+        marks = [(name, c0 + at // 8, lane) for name, at, lane in self.marks]
+        return "\n".join(out) + "\n", {"c0": c0, "dispatch_bound": dispatch_bound,
+                                        "cycles": cycles, "marks": marks}
+
+    def source_name(self, source):
+        if source < 16:
+            return f"r{source // 8}.t{source % 8}"
+        if source < 20:
+            return f"trig{source - 16}"
+        return "timer"
+
+
+def main(argv):
+    parser = argparse.ArgumentParser(description="write a random tmg program")
+    parser.add_argument("seed", type=int)
+    parser.add_argument("--build", choices=sorted(BUILDS), default="large")
+    parser.add_argument("--bank", type=int, default=1)
+    parser.add_argument("--knob", action="append", default=[], metavar="NAME=VALUE",
+                        help="override a knob, for example late=0")
+    parser.add_argument("-o", "--output")
+    parser.add_argument("--plan", help="write the layout and feature marks as JSON")
+    args = parser.parse_args(argv)
+    knobs = {}
+    for item in args.knob:
+        name, _, value = item.partition("=")
+        if name not in KNOBS:
+            parser.error(f"unknown knob {name}")
+        knobs[name] = json.loads(value)
+    text, plan = Generator(args.seed, args.build, knobs, args.bank).generate()
+    if args.output:
+        with open(args.output, "w") as handle:
+            handle.write(text)
+    else:
+        sys.stdout.write(text)
+    if args.plan:
+        with open(args.plan, "w") as handle:
+            json.dump(plan, handle, indent=1)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv[1:]))
