@@ -598,6 +598,8 @@ module tb
     longint when;
     mem_burst burst;
     bursts.delete();
+    case_writes.delete();
+    case_triggers.delete();
     fd = $fopen({stim, "/mem.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open %s/mem.txt", stim);
     while (!$feof(
@@ -656,8 +658,9 @@ module tb
     for (int k = 0; k < 2 * ADC_DEPTH; k++) if ($isunknown(adc_memory[k])) adc_memory[k] = '0;
   endtask
 
-  task automatic drive_triggers();
+  task automatic drive_triggers(longint limit = -1);
     foreach (case_triggers[k]) begin
+      if (limit >= 0 && case_triggers[k].when >= limit) break;
       wait_time(8 * (case_triggers[k].when - 1));
       trig_i[case_triggers[k].data] <= 1'b1;
       wait_cycles(4);
@@ -733,11 +736,210 @@ module tb
              errors);
   endtask
 
+
+  // random programs
+  // A plan runs segments one after another. A segment can be cut by rst_n or
+  // by CTRL.ABORT at a given cycle, and the next one then starts on the block
+  // as the cut left it.
+  localparam int CUT_NONE = 0;
+  localparam int CUT_RESET = 1;
+  localparam int CUT_ABORT = 2;
+
+  typedef struct {
+    longint when;
+    int feature;
+    int lane;
+  } mark_t;
+
+  mark_t marks[$];
+  bit [MARK_KINDS-1:0] mark_seen;
+  bit cut_reset_now = 1'b0;
+  bit cut_abort_now = 1'b0;
+  bit plan_mode = 1'b0;
+
+  // a mark is seen when the timebase reaches its cycle, and a mark that
+  // names a lane only when that lane's DAC word is not zero
+  always @(posedge clk) begin
+    mark_seen <= '0;
+    if (dac_capture) begin
+      while (marks.size() > 0 && TIMEBASE_W'(8 * marks[0].when) < timebase_o) void'(marks.pop_front());
+      while (marks.size() > 0 && TIMEBASE_W'(8 * marks[0].when) == timebase_o) begin
+        mark_t mark = marks.pop_front();
+        if (mark.lane < 0 || (mark.lane < N_OUT && dac_data_o[mark.lane] != '0))
+          mark_seen[mark.feature] <= 1'b1;
+      end
+    end
+  end
+
+  c_random_pair : cover property (@(posedge clk) mark_seen[MARK_PAIR]);
+  c_random_retune : cover property (@(posedge clk) mark_seen[MARK_RETUNE]);
+  c_random_equal_time : cover property (@(posedge clk) mark_seen[MARK_EQUAL_TIME]);
+  c_random_offset7 : cover property (@(posedge clk) mark_seen[MARK_OFFSET7]);
+  c_random_interp16 : cover property (@(posedge clk) mark_seen[MARK_INTERP16]);
+  c_random_late : cover property (@(posedge clk) mark_seen[MARK_LATE]);
+  c_random_collision : cover property (@(posedge clk) mark_seen[MARK_COLLISION]);
+  c_random_adjacent_windows : cover property (@(posedge clk) mark_seen[MARK_ADJACENT_WINDOWS]);
+  c_random_overlap_window : cover property (@(posedge clk) mark_seen[MARK_OVERLAP_WINDOW]);
+  c_random_brr_taken : cover property (@(posedge clk) mark_seen[MARK_BRR_TAKEN]);
+  c_random_brr_not_taken : cover property (@(posedge clk) mark_seen[MARK_BRR_NOT_TAKEN]);
+  c_random_wait_wake : cover property (@(posedge clk) mark_seen[MARK_WAIT_WAKE]);
+  c_random_timer : cover property (@(posedge clk) mark_seen[MARK_TIMER]);
+  c_random_trigger : cover property (@(posedge clk) mark_seen[MARK_TRIGGER]);
+  c_random_reaction : cover property (@(posedge clk) mark_seen[MARK_REACTION]);
+  c_random_event_overflow : cover property (@(posedge clk) mark_seen[MARK_EVENT_OVERFLOW]);
+  c_random_stream_stall : cover property (@(posedge clk) plan_mode && m_axis_tvalid && !m_axis_tready);
+  c_random_reset_busy : cover property (@(posedge clk)
+      cut_reset_now && (m_axis_tvalid || dac_data_o != '0));
+  c_random_abort_busy : cover property (@(posedge clk)
+      cut_abort_now && (m_axis_tvalid || dac_data_o != '0));
+
+  task automatic load_marks(string stim);
+    integer fd;
+    mark_t mark;
+    marks.delete();
+    fd = $fopen({stim, "/marks.txt"}, "r");
+    if (fd == 0) return;
+    while ($fscanf(fd, "%d %d %d\n", mark.when, mark.feature, mark.lane) == 3)
+      marks.push_back(mark);
+    $fclose(fd);
+  endtask
+
+  task automatic drain_stream();
+    int quiet = 0;
+    while (quiet < DRAIN_QUIET) begin
+      @(posedge clk);
+      quiet = m_axis_tvalid ? 0 : quiet + 1;
+    end
+  endtask
+
+  task automatic write_status(string out);
+    integer reg_fd = $fopen({out, "/regs_seen.txt"}, "w");
+    foreach (status_regs[k]) begin
+      logic [31:0] value;
+      logic [ 1:0] resp;
+      lite_read(status_regs[k], value, resp);
+      $fwrite(reg_fd, "%03h %08h %0d\n", status_regs[k], value, resp);
+    end
+    $fclose(reg_fd);
+  endtask
+
+  task automatic run_segment(string stim, string out, longint cycles, int cut_kind,
+                             longint cut_cycle, int index, int previous_cut);
+    mem_burst bursts[$];
+    longint limit;
+    load_case(stim, bursts);
+    load_marks(stim);
+    limit = cut_kind == CUT_NONE ? cycles : cut_cycle;
+    $display("segment %0d: %0d bursts, %0d register writes, %0d cycles, cut %0d at %0d", index,
+             bursts.size(), case_writes.size(), cycles, cut_kind, cut_cycle);
+    max_cycles = cycle + 40 * bursts.size() + 8 * case_writes.size() + 2 * cycles + 10000;
+    if (result_fd != 0) $fclose(result_fd);
+    dac_fd = $fopen({out, "/dac_seen.txt"}, "w");
+    result_fd = $fopen({out, "/results_seen.txt"}, "w");
+    dac_words = 0;
+
+    // an abort keeps the registers and fault bits, so the shares are cleared
+    // before the new ones, which the sum check would otherwise refuse
+    if (index == 0) reset_block();
+    if (previous_cut == CUT_ABORT) begin
+      for (int t = 0; t < N_THR; t++) reg_write(reg_thread_share(t), '0);
+      reg_write(REG_LANE_FAULT, '1);
+      reg_write(REG_RO_FAULT, '1);
+      reg_write(REG_THREAD_FAULT, '1);
+      reg_write(REG_MISC_FAULT, '1);
+    end
+    dac_zero_check = 1'b1;
+
+    foreach (bursts[k]) begin
+      mem_write(bursts[k]);
+      foreach (bursts[k].resp[j])
+        if (bursts[k].resp[j] !== OKAY)
+          fail($sformatf("load burst at %08h: response %0d", bursts[k].addr, bursts[k].resp[j]));
+    end
+    foreach (case_writes[k])
+      if (case_writes[k].when < 0) reg_write(case_writes[k].addr, case_writes[k].data);
+
+    reg_write(REG_TB_LOAD_LO, '0);
+    reg_write(REG_TB_LOAD_HI, '0);
+    dac_end = 8 * limit;
+    dac_arm = 1'b1;
+    reg_write(REG_TB_CTRL, TB_LOAD_NOW);
+    while (!dac_capture) @(posedge clk);
+    dac_zero_check = 1'b0;
+
+    fork
+      drive_triggers(limit - 16);
+    join_none
+    foreach (case_writes[k])
+      if (case_writes[k].when >= 0 && case_writes[k].when < limit - 16)
+        timed_write(case_writes[k].addr, case_writes[k].data, case_writes[k].when);
+
+    case (cut_kind)
+      CUT_ABORT: begin
+        timed_write(REG_CTRL, CTRL_ABORT, cut_cycle);
+        cut_abort_now = 1'b1;
+        @(posedge clk);
+        cut_abort_now = 1'b0;
+        wait_cycles(15);
+        dac_zero_check = 1'b1;
+      end
+      CUT_RESET: begin
+        wait_time(8 * cut_cycle);
+        cut_reset_now = 1'b1;
+        @(posedge clk);
+        cut_reset_now = 1'b0;
+        reset_block(4 + int'(cut_cycle % 13));
+        wait_cycles(15);
+        dac_zero_check = 1'b1;
+      end
+      default: while (dac_capture) @(posedge clk);
+    endcase
+    drain_stream();
+    write_status(out);
+    $fclose(dac_fd);
+    dac_fd = 0;
+    $display("segment %0d done: %0d DAC words a lane, %0d records so far, %0d errors", index,
+             dac_words, stream_records, errors);
+  endtask
+
+  task automatic run_plan(string plan);
+    integer fd;
+    string stims[$];
+    string outs[$];
+    longint lengths[$];
+    int kinds[$];
+    longint cuts[$];
+    string stim;
+    string out;
+    longint cycles;
+    int kind;
+    longint cut;
+    fd = $fopen(plan, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", plan);
+    while ($fscanf(fd, "%s %s %d %d %d\n", stim, out, cycles, kind, cut) == 5) begin
+      stims.push_back(stim);
+      outs.push_back(out);
+      lengths.push_back(cycles);
+      kinds.push_back(kind);
+      cuts.push_back(cut);
+    end
+    $fclose(fd);
+    if (stims.size() == 0) $fatal(1, "empty plan %s", plan);
+    plan_mode = 1'b1;
+    foreach (stims[k])
+      run_segment(stims[k], outs[k], lengths[k], kinds[k], cuts[k], k,
+                  k == 0 ? CUT_NONE : kinds[k-1]);
+    if (result_fd != 0) $fclose(result_fd);
+    result_fd = 0;
+    plan_mode = 1'b0;
+  endtask
+
   `include "tb_directed.svh"
   `include "tb_targets.svh"
 
   initial begin
     string test;
+    string plan;
     int seed;
     // a falling rst_n before the first edge resets the asynchronous flops
     #0.1 rst_n = 1'b0;
@@ -747,7 +949,10 @@ module tb
     m_axis_tready = 1'b0;
     if ($value$plusargs("stream_seed=%d", seed)) stream_lfsr = 32'(seed) | 32'h1;
     if (!$value$plusargs("test=%s", test)) test = "case";
-    if (test == "case") begin
+    if ($value$plusargs("plan=%s", plan)) begin
+      run_plan(plan);
+      $display("testbench checks: %0d errors", errors);
+    end else if (test == "case") begin
       run_case();
       $display("testbench checks: %0d errors", errors);
     end else begin

@@ -171,6 +171,27 @@ package tmg_tb_pkg;
     return payload;
   endfunction
 
+  // features of random programs, marked by the program generator
+  typedef enum int {
+    MARK_PAIR,
+    MARK_RETUNE,
+    MARK_EQUAL_TIME,
+    MARK_OFFSET7,
+    MARK_INTERP16,
+    MARK_LATE,
+    MARK_COLLISION,
+    MARK_ADJACENT_WINDOWS,
+    MARK_OVERLAP_WINDOW,
+    MARK_BRR_TAKEN,
+    MARK_BRR_NOT_TAKEN,
+    MARK_WAIT_WAKE,
+    MARK_TIMER,
+    MARK_TRIGGER,
+    MARK_REACTION,
+    MARK_EVENT_OVERFLOW,
+    MARK_KINDS
+  } mark_kind_t;
+
   // one AXI4 burst
   class mem_burst;
     logic [MEM_ID_W-1:0] id;
