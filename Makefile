@@ -42,10 +42,17 @@ UNITS := $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f))
 CASE_RUNNER := dv/run_case.py
 TOP_CASES ?= $(if $(wildcard $(CASE_RUNNER)),$(basename $(notdir $(wildcard dv/tests/cases/*.tmg))))
 DIRECTED ?= $(if $(wildcard $(CASE_RUNNER)),$(shell python3 $(CASE_RUNNER) --list))
+# a random seed is named <build>-<number>, with -reset or -abort added for a
+# seed whose program is cut by that in mid-run; dv/gen/run_seed.py runs it
+RANDOM_SEEDS := dv/tests/random_seeds.txt
+RANDOM_RUNNER := dv/gen/run_seed.py
+RANDOM ?= $(shell sed 's/#.*//' $(RANDOM_SEEDS) 2> /dev/null)
 TESTS := $(addprefix unit/,$(UNITS)) $(addprefix case/,$(TOP_CASES)) \
-	$(addprefix directed/,$(DIRECTED)) $(addprefix directed-small/,$(DIRECTED))
+	$(addprefix directed/,$(DIRECTED)) $(addprefix directed-small/,$(DIRECTED)) \
+	$(addprefix random/,$(RANDOM))
 
 test: $(TESTS:%=$(TEST_DIR)/%.result)
+	@test -n "$(RANDOM)" || { echo "no random seeds in $(RANDOM_SEEDS)"; exit 1; }
 	@$(call REPORT,$(TESTS))
 
 unit: $(if $(UNIT),$(TEST_DIR)/unit/$(UNIT).result)
@@ -89,6 +96,15 @@ $(TEST_DIR)/directed-small/%.result: FORCE
 	@status=0; \
 	TMG_SIM="$(SIM) $(call SIM_RANDOM_START,$(TOP))" TMG_OUT=$(abspath $(@D)/$*) \
 	  python3 $(CASE_RUNNER) --directed $* --build small > $(@:.result=.log) 2>&1 || status=$$?; \
+	$(JUDGE)
+
+# the simulator starts from the state drawn from the seed's own number
+$(TEST_DIR)/random/%.result: SEED = $(word 2,$(subst -, ,$*))
+$(TEST_DIR)/random/%.result: FORCE
+	@mkdir -p $(@D)/$*
+	@status=0; \
+	TMG_SIM="$(SIM) $(call SIM_RANDOM_START,$(TOP))" TMG_OUT=$(abspath $(@D)/$*) \
+	  python3 $(RANDOM_RUNNER) $* > $(@:.result=.log) 2>&1 || status=$$?; \
 	$(JUDGE)
 
 # one line a test, then the totals. fails on a failure that is not listed in
@@ -200,8 +216,8 @@ COV_FILES := $(filter-out rtl/tmg_pkg.sv %_chk.sv,$(shell grep -h '^rtl/.*\.sv$$
 
 .PHONY: coverage
 # the top-level model is built for the large build only, so the directed
-# tests of the small build run in make test alone
-COV_TESTS := $(filter-out directed-small/%,$(TESTS))
+# tests and random seeds of the small build run in make test alone
+COV_TESTS := $(filter-out directed-small/% random/small-%,$(TESTS))
 
 coverage: $(COV_TESTS:%=$(COV_DIR)/%.result)
 	@$(call REPORT,$(COV_TESTS),$(COV_DIR),verilator,/dev/null); status=$$?; \
@@ -230,6 +246,12 @@ $(COV_DIR)/directed/%.result: $(COV_DIR)/top.clean FORCE
 	@mkdir -p $(@D)/$*
 	@status=0; SEED=$(SEED) TMG_SIM="$(COV_SIM) $(abspath $(COV_DIR)/top)" TMG_OUT=$(abspath $(@D)/$*) \
 	  python3 $(CASE_RUNNER) --directed $* > $(@:.result=.log) 2>&1 || status=$$?; \
+	$(JUDGE)
+
+$(COV_DIR)/random/%.result: $(COV_DIR)/top.clean FORCE
+	@mkdir -p $(@D)/$*
+	@status=0; SEED=$(word 2,$(subst -, ,$*)) TMG_SIM="$(COV_SIM) $(abspath $(COV_DIR)/top)" \
+	  TMG_OUT=$(abspath $(@D)/$*) python3 $(RANDOM_RUNNER) $* > $(@:.result=.log) 2>&1 || status=$$?; \
 	$(JUDGE)
 
 $(COV_DIR)/top.clean: FORCE
