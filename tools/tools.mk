@@ -14,6 +14,11 @@ SIM_RANDOM_START = --two-state=random:$(SEED) --two-state-module $(1)
 # $(1) file list, $(2) module under test
 SIM_UNIT = $(SIM) $(call SIM_RANDOM_START,$(2)) --top tb -f $(1)
 
+# gate netlists with the kit's cell models, timing checks off. the flops
+# start unknown, or with SIM_NETLIST_RANDOM from values drawn from the seed.
+SIM_NETLIST = $(SIM) -nospecify --threads 2
+SIM_NETLIST_RANDOM = -initreg random:$(SEED)
+
 # lines of a simulation log that mark an error
 SIM_ERROR_LINE := ^(ERROR|FATAL)\b|: error:
 
