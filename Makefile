@@ -144,7 +144,7 @@ synth-%: FORCE
 # routed netlist proved equal to its RTL. UNIT=<name> lays out one unit.
 PNR_DIR := $(OUT)/pnr
 PNR_UNITS := tmg_lane tmg_ro tmg_fetch tmg_sched tmg_exec tmg_host tmg_fb
-PNR_RUNS := $(if $(UNIT_MODULE),$(UNIT_MODULE),$(PNR_UNITS))
+PNR_RUNS := $(if $(UNIT_MODULE),$(UNIT_MODULE),small $(PNR_UNITS))
 
 pnr: $(addprefix pnr-,$(PNR_RUNS))
 	@$(call IMPL_SUMMARY,pnr,$(addprefix $(PNR_DIR)/,$(PNR_RUNS)))
@@ -172,6 +172,49 @@ python3 -c 'import json, sys; r = json.load(open(sys.argv[1])); f = json.load(op
 grep -q '^setup violation count 0$$' $$reports/6_finish.rpt || { echo "$(1): setup violations"; exit 1; }; \
 grep -q '^hold violation count 0$$' $$reports/6_finish.rpt || { echo "$(1): hold violations"; exit 1; }
 endef
+
+# netlist checks, outside CI, on the small build's netlist of make
+# synth-small (NETLIST_SYNTH names another synthesis folder). netlist-case
+# runs the chain case against the model with the flops started from values
+# drawn from the seed. netlist-reset starts every flop unknown and checks
+# that the control outputs are known through reset and after it, and that
+# dac_data_o is zero after it.
+NETLIST_DIR := $(OUT)/netlist
+NETLIST_SYNTH ?= $(SYNTH_DIR)/small
+NETLIST_CASE := chain
+NETLIST_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
+
+.PHONY: netlist netlist-case netlist-reset
+netlist: netlist-case netlist-reset
+
+# the netlist's top is renamed and wrapped in a tmg_top that takes the
+# testbench's parameters and refuses any other build
+$(NETLIST_DIR)/netlist.f: FORCE
+	@test -f $(NETLIST_SYNTH)/$(TOP).v || { echo "netlist: no $(NETLIST_SYNTH)/$(TOP).v, run make synth-small"; exit 1; }
+	@test -n "$(NETLIST_CELLS)" || { echo "netlist: no cell models under FLOW_HOME"; exit 1; }
+	@mkdir -p $(@D)
+	@python3 scripts/netlist_top.py $(NETLIST_SYNTH)/$(TOP).v --renamed $(@D)/netlist.v \
+	  --wrapper $(@D)/top.sv --parameters $(PARAMS_small:-G%=%)
+	@{ echo rtl/tmg_pkg.sv; echo $(@D)/top.sv; echo $(@D)/netlist.v; grep -v ICG rtl/tmg_macros.f; \
+	  printf '%s\n' $(NETLIST_CELLS); } > $@
+
+netlist-case: $(NETLIST_DIR)/netlist.f
+	@{ cat $<; echo +incdir+dv/tb; echo dv/tb/tmg_tb_pkg.sv; echo dv/tb/tb.sv; } > $(NETLIST_DIR)/case.f
+	@{ echo "build small"; cat dv/tests/cases/$(NETLIST_CASE).tmg; } > $(NETLIST_DIR)/$(NETLIST_CASE).tmg
+	@echo "case $(NETLIST_CASE) on the netlist of $(NETLIST_SYNTH) in $(NETLIST_DIR)/case"
+	@TMG_SIM="$(SIM_NETLIST) $(SIM_NETLIST_RANDOM)" python3 $(CASE_RUNNER) $(NETLIST_DIR)/$(NETLIST_CASE).tmg \
+	  --files $(NETLIST_DIR)/case.f --out $(abspath $(NETLIST_DIR)/case) | tee $(NETLIST_DIR)/case.log
+
+netlist-reset: $(NETLIST_DIR)/netlist.f
+	@{ cat $<; echo dv/netlist/tb_reset.sv; } > $(NETLIST_DIR)/reset.f
+	@echo "reset from unknown flops on the netlist of $(NETLIST_SYNTH)"
+	@status=0; $(SIM_NETLIST) -f $(NETLIST_DIR)/reset.f --top tb_reset $(PARAMS_small) \
+	  > $(NETLIST_DIR)/reset.log 2>&1 || status=$$?; \
+	grep -E '$(SIM_ERROR_LINE)' $(NETLIST_DIR)/reset.log | head -20; \
+	if [ $$status -ne 0 ]; then echo "netlist-reset: exit status $$status, see $(NETLIST_DIR)/reset.log"; exit 1; fi; \
+	if grep -Eq '$(SIM_ERROR_LINE)' $(NETLIST_DIR)/reset.log; then echo "netlist-reset: errors in $(NETLIST_DIR)/reset.log"; exit 1; fi; \
+	grep -qx PASS $(NETLIST_DIR)/reset.log || { echo "netlist-reset: no PASS line in $(NETLIST_DIR)/reset.log"; exit 1; }; \
+	echo PASS
 
 # formal proofs. a proof is dv/formal/<dir>/<name>.sby, or one task of it,
 # named <dir>/<name>@<task>. one that fails, errors or runs past the time-out

@@ -29,3 +29,12 @@ export MACRO_PLACE_HALO = 2 2
 ifeq ($(DESIGN_NAME),tmg_host)
 export CORE_UTILIZATION = 8
 endif
+
+# the small build is laid out whole, at about a million cells. placement
+# skips its timing-driven passes and repair skips its last gasp, which would
+# each take hours at this size; the repair after placement and after the
+# clock tree still closes setup and hold.
+ifeq ($(DESIGN_NAME),tmg_top)
+export GPL_TIMING_DRIVEN = 0
+export SKIP_LAST_GASP = 1
+endif
