@@ -148,6 +148,82 @@ module tmg_tq_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       host_seq_abort_i |=> held == '0 && tq_frame_release_o[0].valid == 1'b0);
 
+  // One entry is watched at a time, from its insertion until no copy of it is left. Copies of
+  // it in the queue and on the ports must match the count of copies inserted and released, so
+  // none is lost or duplicated. An entry inserted later with the same key and no live copy is
+  // its follower and must not leave ahead of it.
+  localparam int unsigned LIVE_W = $clog2(DEPTH + TQ_RELEASE + 1);
+
+  function automatic logic [LIVE_W-1:0] copies(input tq_entry_t entry,
+                                               input logic [DEPTH-1:0] valid,
+                                               input tq_entry_t [DEPTH-1:0] entries);
+    copies = '0;
+    for (int unsigned index = 0; index < DEPTH; index++) begin
+      copies += LIVE_W'(valid[index] && entries[index] == entry);
+    end
+  endfunction
+
+  function automatic logic [LIVE_W-1:0] released_copies(input tq_entry_t entry,
+                                                        input tq_release_t [TQ_RELEASE-1:0] ports);
+    released_copies = '0;
+    for (int unsigned index = 0; index < TQ_RELEASE; index++) begin
+      released_copies += LIVE_W'(ports[index].valid && ports[index].entry == entry);
+    end
+  endfunction
+
+  tq_entry_t watched_q;
+  tq_entry_t follower_q;
+  logic [LIVE_W-1:0] watched_live_q;
+  logic follower_valid_q;
+  logic [LIVE_W-1:0] watched_queued;
+  logic [LIVE_W-1:0] watched_out;
+  logic follower_out;
+  logic new_follower;
+
+  assign watched_queued = copies(watched_q, tq_valid_q, tq_entry_q);
+  assign watched_out = released_copies(watched_q, tq_frame_release_o);
+  assign follower_out = released_copies(follower_q, tq_frame_release_o) != '0;
+  assign new_follower = inserting && watched_live_q != '0 && !follower_valid_q &&
+      lane_tq_entry_i != watched_q &&
+      lane_tq_entry_i.time_stamp == watched_q.time_stamp &&
+      lane_tq_entry_i.thread == watched_q.thread &&
+      copies(lane_tq_entry_i, tq_valid_q, tq_entry_q) == '0 &&
+      released_copies(lane_tq_entry_i, tq_frame_release_o) == '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watched_live_q <= '0;
+      follower_valid_q <= 1'b0;
+      watched_q <= '0;
+      follower_q <= '0;
+    end else if (host_seq_abort_i) begin
+      watched_live_q <= '0;
+      follower_valid_q <= 1'b0;
+    end else if (watched_live_q == '0) begin
+      watched_live_q <= LIVE_W'(inserting);
+      watched_q <= lane_tq_entry_i;
+      follower_valid_q <= 1'b0;
+    end else begin
+      watched_live_q <= watched_live_q + LIVE_W'(inserting && lane_tq_entry_i == watched_q) -
+          watched_out;
+      if (follower_out) follower_valid_q <= 1'b0;
+      if (new_follower) begin
+        follower_valid_q <= 1'b1;
+        follower_q <= lane_tq_entry_i;
+      end
+    end
+  end
+
+  a_watched_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      watched_live_q != '0 |-> watched_queued + watched_out == watched_live_q);
+
+  a_follower_behind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      follower_valid_q && follower_out |-> watched_queued == '0 &&
+      !(tq_frame_release_o[1].valid && tq_frame_release_o[1].entry == watched_q &&
+        tq_frame_release_o[0].entry == follower_q));
+
   // valid entries first, sorted
   for (genvar slot = 1; slot < DEPTH; slot++) begin : g_sorted
     a_valid_first :
@@ -171,6 +247,9 @@ module tmg_tq_chk
   assign equal_next = tq_frame_release_o[0].valid && ordered_valid_q &&
       same_stamp(tq_frame_release_o[0].entry.time_stamp, ordered_q.time_stamp) &&
       tq_frame_release_o[0].entry.thread != ordered_q.thread;
+
+  c_follower_out :
+  cover property (@(posedge clk) disable iff (!rst_n) follower_valid_q && follower_out);
 
   c_queue_full :
   cover property (@(posedge clk) disable iff (!rst_n) &tq_valid_q);
