@@ -106,9 +106,10 @@ gives the outcome of the latest run of that test.
      - passes
    * - Queue order by time, thread and insertion, nothing early or twice,
        every late entry flagged, two releases per cycle, the 2(n + 3) burst
-       rule
-     - ``dv/unit/tq``, proof ``tq`` (bounded, depth 7)
-     - testbench passes, proof passes
+       rule, all of them across timebase loads and the wrap
+     - ``dv/unit/tq``, proofs ``tq@prove``, ``tq@far``, ``tq@prove6``
+       (unbounded) and ``tq@bmc`` (bounded, depth 14)
+     - testbench passes, the four proofs pass
    * - Frame state, closed-form phase, ``freq``, ``phase`` and ``vz``
      - ``dv/unit/frame``, proofs ``frame@prove``, ``frame@bmc``
      - testbench passes, both proofs pass
@@ -295,11 +296,36 @@ proof              kind                                     result
 ``sched@prove2``   k-induction at depth 24, 2 threads       pass
 ``sched@prove3``   k-induction at depth 24, 3 threads       pass
 ``sched@bmc``      bounded, depth 24, 2 threads             pass
-``tq``             bounded, depth 7, queue of 4 entries     pass
+``tq@prove``       k-induction at depth 4, 4 entries        pass
+``tq@far``         k-induction at depth 4, 4 entries, any   pass
+                   insert times
+``tq@prove6``      k-induction at depth 4, 6 entries        pass
+``tq@bmc``         bounded, depth 14, 8 entries             pass
 ================== ======================================== ======
 
-The queue proof is bounded at depth 7 because depth 8 and beyond did not
-finish within the time-out.
+The queue proofs run ``tmg_tq`` with its times cut to 10 bits, so that the
+timebase wraps every 128 cycles (12 bits and 512 cycles in
+``tq@prove6``). The timebase
+either steps one word a cycle or, after the load strobe, takes any
+word-aligned value. The harness can mark one inserted entry and a later one
+in their data fields. The proofs show that no entry leaves before its
+release cycle, that the late flag is set exactly when the entry was
+inserted in or after its release cycle or leaves after R + 3, that a marked
+entry leaves once and is never lost, that a pair leaves in key order, that
+no entry left in the queue comes before one released, and that the later
+of two marked entries with one key never leaves first. The queue's own
+invariants are asserted as well: valid entries first, each entry in order
+with the one ahead of it, stored late flags, and the limit registers
+against the timebase. With them the properties are inductive at depth 4.
+The smtbmc engine with Bitwuzla runs the unbounded proofs and ABC's
+``bmc3`` the bounded one.
+
+The order properties need every inserted time to lie within a quarter of
+the range of every queued time, since the rule orders times further apart
+around a circle. ``tq@prove``, ``tq@prove6`` and ``tq@bmc`` assume this.
+``tq@far`` drops the assumption and proves the other properties, which
+shows that times too far apart to order still lose and duplicate no
+entry.
 
 Coverage
 --------
@@ -318,4 +344,6 @@ Mutants
 The table holds 30 rows, 15 on control lines and 15 on datapath lines. Of
 them 28 were killed and 2 survived, both waived with their reasons in the
 table (rows 02 and 06). Rows 04, 08 and 10 left the table because their
-lines were rewritten, and rows 31 to 33 were drawn in their place.
+lines were rewritten, and rows 31 to 33 were drawn in their place. Row 06
+has since been killed by the blocked-head case of ``dv/unit/tq`` (``make
+mutants MUTANT_UNITS=tq``), so row 02 is the only waiver left.

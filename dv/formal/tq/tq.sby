@@ -1,14 +1,35 @@
-# bounded proof of the release rules for a queue of depth 4, 7 cycles from reset;
-# deeper runs did not finish within the time-out
+# release, order and loss properties of the queue under timebase loads and the wrap
+# prove: 4 entries, 10-bit times, inserts close to the queued times; unbounded, by k-induction at depth 4
+# far: 4 entries, 10-bit times, any insert times, no order properties; unbounded, by k-induction at depth 4
+# prove6: 6 entries, 12-bit times, as prove; unbounded, by k-induction at depth 4
+# bmc: 8 entries, 10-bit times, as prove; bounded, depth 14
+[tasks]
+prove
+far
+prove6
+bmc
+
 [options]
-mode bmc
-depth 7
+prove: mode prove
+far: mode prove
+prove6: mode prove
+bmc: mode bmc
+prove: depth 4
+far: depth 4
+prove6: depth 4
+bmc: depth 14
 
 [engines]
-smtbmc bitwuzla
+prove: smtbmc bitwuzla
+far: smtbmc bitwuzla
+prove6: smtbmc bitwuzla
+bmc: abc bmc3
 
 [script]
-read_slang tmg_pkg.sv tmg_tq.sv tmg_tq_formal.sv --top tmg_tq_formal
+prove: read_slang -G DEPTH=4 -G STAMP_W=10 --top tmg_tq_formal tmg_pkg.sv tmg_tq.sv tmg_tq_formal.sv
+far: read_slang -G DEPTH=4 -G STAMP_W=10 -G CLOSE=0 --top tmg_tq_formal tmg_pkg.sv tmg_tq.sv tmg_tq_formal.sv
+prove6: read_slang -G DEPTH=6 -G STAMP_W=12 --top tmg_tq_formal tmg_pkg.sv tmg_tq.sv tmg_tq_formal.sv
+bmc: read_slang -G DEPTH=8 -G STAMP_W=10 --top tmg_tq_formal tmg_pkg.sv tmg_tq.sv tmg_tq_formal.sv
 prep -top tmg_tq_formal
 
 [files]
