@@ -378,8 +378,11 @@ package tmg_pkg;
     logic [PULSE_LEN_W-1:0] length;
   } slot_change_t;
 
-  // per slot per word, two changes at most, change 0 first
+  // per slot per word, two changes at most, change 0 first. cut comes with the first word
+  // computed after a timebase load: the channel drops its running pulse and any prefetched
+  // start before it uses the word.
   typedef struct packed {
+    logic               cut;
     logic               active;
     slot_change_t [1:0] change;
   } slot_word_t;
