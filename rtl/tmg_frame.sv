@@ -9,7 +9,10 @@ module tmg_frame
     input  logic                           host_seq_abort_i,
     input  logic          [    TIME_W-1:0] lane_frame_timebase_i,
     input  logic                           lane_frame_tb_load_i,
+    // the timebase input already shows the loaded value in the load cycle
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic          [    TIME_W-1:0] lane_frame_tb_value_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  tq_release_t   [TQ_RELEASE-1:0] tq_frame_release_i,
     output slot_word_t    [  CHANNELS-1:0] frame_word_o,
     output env_prefetch_t [     SLOTS-1:0] frame_env_prefetch_o,
@@ -25,6 +28,7 @@ module tmg_frame
   localparam int unsigned PLAY_W = $bits(tq_play_t);
   localparam int unsigned ACQ_W = $bits(tq_acq_t);
   localparam int unsigned BUF_INDEX_W = 2;
+  localparam int unsigned TONE_CUT_DROPS = 1 + (1 << BUF_INDEX_W) + 3 * TQ_RELEASE;
 
   // timebase offsets of the words read out this cycle
   localparam int unsigned CMD_AHEAD_SAMPLES = (LANE_CMD_LEAD + 1) * DAC_SAMPLES;
@@ -83,6 +87,13 @@ module tmg_frame
   logic [PAIR-1:0][FREQ_W-1:0] front_mul_a_q1;
   logic [PAIR-1:0][PHASE_W-1:0] front_mul_b_q1;
   logic front_late_q1;
+
+  // high in the load cycle, while the front stage holds the last entries released before it
+  logic load_cut_q1;
+  // drops of windows cut by a load, zero on an output lane
+  /* verilator lint_off UNUSEDSIGNAL */
+  ro_drop_t [TONE_CUT_DROPS-1:0] tone_cut_drop;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // allocation
   logic [PAIR-1:0][CHANNELS-1:0] alloc_write;
@@ -210,6 +221,14 @@ module tmg_frame
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      load_cut_q1 <= 1'b0;
+    end else begin
+      load_cut_q1 <= lane_frame_tb_load_i;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       front_late_q1 <= 1'b0;
       front_mul_valid_q1 <= '0;
       front_valid_q1 <= '0;
@@ -277,11 +296,16 @@ module tmg_frame
       assign front_tones[k] = front_q1[k].acq.tones;
     end
 
-    tmg_frame_window u_window (
-        .clk               (clk),
-        .rst_n             (rst_n),
-        .host_seq_abort_i  (host_seq_abort_i),
-        .front_valid_i     (front_valid),
+    tmg_frame_window #(
+        .CUT_DROPS(TONE_CUT_DROPS)
+    ) u_window (
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .host_seq_abort_i    (host_seq_abort_i),
+        .lane_frame_tb_load_i(lane_frame_tb_load_i),
+        .tone_cut_drop_i     (tone_cut_drop),
+        .front_cut_i         (load_cut_q1),
+        .front_valid_i       (front_valid),
         .front_late_i      (front_late),
         .front_acquire_i   (front_acquire),
         .front_frame_op_i  (front_frame_op),
@@ -306,6 +330,7 @@ module tmg_frame
     logic [PAIR-1:0][TIME_W-1:0] front_time;
     logic [PAIR-1:0][TIME_W-1:0] front_end;
     logic [PAIR-1:0][ENV_ROW_W-1:0] front_env_row;
+    logic [PAIR-1:0][TIME_W-1:0] release_time;
 
     for (genvar k = 0; k < PAIR; k++) begin : g_entry
       assign front_valid[k] = front_valid_q1[k];
@@ -316,6 +341,7 @@ module tmg_frame
       assign front_time[k] = front_q1[k].time_stamp;
       assign front_end[k] = front_q1[k].end_time;
       assign front_env_row[k] = front_q1[k].play.env_row;
+      assign release_time[k] = front_d[k].time_stamp;
     end
 
     tmg_frame_slot u_slot (
@@ -323,6 +349,10 @@ module tmg_frame
         .rst_n                (rst_n),
         .host_seq_abort_i     (host_seq_abort_i),
         .lane_frame_timebase_i(lane_frame_timebase_i),
+        .lane_frame_tb_load_i (lane_frame_tb_load_i),
+        .release_valid_i      (front_valid_d),
+        .release_time_i       (release_time),
+        .front_cut_i          (load_cut_q1),
         .front_valid_i        (front_valid),
         .front_late_i         (front_late),
         .front_play_i         (front_play),
@@ -330,6 +360,7 @@ module tmg_frame
         .front_frame_i        (front_frame),
         .front_time_i         (front_time),
         .front_end_i          (front_end),
+        .older_length_i       (front_q1[0].play.length),
         .front_env_row_i      (front_env_row),
         .slot_write_o         (alloc_write),
         .slot_position_o      (alloc_position),
@@ -338,6 +369,7 @@ module tmg_frame
         .slot_collision_o     (alloc_collision)
     );
     assign frame_ro_drop_o = '0;
+    assign tone_cut_drop = '0;
   end
 
   // offset product for retunes at the frame's own sample
@@ -356,7 +388,7 @@ module tmg_frame
       side_d2[k].play = front_q1[k].play;
       side_d2[k].freq_new = front_q1[k].freq_new;
       side_d2[k].value = front_q1[k].value;
-      side_d2[k].write = alloc_write[k];
+      side_d2[k].write = lane_frame_tb_load_i ? '0 : alloc_write[k];
       side_d2[k].position = alloc_position[k];
       small_d2[k] = '0;
       for (int unsigned bit_index = 0; bit_index < OFFSET_W; bit_index++) begin
@@ -380,9 +412,10 @@ module tmg_frame
         side_valid_q2[k] <= side_valid_d2[k] && !host_seq_abort_i;
         side_valid_q3[k] <= side_valid_q2[k] && !host_seq_abort_i;
         side_valid_q4[k] <= side_valid_q3[k] && !host_seq_abort_i;
-        collision_q2[k]  <= front_valid_q1[k] && alloc_collision[k] && !host_seq_abort_i;
-        collision_q3[k]  <= collision_q2[k] && !host_seq_abort_i;
-        collision_q4[k]  <= collision_q3[k] && !host_seq_abort_i;
+        collision_q2[k]  <= front_valid_q1[k] && alloc_collision[k] && !host_seq_abort_i &&
+            !lane_frame_tb_load_i;
+        collision_q3[k]  <= collision_q2[k] && !host_seq_abort_i && !lane_frame_tb_load_i;
+        collision_q4[k]  <= collision_q3[k] && !host_seq_abort_i && !lane_frame_tb_load_i;
       end
     end
   end
@@ -402,12 +435,19 @@ module tmg_frame
         side_q2[k]  <= side_d2[k];
         small_q2[k] <= small_d2[k];
       end
+      // a load drops the slot writes of entries released before it, not their frame updates
       if (side_valid_q2[k]) begin
         side_q3[k]  <= side_q2[k];
         small_q3[k] <= small_q2[k];
+        if (lane_frame_tb_load_i) begin
+          side_q3[k].write <= '0;
+        end
       end
       if (side_valid_q3[k]) begin
         side_q4[k]  <= side_q3[k];
+        if (lane_frame_tb_load_i) begin
+          side_q4[k].write <= '0;
+        end
         sum_x_q4[k] <= sum_x_d4[k];
         sum_y_q4[k] <= sum_y_d4[k];
       end
@@ -523,6 +563,7 @@ module tmg_frame
         .clk                    (clk),
         .rst_n                  (rst_n),
         .host_seq_abort_i       (host_seq_abort_i),
+        .lane_frame_tb_load_i   (lane_frame_tb_load_i),
         .out_index_i            (out_index),
         .frame_freq_i           (frame_freq_q),
         .frame_tref_i           (frame_tref_q),
@@ -544,7 +585,8 @@ module tmg_frame
         .first_base_i           (commit_base[0]),
         .commit_change_i        (commit_change),
         .commit_channel_change_o(commit_channel_change),
-        .frame_ro_window_o      (frame_ro_window_o)
+        .frame_ro_window_o      (frame_ro_window_o),
+        .tone_cut_drop_o        (tone_cut_drop)
     );
   end else begin : g_channel
     always_comb begin
@@ -565,6 +607,8 @@ module tmg_frame
       .clk                     (clk),
       .rst_n                   (rst_n),
       .host_seq_abort_i        (host_seq_abort_i),
+      .lane_frame_tb_load_i    (lane_frame_tb_load_i),
+      .load_cut_i              (load_cut_q1),
       .out_word_i              (out_word),
       .out_index_i             (out_index),
       .commit_valid_i          (side_valid_q4),

@@ -8,6 +8,8 @@ module tmg_frame_out
     input  logic                                            clk,
     input  logic                                            rst_n,
     input  logic                                            host_seq_abort_i,
+    input  logic                                            lane_frame_tb_load_i,
+    input  logic                                            load_cut_i,
     input  logic         [     TIME_W-1:0]                  out_word_i,
     input  logic         [BUF_INDEX_W-1:0]                  out_index_i,
     input  logic         [ TQ_RELEASE-1:0]                  commit_valid_i,
@@ -53,14 +55,18 @@ module tmg_frame_out
       frame_collision_o   <= 1'b0;
     end else begin
       frame_collision_o <= collision_now;
-      for (int unsigned i = 0; i < DEPTH; i++) begin
-        if (BUF_INDEX_W'(i) == out_index_i) begin
-          collision_pending_q[i] <= 1'b0;
+      if (lane_frame_tb_load_i) begin
+        collision_pending_q <= '0;
+      end else begin
+        for (int unsigned i = 0; i < DEPTH; i++) begin
+          if (BUF_INDEX_W'(i) == out_index_i) begin
+            collision_pending_q[i] <= 1'b0;
+          end
         end
-      end
-      for (int unsigned k = 0; k < PAIR; k++) begin
-        if (commit_collision_i[k] && commit_collision_index_i[k] != out_index_i) begin
-          collision_pending_q[commit_collision_index_i[k]] <= 1'b1;
+        for (int unsigned k = 0; k < PAIR; k++) begin
+          if (commit_collision_i[k] && commit_collision_index_i[k] != out_index_i) begin
+            collision_pending_q[commit_collision_index_i[k]] <= 1'b1;
+          end
         end
       end
     end
@@ -110,7 +116,8 @@ module tmg_frame_out
           end
         end
       end
-      word_d.active = start_seen || (busy_q[c] && busy_until_q[c] >= out_word_i);
+      word_d.cut = load_cut_i;
+      word_d.active = start_seen || (busy_q[c] && !time_before(busy_until_q[c], out_word_i));
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -123,21 +130,24 @@ module tmg_frame_out
         busy_q[c] <= 1'b0;
         frame_word_o[c] <= '0;
       end else begin
+        // a load drops every change and pulse that the old count still had to send
         for (int unsigned i = 0; i < DEPTH; i++) begin
           for (int unsigned p = 0; p < CHANGES; p++) begin
-            if (BUF_INDEX_W'(i) == out_index_i) begin
+            if (BUF_INDEX_W'(i) == out_index_i || lane_frame_tb_load_i) begin
               pending_valid_q[c][i][p] <= 1'b0;
             end else if (write_enable[i][p]) begin
               pending_valid_q[c][i][p] <= 1'b1;
             end
           end
         end
-        if (start_seen) begin
+        if (lane_frame_tb_load_i) begin
+          busy_q[c] <= 1'b0;
+        end else if (start_seen) begin
           busy_q[c] <= 1'b1;
         end else if (busy_q[c] && !word_d.active) begin
           busy_q[c] <= 1'b0;
         end
-        if (word_d.active || frame_word_o[c].active) begin
+        if (word_d.active || word_d.cut || frame_word_o[c].active || frame_word_o[c].cut) begin
           frame_word_o[c] <= word_d;
         end
       end

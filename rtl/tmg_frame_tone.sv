@@ -1,11 +1,13 @@
 module tmg_frame_tone
   import tmg_pkg::*;
 #(
-    parameter int unsigned BUF_INDEX_W = 2
+    parameter int unsigned BUF_INDEX_W = 2,
+    localparam int unsigned CUT_DROPS = 1 + (1 << BUF_INDEX_W) + 3 * TQ_RELEASE
 ) (
     input  logic                                         clk,
     input  logic                                         rst_n,
     input  logic                                         host_seq_abort_i,
+    input  logic                                         lane_frame_tb_load_i,
     input  logic         [BUF_INDEX_W-1:0]               out_index_i,
     input  logic         [      TONES-1:0][  FREQ_W-1:0] frame_freq_i,
     input  logic         [      TONES-1:0][ PHASE_W-1:0] frame_tref_i,
@@ -27,7 +29,8 @@ module tmg_frame_tone
     input  logic         [    PHASE_W-1:0]               first_base_i,
     input  slot_change_t [ TQ_RELEASE-1:0]               commit_change_i,
     output slot_change_t [ TQ_RELEASE-1:0][   TONES-1:0] commit_channel_change_o,
-    output acq_window_t                                  frame_ro_window_o
+    output acq_window_t                                  frame_ro_window_o,
+    output ro_drop_t     [  CUT_DROPS-1:0]               tone_cut_drop_o
 );
 
   localparam int unsigned PAIR = TQ_RELEASE;
@@ -93,6 +96,11 @@ module tmg_frame_tone
       acquire_q4 <= '0;
     end else if (host_seq_abort_i) begin
       tone_mul_valid_q1 <= '0;
+      acquire_q2 <= '0;
+      acquire_q3 <= '0;
+      acquire_q4 <= '0;
+    end else if (lane_frame_tb_load_i) begin
+      tone_mul_valid_q1 <= tone_mul_valid_d;
       acquire_q2 <= '0;
       acquire_q3 <= '0;
       acquire_q4 <= '0;
@@ -191,7 +199,17 @@ module tmg_frame_tone
   // window notices wait for their first word like the changes
   acq_window_t [BUF_DEPTH-1:0] notice_q;
   logic [BUF_DEPTH-1:0] notice_valid_q;
+  acq_window_t [BUF_DEPTH-1:0] notice_next;
+  logic [BUF_DEPTH-1:0] notice_valid_next;
   acq_window_t notice_d;
+
+  // the window being walked, until its last word is sent
+  logic [ACQ_LEN_W-1:0] walk_left_q;
+  logic [THREAD_W-1:0] walk_thread_q;
+  logic [TONES-1:0] walk_tones_q;
+  logic [ACQ_LEN_W-1:0] walk_left_d;
+  logic [THREAD_W-1:0] walk_thread_d;
+  logic [TONES-1:0] walk_tones_d;
 
   always_comb begin
     notice_d = '0;
@@ -204,27 +222,44 @@ module tmg_frame_tone
         notice_d = commit_window[k];
       end
     end
+
+    notice_next = notice_q;
+    notice_valid_next = notice_valid_q;
+    for (int unsigned i = 0; i < BUF_DEPTH; i++) begin
+      if (BUF_INDEX_W'(i) == out_index_i) begin
+        notice_valid_next[i] = 1'b0;
+      end
+    end
+    for (int unsigned k = 0; k < PAIR; k++) begin
+      if (commit_window[k].valid &&
+          commit_window[k].start_word[WORD_SHIFT+:BUF_INDEX_W] != out_index_i) begin
+        notice_valid_next[commit_window[k].start_word[WORD_SHIFT+:BUF_INDEX_W]] = 1'b1;
+        notice_next[commit_window[k].start_word[WORD_SHIFT+:BUF_INDEX_W]] = commit_window[k];
+      end
+    end
+
+    walk_thread_d = notice_d.valid ? notice_d.thread : walk_thread_q;
+    walk_tones_d = notice_d.valid ? notice_d.tones : walk_tones_q;
+    walk_left_d = '0;
+    if (notice_d.valid) begin
+      walk_left_d = notice_d.length - ACQ_LEN_W'(1);
+    end else if (walk_left_q != '0) begin
+      walk_left_d = walk_left_q - ACQ_LEN_W'(1);
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       notice_valid_q <= '0;
+      walk_left_q <= '0;
       frame_ro_window_o <= '0;
     end else if (host_seq_abort_i) begin
       notice_valid_q <= '0;
+      walk_left_q <= '0;
       frame_ro_window_o <= '0;
     end else begin
-      for (int unsigned i = 0; i < BUF_DEPTH; i++) begin
-        if (BUF_INDEX_W'(i) == out_index_i) begin
-          notice_valid_q[i] <= 1'b0;
-        end
-      end
-      for (int unsigned k = 0; k < PAIR; k++) begin
-        if (commit_window[k].valid &&
-            commit_window[k].start_word[WORD_SHIFT+:BUF_INDEX_W] != out_index_i) begin
-          notice_valid_q[commit_window[k].start_word[WORD_SHIFT+:BUF_INDEX_W]] <= 1'b1;
-        end
-      end
+      notice_valid_q <= lane_frame_tb_load_i ? '0 : notice_valid_next;
+      walk_left_q <= lane_frame_tb_load_i ? '0 : walk_left_d;
       if (notice_d.valid || frame_ro_window_o.valid) begin
         frame_ro_window_o <= notice_d;
       end
@@ -238,7 +273,43 @@ module tmg_frame_tone
         notice_q[commit_window[k].start_word[WORD_SHIFT+:BUF_INDEX_W]] <= commit_window[k];
       end
     end
+    if (notice_d.valid) begin
+      walk_thread_q <= notice_d.thread;
+      walk_tones_q  <= notice_d.tones;
+    end
   end
 
+  // A load drops every window that is still to be walked past the last word sent before it:
+  // the rest of the walked one, the notices and the accepted acquires on their way.
+  always_comb begin
+    tone_cut_drop_o = '0;
+    if (lane_frame_tb_load_i) begin
+      tone_cut_drop_o[0] = '{valid: walk_left_d != '0, thread: walk_thread_d, tones: walk_tones_d};
+      for (int unsigned i = 0; i < BUF_DEPTH; i++) begin
+        tone_cut_drop_o[1+i] = '{
+            valid: notice_valid_next[i],
+            thread: notice_next[i].thread,
+            tones: notice_next[i].tones
+        };
+      end
+      for (int unsigned k = 0; k < PAIR; k++) begin
+        tone_cut_drop_o[1+BUF_DEPTH+k] = '{
+            valid: alloc_acquire_i[k],
+            thread: alloc_thread_i[k],
+            tones: alloc_acq_i[k].tones
+        };
+        tone_cut_drop_o[1+BUF_DEPTH+PAIR+k] = '{
+            valid: acquire_q2[k],
+            thread: thread_q2[k],
+            tones: acq_q2[k].tones
+        };
+        tone_cut_drop_o[1+BUF_DEPTH+2*PAIR+k] = '{
+            valid: acquire_q3[k],
+            thread: thread_q3[k],
+            tones: acq_q3[k].tones
+        };
+      end
+    end
+  end
 
 endmodule

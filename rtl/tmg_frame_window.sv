@@ -1,9 +1,14 @@
 module tmg_frame_window
   import tmg_pkg::*;
-(
+#(
+    parameter int unsigned CUT_DROPS = 11
+) (
     input  logic                                    clk,
     input  logic                                    rst_n,
     input  logic                                    host_seq_abort_i,
+    input  logic                                    lane_frame_tb_load_i,
+    input  ro_drop_t [ CUT_DROPS-1:0]               tone_cut_drop_i,
+    input  logic                                    front_cut_i,
     input  logic     [TQ_RELEASE-1:0]               front_valid_i,
     input  logic     [TQ_RELEASE-1:0]               front_late_i,
     input  logic     [TQ_RELEASE-1:0]               front_acquire_i,
@@ -23,8 +28,9 @@ module tmg_frame_window
   localparam int unsigned PAIR = TQ_RELEASE;
   localparam int unsigned COUNT_W = 2;
   localparam logic [COUNT_W-1:0] MAX_CHANGES = COUNT_W'(2);
-  localparam int unsigned DROP_DEPTH = 4;
-  localparam int unsigned DROP_PTR_W = $clog2(DROP_DEPTH);
+  localparam int unsigned DROP_INPUTS = PAIR + CUT_DROPS;
+  localparam int unsigned DROP_PTR_W = 6;
+  localparam int unsigned DROP_DEPTH = 1 << DROP_PTR_W;
 
   typedef struct packed {
     logic              used;
@@ -43,10 +49,15 @@ module tmg_frame_window
   logic [TONES-1:0] change_enable;
   ro_drop_t [PAIR-1:0] drop_d;
 
-  // drops wait here when two come in one cycle
+  // Drops wait here for the one-a-cycle output. Every acquire of the lane is in the queue, in
+  // this unit or in this FIFO, and the level only grows while the queue drains, so 64 entries
+  // hold every drop even right after a load.
   ro_drop_t [DROP_DEPTH-1:0] drop_fifo_q;
   logic [DROP_PTR_W-1:0] drop_head_q;
   logic [DROP_PTR_W:0] drop_level_q;
+  ro_drop_t [DROP_INPUTS-1:0] drop_in;
+  logic [DROP_INPUTS-1:0][DROP_PTR_W-1:0] drop_slot;
+  logic [DROP_PTR_W:0] drop_count;
 
   always_comb begin
     window_d = window_q;
@@ -70,9 +81,9 @@ module tmg_frame_window
 
       // a window opens only after the last word of the one before
       if (front_valid_i[k] && front_acquire_i[k]) begin
-        if (front_late_i[k]) begin
+        if (front_late_i[k] || front_cut_i) begin
           drop_d[k] = '{valid: 1'b1, thread: front_thread_i[k], tones: front_tones_i[k]};
-        end else if (window_d.used && word <= window_d.stop) begin
+        end else if (window_d.used && !time_before(window_d.stop, word)) begin
           window_collision_o[k] = 1'b1;
           drop_d[k] = '{valid: 1'b1, thread: front_thread_i[k], tones: front_tones_i[k]};
         end else begin
@@ -95,9 +106,10 @@ module tmg_frame_window
       end
 
       // retune of a tone inside its window
-      if (front_valid_i[k] && !front_late_i[k] && front_frame_op_i[k] && window_d.used &&
-          window_d.tones[front_tone_i[k]] && window_d.start <= front_time_i[k] &&
-          front_time_i[k] <= window_d.stop) begin
+      if (front_valid_i[k] && !front_late_i[k] && !front_cut_i && front_frame_op_i[k] &&
+          window_d.used && window_d.tones[front_tone_i[k]] &&
+          !time_before(front_time_i[k], window_d.start) &&
+          !time_before(window_d.stop, front_time_i[k])) begin
         if (count[front_tone_i[k]] == MAX_CHANGES) begin
           window_collision_o[k] = 1'b1;
         end else begin
@@ -116,7 +128,7 @@ module tmg_frame_window
       window_q <= '0;
       change_word_q <= '0;
       change_count_q <= '0;
-    end else if (host_seq_abort_i) begin
+    end else if (host_seq_abort_i || lane_frame_tb_load_i) begin
       window_q <= '0;
       change_word_q <= '0;
       change_count_q <= '0;
@@ -133,7 +145,16 @@ module tmg_frame_window
     end
   end
 
-  // drop records, one a cycle
+  // drop records, packed in input order behind the tail
+  always_comb begin
+    drop_in = {tone_cut_drop_i, drop_d};
+    drop_count = '0;
+    for (int unsigned i = 0; i < DROP_INPUTS; i++) begin
+      drop_slot[i] = drop_head_q + DROP_PTR_W'(drop_level_q) + DROP_PTR_W'(drop_count);
+      drop_count = drop_count + (DROP_PTR_W + 1)'(drop_in[i].valid);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drop_head_q <= '0;
@@ -144,30 +165,21 @@ module tmg_frame_window
       drop_level_q <= '0;
       frame_ro_drop_o <= '0;
     end else begin
-      logic [  DROP_PTR_W:0] level;
-      logic [DROP_PTR_W-1:0] head;
-      level = drop_level_q;
-      head  = drop_head_q;
-      if (level != '0) begin
-        frame_ro_drop_o <= drop_fifo_q[head];
-        head  = head + DROP_PTR_W'(1);
-        level = level - (DROP_PTR_W + 1)'(1);
+      if (drop_level_q != '0) begin
+        frame_ro_drop_o <= drop_fifo_q[drop_head_q];
+        drop_head_q <= drop_head_q + DROP_PTR_W'(1);
+        drop_level_q <= drop_level_q + drop_count - (DROP_PTR_W + 1)'(1);
       end else begin
         frame_ro_drop_o <= '0;
+        drop_level_q <= drop_count;
       end
-      drop_head_q <= head;
-      drop_level_q <= level + (DROP_PTR_W + 1)'(drop_d[0].valid) +
-          (DROP_PTR_W + 1)'(drop_d[1].valid);
     end
   end
 
   always_ff @(posedge clk) begin
-    logic [DROP_PTR_W-1:0] tail;
-    tail = drop_head_q + DROP_PTR_W'(drop_level_q);
-    for (int unsigned k = 0; k < PAIR; k++) begin
-      if (drop_d[k].valid) begin
-        drop_fifo_q[tail] <= drop_d[k];
-        tail = tail + DROP_PTR_W'(1);
+    for (int unsigned i = 0; i < DROP_INPUTS; i++) begin
+      if (drop_in[i].valid) begin
+        drop_fifo_q[drop_slot[i]] <= drop_in[i];
       end
     end
   end
