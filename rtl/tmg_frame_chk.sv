@@ -61,11 +61,11 @@ module tmg_frame_chk
   for (genvar k = 0; k < PAIR; k++) begin : g_commit
     assert property (@(posedge clk) disable iff (!rst_n)
         commit_valid[k] && commit_writes[k]
-        |-> word_of(
-        $past(alloc_time[k], COMMIT_LAT)
-    ) >= out_word && word_of(
-        $past(alloc_time[k], COMMIT_LAT)
-    ) <= out_word + COMMIT_SPAN);
+        |-> !time_before(
+        word_of($past(alloc_time[k], COMMIT_LAT)), out_word
+    ) && !time_before(
+        out_word + COMMIT_SPAN, word_of($past(alloc_time[k], COMMIT_LAT))
+    ));
 
     // closed-form product, low bits of the full product
     assert property (@(posedge clk) disable iff (!rst_n)

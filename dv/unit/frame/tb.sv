@@ -12,10 +12,29 @@ module tb;
   localparam logic [TIME_W-1:0] WORD_AHEAD = TIME_W'(LANE_CMD_LEAD * DAC_SAMPLES);
   localparam logic [TIME_W-1:0] PREFETCH_AHEAD = TIME_W'(ENV_PREFETCH_LEAD * DAC_SAMPLES);
 
+  // The stand-in queue and the stimulus count time in steady steps (timebase). The units see
+  // physical = timebase + offset, and a load changes the offset. The loads put the wrap of
+  // the count into the random output traffic.
+  localparam int unsigned LOADS = 3;
+  localparam logic [TIME_W-1:0] LOAD_AT[LOADS] = '{48'd5200, 48'd11600, 48'd20400};
+  localparam logic [TIME_W-1:0] LOAD_TO[LOADS] = '{
+      48'hFFFF_FFFF_CD38, 48'hFFFF_FFFF_D698, 48'hFFFF_FFFF_FC18
+  };
+  localparam logic [TIME_W-1:0] WORD_SENT = TIME_W'((LANE_CMD_LEAD + 1) * DAC_SAMPLES);
+  localparam int unsigned CUT_DROP_CYCLES = 16;
+
   logic clk;
   logic rst_n;
   logic abort;
   logic [TIME_W-1:0] timebase;
+  logic [TIME_W-1:0] offset;
+  logic [TIME_W-1:0] physical;
+  logic [TIME_W-1:0] word_time;
+  logic tb_load;
+  logic [TIME_W-1:0] tb_value;
+  int load_index;
+  int load_cycle;
+  int cycle;
   // unit 0 is an output lane, unit 1 a readout lane
   localparam int unsigned UNITS = 2;
   localparam int unsigned OUT = 0;
@@ -55,9 +74,9 @@ module tb;
       .clk                  (clk),
       .rst_n                (rst_n),
       .host_seq_abort_i     (abort),
-      .lane_frame_timebase_i(timebase),
-      .lane_frame_tb_load_i (1'b0),
-      .lane_frame_tb_value_i('0),
+      .lane_frame_timebase_i(physical),
+      .lane_frame_tb_load_i (tb_load),
+      .lane_frame_tb_value_i(tb_value),
       .tq_frame_release_i   (release_pair[OUT]),
       .frame_word_o         (frame_word),
       .frame_env_prefetch_o (frame_prefetch),
@@ -73,9 +92,9 @@ module tb;
       .clk                  (clk),
       .rst_n                (rst_n),
       .host_seq_abort_i     (abort),
-      .lane_frame_timebase_i(timebase),
-      .lane_frame_tb_load_i (1'b0),
-      .lane_frame_tb_value_i('0),
+      .lane_frame_timebase_i(physical),
+      .lane_frame_tb_load_i (tb_load),
+      .lane_frame_tb_value_i(tb_value),
       .tq_frame_release_i   (release_pair[RO]),
       .frame_word_o         (tone_word),
       .frame_env_prefetch_o (tone_prefetch),
@@ -305,6 +324,38 @@ module tb;
     add_play(base + 64, 10, 40, 1'b0, 2);
   endtask
 
+  // traffic across the first two loads: pulses and windows that play through the cut word,
+  // start just before or after it, retunes after it and new entries released after the load
+  task automatic build_cuts();
+    logic [TIME_W-1:0] base;
+    for (int i = 0; i < 2; i++) begin
+      base = LOAD_AT[i];
+      unit = OUT;
+      add_frame(base - 300, 11);
+      add_frame(base - 300, 12);
+      add_play(base - 200, 11, 400);
+      add_play(base + 40, 12, 100);
+      add_vz(base + 100, 11);
+      add_freq(base + 110, 12);
+      add_play(base + 200, 12, 40);
+      add_play(base + 260, 11, 30);
+      add_vz(base + 270, 11);
+    end
+
+    unit = RO;
+    base = LOAD_AT[0];
+    add_acquire(base - 320, 8'h03, 4, 1'b0, 1);
+    add_acquire(base - 40, 8'h11, 30, 1'b0, 2);
+    add_vz(base + 100, 4);
+    base = LOAD_AT[2];
+    add_acquire(base - 80, 8'h06, 2, 1'b0, 3);
+    add_acquire(base + 64, 8'h48, 2, 1'b0, 4);
+    add_acquire(base + 88, 8'h80, 3, 1'b0, 5);
+    add_acquire(base + 96, 8'h01, 1, 1'b0, 6);
+    add_acquire(base + 112, 8'h21, 1, 1'b0, 7);
+    add_acquire(base + 200, 8'h0c, 2, 1'b0, 1);
+  endtask
+
   task automatic build_random();
     logic [TIME_W-1:0] t;
     unit = OUT;
@@ -350,6 +401,7 @@ module tb;
       if (!late && $urandom_range(3) == 0) break;
       release_pair[u][taken].valid = 1'b1;
       release_pair[u][taken].late = late;
+      e.time_stamp = e.time_stamp + offset;
       release_pair[u][taken].entry.time_stamp = e.time_stamp;
       release_pair[u][taken].entry.thread = e.thread;
       release_pair[u][taken].entry.op = timed_op_e'(e.op);
@@ -367,11 +419,11 @@ module tb;
   task automatic check_cycle();
     for (int s = 0; s < SLOTS; s++) begin
       slot_word_t expected;
-      expected = model[OUT].expect_word(timebase + WORD_AHEAD, s);
+      expected = model[OUT].expect_word(word_time, s);
+      expected.cut = cycle == load_cycle + 1;
       if (frame_word[s] !== expected) begin
         errors++;
-        $error("word %0d slot %0d: got %h expected %h", timebase + WORD_AHEAD, s, frame_word[s],
-               expected);
+        $error("word %0h slot %0d: got %h expected %h", word_time, s, frame_word[s], expected);
       end
       words_checked++;
       for (int p = 0; p < 2; p++) begin
@@ -388,8 +440,8 @@ module tb;
           prefetch_exp_t head;
           head = model[OUT].prefetch[s].pop_front();
           if (frame_prefetch[s].env_row !== head.env_row ||
-              timebase + PREFETCH_AHEAD > head.word || timebase <= start_sent[s] &&
-              start_sent[s] != '0) begin
+              earlier(head.word, word_time + PREFETCH_AHEAD - WORD_AHEAD) ||
+              timebase <= start_sent[s] && start_sent[s] != '0) begin
             errors++;
             $error("slot %0d: prefetch row %0d at %0d, expected row %0d for word %0d", s,
                    frame_prefetch[s].env_row, timebase, head.env_row, head.word);
@@ -404,35 +456,37 @@ module tb;
 
     for (int k = 0; k < TONES; k++) begin
       slot_word_t expected;
-      expected = model[RO].expect_word(timebase + WORD_AHEAD, k);
+      expected = model[RO].expect_word(word_time, k);
+      expected.cut = cycle == load_cycle + 1;
       if (tone_word[k] !== expected) begin
         errors++;
-        $error("word %0d tone %0d: got %h expected %h", timebase + WORD_AHEAD, k, tone_word[k],
-               expected);
+        $error("word %0h tone %0d: got %h expected %h", word_time, k, tone_word[k], expected);
       end
       words_checked++;
     end
     begin
       acq_window_t expected;
-      expected = model[RO].expect_notice(timebase + WORD_AHEAD);
+      expected = model[RO].expect_notice(word_time);
       if (frame_window[RO] !== expected) begin
         errors++;
-        $error("window at %0d: got %h expected %h", timebase + WORD_AHEAD, frame_window[RO],
-               expected);
+        $error("window at %0h: got %h expected %h", word_time, frame_window[RO], expected);
       end
       if (frame_window[RO].valid) windows_seen++;
     end
     if (frame_drop[RO].valid) begin
       drops_seen++;
-      if (model[RO].drops.size() == 0) begin
+      if (!model[RO].take_drop(frame_drop[RO])) begin
         errors++;
-        $error("unexpected drop at %0d", timebase);
-      end else begin
-        ro_drop_t head;
-        head = model[RO].drops.pop_front();
-        if (frame_drop[RO] !== head) begin
+        $error("unexpected drop %h at %0d", frame_drop[RO], timebase);
+      end
+    end
+    // the windows cut by a load are dropped within a bound
+    if (cycle == load_cycle + CUT_DROP_CYCLES) begin
+      foreach (model[RO].drop_cycle[i]) begin
+        if (model[RO].drop_cycle[i] < load_cycle) begin
           errors++;
-          $error("drop at %0d: got %h expected %h", timebase, frame_drop[RO], head);
+          $error("drop %h from before the load at %0d still missing", model[RO].drops[i],
+                 load_cycle);
         end
       end
     end
@@ -441,19 +495,18 @@ module tb;
       bit expected;
       if (frame_late[u]) late_seen[u]++;
       if (frame_collision[u]) collision_seen[u]++;
-      expected = model[u].expect_collision(timebase + WORD_AHEAD);
+      expected = model[u].expect_collision(word_time);
       if (expected) collision_expected[u]++;
       if (frame_collision[u] !== expected) begin
         errors++;
-        $error("unit %0d: collision %b at word %0d, expected %b", u, frame_collision[u],
-               timebase + WORD_AHEAD, expected);
+        $error("unit %0d: collision %b at word %0h, expected %b", u, frame_collision[u],
+               word_time, expected);
       end
     end
   endtask
 
   initial begin
     int seed;
-    int cycle;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     model[OUT] = new(1'b0);
@@ -475,10 +528,18 @@ module tb;
     build_directed();
     build_random();
     build_readout();
+    build_cuts();
 
     rst_n = 1'b0;
     abort = 1'b0;
     timebase = '0;
+    offset = '0;
+    physical = '0;
+    word_time = WORD_AHEAD;
+    tb_load = 1'b0;
+    tb_value = '0;
+    load_index = 0;
+    load_cycle = -10;
     release_pair = '0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -491,7 +552,26 @@ module tb;
       cycle++;
       if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog at cycle %0d", cycle);
       timebase = TIME_W'(cycle) * DAC_SAMPLES;
+      word_time = physical + WORD_SENT;
+      if (tb_load) begin
+        offset = tb_value - timebase;
+        load_cycle = cycle;
+      end
+      physical = timebase + offset;
+      model[OUT].now = cycle;
+      model[RO].now = cycle;
       check_cycle();
+      if (tb_load) begin
+        model[OUT].load(word_time - WORD_AHEAD);
+        model[RO].load(word_time - WORD_AHEAD);
+        start_sent = '0;
+      end
+      tb_load = 1'b0;
+      if (load_index < LOADS && timebase + DAC_SAMPLES == LOAD_AT[load_index]) begin
+        tb_load = 1'b1;
+        tb_value = LOAD_TO[load_index];
+        load_index++;
+      end
 
       // one abort in mid-traffic; entries already due are lost with the queue
       abort = 1'b0;
@@ -525,8 +605,9 @@ module tb;
         $error("unit %0d: collision pulses %0d, expected %0d", u, collision_seen[u],
                collision_expected[u]);
       end
-      $display("unit %0d: accepted %0d retunes %0d collisions %0d late cycles %0d", u,
-               model[u].accepted, model[u].retunes, model[u].collisions, late_expected[u]);
+      $display("unit %0d: accepted %0d retunes %0d collisions %0d late cycles %0d cut %0d", u,
+               model[u].accepted, model[u].retunes, model[u].collisions, late_expected[u],
+               model[u].cuts);
     end
     for (int s = 0; s < SLOTS; s++) begin
       if (model[OUT].prefetch[s].size() != 0) begin
@@ -541,6 +622,10 @@ module tb;
     if (!aborted) begin
       errors++;
       $error("no abort");
+    end
+    if (load_index != LOADS) begin
+      errors++;
+      $error("%0d loads of %0d", load_index, LOADS);
     end
     $display("entries %0d words %0d prefetches %0d windows %0d drops %0d", insert_count,
              words_checked, prefetch_seen, windows_seen, drops_seen);

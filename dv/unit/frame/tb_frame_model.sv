@@ -25,10 +25,23 @@ package tb_frame_model_pkg;
   } prefetch_exp_t;
 
   typedef struct packed {
-    logic [TONES-1:0]  tones;
-    logic [TIME_W-1:0] start;
-    logic [TIME_W-1:0] stop;
+    logic [THREAD_W-1:0] thread;
+    logic [TONES-1:0]    tones;
+    logic [TIME_W-1:0]   start;
+    logic [TIME_W-1:0]   stop;
   } window_t;
+
+  // a is before b by the signed difference
+  function automatic bit earlier(logic [TIME_W-1:0] a, logic [TIME_W-1:0] b);
+    logic [TIME_W-1:0] difference;
+    difference = a - b;
+    return difference[TIME_W-1];
+  endfunction
+
+  function automatic bit between(logic [TIME_W-1:0] low, logic [TIME_W-1:0] s,
+                                 logic [TIME_W-1:0] high);
+    return !earlier(s, low) && !earlier(high, s);
+  endfunction
 
   // reference behaviour of one output lane's frames and slots
   class frame_model;
@@ -41,12 +54,15 @@ package tb_frame_model_pkg;
     window_t windows[$];
     acq_window_t notices[longint unsigned];
     ro_drop_t drops[$];
+    int drop_cycle[$];
+    int now;
     bit collision_words[longint unsigned];
     slot_word_t words[longint unsigned];
     prefetch_exp_t prefetch[MAX_CHANNELS][$];
     int collisions;
     int accepted;
     int retunes;
+    int cuts;
 
     function new(bit readout_mode);
       readout  = readout_mode;
@@ -59,6 +75,52 @@ package tb_frame_model_pkg;
       collisions = 0;
       accepted = 0;
       retunes = 0;
+      cuts = 0;
+      now = 0;
+    endfunction
+
+    function automatic void push_drop(ro_drop_t drop);
+      drops.push_back(drop);
+      drop_cycle.push_back(now);
+    endfunction
+
+    // a drop seen at the output, in any order
+    function automatic bit take_drop(ro_drop_t drop);
+      foreach (drops[i]) begin
+        if (drops[i] === drop) begin
+          drops.delete(i);
+          drop_cycle.delete(i);
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    // Timebase load with T the old count in the load cycle. Every word from T + 72 on is cut,
+    // and the words before it have been checked, so every command and pulse is forgotten. A
+    // window that ends from T + 72 on is dropped.
+    function automatic void load(logic [TIME_W-1:0] old_count);
+      logic [TIME_W-1:0] cut_word;
+      cut_word = old_count + TIME_W'((LANE_CMD_LEAD + 1) * DAC_SAMPLES);
+      foreach (windows[i]) begin
+        if (!earlier(windows[i].stop, cut_word)) begin
+          ro_drop_t drop;
+          drop.valid = 1'b1;
+          drop.thread = windows[i].thread;
+          drop.tones = windows[i].tones;
+          push_drop(drop);
+          cuts++;
+        end
+      end
+      for (int c = 0; c < MAX_CHANNELS; c++) begin
+        cuts += pulses[c].size() > 0 && !earlier(pulses[c][$].stop, cut_word);
+        pulses[c].delete();
+        prefetch[c].delete();
+      end
+      windows.delete();
+      notices.delete();
+      words.delete();
+      collision_words.delete();
     endfunction
 
     function automatic logic [PHASE_W-1:0] phi(int f, logic [TIME_W-1:0] s);
@@ -104,6 +166,7 @@ package tb_frame_model_pkg;
       notices.delete();
       words.delete();
       drops.delete();
+      drop_cycle.delete();
       collision_words.delete();
     endfunction
 
@@ -111,14 +174,14 @@ package tb_frame_model_pkg;
     function automatic int playing(int slot, logic [TIME_W-1:0] s);
       if (readout) begin
         foreach (windows[i]) begin
-          if (windows[i].tones[slot] && windows[i].start <= s && s <= windows[i].stop) begin
+          if (windows[i].tones[slot] && between(windows[i].start, s, windows[i].stop)) begin
             return slot;
           end
         end
         return -1;
       end
       foreach (pulses[slot][i]) begin
-        if (pulses[slot][i].start <= s && s <= pulses[slot][i].stop) begin
+        if (between(pulses[slot][i].start, s, pulses[slot][i].stop)) begin
           return int'(pulses[slot][i].frame);
         end
       end
@@ -191,13 +254,14 @@ package tb_frame_model_pkg;
         drop.thread = e.thread;
         drop.tones = acq.tones;
         if (late) begin
-          drops.push_back(drop);
-        end else if (windows.size() > 0 && word <= windows[$].stop) begin
-          drops.push_back(drop);
+          push_drop(drop);
+        end else if (windows.size() > 0 && !earlier(windows[$].stop, word)) begin
+          push_drop(drop);
           collision = 1'b1;
         end else begin
           window_t w;
           acq_window_t notice;
+          w.thread = e.thread;
           w.tones = acq.tones;
           w.start = word;
           w.stop  = word + (TIME_W'(acq.length) << WORD_SHIFT) - 1;
@@ -280,7 +344,9 @@ package tb_frame_model_pkg;
         return w;
       end
       foreach (pulses[slot][i]) begin
-        if (pulses[slot][i].start <= word + 7 && pulses[slot][i].stop >= word) w.active = 1'b1;
+        if (!earlier(word + 7, pulses[slot][i].start) && !earlier(pulses[slot][i].stop, word)) begin
+          w.active = 1'b1;
+        end
       end
       return w;
     endfunction
