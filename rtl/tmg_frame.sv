@@ -360,7 +360,7 @@ module tmg_frame
         .front_frame_i        (front_frame),
         .front_time_i         (front_time),
         .front_end_i          (front_end),
-        .older_length_i       (front_q1[0].play.length),
+        .release_length_i     (front_d[0].play.length),
         .front_env_row_i      (front_env_row),
         .slot_write_o         (alloc_write),
         .slot_position_o      (alloc_position),

@@ -16,7 +16,7 @@ module tmg_frame_slot
     input  logic          [TQ_RELEASE-1:0][  FRAME_W-1:0] front_frame_i,
     input  logic          [TQ_RELEASE-1:0][   TIME_W-1:0] front_time_i,
     input  logic          [TQ_RELEASE-1:0][   TIME_W-1:0] front_end_i,
-    input  logic          [PULSE_LEN_W-1:0]                older_length_i,
+    input  logic          [PULSE_LEN_W-1:0]                release_length_i,
     input  logic          [TQ_RELEASE-1:0][ENV_ROW_W-1:0] front_env_row_i,
     output logic          [TQ_RELEASE-1:0][    SLOTS-1:0] slot_write_o,
     output logic          [TQ_RELEASE-1:0][    SLOTS-1:0] slot_position_o,
@@ -28,7 +28,7 @@ module tmg_frame_slot
   localparam int unsigned PAIR = TQ_RELEASE;
   localparam int unsigned COUNT_W = 2;
   localparam logic [COUNT_W-1:0] MAX_CHANGES = COUNT_W'(2);
-  localparam logic [TIME_W-1:0] SPACING = TIME_W'(SLOT_SPACING);
+  // the spacing is a power of two, so its test is a zero test of the high gap bits
   localparam int unsigned SPACING_W = $clog2(SLOT_SPACING);
   localparam int unsigned PREFETCH_AHEAD_SAMPLES = (ENV_PREFETCH_LEAD + 1) * DAC_SAMPLES;
   localparam logic [TIME_W-1:0] PREFETCH_AHEAD = TIME_W'(PREFETCH_AHEAD_SAMPLES);
@@ -70,16 +70,64 @@ module tmg_frame_slot
     logic             collision;
   } slot_pick_t;
 
+  // The comparisons below give exactly the results of the subtractions they stand for, with
+  // the borrows formed as prefix trees, because a 48-bit ripple subtraction takes most of a
+  // cycle on its own.
+  localparam int unsigned TREE_W = 64;
+
+  // a < b, unsigned, over the bits from lsb up
+  function automatic logic below(input logic [TIME_W-1:0] a, input logic [TIME_W-1:0] b,
+                                 input int unsigned lsb, input int unsigned msb);
+    logic [TREE_W-1:0] less;
+    logic [TREE_W-1:0] equal;
+    less  = '0;
+    equal = '1;
+    for (int unsigned i = lsb; i <= msb; i++) begin
+      less[i]  = !a[i] && b[i];
+      equal[i] = a[i] == b[i];
+    end
+    for (int unsigned span = 1; span < TREE_W; span = span * 2) begin
+      for (int unsigned i = 0; i + span < TREE_W; i = i + 2 * span) begin
+        less[i]  = less[i+span] || (equal[i+span] && less[i]);
+        equal[i] = equal[i+span] && equal[i];
+      end
+    end
+    return less[0];
+  endfunction
+
+  // a before b by the Time rule: bit TIME_W-1 of a - b
+  function automatic logic earlier(input logic [TIME_W-1:0] a, input logic [TIME_W-1:0] b);
+    return a[TIME_W-1] ^ b[TIME_W-1] ^ below(a, b, 0, TIME_W - 2);
+  endfunction
+
+  // bits msb to lsb of a - b are zero
+  function automatic logic gap_zero(input logic [TIME_W-1:0] a, input logic [TIME_W-1:0] b,
+                                    input int unsigned lsb, input int unsigned msb);
+    logic borrow;
+    logic [TIME_W-1:0] carry;
+    logic [TIME_W-1:0] differ;
+    borrow = below(a, b, 0, lsb - 1);
+    carry = '0;
+    differ = '0;
+    carry[lsb] = 1'b1;
+    for (int unsigned i = lsb; i <= msb; i++) begin
+      if (i > lsb) begin
+        carry[i] = carry[i-1] && b[i-1];
+      end
+      differ[i] = a[i] ^ b[i];
+    end
+    // without a borrow the high bits are equal, with one a's are b's plus one
+    return borrow ? differ == carry : differ == '0;
+  endfunction
+
   function automatic relation_t relate(input logic [TIME_W-1:0] time_stamp,
                                        input logic [TIME_W-1:0] start,
                                        input logic [TIME_W-1:0] stop,
                                        input logic [TIME_W-1:0] change_word);
     relation_t relation;
-    logic [TIME_W-1:0] since_start;
-    since_start = time_stamp - start;
-    relation.free = time_before(stop, time_stamp);
-    relation.crowded = since_start < SPACING;
-    relation.during = !since_start[TIME_W-1] && !relation.free;
+    relation.free = earlier(stop, time_stamp);
+    relation.crowded = gap_zero(time_stamp, start, SPACING_W, TIME_W - 1);
+    relation.during = !earlier(time_stamp, start) && !relation.free;
     relation.same_word = change_word == word_of(time_stamp);
     return relation;
   endfunction
@@ -145,8 +193,8 @@ module tmg_frame_slot
   // relations computed a stage early
   relation_t [PAIR-1:0][CANDIDATES-1:0] relation_d;
   relation_t [PAIR-1:0][CANDIDATES-1:0] relation_q1;
-  logic [TIME_W-1:0] pair_gap_d;
-  logic [TIME_W-1:0] pair_gap_q1;
+  relation_t pair_d;
+  relation_t pair_q1;
 
   logic [PAIR-1:0] entry_play;
   logic [PAIR-1:0] entry_retune;
@@ -177,7 +225,21 @@ module tmg_frame_slot
     end
   end
 
-  assign pair_gap_d = release_time_i[1] - release_time_i[0];
+  // The newer entry also sees the older one's start. The older pulse of n samples ends before
+  // the newer time t1 when n - 1 - (t1 - t0) is negative modulo 2^TIME_W. n is below 2^16, so
+  // this needs the low 16 bits of the gap, its sign and a zero test of the bits between.
+  always_comb begin
+    logic gap_negative;
+    logic gap_short;
+    logic gap_covers;
+    gap_negative = earlier(release_time_i[1], release_time_i[0]);
+    gap_short = gap_zero(release_time_i[1], release_time_i[0], PULSE_LEN_W, TIME_W - 2);
+    gap_covers = PULSE_LEN_W'(release_time_i[1] - release_time_i[0]) < release_length_i;
+    pair_d.free = !gap_negative ^ (gap_short && gap_covers);
+    pair_d.crowded = gap_zero(release_time_i[1], release_time_i[0], SPACING_W, TIME_W - 1);
+    pair_d.during = !gap_negative && !pair_d.free;
+    pair_d.same_word = word_of(release_time_i[1]) == word_of(release_time_i[0]);
+  end
 
   always_ff @(posedge clk) begin
     for (int unsigned k = 0; k < PAIR; k++) begin
@@ -186,7 +248,7 @@ module tmg_frame_slot
       end
     end
     if (release_valid_i[1]) begin
-      pair_gap_q1 <= pair_gap_d;
+      pair_q1 <= pair_d;
     end
   end
 
@@ -216,20 +278,10 @@ module tmg_frame_slot
     end
   end
 
-  // The newer entry also sees the older one's start. The older pulse of n samples ends before
-  // the newer time when n - 1 - gap is negative modulo 2^TIME_W, with gap = newer - older time.
-  // Because n is below 2^16 this takes a 16-bit compare and a zero test, not a subtraction.
-  always_comb begin
-    logic low_borrow;
-    logic high_zero;
-    low_borrow = older_length_i <= pair_gap_q1[PULSE_LEN_W-1:0];
-    high_zero = pair_gap_q1[TIME_W-2:PULSE_LEN_W] == '0;
-    newer_free_after_older = !pair_gap_q1[TIME_W-1] ^ (!low_borrow && high_zero);
-    newer_crowded_by_older = pair_gap_q1[TIME_W-1:SPACING_W] == '0;
-    newer_covered_by_older = (front_frame_i[0] == front_frame_i[1]) &&
-        !pair_gap_q1[TIME_W-1] && !newer_free_after_older;
-    same_word = entry_word[0] == entry_word[1];
-  end
+  assign newer_free_after_older = pair_q1.free;
+  assign newer_crowded_by_older = pair_q1.crowded;
+  assign newer_covered_by_older = (front_frame_i[0] == front_frame_i[1]) && pair_q1.during;
+  assign same_word = pair_q1.same_word;
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_newer
     always_comb begin
