@@ -443,11 +443,26 @@ package tmg_pkg;
   endfunction
 
   // time order, the same everywhere: a is before b when a - b, read as a signed number, is
-  // negative, so a time more than 2^47 samples ahead counts as past
+  // negative, so a time more than 2^47 samples ahead counts as past. The sign is formed as
+  // a[47] ^ b[47] ^ (a[46:0] < b[46:0]), with the compare as a prefix tree, because a 48-bit
+  // ripple subtraction takes most of a cycle.
   function automatic logic time_before(input logic [TIME_W-1:0] a, input logic [TIME_W-1:0] b);
-    logic [TIME_W-1:0] difference;
-    difference = a - b;
-    return difference[TIME_W-1];
+    localparam int unsigned TREE_W = 64;
+    logic [TREE_W-1:0] less;
+    logic [TREE_W-1:0] equal;
+    less  = '0;
+    equal = '1;
+    for (int unsigned i = 0; i < TIME_W - 1; i++) begin
+      less[i]  = !a[i] && b[i];
+      equal[i] = a[i] == b[i];
+    end
+    for (int unsigned span = 1; span < TREE_W; span = span * 2) begin
+      for (int unsigned i = 0; i + span < TREE_W; i = i + 2 * span) begin
+        less[i]  = less[i+span] || (equal[i+span] && less[i]);
+        equal[i] = equal[i+span] && equal[i];
+      end
+    end
+    return a[TIME_W-1] ^ b[TIME_W-1] ^ less[0];
   endfunction
 
   // constant functions
