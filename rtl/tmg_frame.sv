@@ -299,26 +299,27 @@ module tmg_frame
     tmg_frame_window #(
         .CUT_DROPS(TONE_CUT_DROPS)
     ) u_window (
-        .clk                 (clk),
-        .rst_n               (rst_n),
-        .host_seq_abort_i    (host_seq_abort_i),
-        .lane_frame_tb_load_i(lane_frame_tb_load_i),
-        .tone_cut_drop_i     (tone_cut_drop),
-        .front_cut_i         (load_cut_q1),
-        .front_valid_i       (front_valid),
-        .front_late_i      (front_late),
-        .front_acquire_i   (front_acquire),
-        .front_frame_op_i  (front_frame_op),
-        .front_tone_i      (front_tone),
-        .front_thread_i    (front_thread),
-        .front_time_i      (front_time),
-        .front_end_i       (front_end),
-        .front_tones_i     (front_tones),
-        .window_write_o    (alloc_write),
-        .window_position_o (alloc_position),
-        .window_accept_o   (alloc_accept),
-        .frame_ro_drop_o   (frame_ro_drop_o),
-        .window_collision_o(alloc_collision)
+        .clk                  (clk),
+        .rst_n                (rst_n),
+        .host_seq_abort_i     (host_seq_abort_i),
+        .lane_frame_timebase_i(lane_frame_timebase_i),
+        .lane_frame_tb_load_i (lane_frame_tb_load_i),
+        .tone_cut_drop_i      (tone_cut_drop),
+        .front_cut_i          (load_cut_q1),
+        .front_valid_i        (front_valid),
+        .front_late_i         (front_late),
+        .front_acquire_i      (front_acquire),
+        .front_frame_op_i     (front_frame_op),
+        .front_tone_i         (front_tone),
+        .front_thread_i       (front_thread),
+        .front_time_i         (front_time),
+        .front_end_i          (front_end),
+        .front_tones_i        (front_tones),
+        .window_write_o       (alloc_write),
+        .window_position_o    (alloc_position),
+        .window_accept_o      (alloc_accept),
+        .frame_ro_drop_o      (frame_ro_drop_o),
+        .window_collision_o   (alloc_collision)
     );
     assign frame_env_prefetch_o = '0;
   end else begin : g_slot
@@ -369,7 +370,7 @@ module tmg_frame
         .slot_collision_o     (alloc_collision)
     );
     assign frame_ro_drop_o = '0;
-    assign tone_cut_drop = '0;
+    assign tone_cut_drop   = '0;
   end
 
   // offset product for retunes at the frame's own sample
@@ -414,8 +415,8 @@ module tmg_frame
         side_valid_q4[k] <= side_valid_q3[k] && !host_seq_abort_i;
         collision_q2[k]  <= front_valid_q1[k] && alloc_collision[k] && !host_seq_abort_i &&
             !lane_frame_tb_load_i;
-        collision_q3[k]  <= collision_q2[k] && !host_seq_abort_i && !lane_frame_tb_load_i;
-        collision_q4[k]  <= collision_q3[k] && !host_seq_abort_i && !lane_frame_tb_load_i;
+        collision_q3[k] <= collision_q2[k] && !host_seq_abort_i && !lane_frame_tb_load_i;
+        collision_q4[k] <= collision_q3[k] && !host_seq_abort_i && !lane_frame_tb_load_i;
       end
     end
   end
@@ -444,7 +445,7 @@ module tmg_frame
         end
       end
       if (side_valid_q3[k]) begin
-        side_q4[k]  <= side_q3[k];
+        side_q4[k] <= side_q3[k];
         if (lane_frame_tb_load_i) begin
           side_q4[k].write <= '0;
         end

@@ -7,6 +7,7 @@ module tmg_frame_chk
     input logic                                        clk,
     input logic                                        rst_n,
     input logic                                        host_seq_abort_i,
+    input logic                                        lane_frame_tb_load_i,
     input tq_release_t   [TQ_RELEASE-1:0]              tq_frame_release_i,
     input slot_word_t    [  CHANNELS-1:0]              frame_word_o,
     input env_prefetch_t [     SLOTS-1:0]              frame_env_prefetch_o,
@@ -55,6 +56,15 @@ module tmg_frame_chk
 
     assert property (@(posedge clk) disable iff (!rst_n)
         host_seq_abort_i |=> !frame_word_o[c].active);
+
+    // the first word after a load is empty and marked cut, and only that word is
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lane_frame_tb_load_i ##1 !host_seq_abort_i
+        |=> frame_word_o[c].cut && !frame_word_o[c].active && frame_word_o[c].change == '0);
+
+    assert property (@(posedge clk) disable iff (!rst_n) frame_word_o[c].cut |-> $past(
+        lane_frame_tb_load_i, 2
+    ));
   end
 
   // a change is committed no later than the cycle its word is read out
@@ -86,6 +96,9 @@ module tmg_frame_chk
     end
 
     assert property (@(posedge clk) disable iff (!rst_n) frame_env_prefetch_o == '0);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lane_frame_tb_load_i ##1 !host_seq_abort_i |=> !frame_ro_window_o.valid);
   end else begin : g_output
     for (genvar s = 0; s < SLOTS; s++) begin : g_slot
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -146,6 +159,7 @@ bind tmg_frame tmg_frame_chk #(
     .clk                 (clk),
     .rst_n               (rst_n),
     .host_seq_abort_i    (host_seq_abort_i),
+    .lane_frame_tb_load_i(lane_frame_tb_load_i),
     .tq_frame_release_i  (tq_frame_release_i),
     .frame_word_o        (frame_word_o),
     .frame_env_prefetch_o(frame_env_prefetch_o),

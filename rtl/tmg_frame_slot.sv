@@ -1,28 +1,28 @@
 module tmg_frame_slot
   import tmg_pkg::*;
 (
-    input  logic                                          clk,
-    input  logic                                          rst_n,
-    input  logic                                          host_seq_abort_i,
-    input  logic          [    TIME_W-1:0]                lane_frame_timebase_i,
-    input  logic                                          lane_frame_tb_load_i,
-    input  logic          [TQ_RELEASE-1:0]                release_valid_i,
-    input  logic          [TQ_RELEASE-1:0][   TIME_W-1:0] release_time_i,
-    input  logic                                          front_cut_i,
-    input  logic          [TQ_RELEASE-1:0]                front_valid_i,
-    input  logic          [TQ_RELEASE-1:0]                front_late_i,
-    input  logic          [TQ_RELEASE-1:0]                front_play_i,
-    input  logic          [TQ_RELEASE-1:0]                front_frame_op_i,
-    input  logic          [TQ_RELEASE-1:0][  FRAME_W-1:0] front_frame_i,
-    input  logic          [TQ_RELEASE-1:0][   TIME_W-1:0] front_time_i,
-    input  logic          [TQ_RELEASE-1:0][   TIME_W-1:0] front_end_i,
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    input  logic                                           host_seq_abort_i,
+    input  logic          [     TIME_W-1:0]                lane_frame_timebase_i,
+    input  logic                                           lane_frame_tb_load_i,
+    input  logic          [ TQ_RELEASE-1:0]                release_valid_i,
+    input  logic          [ TQ_RELEASE-1:0][   TIME_W-1:0] release_time_i,
+    input  logic                                           front_cut_i,
+    input  logic          [ TQ_RELEASE-1:0]                front_valid_i,
+    input  logic          [ TQ_RELEASE-1:0]                front_late_i,
+    input  logic          [ TQ_RELEASE-1:0]                front_play_i,
+    input  logic          [ TQ_RELEASE-1:0]                front_frame_op_i,
+    input  logic          [ TQ_RELEASE-1:0][  FRAME_W-1:0] front_frame_i,
+    input  logic          [ TQ_RELEASE-1:0][   TIME_W-1:0] front_time_i,
+    input  logic          [ TQ_RELEASE-1:0][   TIME_W-1:0] front_end_i,
     input  logic          [PULSE_LEN_W-1:0]                release_length_i,
-    input  logic          [TQ_RELEASE-1:0][ENV_ROW_W-1:0] front_env_row_i,
-    output logic          [TQ_RELEASE-1:0][    SLOTS-1:0] slot_write_o,
-    output logic          [TQ_RELEASE-1:0][    SLOTS-1:0] slot_position_o,
-    output logic          [TQ_RELEASE-1:0]                slot_accept_o,
-    output env_prefetch_t [     SLOTS-1:0]                frame_env_prefetch_o,
-    output logic          [TQ_RELEASE-1:0]                slot_collision_o
+    input  logic          [ TQ_RELEASE-1:0][ENV_ROW_W-1:0] front_env_row_i,
+    output logic          [ TQ_RELEASE-1:0][    SLOTS-1:0] slot_write_o,
+    output logic          [ TQ_RELEASE-1:0][    SLOTS-1:0] slot_position_o,
+    output logic          [ TQ_RELEASE-1:0]                slot_accept_o,
+    output env_prefetch_t [      SLOTS-1:0]                frame_env_prefetch_o,
+    output logic          [ TQ_RELEASE-1:0]                slot_collision_o
 );
 
   localparam int unsigned PAIR = TQ_RELEASE;
@@ -70,19 +70,16 @@ module tmg_frame_slot
     logic             collision;
   } slot_pick_t;
 
-  // The comparisons below give exactly the results of the subtractions they stand for, with
-  // the borrows formed as prefix trees, because a 48-bit ripple subtraction takes most of a
-  // cycle on its own.
   localparam int unsigned TREE_W = 64;
 
-  // a < b, unsigned, over the bits from lsb up
+  // a < b, unsigned, over bits 0 to msb, as a prefix tree
   function automatic logic below(input logic [TIME_W-1:0] a, input logic [TIME_W-1:0] b,
-                                 input int unsigned lsb, input int unsigned msb);
+                                 input int unsigned msb);
     logic [TREE_W-1:0] less;
     logic [TREE_W-1:0] equal;
     less  = '0;
     equal = '1;
-    for (int unsigned i = lsb; i <= msb; i++) begin
+    for (int unsigned i = 0; i <= msb; i++) begin
       less[i]  = !a[i] && b[i];
       equal[i] = a[i] == b[i];
     end
@@ -95,18 +92,14 @@ module tmg_frame_slot
     return less[0];
   endfunction
 
-  // a before b by the Time rule: bit TIME_W-1 of a - b
-  function automatic logic earlier(input logic [TIME_W-1:0] a, input logic [TIME_W-1:0] b);
-    return a[TIME_W-1] ^ b[TIME_W-1] ^ below(a, b, 0, TIME_W - 2);
-  endfunction
-
-  // bits msb to lsb of a - b are zero
+  // Bits msb to lsb of a - b are zero, tested without the subtraction: a and b agree there,
+  // or, when the bits below lsb borrow, a's bits are b's plus one.
   function automatic logic gap_zero(input logic [TIME_W-1:0] a, input logic [TIME_W-1:0] b,
                                     input int unsigned lsb, input int unsigned msb);
     logic borrow;
     logic [TIME_W-1:0] carry;
     logic [TIME_W-1:0] differ;
-    borrow = below(a, b, 0, lsb - 1);
+    borrow = below(a, b, lsb - 1);
     carry = '0;
     differ = '0;
     carry[lsb] = 1'b1;
@@ -116,24 +109,22 @@ module tmg_frame_slot
       end
       differ[i] = a[i] ^ b[i];
     end
-    // without a borrow the high bits are equal, with one a's are b's plus one
     return borrow ? differ == carry : differ == '0;
   endfunction
 
-  function automatic relation_t relate(input logic [TIME_W-1:0] time_stamp,
-                                       input logic [TIME_W-1:0] start,
-                                       input logic [TIME_W-1:0] stop,
-                                       input logic [TIME_W-1:0] change_word);
+  function automatic relation_t relate(
+      input logic [TIME_W-1:0] time_stamp, input logic [TIME_W-1:0] start,
+      input logic [TIME_W-1:0] stop, input logic [TIME_W-1:0] change_word);
     relation_t relation;
-    relation.free = earlier(stop, time_stamp);
+    relation.free = time_before(stop, time_stamp);
     relation.crowded = gap_zero(time_stamp, start, SPACING_W, TIME_W - 1);
-    relation.during = !earlier(time_stamp, start) && !relation.free;
+    relation.during = !time_before(time_stamp, start) && !relation.free;
     relation.same_word = change_word == word_of(time_stamp);
     return relation;
   endfunction
 
   function automatic int unsigned candidate(input logic [SOURCE_W-1:0] source,
-                                           input int unsigned slot);
+                                            input int unsigned slot);
     return (source == KEPT) ? slot : SLOTS + int'(source) - 1;
   endfunction
 
@@ -177,6 +168,7 @@ module tmg_frame_slot
   slot_state_t [SLOTS-1:0] slot_d;
   logic [SLOTS-1:0] slot_enable;
   logic [SLOTS-1:0] slot_clear;
+  logic [SLOTS-1:0] slot_retire;
   logic [SLOTS-1:0][SOURCE_W-1:0] pulse_source_d;
   logic [SLOTS-1:0][SOURCE_W-1:0] change_source_d;
   logic [SLOTS-1:0][SOURCE_W-1:0] pulse_source_q;
@@ -215,12 +207,12 @@ module tmg_frame_slot
   always_comb begin
     for (int unsigned k = 0; k < PAIR; k++) begin
       for (int unsigned s = 0; s < SLOTS; s++) begin
-        relation_d[k][s] = relate(release_time_i[k], slot_q[s].start, slot_q[s].stop,
-                                  slot_q[s].change_word);
+        relation_d[k][s] =
+            relate(release_time_i[k], slot_q[s].start, slot_q[s].stop, slot_q[s].change_word);
       end
       for (int unsigned j = 0; j < PAIR; j++) begin
-        relation_d[k][SLOTS+j] = relate(release_time_i[k], front_time_i[j], front_end_i[j],
-                                        word_of(front_time_i[j]));
+        relation_d[k][SLOTS+j] =
+            relate(release_time_i[k], front_time_i[j], front_end_i[j], word_of(front_time_i[j]));
       end
     end
   end
@@ -232,7 +224,7 @@ module tmg_frame_slot
     logic gap_negative;
     logic gap_short;
     logic gap_covers;
-    gap_negative = earlier(release_time_i[1], release_time_i[0]);
+    gap_negative = time_before(release_time_i[1], release_time_i[0]);
     gap_short = gap_zero(release_time_i[1], release_time_i[0], PULSE_LEN_W, TIME_W - 2);
     gap_covers = PULSE_LEN_W'(release_time_i[1] - release_time_i[0]) < release_length_i;
     pair_d.free = !gap_negative ^ (gap_short && gap_covers);
@@ -253,8 +245,7 @@ module tmg_frame_slot
   end
 
   for (genvar k = 0; k < PAIR; k++) begin : g_entry
-    assign entry_play[k] = front_valid_i[k] && !front_late_i[k] && !front_cut_i &&
-        front_play_i[k];
+    assign entry_play[k] = front_valid_i[k] && !front_late_i[k] && !front_cut_i && front_play_i[k];
     assign entry_retune[k] = front_valid_i[k] && !front_late_i[k] && !front_cut_i &&
         front_frame_op_i[k];
     assign entry_word[k] = word_of(front_time_i[k]);
@@ -360,6 +351,12 @@ module tmg_frame_slot
   // a timebase load ends every pulse with the cycle before the load cycle
   assign slot_clear = {SLOTS{host_seq_abort_i || lane_frame_tb_load_i}};
 
+  // A slot forgets its pulse once the timebase is past it, so that a pulse from more than
+  // 2^47 samples ago can never look busy. No entry that is still to come can see it anyway.
+  for (genvar s = 0; s < SLOTS; s++) begin : g_retire
+    assign slot_retire[s] = slot_q[s].used && time_before(slot_q[s].stop, lane_frame_timebase_i);
+  end
+
   for (genvar s = 0; s < SLOTS; s++) begin : g_state
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -371,10 +368,13 @@ module tmg_frame_slot
         pulse_source_q[s] <= KEPT;
         change_source_q[s] <= KEPT;
       end else begin
-        pulse_source_q[s] <= pulse_source_d[s];
+        pulse_source_q[s]  <= pulse_source_d[s];
         change_source_q[s] <= change_source_d[s];
         if (slot_enable[s]) begin
           slot_q[s] <= slot_d[s];
+        end else if (slot_retire[s]) begin
+          slot_q[s].used <= 1'b0;
+          slot_q[s].change_count <= '0;
         end
       end
     end

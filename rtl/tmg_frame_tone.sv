@@ -1,8 +1,8 @@
 module tmg_frame_tone
   import tmg_pkg::*;
 #(
-    parameter int unsigned BUF_INDEX_W = 2,
-    localparam int unsigned CUT_DROPS = 1 + (1 << BUF_INDEX_W) + 3 * TQ_RELEASE
+    parameter  int unsigned BUF_INDEX_W = 2,
+    localparam int unsigned CUT_DROPS   = 1 + (1 << BUF_INDEX_W) + 3 * TQ_RELEASE
 ) (
     input  logic                                         clk,
     input  logic                                         rst_n,
@@ -239,8 +239,8 @@ module tmg_frame_tone
     end
 
     walk_thread_d = notice_d.valid ? notice_d.thread : walk_thread_q;
-    walk_tones_d = notice_d.valid ? notice_d.tones : walk_tones_q;
-    walk_left_d = '0;
+    walk_tones_d  = notice_d.valid ? notice_d.tones : walk_tones_q;
+    walk_left_d   = '0;
     if (notice_d.valid) begin
       walk_left_d = notice_d.length - ACQ_LEN_W'(1);
     end else if (walk_left_q != '0) begin
@@ -284,7 +284,11 @@ module tmg_frame_tone
   always_comb begin
     tone_cut_drop_o = '0;
     if (lane_frame_tb_load_i) begin
-      tone_cut_drop_o[0] = '{valid: walk_left_d != '0, thread: walk_thread_d, tones: walk_tones_d};
+      tone_cut_drop_o[0] = '{
+          valid: walk_left_d != '0,
+          thread: walk_thread_d,
+          tones: walk_tones_d
+      };
       for (int unsigned i = 0; i < BUF_DEPTH; i++) begin
         tone_cut_drop_o[1+i] = '{
             valid: notice_valid_next[i],

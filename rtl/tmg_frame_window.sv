@@ -6,6 +6,7 @@ module tmg_frame_window
     input  logic                                    clk,
     input  logic                                    rst_n,
     input  logic                                    host_seq_abort_i,
+    input  logic     [    TIME_W-1:0]               lane_frame_timebase_i,
     input  logic                                    lane_frame_tb_load_i,
     input  ro_drop_t [ CUT_DROPS-1:0]               tone_cut_drop_i,
     input  logic                                    front_cut_i,
@@ -42,6 +43,7 @@ module tmg_frame_window
   window_state_t window_q;
   window_state_t window_d;
   logic window_enable;
+  logic window_retire;
   logic [TONES-1:0][TIME_W-1:0] change_word_q;
   logic [TONES-1:0][COUNT_W-1:0] change_count_q;
   logic [TONES-1:0][TIME_W-1:0] change_word_d;
@@ -108,8 +110,11 @@ module tmg_frame_window
       // retune of a tone inside its window
       if (front_valid_i[k] && !front_late_i[k] && !front_cut_i && front_frame_op_i[k] &&
           window_d.used && window_d.tones[front_tone_i[k]] &&
-          !time_before(front_time_i[k], window_d.start) &&
-          !time_before(window_d.stop, front_time_i[k])) begin
+          !time_before(
+              front_time_i[k], window_d.start
+          ) && !time_before(
+              window_d.stop, front_time_i[k]
+          )) begin
         if (count[front_tone_i[k]] == MAX_CHANGES) begin
           window_collision_o[k] = 1'b1;
         end else begin
@@ -123,6 +128,9 @@ module tmg_frame_window
     end
   end
 
+  // the window is forgotten once the timebase is past it, like a slot's pulse
+  assign window_retire = window_q.used && time_before(window_q.stop, lane_frame_timebase_i);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_q <= '0;
@@ -135,6 +143,9 @@ module tmg_frame_window
     end else begin
       if (window_enable) begin
         window_q <= window_d;
+      end else if (window_retire) begin
+        window_q.used  <= 1'b0;
+        change_count_q <= '0;
       end
       for (int unsigned j = 0; j < TONES; j++) begin
         if (change_enable[j]) begin
@@ -151,7 +162,7 @@ module tmg_frame_window
     drop_count = '0;
     for (int unsigned i = 0; i < DROP_INPUTS; i++) begin
       drop_slot[i] = drop_head_q + DROP_PTR_W'(drop_level_q) + DROP_PTR_W'(drop_count);
-      drop_count = drop_count + (DROP_PTR_W + 1)'(drop_in[i].valid);
+      drop_count   = drop_count + (DROP_PTR_W + 1)'(drop_in[i].valid);
     end
   end
 

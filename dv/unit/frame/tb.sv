@@ -18,7 +18,9 @@ module tb;
   localparam int unsigned LOADS = 3;
   localparam logic [TIME_W-1:0] LOAD_AT[LOADS] = '{48'd5200, 48'd11600, 48'd20400};
   localparam logic [TIME_W-1:0] LOAD_TO[LOADS] = '{
-      48'hFFFF_FFFF_CD38, 48'hFFFF_FFFF_D698, 48'hFFFF_FFFF_FC18
+      48'hFFFF_FFFF_CD38,
+      48'hFFFF_FFFF_D698,
+      48'hFFFF_FFFF_FC18
   };
   localparam logic [TIME_W-1:0] WORD_SENT = TIME_W'((LANE_CMD_LEAD + 1) * DAC_SAMPLES);
   localparam int unsigned CUT_DROP_CYCLES = 16;
@@ -439,9 +441,9 @@ module tb;
         end else begin
           prefetch_exp_t head;
           head = model[OUT].prefetch[s].pop_front();
-          if (frame_prefetch[s].env_row !== head.env_row ||
-              earlier(head.word, word_time + PREFETCH_AHEAD - WORD_AHEAD) ||
-              timebase <= start_sent[s] && start_sent[s] != '0) begin
+          if (frame_prefetch[s].env_row !== head.env_row || earlier(
+                  head.word, word_time + PREFETCH_AHEAD - WORD_AHEAD
+              ) || timebase <= start_sent[s] && start_sent[s] != '0) begin
             errors++;
             $error("slot %0d: prefetch row %0d at %0d, expected row %0d for word %0d", s,
                    frame_prefetch[s].env_row, timebase, head.env_row, head.word);
@@ -499,8 +501,8 @@ module tb;
       if (expected) collision_expected[u]++;
       if (frame_collision[u] !== expected) begin
         errors++;
-        $error("unit %0d: collision %b at word %0h, expected %b", u, frame_collision[u],
-               word_time, expected);
+        $error("unit %0d: collision %b at word %0h, expected %b", u, frame_collision[u], word_time,
+               expected);
       end
     end
   endtask
@@ -551,7 +553,7 @@ module tb;
       @(negedge clk);
       cycle++;
       if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog at cycle %0d", cycle);
-      timebase = TIME_W'(cycle) * DAC_SAMPLES;
+      timebase  = TIME_W'(cycle) * DAC_SAMPLES;
       word_time = physical + WORD_SENT;
       if (tb_load) begin
         offset = tb_value - timebase;
@@ -568,7 +570,7 @@ module tb;
       end
       tb_load = 1'b0;
       if (load_index < LOADS && timebase + DAC_SAMPLES == LOAD_AT[load_index]) begin
-        tb_load = 1'b1;
+        tb_load  = 1'b1;
         tb_value = LOAD_TO[load_index];
         load_index++;
       end

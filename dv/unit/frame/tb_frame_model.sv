@@ -105,9 +105,9 @@ package tb_frame_model_pkg;
       foreach (windows[i]) begin
         if (!earlier(windows[i].stop, cut_word)) begin
           ro_drop_t drop;
-          drop.valid = 1'b1;
+          drop.valid  = 1'b1;
           drop.thread = windows[i].thread;
-          drop.tones = windows[i].tones;
+          drop.tones  = windows[i].tones;
           push_drop(drop);
           cuts++;
         end
@@ -262,9 +262,9 @@ package tb_frame_model_pkg;
           window_t w;
           acq_window_t notice;
           w.thread = e.thread;
-          w.tones = acq.tones;
-          w.start = word;
-          w.stop  = word + (TIME_W'(acq.length) << WORD_SHIFT) - 1;
+          w.tones  = acq.tones;
+          w.start  = word;
+          w.stop   = word + (TIME_W'(acq.length) << WORD_SHIFT) - 1;
           windows.push_back(w);
           for (int k = 0; k < TONES; k++) begin
             if (acq.tones[k]) begin
