@@ -370,7 +370,6 @@ module tmg_frame
         .slot_collision_o     (alloc_collision)
     );
     assign frame_ro_drop_o = '0;
-    assign tone_cut_drop   = '0;
   end
 
   // offset product for retunes at the frame's own sample
@@ -598,6 +597,7 @@ module tmg_frame
       end
     end
     assign frame_ro_window_o = '0;
+    assign tone_cut_drop = '0;
   end
 
   tmg_frame_out #(
