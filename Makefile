@@ -42,10 +42,18 @@ UNITS := $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f))
 CASE_RUNNER := dv/run_case.py
 TOP_CASES ?= $(if $(wildcard $(CASE_RUNNER)),$(basename $(notdir $(wildcard dv/tests/cases/*.tmg))))
 DIRECTED ?= $(if $(wildcard $(CASE_RUNNER)),$(shell python3 $(CASE_RUNNER) --list))
+MEASURED := feedback purity share
+# a random seed is named <build>-<number>, with -reset or -abort added for a
+# seed whose program is cut by that in mid-run; dv/gen/run_seed.py runs it
+RANDOM_SEEDS := dv/tests/random_seeds.txt
+RANDOM_RUNNER := dv/gen/run_seed.py
+RANDOM ?= $(shell sed 's/#.*//' $(RANDOM_SEEDS) 2> /dev/null)
 TESTS := $(addprefix unit/,$(UNITS)) $(addprefix case/,$(TOP_CASES)) \
-	$(addprefix directed/,$(DIRECTED)) $(addprefix directed-small/,$(DIRECTED))
+	$(addprefix directed/,$(DIRECTED)) $(addprefix directed-small/,$(DIRECTED)) \
+	model/checks $(addprefix target/,$(MEASURED)) $(addprefix random/,$(RANDOM))
 
 test: $(TESTS:%=$(TEST_DIR)/%.result)
+	@test -n "$(RANDOM)" || { echo "no random seeds in $(RANDOM_SEEDS)"; exit 1; }
 	@$(call REPORT,$(TESTS))
 
 unit: $(if $(UNIT),$(TEST_DIR)/unit/$(UNIT).result)
@@ -84,6 +92,23 @@ $(TEST_DIR)/directed/%.result: FORCE
 	  python3 $(CASE_RUNNER) --directed $* > $(@:.result=.log) 2>&1 || status=$$?; \
 	$(JUDGE)
 
+# the model's own hand-worked checks
+$(TEST_DIR)/model/checks.result: FORCE
+	@mkdir -p $(@D)
+	@status=0; python3 dv/model/test_model.py > $(@:.result=.log) 2>&1 || status=$$?; \
+	$(JUDGE)
+
+# a target of the requirements, measured by scripts/measure.py, which ends
+# its log with a line PASS or FAIL and names its figure on a line figure:
+$(TEST_DIR)/target/%.result: FORCE
+	@mkdir -p $(@D)
+	@status=0; \
+	TMG_SIM="$(SIM) $(call SIM_RANDOM_START,$(TOP))" \
+	  python3 scripts/measure.py $* --out $(abspath $(@D)) > $(@:.result=.log) 2>&1 || status=$$?; \
+	sed -n 's/^figure: //p' $(@:.result=.log) > $(@:.result=.figure); \
+	test -s $(@:.result=.figure) || { echo "no figure line" > $(@:.result=.figure); status=1; }; \
+	$(JUDGE)
+
 $(TEST_DIR)/directed-small/%.result: FORCE
 	@mkdir -p $(@D)/$*
 	@status=0; \
@@ -91,11 +116,21 @@ $(TEST_DIR)/directed-small/%.result: FORCE
 	  python3 $(CASE_RUNNER) --directed $* --build small > $(@:.result=.log) 2>&1 || status=$$?; \
 	$(JUDGE)
 
+# the simulator starts from the state drawn from the seed's own number
+$(TEST_DIR)/random/%.result: SEED = $(word 2,$(subst -, ,$*))
+$(TEST_DIR)/random/%.result: FORCE
+	@mkdir -p $(@D)/$*
+	@status=0; \
+	TMG_SIM="$(SIM) $(call SIM_RANDOM_START,$(TOP))" TMG_OUT=$(abspath $(@D)/$*) \
+	  python3 $(RANDOM_RUNNER) $* > $(@:.result=.log) 2>&1 || status=$$?; \
+	$(JUDGE)
+
 # one line a test, then the totals. fails on a failure that is not listed in
 # the known failures, on a missing simulator, or when nothing ran. a line of
 # the known failures holds a test name as printed here (unit/<name> or
-# case/<name>) and the reason. $(2) to $(4) can name another result folder,
-# simulator and known-failure list.
+# case/<name>) and the reason. a measured target's figure follows its name.
+# $(2) to $(4) can name another result folder, simulator and known-failure
+# list.
 ERROR_LINE = $(SIM_ERROR_LINE)
 REPORT_DIR = $(or $(2),$(TEST_DIR))
 REPORT_TOOL = $(or $(3),$(SIM_EXE))
@@ -104,13 +139,14 @@ define REPORT
 passed=0; failed=0; unexpected=0; \
 for test in $(1); do \
   result=$$(cat $(REPORT_DIR)/$$test.result); \
+  figure=$$(cat $(REPORT_DIR)/$$test.figure 2>/dev/null); \
   known=$$(test -f $(REPORT_KNOWN) && awk -v name=$$test '$$1 == name { $$1 = ""; print substr($$0, 2) }' $(REPORT_KNOWN)); \
   if [ "$$result" = pass ]; then \
-    passed=$$((passed + 1)); echo "PASS $$test$${known:+ (listed as known failing)}"; \
+    passed=$$((passed + 1)); echo "PASS $$test$${figure:+: $$figure}$${known:+ (listed as known failing)}"; \
   else \
     failed=$$((failed + 1)); \
-    if [ -n "$$known" ]; then echo "FAIL $$test: $$result (known failing: $$known)"; \
-    else unexpected=$$((unexpected + 1)); echo "FAIL $$test: $$result, see $(REPORT_DIR)/$$test.log"; fi; \
+    if [ -n "$$known" ]; then echo "FAIL $$test: $$result$${figure:+, $$figure} (known failing: $$known)"; \
+    else unexpected=$$((unexpected + 1)); echo "FAIL $$test: $$result$${figure:+, $$figure}, see $(REPORT_DIR)/$$test.log"; fi; \
   fi; \
 done; \
 tool=ok; command -v $(REPORT_TOOL) > /dev/null || { tool=missing; echo "simulator $(REPORT_TOOL) not found"; }; \
@@ -144,7 +180,7 @@ synth-%: FORCE
 # routed netlist proved equal to its RTL. UNIT=<name> lays out one unit.
 PNR_DIR := $(OUT)/pnr
 PNR_UNITS := tmg_lane tmg_ro tmg_fetch tmg_sched tmg_exec tmg_host tmg_fb
-PNR_RUNS := $(if $(UNIT_MODULE),$(UNIT_MODULE),$(PNR_UNITS))
+PNR_RUNS := $(if $(UNIT_MODULE),$(UNIT_MODULE),small $(PNR_UNITS))
 
 pnr: $(addprefix pnr-,$(PNR_RUNS))
 	@$(call IMPL_SUMMARY,pnr,$(addprefix $(PNR_DIR)/,$(PNR_RUNS)))
@@ -173,6 +209,49 @@ grep -q '^setup violation count 0$$' $$reports/6_finish.rpt || { echo "$(1): set
 grep -q '^hold violation count 0$$' $$reports/6_finish.rpt || { echo "$(1): hold violations"; exit 1; }
 endef
 
+# netlist checks, outside CI, on the small build's netlist of make
+# synth-small (NETLIST_SYNTH names another synthesis folder). netlist-case
+# runs the chain case against the model with the flops started from values
+# drawn from the seed. netlist-reset starts every flop unknown and checks
+# that the control outputs are known through reset and after it, and that
+# dac_data_o is zero after it.
+NETLIST_DIR := $(OUT)/netlist
+NETLIST_SYNTH ?= $(SYNTH_DIR)/small
+NETLIST_CASE := chain
+NETLIST_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
+
+.PHONY: netlist netlist-case netlist-reset
+netlist: netlist-case netlist-reset
+
+# the netlist's top is renamed and wrapped in a tmg_top that takes the
+# testbench's parameters and refuses any other build
+$(NETLIST_DIR)/netlist.f: FORCE
+	@test -f $(NETLIST_SYNTH)/$(TOP).v || { echo "netlist: no $(NETLIST_SYNTH)/$(TOP).v, run make synth-small"; exit 1; }
+	@test -n "$(NETLIST_CELLS)" || { echo "netlist: no cell models under FLOW_HOME"; exit 1; }
+	@mkdir -p $(@D)
+	@python3 scripts/netlist_top.py $(NETLIST_SYNTH)/$(TOP).v --renamed $(@D)/netlist.v \
+	  --wrapper $(@D)/top.sv --parameters $(PARAMS_small:-G%=%)
+	@{ echo rtl/tmg_pkg.sv; echo $(@D)/top.sv; echo $(@D)/netlist.v; grep -v ICG rtl/tmg_macros.f; \
+	  printf '%s\n' $(NETLIST_CELLS); } > $@
+
+netlist-case: $(NETLIST_DIR)/netlist.f
+	@{ cat $<; echo +incdir+dv/tb; echo dv/tb/tmg_tb_pkg.sv; echo dv/tb/tb.sv; } > $(NETLIST_DIR)/case.f
+	@{ echo "build small"; cat dv/tests/cases/$(NETLIST_CASE).tmg; } > $(NETLIST_DIR)/$(NETLIST_CASE).tmg
+	@echo "case $(NETLIST_CASE) on the netlist of $(NETLIST_SYNTH) in $(NETLIST_DIR)/case"
+	@TMG_SIM="$(SIM_NETLIST) $(SIM_NETLIST_RANDOM)" python3 $(CASE_RUNNER) $(NETLIST_DIR)/$(NETLIST_CASE).tmg \
+	  --files $(NETLIST_DIR)/case.f --out $(abspath $(NETLIST_DIR)/case) | tee $(NETLIST_DIR)/case.log
+
+netlist-reset: $(NETLIST_DIR)/netlist.f
+	@{ cat $<; echo dv/netlist/tb_reset.sv; } > $(NETLIST_DIR)/reset.f
+	@echo "reset from unknown flops on the netlist of $(NETLIST_SYNTH)"
+	@status=0; $(SIM_NETLIST) -f $(NETLIST_DIR)/reset.f --top tb_reset $(PARAMS_small) \
+	  > $(NETLIST_DIR)/reset.log 2>&1 || status=$$?; \
+	grep -E '$(SIM_ERROR_LINE)' $(NETLIST_DIR)/reset.log | head -20; \
+	if [ $$status -ne 0 ]; then echo "netlist-reset: exit status $$status, see $(NETLIST_DIR)/reset.log"; exit 1; fi; \
+	if grep -Eq '$(SIM_ERROR_LINE)' $(NETLIST_DIR)/reset.log; then echo "netlist-reset: errors in $(NETLIST_DIR)/reset.log"; exit 1; fi; \
+	grep -qx PASS $(NETLIST_DIR)/reset.log || { echo "netlist-reset: no PASS line in $(NETLIST_DIR)/reset.log"; exit 1; }; \
+	echo PASS
+
 # formal proofs. a proof is dv/formal/<dir>/<name>.sby, or one task of it,
 # named <dir>/<name>@<task>. one that fails, errors or runs past the time-out
 # fails the target.
@@ -200,8 +279,9 @@ COV_FILES := $(filter-out rtl/tmg_pkg.sv %_chk.sv,$(shell grep -h '^rtl/.*\.sv$$
 
 .PHONY: coverage
 # the top-level model is built for the large build only, so the directed
-# tests of the small build run in make test alone
-COV_TESTS := $(filter-out directed-small/%,$(TESTS))
+# tests and random seeds of the small build run in make test alone, as do
+# the model's checks and the measured targets
+COV_TESTS := $(filter-out directed-small/% random/small-% model/% target/%,$(TESTS))
 
 coverage: $(COV_TESTS:%=$(COV_DIR)/%.result)
 	@$(call REPORT,$(COV_TESTS),$(COV_DIR),verilator,/dev/null); status=$$?; \
@@ -232,6 +312,12 @@ $(COV_DIR)/directed/%.result: $(COV_DIR)/top.clean FORCE
 	  python3 $(CASE_RUNNER) --directed $* > $(@:.result=.log) 2>&1 || status=$$?; \
 	$(JUDGE)
 
+$(COV_DIR)/random/%.result: $(COV_DIR)/top.clean FORCE
+	@mkdir -p $(@D)/$*
+	@status=0; SEED=$(word 2,$(subst -, ,$*)) TMG_SIM="$(COV_SIM) $(abspath $(COV_DIR)/top)" \
+	  TMG_OUT=$(abspath $(@D)/$*) python3 $(RANDOM_RUNNER) $* > $(@:.result=.log) 2>&1 || status=$$?; \
+	$(JUDGE)
+
 $(COV_DIR)/top.clean: FORCE
 	@rm -rf $(COV_DIR)/top && mkdir -p $(COV_DIR) && touch $@
 
@@ -246,9 +332,9 @@ mutants:
 	@python3 scripts/mutants.py run --table dv/mutants/table.csv --units "$(MUTANT_UNITS)" \
 	  --out $(OUT)/mutants --timeout $(MUTANT_TIMEOUT) --sim-seed $(SEED)
 
-# targets of the requirements, each run prints its figure and PASS or FAIL.
-# the share run observes dispatch at the scheduler's issue port by name.
-MEASURED := feedback purity share
+# targets of the requirements, each run prints its figure and PASS or FAIL;
+# make test runs them too. the share run observes dispatch at the
+# scheduler's issue port by name.
 .PHONY: $(MEASURED)
 $(MEASURED):
 	@TMG_SIM="$(SIM) $(call SIM_RANDOM_START,$(TOP))" python3 scripts/measure.py $@ --out $(OUT)

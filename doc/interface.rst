@@ -394,8 +394,13 @@ Lane queues
 ===========
 
 Every output and readout lane has a 32-entry timestamp queue. Entries are
-kept in order of time, then thread number, then insertion. Each queue
-reserves two entries for every thread of the build and shares the rest. A
+kept in order of time, then thread number, then insertion. A new entry is
+placed directly ahead of the first queued entry that it comes before, by
+time and then thread, or at the end when there is none. While the times in
+a queue lie within 2^46 samples of one another this gives exactly that
+order. Times further apart still get one place each, so no entry is lost or
+duplicated. Each queue reserves two entries for every thread of the build
+and shares the rest. A
 thread's timed operation can issue to a lane only while the thread has fewer
 than two entries there, or the shared part has room, counting entries in
 flight. A thread that fills a lane far ahead therefore never locks another
@@ -404,14 +409,16 @@ thread out of it.
 Insertion is ``INSERT_DELAY`` = 2 cycles after dispatch. An entry with time
 t has word W and release cycle R, the cycle in which ``timebase_o`` equals
 W - 128 (16 cycles before its word). The queue releases nothing before R.
-From R on it releases up to two head entries per cycle, in queue order. The
-release slack S is 3. An entry is *late* when it is inserted in or after
-its release cycle, or is still in the queue after cycle R + 3. Late
-entries leave the queue through the same two release places per cycle. A
-timed
+From R on it releases up to two head entries per cycle, in queue order. An
+entry whose release cycle has come therefore waits behind a head whose
+release cycle has not, which a timebase load can bring about. The release
+slack S is 3. An entry is *late* when it is inserted in or after its
+release cycle, or is still in the queue after cycle R + 3. Late entries
+leave the queue through the same two release places per cycle. A timed
 operation dispatched in the cycle in which ``timebase_o`` equals X is
-therefore on time when W >= X + 152 and late when W < X + 152, provided the
-queue is not backed up. Up to 2(n + 3) entries can fall in any n
+therefore on time when W - X, read by the rule of the Time section, is at
+least 152, and late otherwise, provided that the queue is not backed up and
+no load comes between. Up to 2(n + 3) entries can fall in any n
 consecutive words of one lane and all be released on time.
 
 A late entry is dropped, sets the lane's ``LATE`` fault and mutes the lane,
@@ -563,6 +570,43 @@ q    cos       sin
 2    -cosq     -sinq
 3    sinq      -cosq
 ==== ========= =========
+
+Clock gating
+------------
+
+The large data register groups of an output lane take their clock through a
+clock gate. A gate passes the clock in the cycles listed below, which include
+every cycle in which a register of its group loads. Each enable is a
+register, or an OR of a few registers, of the same clock, so it adds nothing
+to the clock period, and no pipeline changes its latency. The queue, the frame unit, the envelope read
+and bank control, the valid bits of every pipeline, the faults, the mute and
+the output register stay on the free clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 40 35
+
+   * - gate
+     - registers
+     - clock runs
+   * - NCO, one per slot
+     - running phase and frequency, the five NCO stages
+     - in a cycle in which the slot's word is active, and while that word
+       is in the five stages
+   * - envelope, one per slot
+     - pulse parameters, stream ring, next-pulse row pair, sample select and
+       operand registers, the three interpolation stages
+     - in a cycle in which the slot's word is active or its pulse continues,
+       in the four cycles after such a cycle, and in a cycle in which a
+       waveform read of the slot returns
+   * - mixer
+     - products and the lane sum
+     - from the first cycle with a valid envelope sample through the second
+       cycle after the last
+
+An idle lane therefore clocks none of these groups. The NCO takes five cycles
+(``NCO_LAT``), the envelope five (``ENV_LAT``) and the mixer two
+(``MIX_LAT``).
 
 Mute, faults and unmute
 -----------------------
@@ -719,6 +763,9 @@ address                         memory                layout
 
 Bursts must be INCR with ``AxSIZE`` of 4 (16 bytes) and 16-byte aligned
 addresses. The port accepts one write burst and one read burst at a time.
+Within a burst it takes one write beat in every cycle and returns one read
+beat in every cycle in which ``RREADY`` is high, whichever memory the beats
+go to. When write and read beats wait together, the write beat goes first.
 Each beat is judged on its own:
 
 * a beat whose address is outside the map gets DECERR;
