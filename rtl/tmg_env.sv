@@ -181,7 +181,7 @@ module tmg_env
   logic                 host_issue;
   logic                 host_refused;
   logic                 host_access;
-  logic                 host_busy_q;
+  logic                 host_answer_q;
   logic                 host_refused_q;
   logic                 host_write_q;
   logic                 host_bank_q;
@@ -191,20 +191,20 @@ module tmg_env
   assign host_bank = host_lane_mem_i.addr[BANK_BIT];
   assign host_row = host_lane_mem_i.addr[BEAT_W+:ENV_ROW_W];
   assign host_beat = host_lane_mem_i.addr[BEAT_W-1:0];
-  assign host_issue = host_lane_mem_i.valid && !host_busy_q;
+  assign host_issue = host_lane_mem_i.valid;
   assign host_refused = (host_bank == bank_active_q) || (host_bank == host_lane_bank_sel_i);
   assign host_access = host_issue && !host_refused;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      host_busy_q <= 1'b0;
+      host_answer_q <= 1'b0;
       host_refused_q <= 1'b0;
       host_write_q <= 1'b0;
       host_bank_q <= 1'b0;
       host_odd_q <= 1'b0;
       host_beat_q <= '0;
     end else begin
-      host_busy_q <= host_issue;
+      host_answer_q <= host_issue;
       if (host_issue) begin
         host_refused_q <= host_refused;
         host_write_q <= host_lane_mem_i.write;
@@ -269,10 +269,10 @@ module tmg_env
   assign host_rdata_row = ram_rdata[host_bank_q][host_odd_q];
 
   always_comb begin
-    lane_host_mem_o.ready = host_busy_q;
-    lane_host_mem_o.error = host_busy_q && host_refused_q;
+    lane_host_mem_o.ready = host_answer_q;
+    lane_host_mem_o.error = host_answer_q && host_refused_q;
     lane_host_mem_o.rdata = '0;
-    if (host_busy_q && !host_refused_q && !host_write_q) begin
+    if (host_answer_q && !host_refused_q && !host_write_q) begin
       lane_host_mem_o.rdata = host_rdata_row[host_beat_q*AXI_DATA_W+:AXI_DATA_W];
     end
   end

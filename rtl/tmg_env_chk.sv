@@ -36,13 +36,10 @@ module tmg_env_chk
   /* verilator lint_on SYNCASYNCNET */
 
   // host port
-  a_host_held :
-  assert property (host_lane_mem_i.valid && !lane_host_mem_o.ready |=>
-      host_lane_mem_i.valid && $stable(
-      host_lane_mem_i
-  ));
-  a_host_ready_one :
-  assert property (lane_host_mem_o.ready |=> !lane_host_mem_o.ready);
+  a_host_answered :
+  assert property (host_lane_mem_i.valid |=> lane_host_mem_o.ready);
+  a_host_asked :
+  assert property (lane_host_mem_o.ready |-> $past(host_lane_mem_i.valid));
   a_host_error_with_ready :
   assert property (lane_host_mem_o.error |-> lane_host_mem_o.ready);
   a_host_not_active :

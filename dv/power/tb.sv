@@ -141,10 +141,12 @@ module tb;
         request.wdata[k*2*SAMPLE_W+:2*SAMPLE_W] = env_point(beat * POINTS_PER_BEAT + k);
       end
       mem_req <= request;
-      do @(posedge clk); while (!(play_mem_rsp.ready && idle_mem_rsp.ready));
+      @(posedge clk);
       if (play_mem_rsp.error || idle_mem_rsp.error) $fatal(1, "envelope write refused");
     end
     mem_req <= '0;
+    @(posedge clk);
+    if (play_mem_rsp.error || idle_mem_rsp.error) $fatal(1, "envelope write refused");
   endtask
 
   // entry stream of the playing lane, in time order

@@ -442,6 +442,11 @@ module tb;
   host_op_t host_current;
 
   task automatic host_step(input longint c);
+    // a request is answered in the cycle after it, while the next may already be asked
+    if (lane_host_mem.ready !== host_active) begin
+      errors++;
+      $error("cycle %0d: host ready %0b, expected %0b", c, lane_host_mem.ready, host_active);
+    end
     if (host_active && lane_host_mem.ready) begin
       if (lane_host_mem.error !== host_expect_error) begin
         errors++;
@@ -454,12 +459,10 @@ module tb;
         $error("cycle %0d: host read bank %0d beat %0d data %h, expected %h", c, host_current.bank,
                host_current.beat, lane_host_mem.rdata, host_expect_rdata);
       end
-      // the request stays up until the edge that takes the response
-      host_active = 1'b0;
-      return;
     end
+    host_active = 1'b0;
     host_lane_mem = '0;
-    if (!host_active && host_ops.size() > 0 && host_ops[0].not_before <= c) begin
+    if (host_ops.size() > 0 && host_ops[0].not_before <= c) begin
       host_current = host_ops.pop_front();
       host_active = 1'b1;
       host_lane_mem.valid = 1'b1;
