@@ -8,7 +8,10 @@ module tmg_nco
     input  logic                               data_clk,
     input  logic                               rst_n,
     input  logic                               host_seq_abort_i,
+    // a timebase load cuts the envelope, not the phase
+    /* verilator lint_off UNUSEDSIGNAL */
     input  slot_word_t                         frame_nco_word_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic       [PHASES-1:0][NCO_W-1:0] nco_cos_o,
     output logic       [PHASES-1:0][NCO_W-1:0] nco_sin_o
 );
