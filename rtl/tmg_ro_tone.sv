@@ -35,6 +35,8 @@ module tmg_ro_tone
   localparam int unsigned DEMOD_SHIFT = 16;
   localparam int unsigned WEIGHTED_W = DEMOD_W + WEIGHT_W;
   localparam int unsigned TERM_W = WEIGHTED_W + 1;
+  localparam int unsigned ACC_LO_W = ACC_W / 2;
+  localparam int unsigned ACC_HI_W = ACC_W - ACC_LO_W;
   localparam int unsigned HALF_W = RESULT_IQ_W / 2;
   localparam int unsigned DISC_HI_W = DISC_COEF_W + HALF_W;
   localparam int unsigned DISC_LO_W = DISC_COEF_W + HALF_W + 1;
@@ -105,32 +107,62 @@ module tmg_ro_tone
     end
   end
 
-  // integrate
-  logic signed [ACC_W-1:0] acc_i_q6;
-  logic signed [ACC_W-1:0] acc_q_q6;
-  logic signed [ACC_W-1:0] acc_i_sum;
-  logic signed [ACC_W-1:0] acc_q_sum;
+  // Integrate in two halves with the low half's carry registered between them, so that no stage
+  // holds a 52-bit add. The carry joins the high half with the next word, or in the scale stage
+  // after the last one.
+  logic [ACC_LO_W-1:0] acc_i_lo_q6;
+  logic [ACC_LO_W-1:0] acc_q_lo_q6;
+  logic [ACC_HI_W-1:0] acc_i_hi_q6;
+  logic [ACC_HI_W-1:0] acc_q_hi_q6;
+  logic acc_i_carry_q6;
+  logic acc_q_carry_q6;
+  logic [ACC_HI_W-1:0] term_i_hi;
+  logic [ACC_HI_W-1:0] term_q_hi;
+  logic [ACC_LO_W:0] acc_i_lo_sum;
+  logic [ACC_LO_W:0] acc_q_lo_sum;
+  logic [ACC_HI_W-1:0] acc_i_hi_sum;
+  logic [ACC_HI_W-1:0] acc_q_hi_sum;
 
-  // the first word of a window loads its term after the add rather than clearing the operand
-  // ahead of it, so that the late first flag only drives the final select
-  assign acc_i_sum = acc_i_q6 + ACC_W'(term_i_q5);
-  assign acc_q_sum = acc_q_q6 + ACC_W'(term_q_q5);
+  assign term_i_hi = ACC_HI_W'(term_i_q5 >>> ACC_LO_W);
+  assign term_q_hi = ACC_HI_W'(term_q_q5 >>> ACC_LO_W);
+  assign acc_i_lo_sum = {1'b0, acc_i_lo_q6} + {1'b0, term_i_q5[ACC_LO_W-1:0]};
+  assign acc_q_lo_sum = {1'b0, acc_q_lo_q6} + {1'b0, term_q_q5[ACC_LO_W-1:0]};
+  assign acc_i_hi_sum = acc_i_hi_q6 + term_i_hi + ACC_HI_W'(acc_i_carry_q6);
+  assign acc_q_hi_sum = acc_q_hi_q6 + term_q_hi + ACC_HI_W'(acc_q_carry_q6);
 
   always_ff @(posedge word_clk) begin
     if (ro_tone_acc_en_i) begin
-      acc_i_q6 <= ro_tone_acc_first_i ? ACC_W'(term_i_q5) : acc_i_sum;
-      acc_q_q6 <= ro_tone_acc_first_i ? ACC_W'(term_q_q5) : acc_q_sum;
+      if (ro_tone_acc_first_i) begin
+        acc_i_lo_q6    <= term_i_q5[ACC_LO_W-1:0];
+        acc_q_lo_q6    <= term_q_q5[ACC_LO_W-1:0];
+        acc_i_carry_q6 <= 1'b0;
+        acc_q_carry_q6 <= 1'b0;
+        acc_i_hi_q6    <= term_i_hi;
+        acc_q_hi_q6    <= term_q_hi;
+      end else begin
+        acc_i_lo_q6    <= acc_i_lo_sum[ACC_LO_W-1:0];
+        acc_q_lo_q6    <= acc_q_lo_sum[ACC_LO_W-1:0];
+        acc_i_carry_q6 <= acc_i_lo_sum[ACC_LO_W];
+        acc_q_carry_q6 <= acc_q_lo_sum[ACC_LO_W];
+        acc_i_hi_q6    <= acc_i_hi_sum;
+        acc_q_hi_q6    <= acc_q_hi_sum;
+      end
     end
   end
 
   // scale and saturate
+  logic signed [ACC_W-1:0] acc_i_total;
+  logic signed [ACC_W-1:0] acc_q_total;
   logic signed [ACC_W-1:0] scaled_i_q7;
   logic signed [ACC_W-1:0] scaled_q_q7;
 
+  assign acc_i_total = {acc_i_hi_q6 + ACC_HI_W'(acc_i_carry_q6), acc_i_lo_q6};
+  assign acc_q_total = {acc_q_hi_q6 + ACC_HI_W'(acc_q_carry_q6), acc_q_lo_q6};
+
   always_ff @(posedge result_clk) begin
     if (ro_tone_shift_en_i) begin
-      scaled_i_q7 <= acc_i_q6 >>> ro_tone_shift_i;
-      scaled_q_q7 <= acc_q_q6 >>> ro_tone_shift_i;
+      scaled_i_q7 <= acc_i_total >>> ro_tone_shift_i;
+      scaled_q_q7 <= acc_q_total >>> ro_tone_shift_i;
     end
   end
 
