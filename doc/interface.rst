@@ -612,6 +612,45 @@ state bit is 1 when CI x I + CQ x Q >= THRESH x 2^16, with the tone's
 signed 16-bit CI and CQ and signed 32-bit THRESH. ``RO_SHIFT`` and the
 discriminator registers are sampled at the end of the window.
 
+Clock gating
+------------
+
+The data registers of a readout lane take their clock through clock gates.
+A gate passes a clock edge only in a cycle in which some register of its
+group can load, and its enable is a register loaded one cycle ahead from the
+lane's word pipeline, so it adds nothing to the clock period and no pipeline
+changes its latency. The queue, the frame unit, the window walk, the valid
+bits of the word pipeline, the weight memory and its port, and the faults
+stay on the free clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 43 35
+
+   * - gate
+     - registers
+     - clock runs
+   * - NCO, one per tone
+     - running phase and frequency, the five NCO stages
+     - from the release of an ``acquire`` on the tone until the last word
+       of its window has left the NCO
+   * - word, one per tone
+     - NCO output delay, mixer products, decimation, weighted terms and
+       accumulators
+     - while a word of a window on the tone is in these stages
+   * - result, one per tone
+     - scale, saturation, discriminator and result registers
+     - while the last word of a window on the tone is in these stages
+   * - ADC capture, one per lane
+     - the ADC word register
+     - in the cycles in which a word of a window is on ``adc_data_i``
+   * - result time, one per lane
+     - the time M that travels with the last word of each window, after
+       its first stage
+     - while the last word of a window is in the pipeline
+
+An idle readout lane therefore clocks none of these groups.
+
 Results
 -------
 
