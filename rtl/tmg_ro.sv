@@ -114,7 +114,9 @@ module tmg_ro
 
   assign ro_fb_drop_o = frame_ro_drop;
 
-  // window walk at command time
+  // Window walk at command time. A timebase load cuts the window being walked at the first
+  // command after it, and the frame drops that window. A notice in the cut cycle is already of
+  // the new count and starts as usual.
   logic window_active_q;
   logic [ACQ_LEN_W-1:0] window_left_q;
   logic [WEIGHT_ROW_W-1:0] window_row_q;
@@ -124,12 +126,15 @@ module tmg_ro
   logic [TIME_W-1:0] window_end_q;
   logic [TIME_W-1:0] notice_end;
   logic [TIME_W-1:0] cmd_end;
+  logic window_cut;
   word_ctrl_t cmd_ctrl;
 
   // result time M, the word of the window's last adc word
   assign notice_end = frame_ro_window.start_word +
       (TIME_W'(frame_ro_window.length - ACQ_LEN_W'(1)) << WORD_SHIFT);
   assign cmd_end = frame_ro_window.valid ? notice_end : window_end_q;
+
+  assign window_cut = frame_word[0].cut;
 
   always_comb begin
     cmd_ctrl = '0;
@@ -141,7 +146,7 @@ module tmg_ro
       cmd_ctrl.thread  = frame_ro_window.thread;
       cmd_ctrl.no_wake = frame_ro_window.no_wake;
       cmd_ctrl.row     = frame_ro_window.weight_row;
-    end else if (window_active_q) begin
+    end else if (window_active_q && !window_cut) begin
       cmd_ctrl.valid   = 1'b1;
       cmd_ctrl.last    = window_left_q == ACQ_LEN_W'(1);
       cmd_ctrl.tones   = window_tones_q;
@@ -161,6 +166,9 @@ module tmg_ro
     end else if (frame_ro_window.valid) begin
       window_active_q <= frame_ro_window.length > ACQ_LEN_W'(1);
       window_left_q   <= frame_ro_window.length - ACQ_LEN_W'(1);
+    end else if (window_cut) begin
+      window_active_q <= 1'b0;
+      window_left_q   <= '0;
     end else if (window_active_q) begin
       window_active_q <= window_left_q > ACQ_LEN_W'(1);
       window_left_q   <= window_left_q - ACQ_LEN_W'(1);
@@ -258,14 +266,25 @@ module tmg_ro
   // most eight cycles later. A collision drop makes the guard last those cycles for nothing.
   logic [ACCEPT_WAIT_W-1:0] accept_wait_q;
   logic acquire_released;
+  logic [TONES-1:0] released_tones;
   logic ro_busy;
+  // only the tone mask of a released acquire is read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  tq_acq_t [TQ_RELEASE-1:0] release_acquire;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar i = 0; i < TQ_RELEASE; i++) begin : g_release_acquire
+    assign release_acquire[i] = tq_acq_t'(tq_frame_release[i].entry.data);
+  end
 
   always_comb begin
     acquire_released = 1'b0;
+    released_tones   = '0;
     for (int i = 0; i < TQ_RELEASE; i++) begin
       if (tq_frame_release[i].valid && !tq_frame_release[i].late &&
           (tq_frame_release[i].entry.op == TOP_ACQUIRE)) begin
         acquire_released = 1'b1;
+        released_tones   = released_tones | release_acquire[i].tones;
       end
     end
   end
@@ -285,7 +304,39 @@ module tmg_ro
   assign ro_busy = acquire_released || (accept_wait_q != '0) || frame_ro_window.valid ||
       window_active_q || (|ctrl_valid);
 
-  // clock gate enables, one cycle ahead of the stages they cover
+  // Clock gate enables, each a flop loaded one cycle ahead of the registers it covers. A tone
+  // NCO starts with the first word of a window, which the frame sends within the accept wait of
+  // the released acquire, so the tones of recent releases hold its gate open until then.
+  logic [TONES-1:0] pending_tones_q;
+  logic [TONES-1:0][NCO_OUT_STAGE-3:0] nco_active_q;
+  logic [TONES-1:0] nco_gate_d;
+  logic [TONES-1:0] nco_gate_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_tones_q <= '0;
+    end else if (host_seq_abort_i) begin
+      pending_tones_q <= '0;
+    end else if (acquire_released) begin
+      pending_tones_q <= pending_tones_q | released_tones;
+    end else if (accept_wait_q == ACCEPT_WAIT_W'(1)) begin
+      pending_tones_q <= '0;
+    end
+  end
+
+  for (genvar k = 0; k < TONES; k++) begin : g_nco_gate
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        nco_active_q[k] <= '0;
+      end else begin
+        nco_active_q[k] <= {nco_active_q[k][NCO_OUT_STAGE-4:0], frame_word[k].active};
+      end
+    end
+
+    assign nco_gate_d[k] = pending_tones_q[k] || released_tones[k] || frame_word[k].active ||
+        (|nco_active_q[k]);
+  end
+
   logic [TONES-1:0] word_gate_d;
   logic [TONES-1:0] result_gate_d;
   logic [TONES-1:0] word_gate_q;
@@ -305,10 +356,12 @@ module tmg_ro
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      nco_gate_q    <= '0;
       word_gate_q   <= '0;
       result_gate_q <= '0;
       adc_gate_q    <= 1'b0;
     end else begin
+      nco_gate_q    <= nco_gate_d;
       word_gate_q   <= word_gate_d;
       result_gate_q <= result_gate_d;
       adc_gate_q    <= ctrl[CMD_LEAD-1].valid;
@@ -400,11 +453,19 @@ module tmg_ro
   logic [TONES-1:0] result_clk;
 
   for (genvar k = 0; k < TONES; k++) begin : g_tone
+    logic nco_clk;
     logic word_clk;
     logic [NCO_PHASES-1:0][NCO_W-1:0] nco_cos;
     logic [NCO_PHASES-1:0][NCO_W-1:0] nco_sin;
     logic [NCO_DELAY:0][NCO_PHASES-1:0][NCO_W-1:0] nco_cos_delay;
     logic [NCO_DELAY:0][NCO_PHASES-1:0][NCO_W-1:0] nco_sin_delay;
+
+    tmg_clk_gate u_gate_nco (
+        .clk    (clk),
+        .en     (nco_gate_q[k]),
+        .test_en(1'b0),
+        .gclk   (nco_clk)
+    );
 
     tmg_clk_gate u_gate_word (
         .clk    (clk),
@@ -425,6 +486,7 @@ module tmg_ro
         .STRIDE(NCO_STRIDE)
     ) u_nco (
         .clk             (clk),
+        .data_clk        (nco_clk),
         .rst_n           (rst_n),
         .host_seq_abort_i(host_seq_abort_i),
         .frame_nco_word_i(frame_word[k]),

@@ -15,6 +15,8 @@ module tmg_ro_chk
     input logic       [CTRL_STAGES:0][TONES-1:0] word_tones,
     input logic       [CTRL_STAGES:0][TONES-1:0] last_tones,
     input logic       [CTRL_STAGES:0]            ctrl_valid,
+    input slot_word_t [    TONES-1:0]            frame_word,
+    input logic       [    TONES-1:0]            nco_gate_q,
     input logic       [    TONES-1:0]            word_gate_q,
     input logic       [    TONES-1:0]            result_gate_q,
     input logic                                  adc_gate_q,
@@ -72,18 +74,40 @@ module tmg_ro_chk
   end
 
   // every register behind a clock gate loads only while its gate is open
+  logic [TONES-1:0] nco_busy;
+  logic [TONES-1:0][NCO_LAT-1:1] nco_history;
   logic [TONES-1:0] word_busy;
   logic [TONES-1:0] result_busy;
 
   always_comb begin
     word_busy   = '0;
     result_busy = '0;
+    for (int k = 0; k < TONES; k++) begin
+      nco_busy[k] = frame_word[k].active || (|nco_history[k]);
+    end
     for (int n = WORD_FIRST; n <= WORD_LAST; n++) begin
       word_busy = word_busy | word_tones[n];
     end
     for (int n = RESULT_FIRST; n <= CTRL_STAGES; n++) begin
       result_busy = result_busy | last_tones[n];
     end
+  end
+
+  // the nco's own active pipeline, NCO_LAT stages behind its word input
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nco_history <= '0;
+    end else begin
+      for (int k = 0; k < TONES; k++) begin
+        nco_history[k] <= host_seq_abort_i ? '0 : (NCO_LAT - 1)'({nco_history[k], frame_word[k].active});
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) (nco_busy & ~nco_gate_q) == '0)
+  else begin
+    $error("tone nco active behind a closed clock gate");
+    failures++;
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) (word_busy & ~word_gate_q) == '0)
@@ -139,6 +163,8 @@ bind tmg_ro tmg_ro_chk #(
     .word_tones      (word_tones),
     .last_tones      (last_tones),
     .ctrl_valid      (ctrl_valid),
+    .frame_word      (frame_word),
+    .nco_gate_q      (nco_gate_q),
     .word_gate_q     (word_gate_q),
     .result_gate_q   (result_gate_q),
     .adc_gate_q      (adc_gate_q),

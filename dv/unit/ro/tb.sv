@@ -269,17 +269,21 @@ module tb;
           errors++;
         end
       end
+      // drops of one load may come in any order
       if (drop.valid) begin
-        if (expected_drops.size() == 0) begin
-          $error("unexpected drop");
+        int match;
+        match = -1;
+        foreach (expected_drops[i]) begin
+          if (match < 0 && drop.thread == expected_drops[i].thread &&
+              drop.tones == expected_drops[i].tones) begin
+            match = i;
+          end
+        end
+        if (match < 0) begin
+          $error("unexpected drop: thread %0d tones %h", drop.thread, drop.tones);
           errors++;
         end else begin
-          expect_drop_t d;
-          d = expected_drops.pop_front();
-          if (drop.thread != d.thread || drop.tones != d.tones) begin
-            $error("drop mismatch");
-            errors++;
-          end
+          expected_drops.delete(match);
         end
       end
     end
@@ -567,19 +571,43 @@ module tb;
       wait_until(next_start + TIME_W'(40 * DAC_SAMPLES));
     end
 
-    // Timebase loads late in a window and after its last word, with its result still in the
-    // pipeline. Both windows end before the load's cut and keep the time of their own last word.
+    // Timebase loads late in a window, its last word the last one before the load's cut, and
+    // after its last word, with the result still in the pipeline. Both windows end normally and
+    // keep the time of their own last word.
     set_disc(12, 1 << 12);
     for (int i = 0; i < 2; i++) begin
       logic [TIME_W-1:0] last_word;
       next_start = word_of(timebase) + TIME_W'(60 * DAC_SAMPLES);
       acquire(next_start, 8'h96, 200 + i, 20, 1 + i, 1'b0, 1'b0, 12);
       last_word = window_end(next_start, 20);
-      wait_until(i == 0 ? last_word - TIME_W'(4 * DAC_SAMPLES) : last_word + TIME_W'(5 * DAC_SAMPLES));
+      wait_until(i == 0 ? last_word - TIME_W'(9 * DAC_SAMPLES) : last_word + TIME_W'(5 * DAC_SAMPLES));
       tb_load  = 1'b1;
       tb_value = word_of(timebase) + TIME_W'((5000 + i) * DAC_SAMPLES);
       next_cycle();
       repeat (40) next_cycle();
+    end
+
+    // A load cuts an open window whose last word is the first one it cuts, and drops the next
+    // window, released and accepted but not started, both without results or faults. Windows
+    // released after the load are checked against each other only, so a backward load takes new
+    // windows at times below the dropped ones.
+    for (int i = 0; i < 2; i++) begin
+      next_start = word_of(timebase) + TIME_W'(60 * DAC_SAMPLES);
+      acquire(next_start, 8'h3c, 300, 40, 3, 1'b0, 1'b1, 12);
+      acquire(window_end(next_start, 40) + TIME_W'(DAC_SAMPLES), 8'h81, 400, 5, 4, 1'b0, 1'b1, 12);
+      wait_until(next_start + TIME_W'(29 * DAC_SAMPLES));
+      tb_load  = 1'b1;
+      tb_value = word_of(timebase) + ((i == 0) ? -TIME_W'(2000 * DAC_SAMPLES) :
+                                                 TIME_W'(3000 * DAC_SAMPLES));
+      next_cycle();
+      repeat (30) next_cycle();
+      next_start = word_of(timebase) + TIME_W'(40 * DAC_SAMPLES);
+      acquire(next_start, 8'h66, 500, 12, 5, 1'b0, 1'b0, 12);
+      wait_until(next_start + TIME_W'(40 * DAC_SAMPLES));
+      if (ro_status.collision || ro_status.late) begin
+        $error("fault after a cut window: collision %0b late %0b", ro_status.collision, ro_status.late);
+        errors++;
+      end
     end
 
     // abort in the middle of a window, weight access in the next cycle, then a fresh start
