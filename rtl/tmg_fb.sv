@@ -76,13 +76,12 @@ module tmg_fb
     end
   end
 
-  // results of one cycle share their window end, so any valid one gives the time
+  // results of one cycle share their window end, so the valid times are merged by an OR
   always_comb begin
     result_time_in = '0;
-    for (int s = RECORDS - 1; s >= 0; s--) begin
-      if (result_valid_in[s]) begin
-        result_time_in = ro_fb_result_i[s/TONES][s%TONES].time_stamp;
-      end
+    for (int s = 0; s < RECORDS; s++) begin
+      result_time_in = result_time_in |
+          (ro_fb_result_i[s/TONES][s%TONES].time_stamp & {TIME_W{result_valid_in[s]}});
     end
   end
 
@@ -124,42 +123,46 @@ module tmg_fb
   end
 
   // Timers. A timer is decided in the cycle before its event is counted, against the timebase
-  // of the next cycle: the load value when the load strobe is high, else the local copy plus one
-  // word, compared as the copy against the word of t less one word.
-  logic [TIME_W-1:0] timebase_q;
+  // of the next cycle. Without a load strobe that timebase is one word after the current one, so
+  // the compare is made a cycle earlier and registered. The strobe then only picks between that
+  // register and the compare with the load value, which keeps it off the compare.
+  logic [TIME_W-1:0] timebase_ahead_q;
+  logic [TIME_W-1:0] timer_arm_lead;
   logic [N_THR-1:0] timer_arm;
   logic [N_THR-1:0] timer_armed_q;
-  logic [N_THR-1:0] timer_new_q;
   logic [N_THR-1:0] timer_ready_q;
-  logic [N_THR-1:0] timer_due;
+  logic [N_THR-1:0] timer_next_due_q;
+  logic [N_THR-1:0] timer_load_due;
   logic [N_THR-1:0] timer_fire;
   logic [N_THR-1:0][TIME_W-1:0] timer_time_q;
-  logic [N_THR-1:0][TIME_W-1:0] timer_word_q;
   logic [N_THR-1:0][TIME_W-1:0] timer_lead_q;
 
+  // timebase two cycles on, unless a load comes in between
   always_ff @(posedge clk) begin
-    timebase_q <= host_tb_load_i ? host_tb_value_i : host_timebase_i + TIME_W'(DAC_SAMPLES);
+    timebase_ahead_q <= host_tb_load_i ? host_tb_value_i + TIME_W'(2 * DAC_SAMPLES) :
+        host_timebase_i + TIME_W'(3 * DAC_SAMPLES);
   end
+
+  // A load now sets the timebase one cycle on, and the one after is a word later. That case
+  // compares the load value against the word of t less one word, kept with the time.
+  assign timer_arm_lead = word_of(exec_fb_timer_i.time_stamp) - TIME_W'(DAC_SAMPLES);
 
   for (genvar t = 0; t < N_THR; t++) begin : g_timer
     assign timer_arm[t] = exec_fb_timer_i.valid && (exec_fb_timer_i.thread == THREAD_W'(t));
-    assign timer_due[t] = host_tb_load_i ? !time_before(host_tb_value_i, timer_word_q[t]) :
-        !time_before(timebase_q, timer_lead_q[t]);
-    assign timer_fire[t] = timer_ready_q[t] && !timer_arm[t] && timer_due[t];
+    assign timer_load_due[t] = !time_before(host_tb_value_i, word_of(timer_time_q[t]));
+    assign timer_fire[t] = timer_ready_q[t] && !timer_arm[t] &&
+        (host_tb_load_i ? timer_load_due[t] : timer_next_due_q[t]);
 
-    // a new time is taken in the arm cycle and its compare words in the next one
+    // a new time is compared in the cycle after its arm and can fire from the next one
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         timer_armed_q[t] <= 1'b0;
-        timer_new_q[t]   <= 1'b0;
         timer_ready_q[t] <= 1'b0;
       end else if (host_seq_abort_i) begin
         timer_armed_q[t] <= 1'b0;
-        timer_new_q[t]   <= 1'b0;
         timer_ready_q[t] <= 1'b0;
       end else begin
         timer_armed_q[t] <= timer_arm[t] || (timer_armed_q[t] && !timer_fire[t]);
-        timer_new_q[t]   <= timer_arm[t];
         timer_ready_q[t] <= !timer_arm[t] && timer_armed_q[t] && !timer_fire[t];
       end
     end
@@ -167,13 +170,14 @@ module tmg_fb
     always_ff @(posedge clk) begin
       if (timer_arm[t]) begin
         timer_time_q[t] <= exec_fb_timer_i.time_stamp;
+        timer_lead_q[t] <= timer_arm_lead;
       end
     end
 
     always_ff @(posedge clk) begin
-      if (timer_new_q[t]) begin
-        timer_word_q[t] <= word_of(timer_time_q[t]);
-        timer_lead_q[t] <= word_of(timer_time_q[t]) - TIME_W'(DAC_SAMPLES);
+      if (timer_armed_q[t]) begin
+        timer_next_due_q[t] <= host_tb_load_i ? !time_before(host_tb_value_i, timer_lead_q[t]) :
+            !time_before(timebase_ahead_q, word_of(timer_time_q[t]));
       end
     end
   end
@@ -234,10 +238,13 @@ module tmg_fb
     end
   end
 
-  // event count and latest time per thread; a timer joins here, a cycle after the other sources
+  // Event count and latest time per thread. A timer joins here, a cycle after the other sources,
+  // and its hit comes late in the cycle, so it only adds the count's carry and makes the last
+  // select of the time.
   logic [N_THR-1:0][EVENT_COUNT_W-1:0] event_count;
   logic [N_THR-1:0][TIME_W-1:0] event_time;
   logic [N_THR-1:0] event_any;
+  logic [N_THR-1:0] timer_take;
   logic [N_THR-1:0][EVENT_COUNT_W-1:0] event_count_q;
   logic [N_THR-1:0][TIME_W-1:0] event_time_q;
 
@@ -247,23 +254,24 @@ module tmg_fb
       logic any_trigger;
       logic first_trigger;
       logic timer_later;
-      logic [TIME_W-1:0] first_time;
       event_count[t] = EVENT_COUNT_W'(timer_hit[t]);
       for (int s = 0; s < SOURCES; s++) begin
         event_count[t] = event_count[t] + EVENT_COUNT_W'(event_hit_q1[t][s]);
       end
       any_result   = |event_hit_q1[t][RECORDS-1:0];
       any_trigger  = |event_hit_q1[t][SRC_TRIGGER_BASE+:TRIGGERS];
-      event_any[t] = (|event_hit_q1[t]) || timer_hit[t];
+      event_any[t] = |event_hit_q1[t];
 
       first_trigger = any_trigger && (!any_result || trig_after_result_q1);
-      first_time = first_trigger ? trig_time_q1 : result_time_q1;
       timer_later = first_trigger ? timer_after_trig_q1[t] : timer_after_result_q1[t];
+      timer_take[t] = timer_hit[t] && (timer_later || !event_any[t]);
 
-      if (timer_hit[t] && (timer_later || !(any_result || any_trigger))) begin
-        event_time[t] = timer_time_q[t];
+      if (!event_any[t]) begin
+        event_time[t] = event_time_q[t];
+      end else if (first_trigger) begin
+        event_time[t] = trig_time_q1;
       end else begin
-        event_time[t] = first_time;
+        event_time[t] = result_time_q1;
       end
     end
   end
@@ -272,7 +280,7 @@ module tmg_fb
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         event_count_q[t] <= '0;
-      end else if (event_any[t] || (event_count_q[t] != '0)) begin
+      end else begin
         event_count_q[t] <= host_seq_abort_i ? '0 : event_count[t];
       end
     end
@@ -280,8 +288,8 @@ module tmg_fb
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         event_time_q[t] <= '0;
-      end else if (event_any[t] && !host_seq_abort_i) begin
-        event_time_q[t] <= event_time[t];
+      end else if (!host_seq_abort_i) begin
+        event_time_q[t] <= timer_take[t] ? timer_time_q[t] : event_time[t];
       end
     end
   end
@@ -369,10 +377,13 @@ module tmg_fb
 
   assign fb_sched_drop_o = sched_drop;
 
-  // record ranks
+  // record ranks, counted as the results arrive
   logic [RECORDS-1:0] record_valid;
   logic [RECORDS-1:0][RESULT_W-1:0] record_data;
-  logic [RECORDS-1:0][RANK_W-1:0] record_rank;
+  logic [RECORDS-1:0][RANK_W-1:0] record_rank_in;
+  logic [RANK_W-1:0] record_count_in;
+  logic [RECORDS-1:0][RANK_W-1:0] record_rank_q1;
+  logic [RANK_W-1:0] record_count_q1;
   logic [RECORDS-1:0] record_accept;
   logic [RANK_W-1:0] record_count;
   logic [RANK_W-1:0] record_accept_count;
@@ -400,12 +411,31 @@ module tmg_fb
   end
 
   always_comb begin
-    record_count = '0;
+    record_count_in = '0;
     for (int s = 0; s < RECORDS; s++) begin
-      record_rank[s]   = record_count;
-      record_accept[s] = record_valid[s] && (LEVEL_W'(record_count) < fifo_room);
-      record_count     = record_count + RANK_W'(record_valid[s]);
+      record_rank_in[s] = record_count_in;
+      record_count_in   = record_count_in + RANK_W'(result_valid_in[s]);
     end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_count_q1 <= '0;
+    end else if ((|result_valid_in) || (record_count_q1 != '0)) begin
+      record_count_q1 <= host_seq_abort_i ? '0 : record_count_in;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (|result_valid_in) begin
+      record_rank_q1 <= record_rank_in;
+    end
+  end
+
+  assign record_count = record_count_q1;
+
+  for (genvar s = 0; s < RECORDS; s++) begin : g_accept
+    assign record_accept[s] = record_valid[s] && (LEVEL_W'(record_rank_q1[s]) < fifo_room);
   end
 
   always_comb begin
@@ -430,7 +460,7 @@ module tmg_fb
       bank_wdata[b] = '0;
       for (int s = 0; s < RECORDS; s++) begin
         logic [PTR_W-1:0] position;
-        position = fifo_wr_ptr_q + PTR_W'(record_rank[s]);
+        position = fifo_wr_ptr_q + PTR_W'(record_rank_q1[s]);
         if (record_accept[s] && (position[BANK_W-1:0] == BANK_W'(b))) begin
           bank_we[b]    = 1'b1;
           bank_row[b]   = bank_row[b] | position[PTR_W-1:BANK_W];

@@ -8,7 +8,8 @@ module tmg_fb_chk
     input logic                                                    rst_n,
     input logic                                                    host_seq_abort_i,
     input logic       [                     TIME_W-1:0]            host_timebase_i,
-    input logic       [                     TIME_W-1:0]            timebase_q,
+    input logic       [                     TIME_W-1:0]            timebase_ahead_q,
+    input logic       [                     TIME_W-1:0]            result_time_in,
     input logic       [                      N_THR-1:0]            timer_fire,
     input logic       [                      N_THR-1:0][TIME_W-1:0] timer_time_q,
     input ro_result_t [                       N_RO-1:0][TONES-1:0] ro_fb_result_i,
@@ -77,10 +78,11 @@ module tmg_fb_chk
     end
   end
 
-  // the local timebase copy is the timebase of its own cycle
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> timebase_q == host_timebase_i)
+  // the registered timebase for the timers is two words ahead of the timebase of its cycle
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> timebase_ahead_q == host_timebase_i + TIME_W'(2 * DAC_SAMPLES))
   else begin
-    $error("timebase copy differs from the timebase");
+    $error("timer timebase differs from the timebase");
     failures++;
   end
 
@@ -91,6 +93,16 @@ module tmg_fb_chk
     ))
     else begin
       $error("timer %0d fired before its word", t);
+      failures++;
+    end
+  end
+
+  // the results of one cycle carry one time
+  for (genvar s = 0; s < RECORDS; s++) begin : g_result_time
+    assert property (@(posedge clk) disable iff (!rst_n) ro_fb_result_i[s/TONES][s%TONES].valid |->
+        ro_fb_result_i[s/TONES][s%TONES].time_stamp == result_time_in)
+    else begin
+      $error("result %0d differs in time from the others of its cycle", s);
       failures++;
     end
   end
@@ -112,7 +124,8 @@ bind tmg_fb tmg_fb_chk #(
     .rst_n              (rst_n),
     .host_seq_abort_i   (host_seq_abort_i),
     .host_timebase_i    (host_timebase_i),
-    .timebase_q         (timebase_q),
+    .timebase_ahead_q   (timebase_ahead_q),
+    .result_time_in     (result_time_in),
     .timer_fire         (timer_fire),
     .timer_time_q       (timer_time_q),
     .ro_fb_result_i     (ro_fb_result_i),
