@@ -132,7 +132,10 @@ module tmg_ro
   // result time M, the word of the window's last adc word
   assign notice_end = frame_ro_window.start_word +
       (TIME_W'(frame_ro_window.length - ACQ_LEN_W'(1)) << WORD_SHIFT);
-  assign cmd_end = frame_ro_window.valid ? notice_end : window_end_q;
+
+  // a notice is its window's last word only when the length is one, so the sum is only needed
+  // from the next cycle on
+  assign cmd_end = frame_ro_window.valid ? frame_ro_window.start_word : window_end_q;
 
   assign window_cut = frame_word[0].cut;
 
