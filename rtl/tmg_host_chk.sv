@@ -20,8 +20,9 @@ module tmg_host_chk
   a_tb_loaded :
   assert property (host_tb_load_o |=> host_timebase_o == $past(host_tb_value_o));
   a_tb_steps :
-  assert property (rst_n && !host_tb_load_o |=>
-      host_timebase_o == $past(host_timebase_o) + TIME_W'(DAC_SAMPLES));
+  assert property (rst_n && !host_tb_load_o |=> host_timebase_o == $past(
+      host_timebase_o
+  ) + TIME_W'(DAC_SAMPLES));
   a_tb_word :
   assert property (host_tb_value_o[WORD_SHIFT-1:0] == '0 && host_timebase_o[WORD_SHIFT-1:0] == '0);
 

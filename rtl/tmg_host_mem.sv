@@ -1,50 +1,50 @@
 module tmg_host_mem
   import tmg_pkg::*;
 #(
-  parameter int unsigned N_OUT      = 8,
-  parameter int unsigned N_RO       = 2,
-  parameter int unsigned IMEM_DEPTH = 4096
+    parameter int unsigned N_OUT      = 8,
+    parameter int unsigned N_RO       = 2,
+    parameter int unsigned IMEM_DEPTH = 4096
 ) (
-  input  logic                      clk,
-  input  logic                      rst_n,
-  input  logic                      host_mem_alive_i,
+    input logic clk,
+    input logic rst_n,
+    input logic host_mem_alive_i,
 
-  input  logic [AXI_ID_W-1:0]       s_axi_awid,
-  input  logic [AXI_ADDR_W-1:0]     s_axi_awaddr,
-  input  logic [7:0]                s_axi_awlen,
-  input  logic [2:0]                s_axi_awsize,
-  input  logic [1:0]                s_axi_awburst,
-  input  logic                      s_axi_awvalid,
-  output logic                      s_axi_awready,
-  input  logic [AXI_DATA_W-1:0]     s_axi_wdata,
-  input  logic [AXI_DATA_W/8-1:0]   s_axi_wstrb,
-  input  logic                      s_axi_wlast,
-  input  logic                      s_axi_wvalid,
-  output logic                      s_axi_wready,
-  output logic [AXI_ID_W-1:0]       s_axi_bid,
-  output logic [1:0]                s_axi_bresp,
-  output logic                      s_axi_bvalid,
-  input  logic                      s_axi_bready,
-  input  logic [AXI_ID_W-1:0]       s_axi_arid,
-  input  logic [AXI_ADDR_W-1:0]     s_axi_araddr,
-  input  logic [7:0]                s_axi_arlen,
-  input  logic [2:0]                s_axi_arsize,
-  input  logic [1:0]                s_axi_arburst,
-  input  logic                      s_axi_arvalid,
-  output logic                      s_axi_arready,
-  output logic [AXI_ID_W-1:0]       s_axi_rid,
-  output logic [AXI_DATA_W-1:0]     s_axi_rdata,
-  output logic [1:0]                s_axi_rresp,
-  output logic                      s_axi_rlast,
-  output logic                      s_axi_rvalid,
-  input  logic                      s_axi_rready,
+    input  logic [    AXI_ID_W-1:0] s_axi_awid,
+    input  logic [  AXI_ADDR_W-1:0] s_axi_awaddr,
+    input  logic [             7:0] s_axi_awlen,
+    input  logic [             2:0] s_axi_awsize,
+    input  logic [             1:0] s_axi_awburst,
+    input  logic                    s_axi_awvalid,
+    output logic                    s_axi_awready,
+    input  logic [  AXI_DATA_W-1:0] s_axi_wdata,
+    input  logic [AXI_DATA_W/8-1:0] s_axi_wstrb,
+    input  logic                    s_axi_wlast,
+    input  logic                    s_axi_wvalid,
+    output logic                    s_axi_wready,
+    output logic [    AXI_ID_W-1:0] s_axi_bid,
+    output logic [             1:0] s_axi_bresp,
+    output logic                    s_axi_bvalid,
+    input  logic                    s_axi_bready,
+    input  logic [    AXI_ID_W-1:0] s_axi_arid,
+    input  logic [  AXI_ADDR_W-1:0] s_axi_araddr,
+    input  logic [             7:0] s_axi_arlen,
+    input  logic [             2:0] s_axi_arsize,
+    input  logic [             1:0] s_axi_arburst,
+    input  logic                    s_axi_arvalid,
+    output logic                    s_axi_arready,
+    output logic [    AXI_ID_W-1:0] s_axi_rid,
+    output logic [  AXI_DATA_W-1:0] s_axi_rdata,
+    output logic [             1:0] s_axi_rresp,
+    output logic                    s_axi_rlast,
+    output logic                    s_axi_rvalid,
+    input  logic                    s_axi_rready,
 
-  output mem_req_t                  host_fetch_mem_o,
-  input  mem_rsp_t                  fetch_host_mem_i,
-  output mem_req_t [N_OUT-1:0]      host_lane_mem_o,
-  input  mem_rsp_t [N_OUT-1:0]      lane_host_mem_i,
-  output mem_req_t [N_RO-1:0]       host_ro_mem_o,
-  input  mem_rsp_t [N_RO-1:0]       ro_host_mem_i
+    output mem_req_t             host_fetch_mem_o,
+    input  mem_rsp_t             fetch_host_mem_i,
+    output mem_req_t [N_OUT-1:0] host_lane_mem_o,
+    input  mem_rsp_t [N_OUT-1:0] lane_host_mem_i,
+    output mem_req_t [ N_RO-1:0] host_ro_mem_o,
+    input  mem_rsp_t [ N_RO-1:0] ro_host_mem_i
 );
 
   localparam logic [AXI_ADDR_W-1:0] WAVE_BASE = 32'h0010_0000;
@@ -68,11 +68,11 @@ module tmg_host_mem
 
   // a beat on its way through the request and answer stages
   typedef struct packed {
-    logic                  valid;
-    logic                  write;
-    logic                  last;
-    logic [1:0]            resp;
-    logic [TARGETS-1:0]    hit;
+    logic               valid;
+    logic               write;
+    logic               last;
+    logic [1:0]         resp;
+    logic [TARGETS-1:0] hit;
   } beat_t;
 
   typedef struct packed {
@@ -84,15 +84,15 @@ module tmg_host_mem
   function automatic decode_t decode(input logic [AXI_ADDR_W-1:0] addr);
     decode_t result;
     result.target = TARGET_NONE;
-    result.beat = MEM_ADDR_W'(addr[AXI_ADDR_W-1:BEAT_SHIFT]);
+    result.beat   = MEM_ADDR_W'(addr[AXI_ADDR_W-1:BEAT_SHIFT]);
     if (addr < AXI_ADDR_W'(IMEM_DEPTH * 16)) begin
       result.target = '0;
     end else if (addr >= WAVE_BASE && addr < WAVE_BASE + AXI_ADDR_W'(N_OUT << REGION_SHIFT)) begin
       result.target = TARGET_W'(1 + ((addr - WAVE_BASE) >> REGION_SHIFT));
-      result.beat = MEM_ADDR_W'(addr[REGION_SHIFT-1:BEAT_SHIFT]);
+      result.beat   = MEM_ADDR_W'(addr[REGION_SHIFT-1:BEAT_SHIFT]);
     end else if (addr >= WEIGHT_BASE && addr < WEIGHT_BASE + AXI_ADDR_W'(N_RO << REGION_SHIFT)) begin
       result.target = TARGET_W'(1 + N_OUT + ((addr - WEIGHT_BASE) >> REGION_SHIFT));
-      result.beat = MEM_ADDR_W'(addr[REGION_SHIFT-1:BEAT_SHIFT]);
+      result.beat   = MEM_ADDR_W'(addr[REGION_SHIFT-1:BEAT_SHIFT]);
     end
     return result;
   endfunction
@@ -109,7 +109,7 @@ module tmg_host_mem
       beat.resp = AXI_RESP_DECERR;
     end else begin
       beat.resp = AXI_RESP_OKAY;
-      beat.hit = TARGETS'(1) << target;
+      beat.hit  = TARGETS'(1) << target;
     end
     return beat;
   endfunction
@@ -138,40 +138,40 @@ module tmg_host_mem
     RD_DRAIN = 2'd2
   } rd_state_e;
 
-  wr_state_e             wr_state_q;
-  logic [AXI_ID_W-1:0]   wr_id_q;
-  logic [AXI_ADDR_W-1:0] wr_addr_q;
-  logic                  wr_bad_burst_q;
-  logic [1:0]            wr_resp_q;
-  logic                  wr_take;
+  wr_state_e                                    wr_state_q;
+  logic      [    AXI_ID_W-1:0]                 wr_id_q;
+  logic      [  AXI_ADDR_W-1:0]                 wr_addr_q;
+  logic                                         wr_bad_burst_q;
+  logic      [             1:0]                 wr_resp_q;
+  logic                                         wr_take;
 
-  rd_state_e             rd_state_q;
-  logic [AXI_ID_W-1:0]   rd_id_q;
-  logic [AXI_ADDR_W-1:0] rd_addr_q;
-  logic [7:0]            rd_count_q;
-  logic                  rd_bad_burst_q;
-  logic                  rd_issue;
-  logic                  rd_pop;
+  rd_state_e                                    rd_state_q;
+  logic      [    AXI_ID_W-1:0]                 rd_id_q;
+  logic      [  AXI_ADDR_W-1:0]                 rd_addr_q;
+  logic      [             7:0]                 rd_count_q;
+  logic                                         rd_bad_burst_q;
+  logic                                         rd_issue;
+  logic                                         rd_pop;
 
-  decode_t               wr_decode;
-  decode_t               rd_decode;
-  beat_t                 req_next;
-  beat_t                 req_q;
-  logic [MEM_ADDR_W-1:0] req_addr_q;
-  logic [AXI_DATA_W-1:0] req_wdata_q;
-  beat_t                 answer_q;
-  logic                  answer_ready;
-  logic                  answer_error;
-  logic [AXI_DATA_W-1:0] answer_rdata;
-  logic [1:0]            answer_resp;
+  decode_t                                      wr_decode;
+  decode_t                                      rd_decode;
+  beat_t                                        req_next;
+  beat_t                                        req_q;
+  logic      [  MEM_ADDR_W-1:0]                 req_addr_q;
+  logic      [  AXI_DATA_W-1:0]                 req_wdata_q;
+  beat_t                                        answer_q;
+  logic                                         answer_ready;
+  logic                                         answer_error;
+  logic      [  AXI_DATA_W-1:0]                 answer_rdata;
+  logic      [             1:0]                 answer_resp;
 
-  logic [READ_SLOTS-1:0][AXI_DATA_W-1:0] slot_data_q;
-  slot_tag_t [READ_SLOTS-1:0]            slot_tag_q;
-  logic [SLOT_W-1:0]           slot_head_q;
-  logic [SLOT_W-1:0]           slot_tail_q;
-  logic [SLOT_COUNT_W-1:0]     slot_used_q;
-  logic [SLOT_COUNT_W-1:0]     slot_claimed_q;
-  logic                        slot_push;
+  logic      [  READ_SLOTS-1:0][AXI_DATA_W-1:0] slot_data_q;
+  slot_tag_t [  READ_SLOTS-1:0]                 slot_tag_q;
+  logic      [      SLOT_W-1:0]                 slot_head_q;
+  logic      [      SLOT_W-1:0]                 slot_tail_q;
+  logic      [SLOT_COUNT_W-1:0]                 slot_used_q;
+  logic      [SLOT_COUNT_W-1:0]                 slot_claimed_q;
+  logic                                         slot_push;
 
   // writes go first, reads take the cycles between write beats
   assign wr_take = s_axi_wvalid && s_axi_wready;
@@ -224,13 +224,13 @@ module tmg_host_mem
     for (int lane = 0; lane < N_OUT; lane++) begin
       host_lane_mem_o[lane].valid = req_q.hit[1+lane];
       host_lane_mem_o[lane].write = req_q.write;
-      host_lane_mem_o[lane].addr = req_addr_q;
+      host_lane_mem_o[lane].addr  = req_addr_q;
       host_lane_mem_o[lane].wdata = req_wdata_q;
     end
     for (int ro = 0; ro < N_RO; ro++) begin
       host_ro_mem_o[ro].valid = req_q.hit[1+N_OUT+ro];
       host_ro_mem_o[ro].write = req_q.write;
-      host_ro_mem_o[ro].addr = req_addr_q;
+      host_ro_mem_o[ro].addr  = req_addr_q;
       host_ro_mem_o[ro].wdata = req_wdata_q;
     end
   end
@@ -339,7 +339,7 @@ module tmg_host_mem
         end
         RD_ISSUE: begin
           if (rd_issue) begin
-            rd_addr_q <= rd_addr_q + BEAT_BYTES;
+            rd_addr_q  <= rd_addr_q + BEAT_BYTES;
             rd_count_q <= rd_count_q - 8'd1;
             if (rd_count_q == '0) begin
               rd_state_q <= RD_DRAIN;

@@ -16,15 +16,15 @@ module tmg_sched_credit
   localparam int unsigned COUNT_W = $clog2(TQ_DEPTH + 1);
   localparam int unsigned SHARED = TQ_DEPTH - TQ_RESERVED * N_THR;
 
-  logic [N_THR-1:0][COUNT_W-1:0] used_q;
-  logic [N_THR-1:0][COUNT_W-1:0] used_base;
-  logic [N_THR-1:0][COUNT_W-1:0] used_next;
-  logic [N_THR-1:0][COUNT_W-1:0] over_base;
-  logic [N_THR-1:0]              take_shared;
-  logic [N_THR-1:0]              take_hit;
-  logic [COUNT_W-1:0] shared_q;
-  logic [COUNT_W-1:0] shared_base;
-  logic [COUNT_W-1:0] shared_next;
+  logic [  N_THR-1:0][COUNT_W-1:0] used_q;
+  logic [  N_THR-1:0][COUNT_W-1:0] used_base;
+  logic [  N_THR-1:0][COUNT_W-1:0] used_next;
+  logic [  N_THR-1:0][COUNT_W-1:0] over_base;
+  logic [  N_THR-1:0]              take_shared;
+  logic [  N_THR-1:0]              take_hit;
+  logic [COUNT_W-1:0]              shared_q;
+  logic [COUNT_W-1:0]              shared_base;
+  logic [COUNT_W-1:0]              shared_next;
 
   // per-thread entries, in flight included
   always_comb begin
@@ -41,7 +41,7 @@ module tmg_sched_credit
       if (sched_credit_undo_d2_i.valid && sched_credit_undo_d2_i.thread == THREAD_W'(t)) begin
         used_base[t] = used_base[t] - COUNT_W'(1);
       end
-      take_hit[t] = sched_credit_take_i.valid && sched_credit_take_i.thread == THREAD_W'(t);
+      take_hit[t]  = sched_credit_take_i.valid && sched_credit_take_i.thread == THREAD_W'(t);
       used_next[t] = used_base[t] + COUNT_W'(take_hit[t]);
     end
   end
