@@ -46,7 +46,9 @@ module tmg_ro
   localparam int unsigned CTRL_STAGES = CMD_LEAD + RESULT_CYCLE;
   localparam int unsigned NCO_DELAY = CMD_LEAD - NCO_LAT + MIX_CYCLE;
   localparam int unsigned NCO_OUT_STAGE = NCO_LAT;
-  localparam logic [TIME_W-1:0] RESULT_AGE = TIME_W'((RESULT_CYCLE) << WORD_SHIFT);
+  localparam int unsigned WORD_FIRST = NCO_OUT_STAGE;
+  localparam int unsigned WORD_LAST = CMD_LEAD + ACC_CYCLE;
+  localparam int unsigned RESULT_FIRST = CMD_LEAD + SHIFT_CYCLE;
   localparam int unsigned ACCEPT_WAIT_CYCLES = LOOKAHEAD_CYCLES - LANE_CMD_LEAD;
   localparam int unsigned ACCEPT_WAIT_W = $clog2(ACCEPT_WAIT_CYCLES + 1);
   localparam int unsigned WEIGHT_SLICE_W = AXI_DATA_W;
@@ -66,11 +68,11 @@ module tmg_ro
   // queue and tone frames
   tq_release_t [TQ_RELEASE-1:0] tq_frame_release;
   slot_word_t [TONES-1:0] frame_word;
-  // envelope prefetch is zero in readout mode, and the result time is taken from the timebase
+  // envelope prefetch is zero in readout mode
   /* verilator lint_off UNUSEDSIGNAL */
   env_prefetch_t [SLOTS-1:0] frame_env_prefetch;
-  acq_window_t frame_ro_window;
   /* verilator lint_on UNUSEDSIGNAL */
+  acq_window_t frame_ro_window;
   ro_drop_t frame_ro_drop;
   logic frame_late;
   logic frame_collision;
@@ -119,7 +121,15 @@ module tmg_ro
   logic [TONES-1:0] window_tones_q;
   logic [THREAD_W-1:0] window_thread_q;
   logic window_no_wake_q;
+  logic [TIME_W-1:0] window_end_q;
+  logic [TIME_W-1:0] notice_end;
+  logic [TIME_W-1:0] cmd_end;
   word_ctrl_t cmd_ctrl;
+
+  // result time M, the word of the window's last adc word
+  assign notice_end = frame_ro_window.start_word +
+      (TIME_W'(frame_ro_window.length - ACQ_LEN_W'(1)) << WORD_SHIFT);
+  assign cmd_end = frame_ro_window.valid ? notice_end : window_end_q;
 
   always_comb begin
     cmd_ctrl = '0;
@@ -163,6 +173,7 @@ module tmg_ro
       window_tones_q   <= frame_ro_window.tones;
       window_thread_q  <= frame_ro_window.thread;
       window_no_wake_q <= frame_ro_window.no_wake;
+      window_end_q     <= notice_end;
     end else if (window_active_q) begin
       window_row_q <= window_row_q + WEIGHT_ROW_W'(1);
     end
@@ -192,6 +203,46 @@ module tmg_ro
 
   for (genvar n = 0; n <= CTRL_STAGES; n++) begin : g_ctrl_valid
     assign ctrl_valid[n] = ctrl[n].valid;
+  end
+
+  // The result time travels with the last word of each window, so that a timebase load while
+  // the result is in the pipeline does not move it. Stages from the second on sit behind a gate.
+  logic [CTRL_STAGES:0] last_valid;
+  logic [CTRL_STAGES:1][TIME_W-1:0] end_time_q;
+  logic end_gate_q;
+  logic end_clk;
+
+  for (genvar n = 0; n <= CTRL_STAGES; n++) begin : g_last_valid
+    assign last_valid[n] = ctrl[n].valid && ctrl[n].last;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_gate_q <= 1'b0;
+    end else begin
+      end_gate_q <= |last_valid[CTRL_STAGES-1:0];
+    end
+  end
+
+  tmg_clk_gate u_gate_end (
+      .clk    (clk),
+      .en     (end_gate_q),
+      .test_en(1'b0),
+      .gclk   (end_clk)
+  );
+
+  always_ff @(posedge clk) begin
+    if (last_valid[0]) begin
+      end_time_q[1] <= cmd_end;
+    end
+  end
+
+  for (genvar n = 2; n <= CTRL_STAGES; n++) begin : g_end_time
+    always_ff @(posedge end_clk) begin
+      if (last_valid[n-1]) begin
+        end_time_q[n] <= end_time_q[n-1];
+      end
+    end
   end
 
   // tone enables per stage
@@ -234,6 +285,36 @@ module tmg_ro
   assign ro_busy = acquire_released || (accept_wait_q != '0) || frame_ro_window.valid ||
       window_active_q || (|ctrl_valid);
 
+  // clock gate enables, one cycle ahead of the stages they cover
+  logic [TONES-1:0] word_gate_d;
+  logic [TONES-1:0] result_gate_d;
+  logic [TONES-1:0] word_gate_q;
+  logic [TONES-1:0] result_gate_q;
+  logic adc_gate_q;
+
+  always_comb begin
+    word_gate_d   = '0;
+    result_gate_d = '0;
+    for (int n = WORD_FIRST - 1; n < WORD_LAST; n++) begin
+      word_gate_d = word_gate_d | word_tones[n];
+    end
+    for (int n = RESULT_FIRST - 1; n < CTRL_STAGES; n++) begin
+      result_gate_d = result_gate_d | last_tones[n];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_gate_q   <= '0;
+      result_gate_q <= '0;
+      adc_gate_q    <= 1'b0;
+    end else begin
+      word_gate_q   <= word_gate_d;
+      result_gate_q <= result_gate_d;
+      adc_gate_q    <= ctrl[CMD_LEAD-1].valid;
+    end
+  end
+
   // weight memory, host beats are half rows
   logic host_start;
   logic host_access;
@@ -248,7 +329,7 @@ module tmg_ro
   logic [WEIGHT_ROW_BITS-1:0] weight_rdata;
   logic [WEIGHT_ROW_BITS-1:0] weight_wdata;
 
-  assign host_start = host_ro_mem_i.valid && !host_ready_q;
+  assign host_start = host_ro_mem_i.valid;
   assign host_refuse = host_start && ro_busy;
   assign host_access = host_start && !ro_busy;
 
@@ -296,9 +377,17 @@ module tmg_ro
   assign ro_host_mem_o.rdata = host_read_q ? weight_rdata[host_half_q*WEIGHT_SLICE_W+:WEIGHT_SLICE_W] : '0;
 
   // adc capture
+  logic adc_clk;
   logic [ADC_SAMPLES-1:0][ADC_W-1:0] adc_q1;
 
-  always_ff @(posedge clk) begin
+  tmg_clk_gate u_gate_adc (
+      .clk    (clk),
+      .en     (adc_gate_q),
+      .test_en(1'b0),
+      .gclk   (adc_clk)
+  );
+
+  always_ff @(posedge adc_clk) begin
     if (ctrl[CMD_LEAD].valid) begin
       adc_q1 <= adc_ro_data_i;
     end
@@ -308,12 +397,28 @@ module tmg_ro
   logic [TONES-1:0] result_state;
   logic [TONES-1:0][RESULT_IQ_W-1:0] result_i;
   logic [TONES-1:0][RESULT_IQ_W-1:0] result_q;
+  logic [TONES-1:0] result_clk;
 
   for (genvar k = 0; k < TONES; k++) begin : g_tone
+    logic word_clk;
     logic [NCO_PHASES-1:0][NCO_W-1:0] nco_cos;
     logic [NCO_PHASES-1:0][NCO_W-1:0] nco_sin;
     logic [NCO_DELAY:0][NCO_PHASES-1:0][NCO_W-1:0] nco_cos_delay;
     logic [NCO_DELAY:0][NCO_PHASES-1:0][NCO_W-1:0] nco_sin_delay;
+
+    tmg_clk_gate u_gate_word (
+        .clk    (clk),
+        .en     (word_gate_q[k]),
+        .test_en(1'b0),
+        .gclk   (word_clk)
+    );
+
+    tmg_clk_gate u_gate_result (
+        .clk    (clk),
+        .en     (result_gate_q[k]),
+        .test_en(1'b0),
+        .gclk   (result_clk[k])
+    );
 
     tmg_nco #(
         .PHASES(NCO_PHASES),
@@ -327,12 +432,12 @@ module tmg_ro
         .nco_sin_o       (nco_sin)
     );
 
-    // the nco leads the adc word by four cycles
+    // nco output delayed to the adc word
     assign nco_cos_delay[0] = nco_cos;
     assign nco_sin_delay[0] = nco_sin;
 
     for (genvar d = 1; d <= NCO_DELAY; d++) begin : g_delay
-      always_ff @(posedge clk) begin
+      always_ff @(posedge word_clk) begin
         if (word_tones[NCO_OUT_STAGE+d-1][k]) begin
           nco_cos_delay[d] <= nco_cos_delay[d-1];
           nco_sin_delay[d] <= nco_sin_delay[d-1];
@@ -359,7 +464,8 @@ module tmg_ro
     end
 
     tmg_ro_tone u_tone (
-        .clk                  (clk),
+        .word_clk             (word_clk),
+        .result_clk           (result_clk[k]),
         .ro_tone_adc_i        (adc_q1),
         .ro_tone_cos_i        (nco_cos_delay[NCO_DELAY]),
         .ro_tone_sin_i        (nco_sin_delay[NCO_DELAY]),
@@ -391,14 +497,19 @@ module tmg_ro
   logic [TONES-1:0] result_state_q;
   logic [TONES-1:0] result_no_wake_q;
   logic [TONES-1:0][THREAD_W-1:0] result_thread_q;
-  logic [TONES-1:0][TIME_W-1:0] result_time_q;
+  logic [TIME_W-1:0] result_time_q;
   logic [TONES-1:0][RESULT_IQ_W-1:0] result_i_q;
   logic [TONES-1:0][RESULT_IQ_W-1:0] result_q_q;
   logic [TONES-1:0] result_load;
-  logic [TIME_W-1:0] result_time;
 
   assign result_load = last_tones[CMD_LEAD+RESULT_CYCLE];
-  assign result_time = host_timebase_i - RESULT_AGE;
+
+  // all tones of a window share one time, and a tone's time is read only while it is valid
+  always_ff @(posedge end_clk) begin
+    if (last_valid[CTRL_STAGES]) begin
+      result_time_q <= end_time_q[CTRL_STAGES];
+    end
+  end
 
   for (genvar k = 0; k < TONES; k++) begin : g_result
     always_ff @(posedge clk or negedge rst_n) begin
@@ -409,12 +520,11 @@ module tmg_ro
       end
     end
 
-    always_ff @(posedge clk) begin
+    always_ff @(posedge result_clk[k]) begin
       if (result_load[k]) begin
         result_state_q[k]   <= result_state[k];
         result_no_wake_q[k] <= ctrl[CMD_LEAD+RESULT_CYCLE].no_wake;
         result_thread_q[k]  <= ctrl[CMD_LEAD+RESULT_CYCLE].thread;
-        result_time_q[k]    <= result_time;
         result_i_q[k]       <= result_i[k];
         result_q_q[k]       <= result_q[k];
       end
@@ -424,7 +534,7 @@ module tmg_ro
     assign ro_fb_result_o[k].state      = result_state_q[k];
     assign ro_fb_result_o[k].no_wake    = result_no_wake_q[k];
     assign ro_fb_result_o[k].thread     = result_thread_q[k];
-    assign ro_fb_result_o[k].time_stamp = result_time_q[k];
+    assign ro_fb_result_o[k].time_stamp = result_time_q;
     assign ro_fb_result_o[k].i_value    = result_i_q[k];
     assign ro_fb_result_o[k].q_value    = result_q_q[k];
   end
