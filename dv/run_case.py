@@ -313,7 +313,7 @@ def run_case(args):
           f"{len(want)} records expected, {len(got)} seen")
     for line in branch_lines:
         print("branch " + line)
-    report("DAC words (lane, timebase, expected, seen)", dac)
+    report("DAC words (lane, cycle, timebase, expected, seen)", dac)
     report("result records", records)
     report("branch outcomes", branches)
     report("fault registers", faults)
