@@ -48,7 +48,9 @@ What it decides only approximately:
     cycle in which the wait is reached (M is the latest time recorded by
     then);
   * trigger events, taken as seen 2 cycles after the edge;
-  * the timer, armed two cycles after dispatch.
+  * the timer, armed two cycles after dispatch;
+  * readout queues, whose entries are taken at their own release cycles
+    without the limit of two a cycle.
 
 What it does not model: the AXI ports and their responses, the result FIFO
 level and overflow (the stream is assumed always ready), abort, and share
