@@ -32,6 +32,8 @@ PURITY_BINS = (1031, 2560, 9001, 12800, 17011, 20480, 25013, 29009)
 PURITY_START = 200
 SHARE_CONFIGS = ("A", "B", "C", "D", "E")
 SHARE_CYCLES = 100_000
+# simulations at once, to stay within a make -j3 share of the machine
+SHARE_JOBS = 3
 
 
 class Unmeasured(Exception):
@@ -409,6 +411,8 @@ def share_check(config, path, figures):
         for event, items in sorted(latencies.items()):
             for rank, (latency, thread) in enumerate(sorted(items), 1):
                 wakes += 1
+                key = (len(items), rank)
+                figures["ranks"][key] = max(figures["ranks"].get(key, 0), latency)
                 group = "first" if rank <= 4 else "later"
                 limit = WAKE_FIGURE if group == "first" else WAKE_LIMIT
                 if latency > worst.get(group, (-1,))[0]:
@@ -433,16 +437,24 @@ def share_check(config, path, figures):
 
 def share(out):
     os.makedirs(out, exist_ok=True)
-    with ThreadPoolExecutor(len(SHARE_CONFIGS)) as pool:
+    with ThreadPoolExecutor(SHARE_JOBS) as pool:
         paths = list(pool.map(lambda c: share_run(c, out), SHARE_CONFIGS))
     ok = True
-    figures = {"windows": 0, "short": 0}
+    figures = {"windows": 0, "short": 0, "ranks": {}}
     for config, path in zip(SHARE_CONFIGS, paths):
         ok &= share_check(config, path, figures)
     print(f"share: {verdict(ok)}")
+    ranks = figures["ranks"]
+    sizes = sorted({size for size, _ in ranks})
+    if not sizes or min(sizes) > 4:
+        raise Unmeasured("no wake with four or fewer at once")
+    few = max(v for (size, _), v in ranks.items() if size <= 4)
+    many = ", ".join(f"{ranks[(size, rank)]}" for size in sizes if size > 4
+                     for rank in range(1, size + 1))
     print(f"figure: {figures['short']} of {figures['windows']} thread windows below share; "
-          f"wake to first issue {figures.get('first')} cycles (target {WAKE_FIGURE}), fifth to "
-          f"eighth of eight wakes {figures.get('later')} cycles (known limit {WAKE_LIMIT})")
+          f"event to first issue at most {few} cycles with up to {max(s for s in sizes if s <= 4)} wakes at "
+          f"once (target {WAKE_FIGURE}); eight at once: {many} cycles for the first to eighth "
+          f"(target {WAKE_FIGURE}, known limit {WAKE_LIMIT} for the fifth to eighth)")
     return ok
 
 
