@@ -3,9 +3,11 @@ module tmg_env_slot
 #(
     localparam int unsigned PAIR_W = 2 * ENV_ROW_BITS
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic host_seq_abort_i,
+    input  logic clk,
+    input  logic data_clk,
+    input  logic rst_n,
+    input  logic host_seq_abort_i,
+    output logic slot_env_data_clk_en_o,
 
     // activity, phase and frequency are used elsewhere
     /* verilator lint_off UNUSEDSIGNAL */
@@ -44,6 +46,7 @@ module tmg_env_slot
   localparam int unsigned RING_COUNT_W = 2;
   localparam int unsigned FETCH_N_W = PULSE_LEN_W + 2;
   localparam int unsigned ROWS_PER_READ = 2;
+  localparam int unsigned DATA_TRAIL = 4;
   localparam logic [RING_IDX_W-1:0] RING_LAST = RING_IDX_W'(RING_ENTRIES - 1);
   localparam logic [RING_COUNT_W-1:0] RING_FULL = RING_COUNT_W'(RING_ENTRIES);
   localparam logic [PAIR_OFFSET_W-1:0] PAIR_POINTS_OFFSET = PAIR_OFFSET_W'(PAIR_POINTS);
@@ -108,6 +111,13 @@ module tmg_env_slot
   end
 
   assign start_first_samples = WORD_SAMPLES - PULSE_LEN_W'(start_change.offset);
+
+  // a cut drops the running pulse and the announced start before the word is used
+  logic cut;
+  logic running;
+
+  assign cut = env_slot_word_i.cut;
+  assign running = busy_q && !cut;
 
   tmg_env_recip u_recip (
       .interp_m1_i(start_change.interp_m1),
@@ -188,7 +198,7 @@ module tmg_env_slot
         if (is_new) begin
           sample_valid[j] = PULSE_LEN_W'(j - int'(start_change.offset)) < start_change.length;
         end else begin
-          sample_valid[j] = busy_q && (PULSE_LEN_W'(j) < remain_q);
+          sample_valid[j] = running && (PULSE_LEN_W'(j) < remain_q);
         end
       end else begin
         end_point   = point;
@@ -242,7 +252,7 @@ module tmg_env_slot
   assign start_more = start_change.length >= PULSE_LEN_W'(SECOND_PAIR_SLOPE * start_change.interp_m1)
       + PULSE_LEN_W'(SECOND_PAIR_SLOPE + 2);
   assign stream_more = start ? start_more : (fetch_need_q <= fetch_limit_q);
-  assign stream_ok = (start || busy_q) && stream_more && (stream_count != RING_FULL);
+  assign stream_ok = (start || running) && stream_more && (stream_count != RING_FULL);
   assign stream_urgent = stream_ok && (stream_count < RING_COUNT_W'(2));
   always_comb begin
     unique case (stream_count)
@@ -261,7 +271,7 @@ module tmg_env_slot
         read_stream = 1'b1;
       end else if (env_slot_prefetch_i.valid) begin
         read_next_in = 1'b1;
-      end else if (next_state_q == NEXT_WAIT) begin
+      end else if (next_state_q == NEXT_WAIT && !cut) begin
         read_next_wait = 1'b1;
       end else if (stream_ok) begin
         read_stream = 1'b1;
@@ -278,8 +288,8 @@ module tmg_env_slot
   logic ring_pop;
   logic pulse_ends;
 
-  assign pulse_ends = busy_q && !(remain_q > WORD_SAMPLES);
-  assign ring_pop   = !start && busy_q && !pulse_ends && (end_point >= PAIR_POINTS_OFFSET);
+  assign pulse_ends = running && !(remain_q > WORD_SAMPLES);
+  assign ring_pop   = !start && running && !pulse_ends && (end_point >= PAIR_POINTS_OFFSET);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -296,6 +306,10 @@ module tmg_env_slot
       point_q <= end_point;
       residue_q <= end_residue;
       gen_q <= !gen_q;
+    end else if (cut) begin
+      // reads still in flight for the dropped pulse return to an old generation
+      busy_q <= 1'b0;
+      gen_q  <= !gen_q;
     end else if (busy_q) begin
       if (pulse_ends) begin
         busy_q <= 1'b0;
@@ -319,7 +333,7 @@ module tmg_env_slot
       ring_count_q <= '0;
     end else begin
       ring_head_q <= ring_pop ? ring_inc(stream_head) : stream_head;
-      if (pulse_ends && !start) begin
+      if ((pulse_ends || cut) && !start) begin
         ring_count_q <= '0;
       end else begin
         ring_count_q <= stream_count + RING_COUNT_W'(read_stream) - RING_COUNT_W'(ring_pop);
@@ -331,7 +345,7 @@ module tmg_env_slot
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge data_clk) begin
     if (start) begin
       recip_q <= start_recip;
       amp_q <= start_change.amp;
@@ -359,6 +373,8 @@ module tmg_env_slot
       if (env_slot_prefetch_i.valid) begin
         next_row_q   <= env_slot_prefetch_i.env_row;
         next_state_q <= read_next_in ? NEXT_FLIGHT : NEXT_WAIT;
+      end else if (cut) begin
+        next_state_q <= NEXT_EMPTY;
       end else if (read_next_wait) begin
         next_state_q <= NEXT_FLIGHT;
       end else if (start) begin
@@ -368,6 +384,24 @@ module tmg_env_slot
       end
     end
   end
+
+  // data registers take the clock while the slot plays, for the four cycles after, and when a
+  // read returns. Every data register loads only under one of these, because a sample is valid
+  // only in a word that is active or continues a pulse.
+  logic                  data_run;
+  logic [DATA_TRAIL-1:0] data_run_q;
+
+  assign data_run = env_slot_word_i.active || busy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_run_q <= '0;
+    end else begin
+      data_run_q <= {data_run_q[DATA_TRAIL-2:0], data_run};
+    end
+  end
+
+  assign slot_env_data_clk_en_o = data_run || (data_run_q != '0) || env_slot_return_i;
 
   // stage 2 controls
   logic [    DAC_SAMPLES-1:0]                    s2_valid_q;
@@ -399,7 +433,7 @@ module tmg_env_slot
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge data_clk) begin
     if (s2_enable) begin
       s2_new_q <= sample_new;
       s2_point_q <= sample_point;
@@ -419,7 +453,7 @@ module tmg_env_slot
   assign stream_return = env_slot_return_i && !flight_next_q && (flight_gen_q == gen_q);
 
   for (genvar entry = 0; entry < RING_ENTRIES; entry++) begin : g_ring
-    always_ff @(posedge clk) begin
+    always_ff @(posedge data_clk) begin
       if (s2_start_q && (entry == 0)) begin
         ring_q[entry] <= next_pair_q;
       end else if (stream_return && (flight_entry_q == RING_IDX_W'(entry))) begin
@@ -428,7 +462,7 @@ module tmg_env_slot
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge data_clk) begin
     if (env_slot_return_i && flight_next_q) begin
       next_pair_q <= env_slot_pair_i;
     end
@@ -502,7 +536,7 @@ module tmg_env_slot
     assign b_i = point_b[j][SAMPLE_W-1:0];
     assign b_q = point_b[j][POINT_W-1:SAMPLE_W];
 
-    always_ff @(posedge clk) begin
+    always_ff @(posedge data_clk) begin
       if (s2_valid_q[j]) begin
         slot_interp_new_o[j] <= s2_new_q[j];
         slot_interp_base_i_o[j] <= a_i;
@@ -514,7 +548,7 @@ module tmg_env_slot
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge data_clk) begin
     if (|s2_valid_q) begin
       slot_interp_amp_old_o <= s2_amp_old_q;
       slot_interp_amp_new_o <= s2_amp_new_q;

@@ -316,7 +316,7 @@ package tmg_pkg;
     logic [TIME_W-1:0]      time_stamp;
   } result_record_t;
 
-  // host memory port, request held until ready
+  // host memory port, a request in any cycle, answered with ready in the next
   typedef struct packed {
     logic                  valid;
     logic                  write;
@@ -378,8 +378,11 @@ package tmg_pkg;
     logic [PULSE_LEN_W-1:0] length;
   } slot_change_t;
 
-  // per slot per word, two changes at most, change 0 first
+  // per slot per word, two changes at most, change 0 first. cut comes with the first word
+  // computed after a timebase load: the channel drops its running pulse and any prefetched
+  // start before it uses the word.
   typedef struct packed {
+    logic               cut;
     logic               active;
     slot_change_t [1:0] change;
   } slot_word_t;
@@ -406,7 +409,7 @@ package tmg_pkg;
   localparam int unsigned LANE_CMD_LEAD = 8;
   localparam int unsigned ENV_PREFETCH_LEAD = 10;
   localparam int unsigned INSERT_DELAY = 2;
-  localparam int unsigned NCO_LAT = 4;
+  localparam int unsigned NCO_LAT = 5;
   localparam int unsigned ENV_LAT = 5;
   localparam int unsigned MIX_LAT = 2;
 
