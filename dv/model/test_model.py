@@ -401,6 +401,12 @@ def test_time_order_modular():
     assert timeline.before(1 << 47, 0)
 
 
+def test_latest_event_time_across_wrap():
+    top = 1 << 48
+    assert tmg_model.latest_time([top - 8, 16, top - 400]) == 16
+    assert tmg_model.latest_time([40, 8]) == 40
+
+
 def test_timeline_loads():
     writes = [{"addr": 0x010, "value": 0xFFFF_F000, "cycle": 20},
               {"addr": 0x014, "value": 0xFFFF, "cycle": 26},

@@ -474,7 +474,7 @@ class Model:
             thread.pending += 1
             posted = self.posted_this_cycle.setdefault(thread.index, [])
             posted.append(time)
-            thread.latest_event = max(posted)
+            thread.latest_event = latest_time(posted)
             self.events.append({"cycle": cycle, "source": source, "thread": thread.index,
                                 "time": time, "pending": thread.pending})
 
@@ -879,6 +879,14 @@ def first_idle_cycle(pulses, cycle):
                 cycle = pulse["last_cycle"] + 1
                 moved = True
     return cycle
+
+
+def latest_time(times):
+    latest = times[0]
+    for t in times[1:]:
+        if time_diff(t, latest) > 0:
+            latest = t
+    return latest
 
 
 def due_time(t):
