@@ -519,6 +519,21 @@ def test_window_dropped_at_load():
     assert model.threads[0].outstanding[(0, 0)] == 0
 
 
+def test_collision_at_load_only_before_cut():
+    # windows released before the load in 130 (cut at word 139): the ones
+    # at words 138 and 141 overlap the window of words 130 to 149, and only
+    # the first of them starts before the cut
+    text = WINDOW_LOAD.replace("at T+20 len 20", "at T+30 len 20") \
+        .replace("        br r0.t0 == 1 -> one\n",
+                 "        acquire r0 tones 0 weights w0 at T+38 len 4\n"
+                 "        acquire r0 tones 0 weights w0 at T+41 len 4\n"
+                 "        br r0.t0 == 1 -> one\n")
+    model = run_text(text)
+    assert model.faults()["ro_collision"] == [0]
+    collisions = [line for line in model.log if line[0] == "ro_collision"]
+    assert [line[2] for line in collisions] == [8 * 138]
+
+
 def test_wrap_shift_invariance():
     path = os.path.join(HERE, "..", "tests", "cases", "wrap.tmg")
     with open(path) as handle:
