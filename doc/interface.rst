@@ -466,7 +466,10 @@ plus 1 (1 to 16) and amplitude a. Each output lane has two slots. The lane
 processes its entries in queue order. A ``play`` takes the lowest-numbered
 slot that is free at sample t, where a slot whose previous pulse ends
 before sample t is free. A slot is busy from the pulse's first sample
-through its last, t + N - 1.
+through its last, t + N - 1. A slot forgets its pulse in the first cycle
+in which that last sample is before ``timebase_o``. No slot rule below can
+involve a forgotten pulse for an entry that is on time, so this only keeps
+a pulse more than 2^47 samples old from counting as busy again.
 
 A frame operation at time t on frame f *retunes* every slot that is playing
 a pulse on frame f at sample t, at that sample. A retune by an operation
@@ -661,7 +664,9 @@ on, and its result time is M = w0 + 8 (length - 1), the time of its last
 ADC word. An ``acquire`` whose first word is not after the last word of the
 lane's current or accepted window is dropped, clears its outstanding marks,
 and sets the lane's ``COLLISION`` fault. Back-to-back windows, with w0 one
-word after the previous M, are accepted.
+word after the previous M, are accepted. The lane forgets a window in the
+first cycle in which its last word is before ``timebase_o``, as a slot
+forgets its pulse.
 
 For every tone k in the mask and every word X of the window, with ADC
 samples x_j at X + 2j,
