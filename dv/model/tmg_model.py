@@ -48,7 +48,9 @@ What it decides only approximately:
     cycle in which the wait is reached (M is the latest time recorded by
     then);
   * trigger events, taken as seen 2 cycles after the edge;
-  * the timer, armed two cycles after dispatch.
+  * the timer, armed two cycles after dispatch;
+  * readout queues, whose entries are taken at their own release cycles
+    without the limit of two a cycle.
 
 What it does not model: the AXI ports and their responses, the result FIFO
 level and overflow (the stream is assumed always ready), abort, and share
@@ -472,7 +474,7 @@ class Model:
             thread.pending += 1
             posted = self.posted_this_cycle.setdefault(thread.index, [])
             posted.append(time)
-            thread.latest_event = max(posted)
+            thread.latest_event = latest_time(posted)
             self.events.append({"cycle": cycle, "source": source, "thread": thread.index,
                                 "time": time, "pending": thread.pending})
 
@@ -877,6 +879,14 @@ def first_idle_cycle(pulses, cycle):
                 cycle = pulse["last_cycle"] + 1
                 moved = True
     return cycle
+
+
+def latest_time(times):
+    latest = times[0]
+    for t in times[1:]:
+        if time_diff(t, latest) > 0:
+            latest = t
+    return latest
 
 
 def due_time(t):
