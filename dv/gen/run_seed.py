@@ -123,21 +123,38 @@ def prepare(work, name, text, plan, build):
             "summary": summary, "plan": plan, "source": source}
 
 
-def compare_cut(part, cut, kind):
-    """A cut program: DAC words before the cut, records as a prefix."""
-    case, expected, folder = part["case"], part["expected"], part["folder"]
-    differences = []
+def dac_seen(folder):
+    """DAC words by (lane, case cycle); a line without its cycle is keyed by
+    its timebase."""
     seen = {}
     with open(os.path.join(folder, "dac_seen.txt")) as handle:
         for line in handle:
-            lane, time, word = line.split()
-            seen[(int(lane), int(time, 16))] = int(word, 16)
+            fields = line.split()
+            if len(fields) not in (3, 4):
+                raise CaseError(f"unparsed DAC capture line: {line.strip()}")
+            cycle = int(fields[3]) if len(fields) == 4 else int(fields[1], 16) // 8
+            seen[(int(fields[0]), cycle)] = int(fields[2], 16)
+    return seen
+
+
+def compare_dac(case, expected, folder, cut=None):
+    seen = dac_seen(folder)
+    differences = []
     for lane in range(case["build"]["n_out"]):
-        for k, word in enumerate(read_dac(os.path.join(expected, f"dac{lane}.hex"))[:cut]):
-            got = seen.get((lane, 8 * k))
+        words = read_dac(os.path.join(expected, f"dac{lane}.hex"))
+        for k, word in enumerate(words if cut is None else words[:cut]):
+            got = seen.get((lane, k))
             if got != word:
-                differences.append(f"lane {lane}, timebase {8 * k}: expected {word:032x}, seen "
-                                   + ("nothing" if got is None else f"{got:032x}"))
+                differences.append((k, lane, word, got))
+    return [f"lane {lane}, cycle {k}: expected {word:032x}, seen "
+            + ("nothing" if got is None else f"{got:032x}")
+            for k, lane, word, got in sorted(differences)]
+
+
+def compare_cut(part, cut, kind):
+    """A cut program: DAC words before the cut, records as a prefix."""
+    case, expected, folder = part["case"], part["expected"], part["folder"]
+    differences = compare_dac(case, expected, folder, cut)
     want = run_case.read_hex(os.path.join(expected, "results.hex"))
     cycles = [r["cycle"] for r in part["summary"]["records"]]
     with open(os.path.join(folder, "results_seen.txt")) as handle:
@@ -171,7 +188,7 @@ def compare_cut(part, cut, kind):
 
 def compare_full(part):
     case, expected, folder = part["case"], part["expected"], part["folder"]
-    dac = run_case.compare_dac(case, expected, folder)
+    dac = compare_dac(case, expected, folder)
     records, want, got = run_case.compare_records(expected, folder)
     branches, _ = run_case.compare_branches(part["summary"], got)
     faults = run_case.compare_faults(case, part["summary"], folder)
@@ -223,7 +240,7 @@ def main(argv):
             if k == 0 and cut_kind != "none":
                 dac, records, state = compare_cut(part, cut, cut_kind)
                 print(f"{title}: cut by {cut_kind} at cycle {cut} of {part['case']['cycles']}")
-                report("DAC words before the cut (lane, timebase, expected, seen)", dac)
+                report("DAC words before the cut (lane, cycle, expected, seen)", dac)
                 report("result records before the cut", records)
                 report(f"state after the {cut_kind}", state)
                 failed |= bool(dac or records or state)
@@ -232,7 +249,7 @@ def main(argv):
                 print(f"{title}: {part['case']['cycles']} cycles, {want} records expected, "
                       f"{got} seen, {len(summary['branches'])} branches, faults "
                       f"{json.dumps(summary['faults'])}, least margin {summary['min_margin']}")
-                report("DAC words (lane, timebase, expected, seen)", dac)
+                report("DAC words (lane, cycle, expected, seen)", dac)
                 report("result records", records)
                 report("branch outcomes", branches)
                 report("fault registers", faults)

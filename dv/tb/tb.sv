@@ -277,6 +277,7 @@ module tb
   // AXI4-Lite master
   int lite_write_latency = 0;
   logic [TIMEBASE_W-1:0] lite_write_time;
+  longint lite_write_cycle;
   event lite_write_handshake;
 
   task automatic lite_write(input logic [15:0] addr, input logic [31:0] data,
@@ -305,6 +306,7 @@ module tb
     end
     lite_write_latency = waited;
     lite_write_time = timebase_o;
+    lite_write_cycle = case_cycle_now();
     if (addr == REG_CTRL)
       $display(
           "CTRL write %08h handshake at timebase %0d (cycle %0d, time %0t)",
@@ -499,19 +501,36 @@ module tb
     endcase
   end
 
-  // ADC model, row n carries the samples of word 8n
+  // Case cycles count from the cycle in which the restarted timebase first
+  // shows zero, so they go on counting through timebase loads.
+  longint case_origin = -1;
+  bit dac_arm = 1'b0;
+
+  function automatic longint case_cycle_now();
+    return case_origin < 0 ? -1 : longint'(cycle) - case_origin;
+  endfunction
+
+  task automatic wait_case_cycle(longint value);
+    while (case_cycle_now() != value) @(posedge clk);
+  endtask
+
+  // ADC model, row n carries the word of case cycle n, or of timebase 8n
+  // outside a case
   logic [ADC_W-1:0] adc_memory[2*ADC_DEPTH];
 
   always_comb begin
+    longint row;
+    if (case_origin >= 0) row = longint'(cycle) - case_origin;
+    else if (dac_arm && timebase_o == '0) row = 0;
+    else if (timebase_o < TIMEBASE_W'(8 * ADC_DEPTH)) row = longint'(timebase_o >> 3);
+    else row = -1;
     for (int r = 0; r < N_RO; r++) begin
-      if (timebase_o < TIMEBASE_W'(8 * ADC_DEPTH))
-        adc_data_i[r] = adc_memory[r*ADC_DEPTH+int'(timebase_o>>3)];
+      if (row >= 0 && row < ADC_DEPTH) adc_data_i[r] = adc_memory[r*ADC_DEPTH+int'(row)];
       else adc_data_i[r] = '0;
     end
   end
 
   // DAC model
-  bit dac_arm = 1'b0;
   bit dac_capture = 1'b0;
   longint unsigned dac_words = 0;
   longint unsigned dac_end = 0;
@@ -520,13 +539,15 @@ module tb
 
   always @(posedge clk) begin
     if (dac_arm && timebase_o == '0) begin
+      case_origin = longint'(cycle);
       dac_capture = 1'b1;
       dac_arm = 1'b0;
     end
-    if (dac_capture && timebase_o >= TIMEBASE_W'(dac_end)) dac_capture = 1'b0;
+    if (dac_capture && case_cycle_now() >= longint'(dac_end)) dac_capture = 1'b0;
     if (dac_capture) begin
       for (int lane = 0; lane < N_OUT; lane++)
-      $fwrite(dac_fd, "%0d %012h %032h\n", lane, timebase_o, dac_data_o[lane]);
+      $fwrite(dac_fd, "%0d %012h %032h %0d\n", lane, timebase_o, dac_data_o[lane],
+              case_cycle_now());
       dac_words++;
     end else if (dac_zero_check && rst_n) begin
       for (int lane = 0; lane < N_OUT; lane++)
@@ -548,23 +569,23 @@ module tb
     repeat (count) @(posedge clk);
   endtask
 
-  // a write whose handshake falls in the cycle of timebase 8 x target
+  // a write whose handshake falls in case cycle target
   task automatic timed_write(logic [15:0] addr, logic [31:0] data, longint target);
     logic [1:0] resp;
     longint start = target - 1 - lite_write_latency;
-    if (start < 0 || timebase_o > TIMEBASE_W'(8 * start)) begin
+    if (start < 0 || case_cycle_now() > start) begin
       fail($sformatf("timed write %03h for cycle %0d comes too late", addr, target));
       return;
     end
-    do @(posedge clk); while (timebase_o != TIMEBASE_W'(8 * start));
+    do @(posedge clk); while (case_cycle_now() != start);
     lite_write(addr, data, resp);
     expect_resp($sformatf("timed register write %03h", addr), resp, OKAY);
-    if (lite_write_time != TIMEBASE_W'(8 * target))
+    if (lite_write_cycle != target)
       $display(
           "WARNING: timed write %03h for cycle %0d took its handshake at cycle %0d",
           addr,
           target,
-          lite_write_time / 8
+          lite_write_cycle
       );
   endtask
 
@@ -589,6 +610,7 @@ module tb
 
   reg_write_t case_writes[$];
   reg_write_t case_triggers[$];
+  longint case_syncs[$];
 
   task automatic load_case(string stim, output mem_burst bursts[$]);
     integer fd;
@@ -600,6 +622,7 @@ module tb
     bursts.delete();
     case_writes.delete();
     case_triggers.delete();
+    case_syncs.delete();
     fd = $fopen({stim, "/mem.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open %s/mem.txt", stim);
     while (!$feof(
@@ -646,6 +669,19 @@ module tb
       $fclose(fd);
     end
 
+    fd = $fopen({stim, "/sync.txt"}, "r");
+    if (fd != 0) begin
+      while (!$feof(
+          fd
+      )) begin
+        longint when;
+        count = $fscanf(fd, "%d\n", when);
+        if (count != 1) break;
+        case_syncs.push_back(when);
+      end
+      $fclose(fd);
+    end
+
     for (int k = 0; k < 2 * ADC_DEPTH; k++) adc_memory[k] = '0;
     for (int r = 0; r < N_RO; r++) begin
       string name = $sformatf("%s/adc%0d.hex", stim, r);
@@ -661,10 +697,21 @@ module tb
   task automatic drive_triggers(longint limit = -1);
     foreach (case_triggers[k]) begin
       if (limit >= 0 && case_triggers[k].when >= limit) break;
-      wait_time(8 * (case_triggers[k].when - 1));
+      wait_case_cycle(case_triggers[k].when - 1);
       trig_i[case_triggers[k].data] <= 1'b1;
       wait_cycles(4);
       trig_i[case_triggers[k].data] <= 1'b0;
+    end
+  endtask
+
+  // sync_i high for the one case cycle named
+  task automatic drive_syncs(longint limit = -1);
+    foreach (case_syncs[k]) begin
+      if (limit >= 0 && case_syncs[k] >= limit) break;
+      wait_case_cycle(case_syncs[k] - 1);
+      sync_i <= 1'b1;
+      @(posedge clk);
+      sync_i <= 1'b0;
     end
   endtask
 
@@ -702,7 +749,8 @@ module tb
     // restart the timebase so that case cycles count from zero
     reg_write(REG_TB_LOAD_LO, '0);
     reg_write(REG_TB_LOAD_HI, '0);
-    dac_end = 8 * cycles;
+    dac_end = cycles;
+    case_origin = -1;
     dac_arm = 1'b1;
     reg_write(REG_TB_CTRL, TB_LOAD_NOW);
     while (!dac_capture) @(posedge clk);
@@ -710,6 +758,7 @@ module tb
 
     fork
       drive_triggers();
+      drive_syncs();
     join_none
     foreach (case_writes[k])
       if (case_writes[k].when >= 0)
@@ -757,13 +806,13 @@ module tb
   bit cut_abort_now = 1'b0;
   bit plan_mode = 1'b0;
 
-  // a mark is seen when the timebase reaches its cycle, and a mark that
-  // names a lane only when that lane's DAC word is not zero
+  // a mark is seen in its case cycle, and a mark that names a lane only
+  // when that lane's DAC word is not zero
   always @(posedge clk) begin
     mark_seen <= '0;
     if (dac_capture) begin
-      while (marks.size() > 0 && TIMEBASE_W'(8 * marks[0].when) < timebase_o) void'(marks.pop_front());
-      while (marks.size() > 0 && TIMEBASE_W'(8 * marks[0].when) == timebase_o) begin
+      while (marks.size() > 0 && marks[0].when < case_cycle_now()) void'(marks.pop_front());
+      while (marks.size() > 0 && marks[0].when == case_cycle_now()) begin
         mark_t mark = marks.pop_front();
         if (mark.lane < 0 || (mark.lane < N_OUT && dac_data_o[mark.lane] != '0))
           mark_seen[mark.feature] <= 1'b1;
@@ -861,7 +910,8 @@ module tb
 
     reg_write(REG_TB_LOAD_LO, '0);
     reg_write(REG_TB_LOAD_HI, '0);
-    dac_end = 8 * limit;
+    dac_end = limit;
+    case_origin = -1;
     dac_arm = 1'b1;
     reg_write(REG_TB_CTRL, TB_LOAD_NOW);
     while (!dac_capture) @(posedge clk);
@@ -869,6 +919,7 @@ module tb
 
     fork
       drive_triggers(limit - 16);
+      drive_syncs(limit - 16);
     join_none
     foreach (case_writes[k])
       if (case_writes[k].when >= 0 && case_writes[k].when < limit - 16)
@@ -884,7 +935,7 @@ module tb
         dac_zero_check = 1'b1;
       end
       CUT_RESET: begin
-        wait_time(8 * cut_cycle);
+        wait_case_cycle(cut_cycle);
         cut_reset_now = 1'b1;
         @(posedge clk);
         cut_reset_now = 1'b0;
