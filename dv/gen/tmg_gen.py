@@ -45,6 +45,7 @@ KNOBS = {
     "trigger_waiter": 0.6,
     "result_waiter": 0.6,
     "extra_wake": 0.5,           # random wake mask on a thread that never waits
+    "overflow": 0.3,             # one thread that never waits takes every source
     "envelopes": (3, 5),
     "interp": (1, 16),
     "span_words": (500, 900),
@@ -377,6 +378,8 @@ class Generator:
             info["role"] = "player"
             if self.chance("extra_wake"):
                 info["wake"] = {s for s in self.sources() if rng.random() < 0.3}
+        if free and self.chance("overflow"):
+            self.threads[rng.choice(free)]["wake"] = set(self.sources())
 
     def sources(self):
         return [8 * r + k for r in range(self.n_ro) for k in range(8)] + [16, 17, 18, 19]
