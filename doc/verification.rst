@@ -18,9 +18,9 @@ Flow
 =============== ================================================ ====================================
 target          runs                                             passes when
 =============== ================================================ ====================================
-``test``        every unit testbench, top-level case and         every test prints ``PASS`` and no
-                directed top-level test (both builds) in the     error
-                simulator, from a random start state
+``test``        every unit testbench, top-level case, directed   every test prints ``PASS`` and no
+                top-level test (both builds) and random seed     error
+                in the simulator, from a random start state
 ``formal``      every ``dv/formal/*/*.sby``, each task a proof   every proof passes within
                                                                  ``FORMAL_TIMEOUT`` (1,200 s)
 ``coverage``    the tests of ``make test`` again in Verilator    every run passes, lines and branches
@@ -46,6 +46,130 @@ is a ``cover property`` in a bound checker or testbench, and each must be hit
 at least once.
 
 ``make mutants`` is described in ``dv/mutants/README.rst``.
+
+Random programs
+===============
+
+``dv/gen/tmg_gen.py`` writes a random program in the assembler syntax for
+either build from a seed, and ``dv/gen/run_seed.py`` runs it. Every thread of
+the build takes part. The generator lays the whole program out in absolute
+time before it writes any code, so it knows the time of every entry, window,
+event and reaction, and it keeps each time where the model decides it
+exactly. Every bundle before a thread's first sleep is dispatched by a bound
+D, four cycles per bundle of all threads after ``RUN``, because dispatch is
+one bundle a cycle and goes to any eligible thread. Every on-time entry of
+that part lies at least 48 cycles past D. A reaction to an event is placed
+at M + 48 words or later, in a part of the program where no other thread
+is busy. The runner refuses a program in which the model gives an on-time
+entry less than 6 cycles of margin, or a late one less than 40 cycles of
+lateness, and reports it as a generator fault.
+
+A program holds the following.
+
+* Shares drawn at random for every thread, summing to at most 64 (to exactly
+  64 in half of the programs), some of them zero, and wake masks. A thread
+  that waits has exactly the sources it waits for in its mask. Every other
+  thread may have random sources, whose events it only counts, so a busy
+  tone can drive it to ``EVENT_OVERFLOW``.
+* Three to five envelopes on every lane, with interpolation 1 to 16 (one at
+  16 and one at 1), random shapes and lengths.
+* Player blocks on random enabled lanes, frames, sample offsets and
+  amplitudes: a single pulse, an overlapping pair on one lane (same or
+  another frame), ``freq``, ``phase`` and ``vz`` inside a pulse, entries of
+  two threads at one time on one lane, amplitudes, offsets and ``vz`` steps
+  from registers, ALU operations packed with a play, register compares that
+  skip a play, and counted loops of plays with a register amplitude.
+* Deliberately late entries (plays and ``vz``) whose lane is then cleared by
+  the host or left muted, and deliberate collisions (a third pulse, or a
+  pulse too soon after another on its slot), cleared or not.
+* One reader thread per readout lane that sets the eight tone frames and
+  issues two to five windows on random tone ranges, some back to back, plus
+  a dropped acquire inside a window and now and then a late one. It then
+  runs a chain of result branches, each followed by a play at M + 48 to 64
+  words on either path.
+* Waiter threads on a timer, a trigger input or one tone, with a play after
+  each wake and sometimes a last ``wait`` that nothing ends.
+* ADC shots with random states before every window, and random
+  discriminator signs and result shifts.
+
+.. list-table:: Generator knobs (``--knob NAME=VALUE``)
+   :header-rows: 1
+   :widths: 28 14 58
+
+   * - knob
+     - default
+     - meaning
+   * - ``saturated_shares``
+     - 0.5
+     - probability that the shares sum to exactly 64
+   * - ``zero_share``
+     - 0.15
+     - probability per thread of share 0
+   * - ``lane_disabled``
+     - 0.15
+     - probability that one output lane is left out of ``LANE_EN``
+   * - ``blocks_per_thread``
+     - 2 to 5
+     - player blocks per thread
+   * - ``pair``, ``equal_time``, ``retune``
+     - 0.3, 0.15, 0.5
+     - probability per block of an overlapping pair, an entry of a second
+       thread at the same time, and frame operations inside the pulse
+   * - ``register_operand``, ``packed_bundle``, ``compare_branch``
+     - 0.2, 0.3, 0.2
+     - probability per block of a register operand, an ALU operation in the
+       play's bundle, and a compare that skips a play
+   * - ``loop``
+     - 0.3
+     - probability per player thread of a counted loop of plays
+   * - ``late``, ``late_clear``
+     - 0.2, 0.8
+     - probability per thread of a late entry, and that the host clears it
+   * - ``collision``, ``collision_clear``
+     - 0.12, 0.7
+     - probability per block of a collision, and that the host clears it
+   * - ``windows``
+     - 2 to 5
+     - accepted windows per readout lane
+   * - ``adjacent``, ``overlap``, ``nowake``, ``late_acquire``
+     - 0.35, 0.3, 0.3, 0.1
+     - probability of a back-to-back window, a dropped acquire inside a
+       window (per lane), the no-wake bit, and a late acquire
+   * - ``brr``
+     - 0.8
+     - probability per window of a result branch on one of its tones
+   * - ``timer_waiter``, ``trigger_waiter``, ``result_waiter``
+     - 0.7, 0.6, 0.6
+     - probability of a waiter of each kind
+   * - ``extra_wake``, ``overflow``
+     - 0.5, 0.3
+     - probability that a thread that never waits gets random wake sources,
+       and that one such thread takes every result and trigger source
+   * - ``envelopes``, ``interp``, ``span_words``
+     - 3 to 5, 1 to 16, 500 to 900
+     - envelopes, their interpolation range, and the span of the player
+       blocks in words
+
+A seed is named ``<build>-<number>``. A seed named with ``-reset`` or
+``-abort`` runs two programs: the first is cut at a random cycle after its
+first entries by ``rst_n`` or by a ``CTRL.ABORT`` write, and the second
+starts on the block as the cut left it. After an abort the testbench clears
+the shares and fault bits and the second program loads the other waveform
+bank, since the banks and registers are kept. The uncut program is compared
+word for word with the model (every DAC word, result record, result branch,
+fault register and thread state). The cut one is compared up to the cut.
+Its DAC words before the cut must match, its records must be a prefix of
+the expected ones that holds every record finished 64 cycles before the
+cut, every thread must read IDLE after the cut and, after a reset, every
+fault register zero. Every lane must output zero from the sixteenth cycle
+after the cut until the next program starts. The result stream sees random
+``TREADY`` backpressure (ready three cycles in four), and the simulator
+starts from the state drawn from the seed's number.
+
+The seeds run by ``make test`` are listed in ``dv/tests/random_seeds.txt``
+and are only ever added to. ``make build/test/random/<seed>.result`` runs
+one, and ``python3 dv/gen/run_seed.py <seed>`` runs one outside make, with
+its programs, model output and simulator log in ``build/random/<seed>``.
 
 Features and rules
 ==================
@@ -227,8 +351,14 @@ Cover points
 ============
 
 The corner cases of the requirements and the events that random traffic
-reaches least often are cover points in the bound checkers. Each must be
-hit in ``make coverage``.
+reaches least often are cover points in the bound checkers. The features of
+the random programs are cover points in the testbench. The runner passes
+the testbench a mark for each feature at the cycle where the model shows it
+(a sounding feature only where the model's DAC word of its lane is not
+zero), and the cover point is hit when the timebase reaches that cycle, and
+for a sounding feature only when the design's DAC word of that lane is not
+zero either. Each must be hit in ``make coverage``, which runs the random
+seeds of the large build.
 
 .. list-table::
    :header-rows: 1
@@ -269,6 +399,27 @@ hit in ``make coverage``.
    * - An event that finds the pending count at 15
      - ``tmg_sched_chk`` ``c_event_at_15``
      - ``dv/unit/sched``
+   * - Random programs: an overlapping pair, a retune, entries of two
+       threads at one time and a pulse at offset 7 or with interpolation 16,
+       each sounding on its lane
+     - testbench ``c_random_pair``, ``c_random_retune``,
+       ``c_random_equal_time``, ``c_random_offset7``, ``c_random_interp16``
+     - random seeds
+   * - Random programs: a late entry and a collision, back-to-back and
+       dropped windows, result branches taken and not taken, a wake by
+       ``wait``, a timer and a trigger, a reaction sounding, an event
+       overflow
+     - testbench ``c_random_late``, ``c_random_collision``,
+       ``c_random_adjacent_windows``, ``c_random_overlap_window``,
+       ``c_random_brr_taken``, ``c_random_brr_not_taken``,
+       ``c_random_wait_wake``, ``c_random_timer``, ``c_random_trigger``,
+       ``c_random_reaction``, ``c_random_event_overflow``
+     - random seeds
+   * - A record held while ``m_axis_tready`` is low in a random program, and
+       a reset or abort while a lane plays or a record is offered
+     - testbench ``c_random_stream_stall``, ``c_random_reset_busy``,
+       ``c_random_abort_busy``
+     - random seeds
 
 Results
 =======
