@@ -197,20 +197,29 @@ def compare_full(part):
 
 def main(argv):
     parser = argparse.ArgumentParser(description="run one random seed on tmg_top")
-    parser.add_argument("name", help="<large|small>-<number>[-reset|-abort]")
+    parser.add_argument("name", help="<large|small>-<number>[-reset|-abort], or a .tmg program")
     parser.add_argument("--out", help="work folder")
     parser.add_argument("--verilator", action="store_true", help="simulate in Verilator")
     parser.add_argument("--files", default=run_case.TB_LIST)
     args = parser.parse_args(argv)
     try:
-        build_name, number, cut_kind = parse_name(args.name)
+        if args.name.endswith(".tmg"):
+            # a written program through the same plan and comparison
+            with open(args.name) as handle:
+                first_text = handle.read()
+            match = re.search(r"^build (\w+)", first_text, re.M)
+            build_name, number, cut_kind = match.group(1) if match else "large", 1, "none"
+            first_plan = {"marks": [], "c0": 0, "cycles": 0}
+            label = os.path.splitext(os.path.basename(args.name))[0]
+        else:
+            build_name, number, cut_kind = parse_name(args.name)
+            first_text, first_plan = Generator(f"{build_name}-{number}-0", build_name).generate()
+            label = args.name
         args.seed = number
         work = os.path.abspath(args.out or os.environ.get("TMG_OUT")
-                               or os.path.join(ROOT, "build", "random", args.name))
+                               or os.path.join(ROOT, "build", "random", label))
         os.makedirs(work, exist_ok=True)
         build = BUILDS[build_name]
-
-        first_text, first_plan = Generator(f"{build_name}-{number}-0", build_name).generate()
         parts = [prepare(work, "program0", first_text, first_plan, build)]
         cut = 0
         if cut_kind != "none":

@@ -46,6 +46,7 @@ KNOBS = {
     "result_waiter": 0.6,
     "extra_wake": 0.5,           # random wake mask on a thread that never waits
     "overflow": 0.3,             # one thread that never waits takes every source
+    "bank_swap": 0.25,           # host selects the other bank in mid-run
     "envelopes": (3, 5),
     "interp": (1, 16),
     "span_words": (500, 900),
@@ -621,6 +622,14 @@ class Generator:
         for env in self.envelopes:
             out.append(f"env {env['name']} lane {lanes} bank {self.bank} row {env['row']} "
                        f"interp {env['interp']} len {env['length']} {env['text']}")
+        # the other bank holds other shapes at the same rows, and the host
+        # selects it at a random cycle, so pulses after the swap read them
+        if self.bank == 1 and self.chance("bank_swap"):
+            for env in self.envelopes:
+                out.append(f"env {env['name']}s lane {lanes} bank 0 row {env['row']} "
+                           f"interp {env['interp']} len {env['length']} shape const "
+                           f"i {round(rng.uniform(-1, 1), 3)} q {round(rng.uniform(-1, 1), 3)}")
+            self.writes.append((rng.randint(0, self.span), 0x02C, 0))
         for r in range(self.n_ro):
             out.append(f"weights w{r}a lane r{r} row 0 len 128 tones 0-7 "
                        f"wi {round(rng.uniform(0.3, 1), 3)} wq {round(rng.uniform(-0.3, 0.3), 3)}")

@@ -612,25 +612,21 @@ module tb
   reg_write_t case_triggers[$];
   longint case_syncs[$];
 
-  task automatic load_case(string stim, output mem_burst bursts[$]);
+  // INCR bursts of up to 16 beats inside one 4 KiB page
+  task automatic read_bursts(string path, output mem_burst bursts[$]);
     integer fd;
     int count;
     logic [31:0] addr;
     logic [127:0] data;
-    longint when;
     mem_burst burst;
     bursts.delete();
-    case_writes.delete();
-    case_triggers.delete();
-    case_syncs.delete();
-    fd = $fopen({stim, "/mem.txt"}, "r");
-    if (fd == 0) $fatal(1, "cannot open %s/mem.txt", stim);
+    fd = $fopen(path, "r");
+    if (fd == 0) return;
     while (!$feof(
         fd
     )) begin
       count = $fscanf(fd, "%h %h\n", addr, data);
       if (count != 2) break;
-      // INCR bursts of up to 16 beats inside one 4 KiB page
       if (burst != null && addr == burst.addr + 32'(16 * burst.beats()) && burst.beats() < 16
           && addr[11:0] != 12'h000) begin
         burst.data.push_back(data);
@@ -643,6 +639,19 @@ module tb
       end
     end
     $fclose(fd);
+  endtask
+
+  task automatic load_case(string stim, output mem_burst bursts[$]);
+    integer fd;
+    int count;
+    bursts.delete();
+    case_writes.delete();
+    case_triggers.delete();
+    case_syncs.delete();
+    fd = $fopen({stim, "/mem.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/mem.txt", stim);
+    $fclose(fd);
+    read_bursts({stim, "/mem.txt"}, bursts);
 
     fd = $fopen({stim, "/regs.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open %s/regs.txt", stim);
@@ -715,11 +724,41 @@ module tb
     end
   endtask
 
+  // A waveform bank that is active refuses writes, so its bursts wait until
+  // the case's own BANK_SEL write has moved the lane to the other bank.
+  task automatic load_burst(mem_burst burst);
+    mem_write(burst);
+    foreach (burst.resp[j])
+      if (burst.resp[j] !== OKAY)
+        fail($sformatf("load burst at %08h: response %0d", burst.addr, burst.resp[j]));
+  endtask
+
+  task automatic load_idle_banks(mem_burst bursts[$], output mem_burst deferred[$]);
+    logic [31:0] status;
+    deferred.delete();
+    reg_read(REG_BANK_STATUS, status);
+    foreach (bursts[k]) begin
+      logic [31:0] offset = bursts[k].addr - WAVE_BASE;
+      if (bursts[k].addr >= WAVE_BASE && bursts[k].addr < WEIGHT_BASE
+          && int'(offset[14]) == int'(status[offset[18:15]]))
+        deferred.push_back(bursts[k]);
+      else load_burst(bursts[k]);
+    end
+  endtask
+
+  task automatic load_active_banks(mem_burst deferred[$]);
+    logic [31:0] status;
+    if (deferred.size() == 0) return;
+    do reg_read(REG_BANK_STATUS, status); while (status[15:8] != '0);
+    foreach (deferred[k]) load_burst(deferred[k]);
+  endtask
+
   task automatic run_case();
     string stim;
     string out;
     longint cycles;
     mem_burst bursts[$];
+    mem_burst late_bursts[$];
     integer reg_fd;
     int quiet;
     if (!$value$plusargs("stim=%s", stim)) $fatal(1, "no +stim=DIR");
@@ -735,15 +774,12 @@ module tb
     reset_block();
     dac_zero_check = 1'b1;
 
-    // memories, then registers in order
-    foreach (bursts[k]) begin
-      mem_write(bursts[k]);
-      if (bursts[k].resp[0] !== OKAY)
-        fail($sformatf("load burst at %08h: response %0d", bursts[k].addr, bursts[k].resp[0]));
-    end
+    // memories, then registers in order, then the banks that were active
+    load_idle_banks(bursts, late_bursts);
     $display("memories loaded: %0d bursts (timebase %0d)", bursts.size(), timebase_o);
     foreach (case_writes[k])
       if (case_writes[k].when < 0) reg_write(case_writes[k].addr, case_writes[k].data);
+    load_active_banks(late_bursts);
     $display("registers written (timebase %0d)", timebase_o);
 
     // restart the timebase so that case cycles count from zero
@@ -875,6 +911,7 @@ module tb
   task automatic run_segment(string stim, string out, longint cycles, int cut_kind,
                              longint cut_cycle, int index, int previous_cut);
     mem_burst bursts[$];
+    mem_burst late_bursts[$];
     longint limit;
     load_case(stim, bursts);
     load_marks(stim);
@@ -899,14 +936,11 @@ module tb
     end
     dac_zero_check = 1'b1;
 
-    foreach (bursts[k]) begin
-      mem_write(bursts[k]);
-      foreach (bursts[k].resp[j])
-        if (bursts[k].resp[j] !== OKAY)
-          fail($sformatf("load burst at %08h: response %0d", bursts[k].addr, bursts[k].resp[j]));
-    end
+    load_idle_banks(bursts, late_bursts);
     foreach (case_writes[k])
       if (case_writes[k].when < 0) reg_write(case_writes[k].addr, case_writes[k].data);
+
+    load_active_banks(late_bursts);
 
     reg_write(REG_TB_LOAD_LO, '0);
     reg_write(REG_TB_LOAD_HI, '0);
