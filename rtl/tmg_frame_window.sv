@@ -51,6 +51,7 @@ module tmg_frame_window
   logic [TONES-1:0] change_enable;
   ro_drop_t [PAIR-1:0] drop_d;
   ro_drop_t [PAIR-1:0] drop_q1;
+  ro_drop_t [CUT_DROPS-1:0] cut_drop_q1;
 
   // Drops wait here for the one-a-cycle output. Every acquire of the lane is in the queue, in
   // this unit or in this FIFO, and the level only grows while the queue drains, so 64 entries
@@ -157,21 +158,24 @@ module tmg_frame_window
     end
   end
 
-  // Drops of the allocation are registered before they are packed, to keep the window compare
-  // and the packing out of one cycle.
+  // Drops are registered before they are packed, to keep the window compare, the notice
+  // buffer and the packing out of one cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drop_q1 <= '0;
+      cut_drop_q1 <= '0;
     end else if (host_seq_abort_i) begin
       drop_q1 <= '0;
+      cut_drop_q1 <= '0;
     end else begin
       drop_q1 <= drop_d;
+      cut_drop_q1 <= tone_cut_drop_i;
     end
   end
 
   // drop records, packed in input order behind the tail
   always_comb begin
-    drop_in = {tone_cut_drop_i, drop_q1};
+    drop_in = {cut_drop_q1, drop_q1};
     drop_count = '0;
     for (int unsigned i = 0; i < DROP_INPUTS; i++) begin
       drop_slot[i] = drop_head_q + DROP_PTR_W'(drop_level_q) + DROP_PTR_W'(drop_count);
