@@ -108,7 +108,9 @@ package tb_frame_model_pkg;
           drop.valid  = 1'b1;
           drop.thread = windows[i].thread;
           drop.tones  = windows[i].tones;
-          push_drop(drop);
+          // counted with the entries released before the load, for the time bound
+          drops.push_back(drop);
+          drop_cycle.push_back(now - 1);
           cuts++;
         end
       end
