@@ -30,6 +30,40 @@ module tmg_frame
   localparam int unsigned BUF_INDEX_W = 2;
   localparam int unsigned TONE_CUT_DROPS = 1 + (1 << BUF_INDEX_W) + 3 * TQ_RELEASE;
 
+  // Last sample of a pulse or window: a short add on the low bits and an increment above. Play
+  // and acquire lengths are at least one, since a zero length is an illegal bundle.
+  localparam int unsigned END_OFFSET_W = ACQ_LEN_W + WORD_SHIFT;
+
+  function automatic logic [TIME_W-1:0] time_plus(input logic [TIME_W-1:0] time_stamp,
+                                                  input logic [END_OFFSET_W-1:0] offset);
+    logic [END_OFFSET_W:0] low;
+    logic [TIME_W-1:0] sum;
+    logic carry;
+    low = {1'b0, time_stamp[END_OFFSET_W-1:0]} + {1'b0, offset};
+    sum = time_stamp;
+    sum[END_OFFSET_W-1:0] = low[END_OFFSET_W-1:0];
+    carry = low[END_OFFSET_W];
+    for (int unsigned i = END_OFFSET_W; i < TIME_W; i++) begin
+      sum[i] = time_stamp[i] ^ carry;
+      carry  = carry && time_stamp[i];
+    end
+    return sum;
+  endfunction
+
+  // a - b as two halves, the high half formed for both borrows of the low half
+  localparam int unsigned HALF_W = PHASE_W / 2;
+
+  function automatic logic [PHASE_W-1:0] phase_minus(input logic [PHASE_W-1:0] a,
+                                                     input logic [PHASE_W-1:0] b);
+    logic [HALF_W:0] low;
+    logic [PHASE_W-HALF_W-1:0] high;
+    logic [PHASE_W-HALF_W-1:0] high_borrowed;
+    low = {1'b0, a[HALF_W-1:0]} - {1'b0, b[HALF_W-1:0]};
+    high = a[PHASE_W-1:HALF_W] - b[PHASE_W-1:HALF_W];
+    high_borrowed = a[PHASE_W-1:HALF_W] - b[PHASE_W-1:HALF_W] - 1'b1;
+    return {low[HALF_W] ? high_borrowed : high, low[HALF_W-1:0]};
+  endfunction
+
   // timebase offsets of the words read out this cycle
   localparam int unsigned CMD_AHEAD_SAMPLES = (LANE_CMD_LEAD + 1) * DAC_SAMPLES;
   localparam logic [TIME_W-1:0] CMD_AHEAD = TIME_W'(CMD_AHEAD_SAMPLES);
@@ -171,9 +205,10 @@ module tmg_frame
       front_d[k].acq = tq_acq_t'(entry.data[ACQ_W-1:0]);
       if (front_d[k].is_acquire) begin
         front_d[k].end_time =
-            word_of(entry.time_stamp) + (TIME_W'(front_d[k].acq.length) << WORD_SHIFT) - TIME_W'(1);
+            time_plus(word_of(entry.time_stamp), {front_d[k].acq.length - ACQ_LEN_W'(1), 3'b111});
       end else begin
-        front_d[k].end_time = entry.time_stamp + TIME_W'(front_d[k].play.length) - TIME_W'(1);
+        front_d[k].end_time =
+            time_plus(entry.time_stamp, END_OFFSET_W'(front_d[k].play.length - PULSE_LEN_W'(1)));
       end
       front_d[k].value = frame_value.phase;
 
@@ -198,7 +233,8 @@ module tmg_frame
       front_mul_valid_d[k] = front_valid_d[k] &&
           ((front_d[k].is_play && !front_d[k].late) || front_d[k].is_vz || front_d[k].is_freq);
       front_mul_a_d[k] = freq_cur;
-      front_mul_b_d[k] = (front_d[k].is_freq ? entry.time_stamp[PHASE_W-1:0] : word_low) - tref_cur;
+      front_mul_b_d[k] =
+          phase_minus(front_d[k].is_freq ? entry.time_stamp[PHASE_W-1:0] : word_low, tref_cur);
     end
   end
 
