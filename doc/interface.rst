@@ -499,9 +499,13 @@ points are e[k] = point (16A + k) modulo 4096.
 
 Bank 0 is active after reset, so software loads bank 1 first and selects
 it, after which bank 0 can be loaded. The host selects a bank by writing
-``BANK_SEL``. When the request differs
-from the active bank, a swap is pending, and it takes effect at the first
-word in which both slots of the lane are idle in all eight samples and no
+``BANK_SEL``, and the request acts from the cycle after the write's
+handshake. When the request differs from the active bank, a swap is
+pending. The lane computes a word eight cycles before it reaches
+``dac_data_o``, so a request that acts in cycle r is first judged on the
+word output in cycle r + 8, and the words output before it keep the bank
+they were computed with. The swap takes effect at the first word from that
+one on in which both slots of the lane are idle in all eight samples and no
 pulse starts in the next two words. A pulse always reads the bank that was
 active at its first sample.
 
