@@ -608,7 +608,9 @@ the output register stay on the free clock.
      - from the first cycle with a valid envelope sample through the second
        cycle after the last
 
-An idle lane therefore clocks none of these groups. The NCO takes five cycles
+An idle lane therefore clocks none of these groups. In the lane synthesized
+alone (``make synth UNIT=lane``), 16,176 of its 28,737 flops are behind the
+five gates. The NCO takes five cycles
 (``NCO_LAT``), the envelope five (``ENV_LAT``) and the mixer two
 (``MIX_LAT``).
 
