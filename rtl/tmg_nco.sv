@@ -8,7 +8,7 @@ module tmg_nco
     input  logic                               data_clk,
     input  logic                               rst_n,
     input  logic                               host_seq_abort_i,
-    // a timebase load cuts the envelope, not the phase
+    // the cut bit is for the envelope slots
     /* verilator lint_off UNUSEDSIGNAL */
     input  slot_word_t                         frame_nco_word_i,
     /* verilator lint_on UNUSEDSIGNAL */
