@@ -33,7 +33,7 @@ module tmg_ro
   localparam int unsigned CMD_LEAD = LANE_CMD_LEAD;
   localparam int unsigned MIX_CYCLE = 1;
   localparam int unsigned DEMOD_CYCLE = 2;
-  localparam int unsigned READ_CYCLE = 2;
+  localparam int unsigned READ_CYCLE = 1;
   localparam int unsigned WEIGHT_CYCLE = 3;
   localparam int unsigned TERM_CYCLE = 4;
   localparam int unsigned ACC_CYCLE = 5;

@@ -75,10 +75,16 @@ module tmg_ro_tone
     end
   end
 
+  // the weights are read a cycle early and registered here, so that the multiply starts at a flop
+  logic [WEIGHT_W-1:0] weight_i_q3;
+  logic [WEIGHT_W-1:0] weight_q_q3;
+
   always_ff @(posedge word_clk) begin
     if (ro_tone_demod_en_i) begin
-      demod_i_q3 <= mix_cos_sum[DEMOD_SHIFT+:DEMOD_W];
-      demod_q_q3 <= mix_sin_sum[DEMOD_SHIFT+:DEMOD_W];
+      demod_i_q3  <= mix_cos_sum[DEMOD_SHIFT+:DEMOD_W];
+      demod_q_q3  <= mix_sin_sum[DEMOD_SHIFT+:DEMOD_W];
+      weight_i_q3 <= ro_tone_weight_i_i;
+      weight_q_q3 <= ro_tone_weight_q_i;
     end
   end
 
@@ -90,10 +96,10 @@ module tmg_ro_tone
 
   always_ff @(posedge word_clk) begin
     if (ro_tone_weight_en_i) begin
-      weighted_ii_q4 <= demod_i_q3 * $signed(ro_tone_weight_i_i);
-      weighted_qq_q4 <= demod_q_q3 * $signed(ro_tone_weight_q_i);
-      weighted_iq_q4 <= demod_i_q3 * $signed(ro_tone_weight_q_i);
-      weighted_qi_q4 <= demod_q_q3 * $signed(ro_tone_weight_i_i);
+      weighted_ii_q4 <= demod_i_q3 * $signed(weight_i_q3);
+      weighted_qq_q4 <= demod_q_q3 * $signed(weight_q_q3);
+      weighted_iq_q4 <= demod_i_q3 * $signed(weight_q_q3);
+      weighted_qi_q4 <= demod_q_q3 * $signed(weight_i_q3);
     end
   end
 
