@@ -36,13 +36,10 @@ module tmg_env_chk
   /* verilator lint_on SYNCASYNCNET */
 
   // host port
-  a_host_held :
-  assert property (host_lane_mem_i.valid && !lane_host_mem_o.ready |=>
-      host_lane_mem_i.valid && $stable(
-      host_lane_mem_i
-  ));
-  a_host_ready_one :
-  assert property (lane_host_mem_o.ready |=> !lane_host_mem_o.ready);
+  a_host_answered :
+  assert property (host_lane_mem_i.valid |=> lane_host_mem_o.ready);
+  a_host_asked :
+  assert property (lane_host_mem_o.ready |-> $past(host_lane_mem_i.valid));
   a_host_error_with_ready :
   assert property (lane_host_mem_o.error |-> lane_host_mem_o.ready);
   a_host_not_active :
@@ -111,6 +108,9 @@ module tmg_env_chk
     a_start_spacing :
     assert property (start |->
         (32'(words_q) * DAC_SAMPLES + 32'(start_offset) >= SLOT_SPACING + 32'(last_offset_q)));
+    // the slot's data clock runs in active words, which must hold every start
+    a_start_active :
+    assert property (start |-> frame_env_word_i[slot].active);
     a_read_turn :
     assert property (slot_read[slot] |-> turn_q == 1'(slot));
 

@@ -277,6 +277,7 @@ module tb
   // AXI4-Lite master
   int lite_write_latency = 0;
   logic [TIMEBASE_W-1:0] lite_write_time;
+  longint lite_write_cycle;
   event lite_write_handshake;
 
   task automatic lite_write(input logic [15:0] addr, input logic [31:0] data,
@@ -305,6 +306,7 @@ module tb
     end
     lite_write_latency = waited;
     lite_write_time = timebase_o;
+    lite_write_cycle = case_cycle_now();
     if (addr == REG_CTRL)
       $display(
           "CTRL write %08h handshake at timebase %0d (cycle %0d, time %0t)",
@@ -499,19 +501,36 @@ module tb
     endcase
   end
 
-  // ADC model, row n carries the samples of word 8n
+  // Case cycles count from the cycle in which the restarted timebase first
+  // shows zero, so they go on counting through timebase loads.
+  longint case_origin = -1;
+  bit dac_arm = 1'b0;
+
+  function automatic longint case_cycle_now();
+    return case_origin < 0 ? -1 : longint'(cycle) - case_origin;
+  endfunction
+
+  task automatic wait_case_cycle(longint value);
+    while (case_cycle_now() != value) @(posedge clk);
+  endtask
+
+  // ADC model, row n carries the word of case cycle n, or of timebase 8n
+  // outside a case
   logic [ADC_W-1:0] adc_memory[2*ADC_DEPTH];
 
   always_comb begin
+    longint row;
+    if (case_origin >= 0) row = longint'(cycle) - case_origin;
+    else if (dac_arm && timebase_o == '0) row = 0;
+    else if (timebase_o < TIMEBASE_W'(8 * ADC_DEPTH)) row = longint'(timebase_o >> 3);
+    else row = -1;
     for (int r = 0; r < N_RO; r++) begin
-      if (timebase_o < TIMEBASE_W'(8 * ADC_DEPTH))
-        adc_data_i[r] = adc_memory[r*ADC_DEPTH+int'(timebase_o>>3)];
+      if (row >= 0 && row < ADC_DEPTH) adc_data_i[r] = adc_memory[r*ADC_DEPTH+int'(row)];
       else adc_data_i[r] = '0;
     end
   end
 
   // DAC model
-  bit dac_arm = 1'b0;
   bit dac_capture = 1'b0;
   longint unsigned dac_words = 0;
   longint unsigned dac_end = 0;
@@ -520,13 +539,15 @@ module tb
 
   always @(posedge clk) begin
     if (dac_arm && timebase_o == '0) begin
+      case_origin = longint'(cycle);
       dac_capture = 1'b1;
       dac_arm = 1'b0;
     end
-    if (dac_capture && timebase_o >= TIMEBASE_W'(dac_end)) dac_capture = 1'b0;
+    if (dac_capture && case_cycle_now() >= longint'(dac_end)) dac_capture = 1'b0;
     if (dac_capture) begin
       for (int lane = 0; lane < N_OUT; lane++)
-      $fwrite(dac_fd, "%0d %012h %032h\n", lane, timebase_o, dac_data_o[lane]);
+      $fwrite(dac_fd, "%0d %012h %032h %0d\n", lane, timebase_o, dac_data_o[lane],
+              case_cycle_now());
       dac_words++;
     end else if (dac_zero_check && rst_n) begin
       for (int lane = 0; lane < N_OUT; lane++)
@@ -548,23 +569,23 @@ module tb
     repeat (count) @(posedge clk);
   endtask
 
-  // a write whose handshake falls in the cycle of timebase 8 x target
+  // a write whose handshake falls in case cycle target
   task automatic timed_write(logic [15:0] addr, logic [31:0] data, longint target);
     logic [1:0] resp;
     longint start = target - 1 - lite_write_latency;
-    if (start < 0 || timebase_o > TIMEBASE_W'(8 * start)) begin
+    if (start < 0 || case_cycle_now() > start) begin
       fail($sformatf("timed write %03h for cycle %0d comes too late", addr, target));
       return;
     end
-    do @(posedge clk); while (timebase_o != TIMEBASE_W'(8 * start));
+    do @(posedge clk); while (case_cycle_now() != start);
     lite_write(addr, data, resp);
     expect_resp($sformatf("timed register write %03h", addr), resp, OKAY);
-    if (lite_write_time != TIMEBASE_W'(8 * target))
+    if (lite_write_cycle != target)
       $display(
           "WARNING: timed write %03h for cycle %0d took its handshake at cycle %0d",
           addr,
           target,
-          lite_write_time / 8
+          lite_write_cycle
       );
   endtask
 
@@ -589,23 +610,23 @@ module tb
 
   reg_write_t case_writes[$];
   reg_write_t case_triggers[$];
+  longint case_syncs[$];
 
-  task automatic load_case(string stim, output mem_burst bursts[$]);
+  // INCR bursts of up to 16 beats inside one 4 KiB page
+  task automatic read_bursts(string path, output mem_burst bursts[$]);
     integer fd;
     int count;
     logic [31:0] addr;
     logic [127:0] data;
-    longint when;
     mem_burst burst;
     bursts.delete();
-    fd = $fopen({stim, "/mem.txt"}, "r");
-    if (fd == 0) $fatal(1, "cannot open %s/mem.txt", stim);
+    fd = $fopen(path, "r");
+    if (fd == 0) return;
     while (!$feof(
         fd
     )) begin
       count = $fscanf(fd, "%h %h\n", addr, data);
       if (count != 2) break;
-      // INCR bursts of up to 16 beats inside one 4 KiB page
       if (burst != null && addr == burst.addr + 32'(16 * burst.beats()) && burst.beats() < 16
           && addr[11:0] != 12'h000) begin
         burst.data.push_back(data);
@@ -618,6 +639,19 @@ module tb
       end
     end
     $fclose(fd);
+  endtask
+
+  task automatic load_case(string stim, output mem_burst bursts[$]);
+    integer fd;
+    int count;
+    bursts.delete();
+    case_writes.delete();
+    case_triggers.delete();
+    case_syncs.delete();
+    fd = $fopen({stim, "/mem.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/mem.txt", stim);
+    $fclose(fd);
+    read_bursts({stim, "/mem.txt"}, bursts);
 
     fd = $fopen({stim, "/regs.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open %s/regs.txt", stim);
@@ -644,6 +678,19 @@ module tb
       $fclose(fd);
     end
 
+    fd = $fopen({stim, "/sync.txt"}, "r");
+    if (fd != 0) begin
+      while (!$feof(
+          fd
+      )) begin
+        longint when;
+        count = $fscanf(fd, "%d\n", when);
+        if (count != 1) break;
+        case_syncs.push_back(when);
+      end
+      $fclose(fd);
+    end
+
     for (int k = 0; k < 2 * ADC_DEPTH; k++) adc_memory[k] = '0;
     for (int r = 0; r < N_RO; r++) begin
       string name = $sformatf("%s/adc%0d.hex", stim, r);
@@ -656,13 +703,54 @@ module tb
     for (int k = 0; k < 2 * ADC_DEPTH; k++) if ($isunknown(adc_memory[k])) adc_memory[k] = '0;
   endtask
 
-  task automatic drive_triggers();
+  task automatic drive_triggers(longint limit = -1);
     foreach (case_triggers[k]) begin
-      wait_time(8 * (case_triggers[k].when - 1));
+      if (limit >= 0 && case_triggers[k].when >= limit) break;
+      wait_case_cycle(case_triggers[k].when - 1);
       trig_i[case_triggers[k].data] <= 1'b1;
       wait_cycles(4);
       trig_i[case_triggers[k].data] <= 1'b0;
     end
+  endtask
+
+  // sync_i high for the one case cycle named
+  task automatic drive_syncs(longint limit = -1);
+    foreach (case_syncs[k]) begin
+      if (limit >= 0 && case_syncs[k] >= limit) break;
+      wait_case_cycle(case_syncs[k] - 1);
+      sync_i <= 1'b1;
+      @(posedge clk);
+      sync_i <= 1'b0;
+    end
+  endtask
+
+  // A waveform bank that is active refuses writes, so its bursts wait until
+  // the case's own BANK_SEL write has moved the lane to the other bank.
+  task automatic load_burst(mem_burst burst);
+    mem_write(burst);
+    foreach (burst.resp[j])
+      if (burst.resp[j] !== OKAY)
+        fail($sformatf("load burst at %08h: response %0d", burst.addr, burst.resp[j]));
+  endtask
+
+  task automatic load_idle_banks(mem_burst bursts[$], output mem_burst deferred[$]);
+    logic [31:0] status;
+    deferred.delete();
+    reg_read(REG_BANK_STATUS, status);
+    foreach (bursts[k]) begin
+      logic [31:0] offset = bursts[k].addr - WAVE_BASE;
+      if (bursts[k].addr >= WAVE_BASE && bursts[k].addr < WEIGHT_BASE
+          && int'(offset[14]) == int'(status[offset[18:15]]))
+        deferred.push_back(bursts[k]);
+      else load_burst(bursts[k]);
+    end
+  endtask
+
+  task automatic load_active_banks(mem_burst deferred[$]);
+    logic [31:0] status;
+    if (deferred.size() == 0) return;
+    do reg_read(REG_BANK_STATUS, status); while (status[15:8] != '0);
+    foreach (deferred[k]) load_burst(deferred[k]);
   endtask
 
   task automatic run_case();
@@ -670,6 +758,7 @@ module tb
     string out;
     longint cycles;
     mem_burst bursts[$];
+    mem_burst late_bursts[$];
     integer reg_fd;
     int quiet;
     if (!$value$plusargs("stim=%s", stim)) $fatal(1, "no +stim=DIR");
@@ -685,21 +774,19 @@ module tb
     reset_block();
     dac_zero_check = 1'b1;
 
-    // memories, then registers in order
-    foreach (bursts[k]) begin
-      mem_write(bursts[k]);
-      if (bursts[k].resp[0] !== OKAY)
-        fail($sformatf("load burst at %08h: response %0d", bursts[k].addr, bursts[k].resp[0]));
-    end
+    // memories, then registers in order, then the banks that were active
+    load_idle_banks(bursts, late_bursts);
     $display("memories loaded: %0d bursts (timebase %0d)", bursts.size(), timebase_o);
     foreach (case_writes[k])
       if (case_writes[k].when < 0) reg_write(case_writes[k].addr, case_writes[k].data);
+    load_active_banks(late_bursts);
     $display("registers written (timebase %0d)", timebase_o);
 
     // restart the timebase so that case cycles count from zero
     reg_write(REG_TB_LOAD_LO, '0);
     reg_write(REG_TB_LOAD_HI, '0);
-    dac_end = 8 * cycles;
+    dac_end = cycles;
+    case_origin = -1;
     dac_arm = 1'b1;
     reg_write(REG_TB_CTRL, TB_LOAD_NOW);
     while (!dac_capture) @(posedge clk);
@@ -707,6 +794,7 @@ module tb
 
     fork
       drive_triggers();
+      drive_syncs();
     join_none
     foreach (case_writes[k])
       if (case_writes[k].when >= 0)
@@ -733,11 +821,210 @@ module tb
              errors);
   endtask
 
+
+  // random programs
+  // A plan runs segments one after another. A segment can be cut by rst_n or
+  // by CTRL.ABORT at a given cycle, and the next one then starts on the block
+  // as the cut left it.
+  localparam int CUT_NONE = 0;
+  localparam int CUT_RESET = 1;
+  localparam int CUT_ABORT = 2;
+
+  typedef struct {
+    longint when;
+    int feature;
+    int lane;
+  } mark_t;
+
+  mark_t marks[$];
+  bit [MARK_KINDS-1:0] mark_seen;
+  bit cut_reset_now = 1'b0;
+  bit cut_abort_now = 1'b0;
+  bit plan_mode = 1'b0;
+
+  // a mark is seen in its case cycle, and a mark that names a lane only
+  // when that lane's DAC word is not zero
+  always @(posedge clk) begin
+    mark_seen <= '0;
+    if (dac_capture) begin
+      while (marks.size() > 0 && marks[0].when < case_cycle_now()) void'(marks.pop_front());
+      while (marks.size() > 0 && marks[0].when == case_cycle_now()) begin
+        mark_t mark = marks.pop_front();
+        if (mark.lane < 0 || (mark.lane < N_OUT && dac_data_o[mark.lane] != '0))
+          mark_seen[mark.feature] <= 1'b1;
+      end
+    end
+  end
+
+  c_random_pair : cover property (@(posedge clk) mark_seen[MARK_PAIR]);
+  c_random_retune : cover property (@(posedge clk) mark_seen[MARK_RETUNE]);
+  c_random_equal_time : cover property (@(posedge clk) mark_seen[MARK_EQUAL_TIME]);
+  c_random_offset7 : cover property (@(posedge clk) mark_seen[MARK_OFFSET7]);
+  c_random_interp16 : cover property (@(posedge clk) mark_seen[MARK_INTERP16]);
+  c_random_late : cover property (@(posedge clk) mark_seen[MARK_LATE]);
+  c_random_collision : cover property (@(posedge clk) mark_seen[MARK_COLLISION]);
+  c_random_adjacent_windows : cover property (@(posedge clk) mark_seen[MARK_ADJACENT_WINDOWS]);
+  c_random_overlap_window : cover property (@(posedge clk) mark_seen[MARK_OVERLAP_WINDOW]);
+  c_random_brr_taken : cover property (@(posedge clk) mark_seen[MARK_BRR_TAKEN]);
+  c_random_brr_not_taken : cover property (@(posedge clk) mark_seen[MARK_BRR_NOT_TAKEN]);
+  c_random_wait_wake : cover property (@(posedge clk) mark_seen[MARK_WAIT_WAKE]);
+  c_random_timer : cover property (@(posedge clk) mark_seen[MARK_TIMER]);
+  c_random_trigger : cover property (@(posedge clk) mark_seen[MARK_TRIGGER]);
+  c_random_reaction : cover property (@(posedge clk) mark_seen[MARK_REACTION]);
+  c_random_event_overflow : cover property (@(posedge clk) mark_seen[MARK_EVENT_OVERFLOW]);
+  c_random_stream_stall : cover property (@(posedge clk) plan_mode && m_axis_tvalid && !m_axis_tready);
+  c_random_reset_busy : cover property (@(posedge clk)
+      cut_reset_now && (m_axis_tvalid || dac_data_o != '0));
+  c_random_abort_busy : cover property (@(posedge clk)
+      cut_abort_now && (m_axis_tvalid || dac_data_o != '0));
+
+  task automatic load_marks(string stim);
+    integer fd;
+    mark_t mark;
+    marks.delete();
+    fd = $fopen({stim, "/marks.txt"}, "r");
+    if (fd == 0) return;
+    while ($fscanf(fd, "%d %d %d\n", mark.when, mark.feature, mark.lane) == 3)
+      marks.push_back(mark);
+    $fclose(fd);
+  endtask
+
+  task automatic drain_stream();
+    int quiet = 0;
+    while (quiet < DRAIN_QUIET) begin
+      @(posedge clk);
+      quiet = m_axis_tvalid ? 0 : quiet + 1;
+    end
+  endtask
+
+  task automatic write_status(string out);
+    integer reg_fd = $fopen({out, "/regs_seen.txt"}, "w");
+    foreach (status_regs[k]) begin
+      logic [31:0] value;
+      logic [ 1:0] resp;
+      lite_read(status_regs[k], value, resp);
+      $fwrite(reg_fd, "%03h %08h %0d\n", status_regs[k], value, resp);
+    end
+    $fclose(reg_fd);
+  endtask
+
+  task automatic run_segment(string stim, string out, longint cycles, int cut_kind,
+                             longint cut_cycle, int index, int previous_cut);
+    mem_burst bursts[$];
+    mem_burst late_bursts[$];
+    longint limit;
+    load_case(stim, bursts);
+    load_marks(stim);
+    limit = cut_kind == CUT_NONE ? cycles : cut_cycle;
+    $display("segment %0d: %0d bursts, %0d register writes, %0d cycles, cut %0d at %0d", index,
+             bursts.size(), case_writes.size(), cycles, cut_kind, cut_cycle);
+    max_cycles = cycle + 40 * bursts.size() + 8 * case_writes.size() + 2 * cycles + 10000;
+    if (result_fd != 0) $fclose(result_fd);
+    dac_fd = $fopen({out, "/dac_seen.txt"}, "w");
+    result_fd = $fopen({out, "/results_seen.txt"}, "w");
+    dac_words = 0;
+
+    // an abort keeps the registers and fault bits, so the shares are cleared
+    // before the new ones, which the sum check would otherwise refuse
+    if (index == 0) reset_block();
+    if (previous_cut == CUT_ABORT) begin
+      for (int t = 0; t < N_THR; t++) reg_write(reg_thread_share(t), '0);
+      reg_write(REG_LANE_FAULT, '1);
+      reg_write(REG_RO_FAULT, '1);
+      reg_write(REG_THREAD_FAULT, '1);
+      reg_write(REG_MISC_FAULT, '1);
+    end
+    dac_zero_check = 1'b1;
+
+    load_idle_banks(bursts, late_bursts);
+    foreach (case_writes[k])
+      if (case_writes[k].when < 0) reg_write(case_writes[k].addr, case_writes[k].data);
+
+    load_active_banks(late_bursts);
+
+    reg_write(REG_TB_LOAD_LO, '0);
+    reg_write(REG_TB_LOAD_HI, '0);
+    dac_end = limit;
+    case_origin = -1;
+    dac_arm = 1'b1;
+    reg_write(REG_TB_CTRL, TB_LOAD_NOW);
+    while (!dac_capture) @(posedge clk);
+    dac_zero_check = 1'b0;
+
+    fork
+      drive_triggers(limit - 16);
+      drive_syncs(limit - 16);
+    join_none
+    foreach (case_writes[k])
+      if (case_writes[k].when >= 0 && case_writes[k].when < limit - 16)
+        timed_write(case_writes[k].addr, case_writes[k].data, case_writes[k].when);
+
+    case (cut_kind)
+      CUT_ABORT: begin
+        timed_write(REG_CTRL, CTRL_ABORT, cut_cycle);
+        cut_abort_now = 1'b1;
+        @(posedge clk);
+        cut_abort_now = 1'b0;
+        wait_cycles(15);
+        dac_zero_check = 1'b1;
+      end
+      CUT_RESET: begin
+        wait_case_cycle(cut_cycle);
+        cut_reset_now = 1'b1;
+        @(posedge clk);
+        cut_reset_now = 1'b0;
+        reset_block(4 + int'(cut_cycle % 13));
+        wait_cycles(15);
+        dac_zero_check = 1'b1;
+      end
+      default: while (dac_capture) @(posedge clk);
+    endcase
+    drain_stream();
+    write_status(out);
+    $fclose(dac_fd);
+    dac_fd = 0;
+    $display("segment %0d done: %0d DAC words a lane, %0d records so far, %0d errors", index,
+             dac_words, stream_records, errors);
+  endtask
+
+  task automatic run_plan(string plan);
+    integer fd;
+    string stims[$];
+    string outs[$];
+    longint lengths[$];
+    int kinds[$];
+    longint cuts[$];
+    string stim;
+    string out;
+    longint cycles;
+    int kind;
+    longint cut;
+    fd = $fopen(plan, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", plan);
+    while ($fscanf(fd, "%s %s %d %d %d\n", stim, out, cycles, kind, cut) == 5) begin
+      stims.push_back(stim);
+      outs.push_back(out);
+      lengths.push_back(cycles);
+      kinds.push_back(kind);
+      cuts.push_back(cut);
+    end
+    $fclose(fd);
+    if (stims.size() == 0) $fatal(1, "empty plan %s", plan);
+    plan_mode = 1'b1;
+    foreach (stims[k])
+      run_segment(stims[k], outs[k], lengths[k], kinds[k], cuts[k], k,
+                  k == 0 ? CUT_NONE : kinds[k-1]);
+    if (result_fd != 0) $fclose(result_fd);
+    result_fd = 0;
+    plan_mode = 1'b0;
+  endtask
+
   `include "tb_directed.svh"
   `include "tb_targets.svh"
 
   initial begin
     string test;
+    string plan;
     int seed;
     // a falling rst_n before the first edge resets the asynchronous flops
     #0.1 rst_n = 1'b0;
@@ -747,7 +1034,10 @@ module tb
     m_axis_tready = 1'b0;
     if ($value$plusargs("stream_seed=%d", seed)) stream_lfsr = 32'(seed) | 32'h1;
     if (!$value$plusargs("test=%s", test)) test = "case";
-    if (test == "case") begin
+    if ($value$plusargs("plan=%s", plan)) begin
+      run_plan(plan);
+      $display("testbench checks: %0d errors", errors);
+    end else if (test == "case") begin
       run_case();
       $display("testbench checks: %0d errors", errors);
     end else begin
