@@ -716,8 +716,8 @@ stay on the free clock.
      - from the release of an ``acquire`` on the tone until the last word
        of its window has left the NCO
    * - word, one per tone
-     - NCO output delay, mixer products, decimation, weighted terms and
-       accumulators
+     - NCO output delay, mixer products, decimation, the tone's weights,
+       weighted terms and accumulators
      - while a word of a window on the tone is in these stages
    * - result, one per tone
      - scale, saturation, discriminator and result registers
