@@ -623,6 +623,107 @@ task automatic test_mem_rate();
   end
 endtask
 
+// write and read bursts at once, with gaps, backpressure and refused beats,
+// checked against a copy of what was written
+task automatic test_mem_mixed();
+  logic [127:0] shadow[logic [31:0]];
+  logic [31:0] written[$];
+  int imem_beats = int'(IMEM_DEPTH);
+  int checked = 0;
+  for (int round = 0; round < 60; round++) begin
+    mem_burst wburst;
+    mem_burst rburst;
+    logic [1:0] want;
+    int kind;
+    int beats;
+    int first;
+    int bad_beat;
+    bit done;
+
+    // write burst, sometimes across the end of the instruction memory or
+    // with one partial strobe
+    kind = round % 3;
+    beats = $urandom_range(1, 32);
+    case (kind)
+      0: begin
+        first = (round % 5 == 4) ? imem_beats - beats / 2 : $urandom_range(0, imem_beats - beats);
+        wburst = new(IMEM_BASE + 32'(16 * first), beats);
+      end
+      1: wburst = new(wave_addr($urandom_range(0, N_OUT - 1), 1, 4 * $urandom_range(0, 1023 - beats)),
+                      beats);
+      default: wburst = new(WEIGHT_BASE + 32'h8000 * $urandom_range(0, N_RO - 1)
+                            + 32'(16 * $urandom_range(0, 2047 - beats)), beats);
+    endcase
+    for (int k = 0; k < beats; k++) wburst.data[k] = {$urandom, $urandom, $urandom, $urandom};
+    bad_beat = (round % 7 == 6) ? $urandom_range(0, beats - 1) : -1;
+    if (bad_beat >= 0) wburst.strobe[bad_beat] = 16'hFFF7;
+    wburst.gap = $urandom_range(0, 3) == 0 ? 1 : 0;
+    wburst.id = 4'(round);
+
+    // read burst over earlier writes to another memory
+    rburst = null;
+    for (int tries = 0; tries < 8 && rburst == null && written.size() > 0; tries++) begin
+      logic [31:0] start = written[$urandom_range(0, written.size() - 1)];
+      int start_kind = start < WAVE_BASE ? 0 : (start < WEIGHT_BASE ? 1 : 2);
+      int room = 24;
+      // waveform and weight reads stay inside their bank or lane
+      if (start_kind != 0) room = (32'h8000 - start[14:0]) / 16;
+      if (start_kind != kind) rburst = new(start, $urandom_range(1, room < 24 ? room : 24));
+    end
+    if (rburst != null) rburst.id = 4'(round + 8);
+
+    done = 1'b0;
+    fork
+      begin
+        fork
+          mem_write(wburst);
+          if (rburst != null) mem_read(rburst);
+        join
+        done = 1'b1;
+      end
+      while (!done) begin
+        s_axi_rready <= 1'($urandom_range(0, 3) != 0);
+        @(posedge clk);
+      end
+    join
+    s_axi_rready <= 1'b1;
+
+    // write response and the copy
+    want = OKAY;
+    for (int k = 0; k < beats; k++) begin
+      logic [31:0] addr = wburst.addr + 32'(16 * k);
+      if (kind == 0 && first + k >= imem_beats) want = DECERR;
+      else if (k == bad_beat) begin
+        if (want == OKAY) want = SLVERR;
+      end else begin
+        shadow[addr] = wburst.data[k];
+        written.push_back(addr);
+      end
+    end
+    expect_resp($sformatf("mixed round %0d write", round), wburst.resp[0], want);
+
+    // read beats
+    if (rburst != null) begin
+      for (int k = 0; k < rburst.beats(); k++) begin
+        logic [31:0] addr = rburst.addr + 32'(16 * k);
+        bit outside = addr < WAVE_BASE && addr >= IMEM_BASE + 32'(16 * imem_beats);
+        if (outside) begin
+          expect_resp($sformatf("mixed round %0d read beat %0d", round, k), rburst.resp[k], DECERR);
+          if (rburst.data[k] !== '0) fail($sformatf("mixed round %0d: refused read not zero", round));
+        end else begin
+          expect_resp($sformatf("mixed round %0d read beat %0d", round, k), rburst.resp[k], OKAY);
+          if (shadow.exists(addr) && rburst.data[k] !== shadow[addr])
+            fail($sformatf("mixed round %0d read %08h: %032h, want %032h", round, addr,
+                           rburst.data[k], shadow[addr]));
+          if (shadow.exists(addr)) checked++;
+        end
+      end
+    end
+  end
+  $display("mixed: %0d written beats, %0d read beats compared", written.size(), checked);
+  if (checked < 100) fail("mixed bursts compared too few read beats");
+endtask
+
 task automatic run_directed(string name);
   max_cycles = 100000;
   reset_block();
@@ -637,6 +738,7 @@ task automatic run_directed(string name);
     "timebase_load": test_timebase_load();
     "stream_abort": test_stream_abort();
     "mem_rate": test_mem_rate();
+    "mem_mixed": test_mem_mixed();
     "share_target": test_share_target();
     default: $fatal(1, "unknown test %s", name);
   endcase
