@@ -425,7 +425,7 @@ def share_check(config, path, figures):
             figures[group] = max(figures.get(group, 0), latency)
             title = ("first to fourth" if group == "first" else "fifth to eighth")
             limit = WAKE_FIGURE if group == "first" else WAKE_LIMIT
-            print(f"share {config}: {wakes} wakes, event to first issue of the {title} of "
+            print(f"share {config}: {wakes} wakes, event to first dispatch of the {title} of "
                   f"simultaneous wakes at most {latency} cycles (thread {thread}, issue {rank} of "
                   f"{size} at cycle {event}), {'target' if group == 'first' else 'known limit'} "
                   f"within {limit}: {verdict(latency <= limit)}")
@@ -451,8 +451,9 @@ def share(out):
     few = max(v for (size, _), v in ranks.items() if size <= 4)
     many = ", ".join(f"{ranks[(size, rank)]}" for size in sizes if size > 4
                      for rank in range(1, size + 1))
+    together = max(s for s in sizes if s <= 4)
     print(f"figure: {figures['short']} of {figures['windows']} thread windows below share; "
-          f"event to first issue at most {few} cycles with up to {max(s for s in sizes if s <= 4)} wakes at "
+          f"event to first dispatch at most {few} cycles with up to {together} wakes at "
           f"once (target {WAKE_FIGURE}); eight at once: {many} cycles for the first to eighth "
           f"(target {WAKE_FIGURE}, known limit {WAKE_LIMIT} for the fifth to eighth)")
     return ok

@@ -1,5 +1,6 @@
 // No port shows dispatch, so the share check logs the scheduler's issue
-// port by hierarchical name.
+// port by hierarchical name. The port is registered and shows a bundle in
+// the cycle after its dispatch, so the log names the cycle before.
 
 integer issue_fd = 0;
 
@@ -8,7 +9,7 @@ always @(posedge clk) begin
     $fwrite(
         issue_fd,
         "%0d %0d %0d\n",
-        timebase_o >> 3,
+        (timebase_o >> 3) - 1,
         dut.u_sched.sched_exec_issue_o.thread,
         dut.u_sched.sched_exec_issue_o.pc
     );
