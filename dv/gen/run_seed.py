@@ -22,7 +22,7 @@ import adc  # noqa: E402
 import run_case  # noqa: E402
 import tmg_model  # noqa: E402
 from run_case import CaseError, report, run, tail  # noqa: E402
-from tmg_gen import Generator  # noqa: E402
+from tmg_gen import KNOBS, Generator  # noqa: E402
 
 ROOT = run_case.ROOT
 BUILDS = {
@@ -201,7 +201,15 @@ def main(argv):
     parser.add_argument("--out", help="work folder")
     parser.add_argument("--verilator", action="store_true", help="simulate in Verilator")
     parser.add_argument("--files", default=run_case.TB_LIST)
+    parser.add_argument("--knob", action="append", default=[], metavar="NAME=VALUE",
+                        help="override a generator knob, for example collision=0.5")
     args = parser.parse_args(argv)
+    knobs = {}
+    for item in args.knob:
+        name, _, value = item.partition("=")
+        if name not in KNOBS:
+            parser.error(f"unknown knob {name}")
+        knobs[name] = json.loads(value)
     try:
         if args.name.endswith(".tmg"):
             # a written program through the same plan and comparison
@@ -213,7 +221,11 @@ def main(argv):
             label = os.path.splitext(os.path.basename(args.name))[0]
         else:
             build_name, number, cut_kind = parse_name(args.name)
-            first_text, first_plan = Generator(f"{build_name}-{number}-0", build_name).generate()
+            # an abort keeps the active banks, so the first program of an
+            # abort seed leaves them as they were loaded
+            first_knobs = dict(knobs, bank_swap=0) if cut_kind == "abort" else knobs
+            first_text, first_plan = Generator(f"{build_name}-{number}-0", build_name,
+                                               first_knobs).generate()
             label = args.name
         args.seed = number
         work = os.path.abspath(args.out or os.environ.get("TMG_OUT")
@@ -227,7 +239,8 @@ def main(argv):
             cut = rng.randint(first_plan["c0"] + 40, first_plan["cycles"] - 80)
             # an abort keeps the active banks, so the next program loads the other one
             bank = 0 if cut_kind == "abort" else 1
-            text, plan = Generator(f"{build_name}-{number}-1", build_name, bank=bank).generate()
+            text, plan = Generator(f"{build_name}-{number}-1", build_name, knobs,
+                                   bank=bank).generate()
             parts.append(prepare(work, "program1", text, plan, build))
 
         plan_file = os.path.join(work, "plan.txt")
