@@ -91,6 +91,10 @@ A program holds the following.
   each wake and sometimes a last ``wait`` that nothing ends.
 * ADC shots with random states before every window, and random
   discriminator signs and result shifts.
+* Now and then other shapes at the same rows of bank 0 and a ``BANK_SEL``
+  write at a random cycle, so that the pulses after the swap play them. A
+  seed cut by an abort has no swap in its first program, so the second one
+  knows which bank is active.
 
 .. list-table:: Generator knobs (``--knob NAME=VALUE``)
    :header-rows: 1
@@ -145,6 +149,9 @@ A program holds the following.
      - 0.5, 0.3
      - probability that a thread that never waits gets random wake sources,
        and that one such thread takes every result and trigger source
+   * - ``bank_swap``
+     - 0.25
+     - probability of a mid-run swap to bank 0
    * - ``envelopes``, ``interp``, ``span_words``
      - 3 to 5, 1 to 16, 500 to 900
      - envelopes, their interpolation range, and the span of the player
@@ -155,7 +162,10 @@ A seed is named ``<build>-<number>``. A seed named with ``-reset`` or
 first entries by ``rst_n`` or by a ``CTRL.ABORT`` write, and the second
 starts on the block as the cut left it. After an abort the testbench clears
 the shares and fault bits and the second program loads the other waveform
-bank, since the banks and registers are kept. The uncut program is compared
+bank, since the banks and registers are kept. The testbench loads a
+waveform bank that is active when loading starts (bank 0 after reset) only
+after the program's ``BANK_SEL`` write has moved its lane to the other bank
+and no swap is pending, as software must. The uncut program is compared
 word for word with the model (every DAC word, result record, result branch,
 fault register and thread state). The cut one is compared up to the cut.
 Its DAC words before the cut must match, its records must be a prefix of
