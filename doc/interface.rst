@@ -126,7 +126,8 @@ the timebase forwards or backwards.
   frames.
 * Pulses that are playing or that were released before the load cycle are
   cut, and readout windows that are open or accepted are dropped, as
-  specified in the output and readout lane sections.
+  specified in Timebase loads on an output lane and Timebase loads on a
+  readout lane.
 
 Program model
 =============
@@ -393,8 +394,13 @@ Lane queues
 ===========
 
 Every output and readout lane has a 32-entry timestamp queue. Entries are
-kept in order of time, then thread number, then insertion. Each queue
-reserves two entries for every thread of the build and shares the rest. A
+kept in order of time, then thread number, then insertion. A new entry is
+placed directly ahead of the first queued entry that it comes before, by
+time and then thread, or at the end when there is none. While the times in
+a queue lie within 2^46 samples of one another this gives exactly that
+order. Times further apart still get one place each, so no entry is lost or
+duplicated. Each queue reserves two entries for every thread of the build
+and shares the rest. A
 thread's timed operation can issue to a lane only while the thread has fewer
 than two entries there, or the shared part has room, counting entries in
 flight. A thread that fills a lane far ahead therefore never locks another
@@ -403,14 +409,16 @@ thread out of it.
 Insertion is ``INSERT_DELAY`` = 2 cycles after dispatch. An entry with time
 t has word W and release cycle R, the cycle in which ``timebase_o`` equals
 W - 128 (16 cycles before its word). The queue releases nothing before R.
-From R on it releases up to two head entries per cycle, in queue order. The
-release slack S is 3. An entry is *late* when it is inserted in or after
-its release cycle, or is still in the queue after cycle R + 3. Late
-entries leave the queue through the same two release places per cycle. A
-timed
+From R on it releases up to two head entries per cycle, in queue order. An
+entry whose release cycle has come therefore waits behind a head whose
+release cycle has not, which a timebase load can bring about. The release
+slack S is 3. An entry is *late* when it is inserted in or after its
+release cycle, or is still in the queue after cycle R + 3. Late entries
+leave the queue through the same two release places per cycle. A timed
 operation dispatched in the cycle in which ``timebase_o`` equals X is
-therefore on time when W >= X + 152 and late when W < X + 152, provided the
-queue is not backed up. Up to 2(n + 3) entries can fall in any n
+therefore on time when W - X, read by the rule of the Time section, is at
+least 152, and late otherwise, provided that the queue is not backed up and
+no load comes between. Up to 2(n + 3) entries can fall in any n
 consecutive words of one lane and all be released on time.
 
 A late entry is dropped, sets the lane's ``LATE`` fault and mutes the lane,
@@ -458,7 +466,10 @@ plus 1 (1 to 16) and amplitude a. Each output lane has two slots. The lane
 processes its entries in queue order. A ``play`` takes the lowest-numbered
 slot that is free at sample t, where a slot whose previous pulse ends
 before sample t is free. A slot is busy from the pulse's first sample
-through its last, t + N - 1.
+through its last, t + N - 1. A slot forgets its pulse in the first cycle
+in which that last sample is before ``timebase_o``. No slot rule below can
+involve a forgotten pulse for an entry that is on time, so this only keeps
+a pulse more than 2^47 samples old from counting as busy again.
 
 A frame operation at time t on frame f *retunes* every slot that is playing
 a pulse on frame f at sample t, at that sample. A retune by an operation
@@ -560,6 +571,43 @@ q    cos       sin
 3    sinq      -cosq
 ==== ========= =========
 
+Clock gating
+------------
+
+The large data register groups of an output lane take their clock through a
+clock gate. A gate passes the clock in the cycles listed below, which include
+every cycle in which a register of its group loads. Each enable is a
+register, or an OR of a few registers, of the same clock, so it adds nothing
+to the clock period, and no pipeline changes its latency. The queue, the frame unit, the envelope read
+and bank control, the valid bits of every pipeline, the faults, the mute and
+the output register stay on the free clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 40 35
+
+   * - gate
+     - registers
+     - clock runs
+   * - NCO, one per slot
+     - running phase and frequency, the five NCO stages
+     - in a cycle in which the slot's word is active, and while that word
+       is in the five stages
+   * - envelope, one per slot
+     - pulse parameters, stream ring, next-pulse row pair, sample select and
+       operand registers, the three interpolation stages
+     - in a cycle in which the slot's word is active or its pulse continues,
+       in the four cycles after such a cycle, and in a cycle in which a
+       waveform read of the slot returns
+   * - mixer
+     - products and the lane sum
+     - from the first cycle with a valid envelope sample through the second
+       cycle after the last
+
+An idle lane therefore clocks none of these groups. The NCO takes five cycles
+(``NCO_LAT``), the envelope five (``ENV_LAT``) and the mixer two
+(``MIX_LAT``).
+
 Mute, faults and unmute
 -----------------------
 
@@ -571,6 +619,37 @@ lane then unmutes at the first word in which no fault bit is set and both
 slots are idle in all eight samples, so the DAC never receives a pulse from
 its middle. While muted the lane keeps processing its queue, so frames,
 slots and banks stay in step.
+
+Timebase loads on an output lane
+--------------------------------
+
+Let L be the load cycle and T the value that ``timebase_o`` would have
+shown in cycle L without the load, which is its value in cycle L - 1
+plus 8. The words on ``dac_data_o`` in cycles L to L + 8 were computed
+before the load. They are exactly the words the lane would have output
+without it, the samples T to T + 71 of the old count, with every pulse
+start, retune and pulse end that falls in them.
+
+From cycle L + 9 on the lane plays only pulses released in or after
+cycle L. Every pulse released before L is cut at sample T + 72 of the old
+count. A pulse that is playing there stops, and a released ``play`` whose
+first sample is not before T + 72 never starts. The lane therefore outputs
+zero from cycle L + 9 until a pulse released in or after L starts. Such a
+pulse is on time only from the word of cycle L + 13 on, so the words of
+cycles L + 9 to L + 12 are always zero.
+
+An entry released before L whose word is not before T + 72 raises no
+``COLLISION``. Its ``play`` takes no slot, and its frame operation retunes no slot
+but still updates its frame. Entries released before L with earlier words
+are processed as without the load, ``COLLISION`` included. ``LATE`` is
+decided when an entry leaves the queue and is not changed by the load.
+
+Entries released in or after L find both slots free. Slot choice, change
+counts, the envelope spacing rule and retunes take only pulses released in
+or after L into account. Frames keep their state across the load, frame
+operations released before L apply before every entry released from L on,
+and the phase of a sample after the load follows the formula of Frames
+with the stored t_ref.
 
 Readout lanes
 =============
@@ -585,7 +664,9 @@ on, and its result time is M = w0 + 8 (length - 1), the time of its last
 ADC word. An ``acquire`` whose first word is not after the last word of the
 lane's current or accepted window is dropped, clears its outstanding marks,
 and sets the lane's ``COLLISION`` fault. Back-to-back windows, with w0 one
-word after the previous M, are accepted.
+word after the previous M, are accepted. The lane forgets a window in the
+first cycle in which its last word is before ``timebase_o``, as a slot
+forgets its pulse.
 
 For every tone k in the mask and every word X of the window, with ADC
 samples x_j at X + 2j,
@@ -611,6 +692,45 @@ with an arithmetic shift by the lane's ``RO_SHIFT`` (0 to 31), and the
 state bit is 1 when CI x I + CQ x Q >= THRESH x 2^16, with the tone's
 signed 16-bit CI and CQ and signed 32-bit THRESH. ``RO_SHIFT`` and the
 discriminator registers are sampled at the end of the window.
+
+Clock gating
+------------
+
+The data registers of a readout lane take their clock through clock gates.
+A gate passes a clock edge only in a cycle in which some register of its
+group can load, and its enable is a register loaded one cycle ahead from the
+lane's word pipeline, so it adds nothing to the clock period and no pipeline
+changes its latency. The queue, the frame unit, the window walk, the valid
+bits of the word pipeline, the weight memory and its port, and the faults
+stay on the free clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 43 35
+
+   * - gate
+     - registers
+     - clock runs
+   * - NCO, one per tone
+     - running phase and frequency, the five NCO stages
+     - from the release of an ``acquire`` on the tone until the last word
+       of its window has left the NCO
+   * - word, one per tone
+     - NCO output delay, mixer products, decimation, weighted terms and
+       accumulators
+     - while a word of a window on the tone is in these stages
+   * - result, one per tone
+     - scale, saturation, discriminator and result registers
+     - while the last word of a window on the tone is in these stages
+   * - ADC capture, one per lane
+     - the ADC word register
+     - in the cycles in which a word of a window is on ``adc_data_i``
+   * - result time, one per lane
+     - the time M that travels with the last word of each window, after
+       its first stage
+     - while the last word of a window is in the pipeline
+
+An idle readout lane therefore clocks none of these groups.
 
 Results
 -------
@@ -642,6 +762,29 @@ flag and adds one to ``RESULT_DROPS`` (saturating). The routing of results
 to threads is never delayed or dropped. The stream holds ``m_axis_tvalid``
 and its record stable until ``m_axis_tready``.
 
+Timebase loads on a readout lane
+--------------------------------
+
+With L and T as for output lanes, the ADC words on ``adc_data_i`` in
+cycles L to L + 8 are integrated as without the load. A window released
+before L whose last word is before T + 72 in the old count ends normally.
+Its results carry the result time M = w0 + 8 (length - 1) of its own
+words, so the load does not shift it.
+
+Every other ``acquire`` released before L that was not late is dropped,
+whether its window is open or only accepted. A dropped window gives no
+result, posts no event and sets no fault. Each tone of it subtracts one
+from the issuing thread's outstanding count, as for a late ``acquire``, and
+these drops reach the threads within 24 cycles of the load cycle. A ``brr``
+that waits on such a tone then resolves with the latest state bit and time
+that the tone had before. An ``acquire`` released before L that is refused
+as a collision is dropped once as usual, and it sets ``COLLISION`` only
+when its first word is before T + 72.
+
+``acquire`` entries released in or after L are checked against windows
+released in or after L only. Tone frames keep their state as output frames
+do.
+
 Host memory port
 ================
 
@@ -659,6 +802,9 @@ address                         memory                layout
 
 Bursts must be INCR with ``AxSIZE`` of 4 (16 bytes) and 16-byte aligned
 addresses. The port accepts one write burst and one read burst at a time.
+Within a burst it takes one write beat in every cycle and returns one read
+beat in every cycle in which ``RREADY`` is high, whichever memory the beats
+go to. When write and read beats wait together, the write beat goes first.
 Each beat is judged on its own:
 
 * a beat whose address is outside the map gets DECERR;
@@ -801,6 +947,3 @@ Known limits
   cycles, never in one, which adds one cycle to the feedback path of a
   thread that uses both.
 * A late entry is dropped, never slipped.
-* A result time is taken from the timebase at the end of the window, so a
-  timebase load during a window shifts that window's M by the size of the
-  jump.

@@ -316,7 +316,7 @@ package tmg_pkg;
     logic [TIME_W-1:0]      time_stamp;
   } result_record_t;
 
-  // host memory port, request held until ready
+  // host memory port, a request in any cycle, answered with ready in the next
   typedef struct packed {
     logic                  valid;
     logic                  write;
@@ -378,8 +378,11 @@ package tmg_pkg;
     logic [PULSE_LEN_W-1:0] length;
   } slot_change_t;
 
-  // per slot per word, two changes at most, change 0 first
+  // per slot per word, two changes at most, change 0 first. cut comes with the first word
+  // computed after a timebase load: the channel drops its running pulse and any prefetched
+  // start before it uses the word.
   typedef struct packed {
+    logic               cut;
     logic               active;
     slot_change_t [1:0] change;
   } slot_word_t;
@@ -406,7 +409,7 @@ package tmg_pkg;
   localparam int unsigned LANE_CMD_LEAD = 8;
   localparam int unsigned ENV_PREFETCH_LEAD = 10;
   localparam int unsigned INSERT_DELAY = 2;
-  localparam int unsigned NCO_LAT = 4;
+  localparam int unsigned NCO_LAT = 5;
   localparam int unsigned ENV_LAT = 5;
   localparam int unsigned MIX_LAT = 2;
 
@@ -440,11 +443,26 @@ package tmg_pkg;
   endfunction
 
   // time order, the same everywhere: a is before b when a - b, read as a signed number, is
-  // negative, so a time more than 2^47 samples ahead counts as past
+  // negative, so a time more than 2^47 samples ahead counts as past. The sign is formed as
+  // a[47] ^ b[47] ^ (a[46:0] < b[46:0]), with the compare as a prefix tree, because a 48-bit
+  // ripple subtraction takes most of a cycle.
   function automatic logic time_before(input logic [TIME_W-1:0] a, input logic [TIME_W-1:0] b);
-    logic [TIME_W-1:0] difference;
-    difference = a - b;
-    return difference[TIME_W-1];
+    localparam int unsigned TREE_W = 64;
+    logic [TREE_W-1:0] less;
+    logic [TREE_W-1:0] equal;
+    less  = '0;
+    equal = '1;
+    for (int unsigned i = 0; i < TIME_W - 1; i++) begin
+      less[i]  = !a[i] && b[i];
+      equal[i] = a[i] == b[i];
+    end
+    for (int unsigned span = 1; span < TREE_W; span = span * 2) begin
+      for (int unsigned i = 0; i + span < TREE_W; i = i + 2 * span) begin
+        less[i]  = less[i+span] || (equal[i+span] && less[i]);
+        equal[i] = equal[i+span] && equal[i];
+      end
+    end
+    return a[TIME_W-1] ^ b[TIME_W-1] ^ less[0];
   endfunction
 
   // constant functions

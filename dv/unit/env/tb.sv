@@ -86,6 +86,7 @@ module tb;
   sel_event_t sel_events[$];
   notice_t lost_notices[$];
   longint abort_cycles[$];
+  longint cut_cycles[$];
   longint reset_cycle;
   int model_active;
   int model_sel;
@@ -307,6 +308,7 @@ module tb;
           changes.push_back(change);
         end
       end
+      foreach (cut_cycles[k]) if (cut_cycles[k] == c) word.cut = 1'b1;
       for (int k = 0; k < changes.size(); k++) word.change[k] = changes[k];
       if (changes.size() < 2) begin
         word.change[1].valid = 1'b0;
@@ -440,6 +442,11 @@ module tb;
   host_op_t host_current;
 
   task automatic host_step(input longint c);
+    // a request is answered in the cycle after it, while the next may already be asked
+    if (lane_host_mem.ready !== host_active) begin
+      errors++;
+      $error("cycle %0d: host ready %0b, expected %0b", c, lane_host_mem.ready, host_active);
+    end
     if (host_active && lane_host_mem.ready) begin
       if (lane_host_mem.error !== host_expect_error) begin
         errors++;
@@ -452,12 +459,10 @@ module tb;
         $error("cycle %0d: host read bank %0d beat %0d data %h, expected %h", c, host_current.bank,
                host_current.beat, lane_host_mem.rdata, host_expect_rdata);
       end
-      // the request stays up until the edge that takes the response
-      host_active = 1'b0;
-      return;
     end
+    host_active = 1'b0;
     host_lane_mem = '0;
-    if (!host_active && host_ops.size() > 0 && host_ops[0].not_before <= c) begin
+    if (host_ops.size() > 0 && host_ops[0].not_before <= c) begin
       host_current = host_ops.pop_front();
       host_active = 1'b1;
       host_lane_mem.valid = 1'b1;
@@ -661,6 +666,46 @@ module tb;
     t = 8 * now;
     add_pulse(0, t + 8 * 2 + 5, 400, 60, 3, random_amp(), 2);
     add_pulse(1, t + 8 * 4, 120, 61, 0, random_amp(), 2);
+
+    // timebase load: the first word after it cuts the pulses playing and the starts announced
+    // in the two cycles before it, and new pulses start from the fourth word after it
+    now = all_idle_cycle() + 20;
+    t   = 8 * now;
+    add_pulse(0, t + 3, 900, 44, 0, random_amp(), 2);
+    add_pulse(1, t + 6, 700, 45, 5, random_amp(), 3);
+    begin
+      longint  cut_at;
+      notice_t notice;
+      cut_at = now + 37;
+      notice.cycle = cut_at - 2;
+      notice.slot  = 0;
+      notice.row   = 11;
+      lost_notices.push_back(notice);
+      notice.cycle = cut_at - 1;
+      notice.slot  = 1;
+      notice.row   = 12;
+      lost_notices.push_back(notice);
+      cut_cycles.push_back(cut_at);
+      truncate_at(cut_at);
+      now = cut_at + 4;
+    end
+    t = 8 * now;
+    add_pulse(0, t + 1, 300, 46, 2, random_amp(), 2);
+    add_pulse(1, t + 8 + 4, 200, 47, 0, random_amp(), 2);
+
+    // a load while only an announced start waits
+    now = all_idle_cycle() + 20;
+    begin
+      notice_t notice;
+      notice.cycle = now - 1;
+      notice.slot  = 1;
+      notice.row   = 13;
+      lost_notices.push_back(notice);
+      cut_cycles.push_back(now);
+    end
+    now = now + 4;
+    t   = 8 * now;
+    add_pulse(1, t + 7, 100, 48, 1, random_amp(), 2);
 
     // reset in mid-pulse with a swap pending, host access in the first cycle after it
     now = all_idle_cycle() + 20;
