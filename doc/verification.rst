@@ -158,8 +158,9 @@ A program holds the following.
        blocks in words
 
 A seed is named ``<build>-<number>``. A seed named with ``-reset`` or
-``-abort`` runs two programs: the first is cut at a random cycle after its
-first entries by ``rst_n`` or by a ``CTRL.ABORT`` write, and the second
+``-abort`` runs two programs. The first is cut by ``rst_n`` or by a
+``CTRL.ABORT`` write at a random cycle in which the model has some lane
+playing, and the second
 starts on the block as the cut left it. After an abort the testbench clears
 the shares and fault bits and the second program loads the other waveform
 bank, since the banks and registers are kept. The testbench loads a

@@ -78,8 +78,6 @@ def marks_of(plan, summary, expected, n_out):
             continue
         if name == "overlap_window" and not faults["ro_collision"]:
             continue
-        if name == "brr":
-            continue
         kept.append((cycle, MARKS.index(name), lane if name in LANE_MARKS else -1))
     for branch in summary.get("branches", []):
         if branch.get("op") == "brr":
@@ -235,8 +233,13 @@ def main(argv):
         parts = [prepare(work, "program0", first_text, first_plan, build)]
         cut = 0
         if cut_kind != "none":
+            # the cut falls in a cycle in which some lane plays, if there is one
             rng = random.Random(f"{build_name}-{number}-cut")
-            cut = rng.randint(first_plan["c0"] + 40, first_plan["cycles"] - 80)
+            span = range(first_plan["c0"] + 40, first_plan["cycles"] - 80)
+            dac = [read_dac(os.path.join(parts[0]["expected"], f"dac{lane}.hex"))
+                   for lane in range(build["n_out"])]
+            playing = [c for c in span if any(c < len(words) and words[c] for words in dac)]
+            cut = rng.choice(playing or list(span))
             # an abort keeps the active banks, so the next program loads the other one
             bank = 0 if cut_kind == "abort" else 1
             text, plan = Generator(f"{build_name}-{number}-1", build_name, knobs,

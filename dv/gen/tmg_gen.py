@@ -92,8 +92,8 @@ class Generator:
         self.shared = 32 - 2 * self.n_thr
         self.lanes = [Lane(k) for k in range(self.n_out)]
         self.ro_lanes = [Lane(8 + r) for r in range(self.n_ro)]
-        self.threads = [{"pre": [], "post": [], "wake": set(), "waits": False,
-                         "labels": 0, "t_used": False} for _ in range(self.n_thr)]
+        self.threads = [{"pre": [], "post": [], "wake": set(), "labels": 0}
+                        for _ in range(self.n_thr)]
         self.writes = []          # (cycle, address, value), relative to C0 unless absolute
         self.triggers = []        # (input, cycle relative to C0)
         self.marks = []           # (feature, sample relative to C0, lane or -1)
@@ -163,7 +163,6 @@ class Generator:
             self.envelopes.append({"name": f"e{k}", "row": row, "interp": interp,
                                    "length": length, "text": text})
             row += rows
-        self.frames_set = {}
 
     def envelope(self):
         return self.rng.choice(self.envelopes)
@@ -221,7 +220,6 @@ class Generator:
                         "row": 0, "nowake": False, "lane": r}
                 self.threads[other]["pre"].append(self.acquire_text(drop))
                 self.add_entry(lane, other, w0)
-                self.overlap_droppers = getattr(self, "overlap_droppers", set()) | {other}
                 self.marks.append(("overlap_window", w0, -1))
             if self.chance("late_acquire"):
                 info["pre"].append(f"acquire r{r} tones {rng.randint(0, 7)} row 0 len 4 "
@@ -241,7 +239,7 @@ class Generator:
         return text + (" nowake" if window.get("nowake") else "")
 
     # a play of both outcomes of a wake at event time m (samples)
-    def reaction(self, thread, m, labels=None):
+    def reaction(self, thread, m):
         rng = self.rng
         for _ in range(40):
             delay = 8 * rng.randint(REACTION_MIN, REACTION_MIN + 16) + rng.randint(0, 7)
@@ -269,9 +267,9 @@ class Generator:
             accepted = self.windows[r]
             last_m = None
             for n, window in enumerate(accepted):
-                later = [w for w in accepted[n + 1:]]
+                # the branch resolves on the thread's last window of its tone
                 tones = [k for k in range(8) if (window["mask"] >> k) & 1
-                         and not any((w["mask"] >> k) & 1 for w in later)]
+                         and not any((w["mask"] >> k) & 1 for w in accepted[n + 1:])]
                 if not tones or not self.chance("brr"):
                     continue
                 if last_m is not None and window["m"] < last_m + 8 * 24:
@@ -286,7 +284,6 @@ class Generator:
                 label = f"t{thread}b{n}"
                 info["post"] += [f"br r{r}.t{tone} {relation} {value} -> {label}",
                                  plays[0], f"jmp {label}x", f"{label}: {plays[1]}", f"{label}x: nop"]
-                self.marks.append(("brr", window["m"] + 8 * 14, -1))
                 last_m = window["m"]
 
     def result_events(self):
@@ -301,7 +298,7 @@ class Generator:
         return events
 
     # waiters: a timer, a trigger input or one tone, each event well apart
-    def plan_waiters(self, span):
+    def plan_waiters(self):
         rng = self.rng
         free = [t for t in range(self.n_thr) if self.threads[t].get("role") is None]
         rng.shuffle(free)
@@ -356,8 +353,6 @@ class Generator:
                 times = [e["m"] for e in events]
                 info["wake"].add(source)
             info["role"] = "waiter"
-            info["waits"] = True
-            info["kind"] = kind
             post = []
             for n, m in enumerate(times):
                 if kind == "timer":
@@ -582,7 +577,7 @@ class Generator:
         self.span = rng.randint(*self.knobs["span_words"])
         self.plan_readout()
         self.plan_branches()
-        self.plan_waiters(self.span)
+        self.plan_waiters()
         for thread in range(self.n_thr):
             info = self.threads[thread]
             for _ in range(self.between("blocks_per_thread")):
