@@ -1,11 +1,5 @@
 #!/usr/bin/env python3
-"""Run one random program seed on tmg_top and compare it with the model.
-
-A seed is named <build>-<number>, with -reset or -abort added for a seed
-whose first program is cut by rst_n or CTRL.ABORT in mid-run and followed by
-a second program. The uncut program is compared in full, the cut one up to
-the cut.
-"""
+"""Run one random seed on tmg_top and compare it with the model."""
 import argparse
 import json
 import os

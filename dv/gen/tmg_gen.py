@@ -1,13 +1,5 @@
 #!/usr/bin/env python3
-"""Seeded random programs for tmg_top in the encoder's language.
-
-A program is laid out in absolute time before any code is written, so the
-generator knows the time of every entry, window, event and reaction. Times
-are kept far enough ahead of dispatch that the reference model decides them
-exactly: every bundle before the first sleep is dispatched by cycle D, and
-every on-time entry of that part lies at least 48 cycles past D. Entries
-after a wake are placed at M + 48 words or later.
-"""
+"""Seeded random programs for tmg_top in the encoder's language."""
 import argparse
 import json
 import random
@@ -598,6 +590,10 @@ class Generator:
 
     def layout(self):
         rng = self.rng
+        # The model knows dispatch cycles only as a lower bound, so every time
+        # is kept far from its release. Dispatch takes any eligible thread, so
+        # every bundle before the first sleep has left by four cycles a
+        # bundle of all threads, and the first entry is 48 cycles later.
         busy = sum(self.bundles_before_sleep(info) for info in self.threads)
         dispatch_bound = self.run_cycle + 40 + 4 * busy
         c0 = dispatch_bound + 48
