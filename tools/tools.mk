@@ -42,5 +42,9 @@ PNR = $(MAKE) -j1 -C $(2) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/c
 EQUIV_EXE := eqcheck
 EQUIV = tools/equiv.sh $(1) $(2) $(3)
 
+# report_power of the power measurement. OpenSTA's own sta had not finished
+# the flat lane netlist after 40 minutes, the layout tool took under 10.
+POWER_STA := laypnr -exit -no_init -no_splash -threads 2
+
 # figures of synthesis and layout runs, $(1) synth or pnr, $(2) run folders
 IMPL_SUMMARY = python3 tools/summary.py $(1) $(2)
