@@ -362,7 +362,7 @@ power: $(POWER_NETLIST)
 	  $(POWER_WINDOW_START) $(POWER_WINDOW_CYCLES) > $(POWER_DIR)/sim.log 2>&1 || { tail -20 $(POWER_DIR)/sim.log; exit 1; }
 	@grep -qx PASS $(POWER_DIR)/sim.log || { echo "power: testbench failed, see $(POWER_DIR)/sim.log"; exit 1; }
 	@python3 scripts/power.py --netlist $< --saif $(POWER_DIR)/activity.saif --sdc syn/tmg.sdc \
-	  --lib $(POWER_LIBS) --out $(POWER_DIR)
+	  --lib $(POWER_LIBS) --out $(POWER_DIR) --sta "$(POWER_STA)"
 
 $(POWER_NETLIST): $(shell grep '^rtl/.*\.sv$$' rtl/tmg_common.f) rtl/tmg_large.f tools/synth.tcl syn/tmg.sdc
 	@rm -rf $(@D) && mkdir -p $(@D)

@@ -3,6 +3,7 @@ import argparse
 import collections
 import gzip
 import re
+import shlex
 import subprocess
 import sys
 from pathlib import Path
@@ -106,8 +107,27 @@ def count(instances, nets, cycles):
     return sum(groups.values()) / cycles, groups, unknown
 
 
+GROUPS = ("Sequential", "Combinational", "Clock", "Macro", "Pad", "Total")
+NUMBER = r"(-?[\d.]+(?:[eE][-+]?\d+)?)"
+
+
+def power_tables(text):
+    """report_power rows, group to (internal, switching, leakage, total) in watts"""
+    tables = []
+    for block in re.split(r"^Group\s+Internal", text, flags=re.M)[1:]:
+        rows = {}
+        for group in GROUPS:
+            match = re.search(rf"^{group}\s+{NUMBER}\s+{NUMBER}\s+{NUMBER}\s+{NUMBER}", block, re.M)
+            if match:
+                rows[group] = tuple(float(value) for value in match.groups())
+        if "Total" not in rows:
+            sys.exit("power: a report_power table without its Total row")
+        tables.append(rows)
+    return tables
+
+
 def sta_power(args, saif_files):
-    """report_power totals in watts, one for each activity file"""
+    """report_power tables, one for each activity file"""
     script = Path(args.out) / "power.tcl"
     lines = [f"read_liberty {lib}" for lib in args.lib]
     lines += [f"read_verilog {args.netlist}", f"link_design {args.top}", f"read_sdc {args.sdc}"]
@@ -115,14 +135,24 @@ def sta_power(args, saif_files):
         lines += [f"read_saif -scope lane {saif}", "report_activity_annotation",
                   "report_power -digits 6"]
     script.write_text("\n".join(lines) + "\n")
-    run = subprocess.run(["sta", "-no_init", "-no_splash", "-exit", str(script)],
-                         capture_output=True, text=True)
     log = Path(args.out) / "power_sta.log"
+    try:
+        run = subprocess.run(shlex.split(args.sta) + [str(script)],
+                             capture_output=True, text=True, timeout=args.timeout)
+    except subprocess.TimeoutExpired as expired:
+        partial = expired.stdout or b""
+        log.write_bytes(partial if isinstance(partial, bytes) else partial.encode())
+        sys.exit(f"power: report_power did not finish within {args.timeout} s, see {log}")
     log.write_text(run.stdout + run.stderr)
-    totals = re.findall(r"^Total\s+\S+\s+\S+\s+\S+\s+(\S+)", run.stdout, re.M)
-    if run.returncode != 0 or len(totals) != len(saif_files):
+    tables = power_tables(run.stdout)
+    if run.returncode != 0 or len(tables) != len(saif_files):
         sys.exit(f"power: no report_power totals, see {log}")
-    return [float(total) for total in totals]
+    return tables
+
+
+def milliwatts(row):
+    return ", ".join(f"{name} {1e3 * value:.4f} mW"
+                     for name, value in zip(("internal", "switching", "leakage", "total"), row))
 
 
 def main():
@@ -137,6 +167,8 @@ def main():
     parser.add_argument("--sdc", required=True)
     parser.add_argument("--lib", nargs="+", required=True)
     parser.add_argument("--out", required=True)
+    parser.add_argument("--sta", required=True, help="timing tool command that runs a Tcl script")
+    parser.add_argument("--timeout", type=float, default=3600.0, help="seconds for the timing tool")
     args = parser.parse_args()
 
     instances = outputs(args.netlist)
@@ -169,9 +201,10 @@ def main():
     print(f"idle lane: {rates['idle']:.2f} flop toggles per cycle")
     print(f"idle/playing: {100 * ratio:.3f}% (limit {100 * args.limit:.0f}%) {verdict}")
 
-    play_power, idle_power = sta_power(args, saif_files)
-    print(f"report_power total, playing lane: {1e3 * play_power:.4f} mW")
-    print(f"report_power total, idle lane: {1e3 * idle_power:.4f} mW")
+    for name, table in zip(("playing", "idle"), sta_power(args, saif_files)):
+        print(f"report_power, {name} lane: {milliwatts(table['Total'])}")
+        if "Clock" in table:
+            print(f"report_power, {name} lane, clock network: {milliwatts(table['Clock'])}")
     return 0 if verdict == "PASS" else 1
 
 
