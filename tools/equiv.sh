@@ -6,6 +6,7 @@ set -euo pipefail
 synth_dir=$(realpath "$1")
 pnr_dir=$(realpath "$2")
 top=$3
+budget=${EQUIV_BUDGET_S:-3600}
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 
 # eqcheck refuses inputs in its working folder and paths through links, so
@@ -46,7 +47,7 @@ coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']
 ignored_cells: ['TAPCELL*', 'FILLER*', 'DECAP*']
-budget_wall_s: 1800
+budget_wall_s: $budget
 report_json: report.json
 log_file: equiv.log
 EOF
