@@ -90,7 +90,7 @@ Samples and ADC values are two's complement.
 All time arithmetic is modulo 2^48, and the timebase wraps from
 2^48 - 8 to 0 like any other step. Two times are ordered by their
 difference: a is before b when a - b, taken modulo 2^48 and read as a signed
-48-bit number, is negative. A time more than 2^47 samples ahead of the
+48-bit number, is negative. A time 2^47 or more samples ahead of the
 timebase therefore counts as past. Every comparison of times in the block
 follows this rule, among them the queue order, release and lateness, slot
 and window ends, timers, and the result times. The rule orders correctly any
@@ -953,3 +953,10 @@ Known limits
   cycles, never in one, which adds one cycle to the feedback path of a
   thread that uses both.
 * A late entry is dropped, never slipped.
+* The time-order rule cannot order times 2^47 or more samples apart. A
+  timed operation whose word lies 2^47 to 2^47 + 136 samples after its
+  dispatch is called late by the on-time rule but waits in the queue, a
+  load by about 2^47 samples can leave a late entry queued behind a head
+  that is not due for hours, and the latest of three event times spread
+  around the whole range is not defined. Programs and loads that keep every
+  pending time within 2^46 samples of the timebase never meet these cases.
