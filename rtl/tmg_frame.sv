@@ -50,8 +50,20 @@ module tmg_frame
     return sum;
   endfunction
 
-  // a - b as two halves, the high half formed for both borrows of the low half
+  // Phase sums on the paths into the word buffer, as two halves with the high half formed for
+  // both carries of the low half.
   localparam int unsigned HALF_W = PHASE_W / 2;
+
+  function automatic logic [PHASE_W-1:0] phase_plus(input logic [PHASE_W-1:0] a,
+                                                    input logic [PHASE_W-1:0] b);
+    logic [HALF_W:0] low;
+    logic [PHASE_W-HALF_W-1:0] high;
+    logic [PHASE_W-HALF_W-1:0] high_carried;
+    low = {1'b0, a[HALF_W-1:0]} + {1'b0, b[HALF_W-1:0]};
+    high = a[PHASE_W-1:HALF_W] + b[PHASE_W-1:HALF_W];
+    high_carried = a[PHASE_W-1:HALF_W] + b[PHASE_W-1:HALF_W] + 1'b1;
+    return {low[HALF_W] ? high_carried : high, low[HALF_W-1:0]};
+  endfunction
 
   function automatic logic [PHASE_W-1:0] phase_minus(input logic [PHASE_W-1:0] a,
                                                      input logic [PHASE_W-1:0] b);
@@ -534,7 +546,7 @@ module tmg_frame
         commit_base[k] = frame_phase_q[side_q4[k].frame];
       end
       commit_phase_after[k] = commit_base[k] + sum_x_q4[k];
-      commit_phase[k] = commit_base[k] + sum_y_q4[k];
+      commit_phase[k] = phase_plus(commit_base[k], sum_y_q4[k]);
 
       commit_change[k] = '0;
       commit_change[k].valid = 1'b1;
