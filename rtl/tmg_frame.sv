@@ -43,9 +43,9 @@ module tmg_frame
     sum = time_stamp;
     sum[END_OFFSET_W-1:0] = low[END_OFFSET_W-1:0];
     carry = low[END_OFFSET_W];
-    for (int unsigned i = END_OFFSET_W; i < TIME_W; i++) begin
-      sum[i] = time_stamp[i] ^ carry;
-      carry  = carry && time_stamp[i];
+    for (int unsigned position = END_OFFSET_W; position < TIME_W; position++) begin
+      sum[position] = time_stamp[position] ^ carry;
+      carry = carry && time_stamp[position];
     end
     return sum;
   endfunction
