@@ -50,8 +50,8 @@ module tmg_frame
     return sum;
   endfunction
 
-  // Phase sums on the paths into the word buffer, as two halves with the high half formed for
-  // both carries of the low half.
+  // Phase sums on the paths into the word buffer and the phase state, as two halves with the
+  // high half formed for both carries of the low half.
   localparam int unsigned HALF_W = PHASE_W / 2;
 
   function automatic logic [PHASE_W-1:0] phase_plus(input logic [PHASE_W-1:0] a,
@@ -545,7 +545,7 @@ module tmg_frame
       end else begin
         commit_base[k] = frame_phase_q[side_q4[k].frame];
       end
-      commit_phase_after[k] = commit_base[k] + sum_x_q4[k];
+      commit_phase_after[k] = phase_plus(commit_base[k], sum_x_q4[k]);
       commit_phase[k] = phase_plus(commit_base[k], sum_y_q4[k]);
 
       commit_change[k] = '0;
