@@ -282,7 +282,8 @@ module tmg_env_slot
   assign slot_env_read_o = read_stream || read_next_in || read_next_wait;
   assign slot_env_read_row_o = read_next_in ? env_slot_prefetch_i.env_row :
                                read_next_wait ? next_row_q : stream_row;
-  assign slot_env_announced_o = env_slot_prefetch_i.valid || (next_state_q != NEXT_EMPTY);
+  // a start dropped by the cut word no longer holds a bank swap in that word
+  assign slot_env_announced_o = env_slot_prefetch_i.valid || (next_state_q != NEXT_EMPTY && !cut);
 
   // pulse state update
   logic ring_pop;

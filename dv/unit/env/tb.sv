@@ -33,8 +33,10 @@ module tb;
     bit     value;
   } sel_event_t;
 
+  // a start announced for a pulse that never plays, held until its last cycle
   typedef struct {
     longint cycle;
+    longint last;
     int     slot;
     int     row;
   } notice_t;
@@ -346,7 +348,9 @@ module tb;
   int next_index[SLOTS];
 
   function automatic bit announced(input longint c);
-    foreach (lost_notices[k]) if (lost_notices[k].cycle == c) return 1'b1;
+    foreach (lost_notices[k]) begin
+      if (c >= lost_notices[k].cycle && c <= lost_notices[k].last) return 1'b1;
+    end
     for (int s = 0; s < SLOTS; s++) begin
       if (next_index[s] < slot_pulses[s].size() &&
           slot_pulses[s][next_index[s]].prefetch_cycle <= c) begin
@@ -460,7 +464,7 @@ module tb;
                host_current.beat, lane_host_mem.rdata, host_expect_rdata);
       end
     end
-    host_active = 1'b0;
+    host_active   = 1'b0;
     host_lane_mem = '0;
     if (host_ops.size() > 0 && host_ops[0].not_before <= c) begin
       host_current = host_ops.pop_front();
@@ -489,6 +493,10 @@ module tb;
 
   function automatic void host_load(input int bank);
     for (int b = 0; b < BANK_BEATS; b++) add_host(0, 1'b1, bank, b, random_beat());
+  endfunction
+
+  function automatic int model_sel_after();
+    return (sel_events.size() > 0) ? int'(sel_events[sel_events.size()-1].value) : 0;
   endfunction
 
   function automatic void sel_at(input longint c, input bit value);
@@ -652,6 +660,7 @@ module tb;
       abort_at = now + 130;
       add_pulse(1, 8 * abort_at + 2, 500, 7, 0, random_amp(), 3);
       notice.cycle = abort_at;
+      notice.last  = abort_at;
       notice.slot  = 0;
       notice.row   = 9;
       lost_notices.push_back(notice);
@@ -678,10 +687,12 @@ module tb;
       notice_t notice;
       cut_at = now + 37;
       notice.cycle = cut_at - 2;
-      notice.slot  = 0;
-      notice.row   = 11;
+      notice.last = cut_at - 1;
+      notice.slot = 0;
+      notice.row = 11;
       lost_notices.push_back(notice);
       notice.cycle = cut_at - 1;
+      notice.last  = cut_at - 1;
       notice.slot  = 1;
       notice.row   = 12;
       lost_notices.push_back(notice);
@@ -698,6 +709,7 @@ module tb;
     begin
       notice_t notice;
       notice.cycle = now - 1;
+      notice.last  = now - 1;
       notice.slot  = 1;
       notice.row   = 13;
       lost_notices.push_back(notice);
@@ -706,6 +718,34 @@ module tb;
     now = now + 4;
     t   = 8 * now;
     add_pulse(1, t + 7, 100, 48, 1, random_amp(), 2);
+
+    // swaps pending across a load. the word before the cut still counts the pulses the load
+    // cuts, the cut word counts none of them, so every swap here falls on the cut word. host
+    // beats to both banks are issued every cycle around it.
+    for (int hold = 0; hold < 3; hold++) begin
+      longint  cut_at;
+      notice_t notice;
+      now = all_idle_cycle() + 20;
+      t = 8 * now;
+      cut_at = now + 37;
+      if (hold == 0) add_pulse(0, t + 3, 900, 52, 0, random_amp(), 2);
+      sel_at((hold == 0) ? now + 10 : cut_at - hold, 1'(model_sel_after() ^ 1));
+      notice.cycle = (hold == 1) ? cut_at - 1 : cut_at - 2;
+      notice.last  = cut_at - 1;
+      notice.slot  = (hold == 1) ? 0 : 1;
+      notice.row   = 14;
+      lost_notices.push_back(notice);
+      cut_cycles.push_back(cut_at);
+      truncate_at(cut_at);
+      for (int k = 0; k < 12; k++) begin
+        add_host(cut_at - 5, 1'((k / 2) % 2), k % 2, $urandom_range(0, BANK_BEATS - 1),
+                 random_beat());
+      end
+      now = cut_at + 4;
+      t   = 8 * now;
+      add_pulse(0, t + 5, 120, 53, 1, random_amp(), 2);
+      add_pulse(1, t + 8 + 2, 90, 54, 0, random_amp(), 2);
+    end
 
     // reset in mid-pulse with a swap pending, host access in the first cycle after it
     now = all_idle_cycle() + 20;
