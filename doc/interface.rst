@@ -116,9 +116,10 @@ the timebase forwards or backwards.
   released before its release cycle and is late when it is still queued
   after R + 3 (see Lane queues). A forward load past its word makes it
   late, and a backward load keeps it waiting.
-* A timer fires in the first cycle, from the cycle after it is armed, in
-  which the word of its time t is not after ``timebase_o``. A forward load
-  past t fires it in the load cycle, and a backward load delays it.
+* A timer follows its rule in Events, wait and result branches with the
+  timebase on ``timebase_o``. A forward load past t fires it in the load
+  cycle, or three cycles after its arm if that is later, and a backward
+  load delays it.
 * Thread registers, T, M, pending counts, outstanding counts and the
   latest result bits are not changed. ``tnow`` reads the timebase of its
   dispatch cycle.
@@ -342,11 +343,14 @@ zero. Queue entries of a thread stay queued across its restart.
 is still in flight, so a ``wait`` on a path that is later found to be
 mispredicted never consumes an event.
 
-The timer of a thread is armed by ``timer`` at time t, two cycles after the
-bundle is dispatched, and is not a queue entry, so its lane field is
-ignored. It fires in the cycle in which ``timebase_o`` reaches the word of t,
-or in the next cycle if that word has already passed. Arming again replaces
-the previous time.
+The timer of a thread is armed by ``timer`` at time t in cycle A, two
+cycles after the bundle is dispatched. It is not a queue entry, so its lane
+field is ignored. The timer fires, and its event is posted, in the first
+cycle from A + 3 on in which the word of t is not after ``timebase_o``. It
+therefore fires in the cycle in which ``timebase_o`` reaches the word of t,
+or in A + 3 if that word is reached earlier. Arming again replaces the
+time, and the previous time fires at the latest in the cycle of the new
+arm.
 
 Scheduling
 ----------
@@ -699,6 +703,26 @@ state bit is 1 when CI x I + CQ x Q >= THRESH x 2^16, with the tone's
 signed 16-bit CI and CQ and signed 32-bit THRESH. ``RO_SHIFT`` and the
 discriminator registers are sampled at the end of the window.
 
+Weight lock
+-----------
+
+The host port refuses weight beats of a readout lane while its weight
+memory is locked (see Host memory port). An on-time ``acquire`` locks it
+from the cycle in which it leaves the lane's queue until cycle C + 11, where
+C is the cycle in which the window's last ADC word is on ``adc_data_i``.
+Beats are taken again from C + 12, when the window's results are in the
+result register, whether or not its records wait in the result FIFO. Locks
+of several windows add up.
+
+* An ``acquire`` refused as a collision locks the memory in its release
+  cycle and the eight cycles after it.
+* A late ``acquire`` takes no lock.
+* A window cut by a timebase load with load cycle L holds the lock through
+  L + 19, while its words already in the pipeline drain. An accepted window
+  dropped by the load holds it as a refused ``acquire`` does.
+* An abort ends every lock, and beats are taken from the cycle after it
+  acts.
+
 Clock gating
 ------------
 
@@ -719,8 +743,8 @@ stay on the free clock.
      - clock runs
    * - NCO, one per tone
      - running phase and frequency, the five NCO stages
-     - from the release of an ``acquire`` on the tone until the last word
-       of its window has left the NCO
+     - in the nine cycles after the release of an ``acquire`` on the tone,
+       and while a word of a window on the tone is in the NCO
    * - word, one per tone
      - NCO output delay, mixer products, decimation, the tone's weights,
        weighted terms and accumulators
@@ -736,7 +760,9 @@ stay on the free clock.
        its first stage
      - while the last word of a window is in the pipeline
 
-An idle readout lane therefore clocks none of these groups.
+Every gate closes when the words of its groups have drained, also for
+windows that are refused, cut, dropped or aborted, so an idle readout lane
+clocks none of these groups.
 
 Results
 -------

@@ -350,6 +350,23 @@ module tb;
     return data;
   endfunction
 
+  // a weight write of the stored value, refused or taken as expected
+  task automatic weight_probe(int beat, logic refused, string what);
+    logic [AXI_DATA_W-1:0] rdata;
+    mem_req.valid = 1'b1;
+    mem_req.write = 1'b1;
+    mem_req.addr  = MEM_ADDR_W'(beat);
+    mem_req.wdata = weight_beat(beat);
+    @(negedge clk);
+    mem_req = '0;
+    if (!mem_rsp.ready || mem_rsp.error != refused) begin
+      $error("%s: weight write %s, expected %s", what, mem_rsp.error ? "refused" : "taken",
+             refused ? "refused" : "taken");
+      errors++;
+    end
+    rdata = mem_rsp.rdata;
+  endtask
+
   task automatic insert(tq_entry_t entry);
     ro_insert = 1'b1;
     ro_entry  = entry;
@@ -538,9 +555,11 @@ module tb;
       errors++;
     end
 
-    // late acquire
+    // late acquire, which takes no weight lock
     acquire(word_of(timebase) + TIME_W'(12 * DAC_SAMPLES), 8'h33, 0, 4, 5, 1'b0, 1'b1, 10);
-    repeat (30) next_cycle();
+    for (int i = 0; i < 30; i++) begin
+      weight_probe(77, 1'b0, "late acquire");
+    end
     if (!ro_status.late) begin
       $error("late fault expected");
       errors++;
@@ -600,7 +619,10 @@ module tb;
       tb_value = word_of(timebase) + ((i == 0) ? -TIME_W'(2000 * DAC_SAMPLES) :
                                                  TIME_W'(3000 * DAC_SAMPLES));
       next_cycle();
-      repeat (30) next_cycle();
+      repeat (19) next_cycle();
+      weight_probe(31, 1'b1, "cut window at L + 19");
+      weight_probe(31, 1'b0, "cut window at L + 20");
+      repeat (10) next_cycle();
       next_start = word_of(timebase) + TIME_W'(40 * DAC_SAMPLES);
       acquire(next_start, 8'h66, 500, 12, 5, 1'b0, 1'b0, 12);
       wait_until(next_start + TIME_W'(40 * DAC_SAMPLES));
@@ -608,6 +630,37 @@ module tb;
         $error("fault after a cut window: collision %0b late %0b", ro_status.collision, ro_status.late);
         errors++;
       end
+    end
+
+    // The weight lock of a window ends 11 cycles after its last word, also with a refused
+    // acquire beside it.
+    for (int i = 0; i < 2; i++) begin
+      logic [TIME_W-1:0] last_word;
+      next_start = word_of(timebase) + TIME_W'(40 * DAC_SAMPLES);
+      acquire(next_start, 8'h24, 100, 6, 2, 1'b0, 1'b0, 12);
+      if (i == 1) begin
+        acquire(next_start + TIME_W'(2 * DAC_SAMPLES), 8'h01, 120, 3, 6, 1'b0, 1'b1, 12);
+      end
+      last_word = window_end(next_start, 6);
+      wait_until(last_word + TIME_W'(11 * DAC_SAMPLES));
+      weight_probe(52, 1'b1, "window at C + 11");
+      weight_probe(52, 1'b0, "window at C + 12");
+      repeat (10) next_cycle();
+    end
+    fault_clear.collision = 1'b1;
+    next_cycle();
+
+    // twenty one-word windows back to back, more than the lookahead holds at once
+    next_start = word_of(timebase) + TIME_W'(40 * DAC_SAMPLES);
+    for (int i = 0; i < 20; i++) begin
+      acquire(next_start, TONES'($urandom_range(1, 255)), $urandom_range(WEIGHT_ROWS - 1), 1,
+              $urandom_range(7), 1'($urandom()), 1'b0, 12);
+      next_start = next_start + TIME_W'(DAC_SAMPLES);
+    end
+    wait_until(next_start + TIME_W'(30 * DAC_SAMPLES));
+    if (ro_status.collision || ro_status.late) begin
+      $error("fault after one-word windows");
+      errors++;
     end
 
     // abort in the middle of a window, weight access in the next cycle, then a fresh start
