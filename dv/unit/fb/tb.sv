@@ -593,6 +593,15 @@ module tb
     next_cycle();
     repeat (520) next_cycle();
 
+    // a re-arm in the cycle before the old time would post cancels it, one in the posting cycle
+    // does not
+    for (int offset = 4; offset <= 5; offset++) begin
+      arm_timer(7 % N_THR, timebase + TIME_W'(40));
+      repeat (offset) next_cycle();
+      arm_timer(7 % N_THR, timebase + TIME_W'(400));
+      repeat (60) next_cycle();
+    end
+
     // a load in each of the cycles around a timer's word
     for (int offset = -3; offset <= 3; offset++) begin
       arm_timer(4 % N_THR, timebase + TIME_W'(80));
