@@ -104,6 +104,11 @@ is high in a cycle in which the block is armed, ``timebase_o`` equals the
 load value in the next cycle and the block disarms. Chips that share the
 clock and ``sync_i`` therefore load identical timebases.
 
+A ``TB_CTRL`` write acts in the cycle after its handshake. ``ARM_SYNC`` arms
+the block and ``DISARM`` disarms it from the cycle after the one in which
+they act, and a load takes the ``TB_LOAD`` value that stands at the start of
+its cycle (see Where requests meet for requests in one cycle).
+
 Timebase loads
 --------------
 
@@ -385,6 +390,18 @@ Control flow follows a static prediction. Unconditional branches and
 backward branches are predicted taken, forward branches not taken. A
 mispredicted branch discards the younger bundles of its own thread, which
 then have no effect. Other threads are not affected.
+
+Each thread holds up to four bundles ahead in its instruction window, read
+from the instruction memory two at a time, one read per cycle for all
+threads. The target of the first ``brr`` in a window is read into a target
+buffer while the ``brr`` waits, and the ``brr`` does not complete before its
+target is there. A taken ``brr`` therefore needs no refill and dispatches
+its target in the cycle after it completes, whatever the number of threads
+that complete a ``brr`` in that cycle. A mispredicted branch of the
+``beq`` group is found in the cycle after its dispatch, and the read of the
+right path goes ahead of every other read, so the first bundle of that
+path dispatches 5 cycles after the branch at the earliest. At most one
+branch dispatches per cycle, so these refills never wait for each other.
 
 A WOKEN thread with c < s that stays eligible dispatches its first bundle
 within 4 cycles of the event that woke it, unless more than four threads
@@ -808,27 +825,53 @@ address                         memory                layout
 
 Bursts must be INCR with ``AxSIZE`` of 4 (16 bytes) and 16-byte aligned
 addresses. The port accepts one write burst and one read burst at a time.
-Within a burst it takes one write beat in every cycle and returns one read
-beat in every cycle in which ``RREADY`` is high, whichever memory the beats
-go to. When write and read beats wait together, the write beat goes first.
-Each beat is judged on its own:
+
+The port makes at most one memory access per cycle, shared by both
+channels. A write beat taken at its W handshake in cycle t accesses its
+memory in cycle t + 1, so a write burst with ``WVALID`` held high streams at
+one beat per cycle. Read beats access the memory in the cycles that no
+write beat uses, in burst order, from the second cycle after the AR
+handshake. They are read ahead of ``RREADY``: up to four beats of a burst
+have accessed the memory and wait for their R handshake, and a beat
+accesses the memory at least two cycles before its R handshake. A read
+burst with ``RREADY`` held high therefore returns one beat per cycle while
+no write beat streams, and pauses while one does.
+
+Each beat is judged on its own. Decode, strobe and burst checks are made
+at the W handshake or when the read beat is issued, and every other
+refusal against the state of the memory in the beat's access cycle:
 
 * a beat whose address is outside the map gets DECERR;
 * a write beat whose ``WSTRB`` is not all ones gets SLVERR;
-* an instruction memory beat while the sequencer is running gets SLVERR;
-* a waveform beat to a bank that is active or has a swap pending gets
-  SLVERR;
-* a weight beat gets SLVERR from the cycle in which an on-time ``acquire``
-  leaves the lane's queue, 16 cycles before its first word, until the
-  cycle in which the window's results are out;
+* an instruction memory beat gets SLVERR while the sequencer is running
+  (see below);
+* a waveform beat gets SLVERR when its bank is active or is the bank that
+  ``BANK_SEL`` requests for its lane (a swap pending), with ``BANK_SEL``
+  counting from the cycle after its write handshake and the active bank
+  from the cycle after the swap;
+* a weight beat gets SLVERR while the lane's weight lock holds (see
+  Readout lanes);
 * a burst with ``AxBURST`` other than INCR or ``AxSIZE`` other than 4, or
   an unaligned address, gets SLVERR on every beat.
 
-A refused beat changes no memory and a refused read beat returns zero. The
-write response is DECERR if any beat got DECERR, else SLVERR if any beat got
-SLVERR, else OKAY. Each read beat carries its own response. When a read and
-a write to the same address are in progress together, the order between
-them is free. Memory contents are never reset.
+The sequencer counts as running from the second cycle after a
+``CTRL.RUN`` handshake that starts a thread until the first cycle in which
+no thread is RUNNING, WAITING or WOKEN. After ``CTRL.ABORT`` that is the
+second cycle after its handshake. A write beat whose W handshake is in the
+cycle of the ``RUN`` handshake or earlier is therefore written, and is seen
+by the threads that ``RUN`` starts. A write beat whose W handshake follows it
+is refused. After ``ABORT`` the first beat written is the one whose W
+handshake is in the cycle after the ``ABORT`` handshake.
+
+A refused beat changes no memory and a refused read beat returns zero. A
+read beat that has accessed its memory keeps its data and response when a
+later request (a ``BANK_SEL`` write, an ``acquire`` release or ``RUN``)
+would refuse it. The write response is DECERR if any beat got DECERR, else
+SLVERR if any beat got SLVERR, else OKAY. Each read beat carries its own
+response. A read beat and a write beat to the same address are ordered by
+their access cycles, so a read beat returns the data written by every
+write beat that accessed the memory before it. Memory contents are never
+reset.
 
 Registers
 =========
@@ -913,7 +956,7 @@ Where requests meet
 =================================================== ==========================================================================
 case                                                outcome
 =================================================== ==========================================================================
-AXI4 read and write of one address in progress      order free
+AXI4 read and write of one address in progress      ordered by their access cycles (see Host memory port)
 Host write to a waveform bank during playback        SLVERR when the bank is active or pending, else done
 Two inserts with equal time and thread               released in insertion order
 Equal times from two threads on one lane             lower thread number first
@@ -924,6 +967,10 @@ Fault clear during a pulse                           unmute at the first word wi
 Bank select during a pulse                           swap at the first word with both slots idle and no start in the next two words
 Weight write during a window                         SLVERR
 Instruction write while running                      SLVERR
+``ARM_SYNC`` and ``DISARM`` in one write            armed, as for ``ARM_SYNC`` alone
+``sync_i`` in the cycle in which ``DISARM`` acts    the timebase loads if the block was armed, and the block disarms
+``sync_i`` in the cycle in which ``ARM_SYNC`` acts  the timebase loads only if the block was already armed, and it is armed afterwards
+``TB_LOAD`` handshake in an armed ``sync_i`` cycle  the load takes ``TB_LOAD`` as it was before the write
 =================================================== ==========================================================================
 
 Feedback latency
@@ -931,20 +978,25 @@ Feedback latency
 
 The feedback figure is counted from the cycle in which the last ADC word of
 a window is on ``adc_data_i`` to the cycle in which the first DAC word of a
-conditional pulse is on ``dac_data_o``. A result reaches the thread
-pipeline 14 cycles after its last ADC word. A woken thread issues its
-timed operation within 4 cycles, the insert follows 2 cycles later, and
-the entry must be inserted at least one cycle before its release cycle,
-16 cycles before its word. The shortest on-time delay after M is
-therefore 37 cycles (M + 296 samples) for one woken thread and 41 cycles
-(M + 328 samples) for the last of eight simultaneous wakes whose threads
-each resolve a ``brr``. A thread that runs ``wait`` and then ``brr``
-completes them in consecutive cycles, so the last of eight such wakes needs
-42 cycles. Programs use M + 42 words or more.
+conditional pulse is on ``dac_data_o``. A result reaches the thread pipeline
+14 cycles after its last ADC word. A woken thread with share left in the
+window (c < s at the wake) issues its timed operation within 4 cycles, the
+insert follows 2 cycles later, and the entry must be inserted at least one
+cycle before its release cycle, 16 cycles before its word. The shortest
+on-time delay after M is therefore 37 cycles (M + 296 samples) for one woken
+thread and 41 cycles (M + 328 samples) for the last of eight simultaneous
+wakes whose threads each resolve a ``brr``, taken or not, since a ``brr``
+target is read before the result arrives (see Scheduling). A thread that
+runs ``wait`` and then ``brr`` completes them in consecutive cycles, so the
+last of eight such wakes needs 42 cycles. Programs use M + 42 words or more.
 
 Known limits
 ============
 
+* The feedback figure holds for a woken thread with c < s at the wake. A
+  thread that has used its share in the window (c = s) dispatches only in
+  class 5, behind every thread that is owed or below its share, so its wake
+  can wait until the window ends, up to 64 cycles.
 * With one dispatch per cycle, when n threads wake in the same cycle the
   k-th of them issues k cycles after the event at best, so the 4-cycle wake
   figure does not hold for the fifth to eighth of eight simultaneous wakes.
