@@ -724,6 +724,81 @@ task automatic test_mem_mixed();
   if (checked < 100) fail("mixed bursts compared too few read beats");
 endtask
 
+// TB_CTRL writes that act in a cycle with sync_i high, and a TB_LOAD write in
+// the cycle of an armed sync_i (Where requests meet)
+task automatic tb_ctrl_with_sync(input logic [31:0] command, output bit loaded,
+                                 input logic [TIMEBASE_W-1:0] load);
+  logic [TIMEBASE_W-1:0] acting;
+  logic [TIMEBASE_W-1:0] after;
+  fork
+    reg_write(REG_TB_CTRL, command);
+    begin
+      @(lite_write_handshake);
+      sync_i <= 1'b1;
+      @(posedge clk);
+      sync_i <= 1'b0;
+      acting = timebase_o;
+      @(posedge clk);
+      after = timebase_o;
+    end
+  join
+  loaded = after === load;
+  if (!loaded && after !== acting + 8)
+    fail($sformatf("timebase %012h then %012h, neither a step nor the load", acting, after));
+endtask
+
+task automatic test_tb_requests();
+  logic [TIMEBASE_W-1:0] load;
+  logic [TIMEBASE_W-1:0] seen;
+  logic [1:0] resp;
+  bit loaded;
+
+  load = 48'h0012_3456_7000;
+  reg_write(REG_TB_LOAD_LO, load[31:0]);
+  reg_write(REG_TB_LOAD_HI, 32'(load[47:32]));
+
+  // ARM_SYNC acting with sync_i high: no load, armed afterwards
+  tb_ctrl_with_sync(TB_ARM_SYNC, loaded, load);
+  if (loaded) fail("sync_i in the cycle in which ARM_SYNC acts loaded an unarmed block");
+  reg_check(REG_STATUS, 32'h2, 32'h2);
+
+  // ARM_SYNC again while armed: the pulse loads and the block stays armed
+  tb_ctrl_with_sync(TB_ARM_SYNC, loaded, load);
+  if (!loaded) fail("armed block did not load on sync_i while ARM_SYNC acted");
+  reg_check(REG_STATUS, 32'h2, 32'h2);
+
+  // DISARM acting with sync_i high while armed: loads, then disarmed
+  load = 48'h0000_0000_8000;
+  reg_write(REG_TB_LOAD_LO, load[31:0]);
+  reg_write(REG_TB_LOAD_HI, 32'(load[47:32]));
+  tb_ctrl_with_sync(TB_DISARM, loaded, load);
+  if (!loaded) fail("armed block did not load on sync_i while DISARM acted");
+  reg_check(REG_STATUS, 32'h0, 32'h2);
+
+  // both bits: armed
+  reg_write(REG_TB_CTRL, TB_ARM_SYNC | TB_DISARM);
+  reg_check(REG_STATUS, 32'h2, 32'h2);
+
+  // TB_LOAD write in the cycle of an armed sync_i: the old value loads
+  @(posedge clk);
+  fork
+    lite_write(REG_TB_LOAD_LO, 32'h0000_4000, resp);
+    begin
+      sync_i <= 1'b1;
+      @(posedge clk);
+      sync_i <= 1'b0;
+      @(posedge clk);
+      seen = timebase_o;
+    end
+  join
+  expect_resp("TB_LOAD_LO write", resp, OKAY);
+  if (lite_write_latency != 0) fail("TB_LOAD_LO handshake not in the cycle of sync_i");
+  if (seen !== load)
+    fail($sformatf("load in the cycle of a TB_LOAD write gave %012h, want %012h", seen, load));
+  reg_check(REG_STATUS, 32'h0, 32'h2);
+  reg_check(REG_TB_LOAD_LO, 32'h0000_4000);
+endtask
+
 task automatic run_directed(string name);
   max_cycles = 100000;
   reset_block();
@@ -739,6 +814,7 @@ task automatic run_directed(string name);
     "stream_abort": test_stream_abort();
     "mem_rate": test_mem_rate();
     "mem_mixed": test_mem_mixed();
+    "tb_requests": test_tb_requests();
     "share_target": test_share_target();
     default: $fatal(1, "unknown test %s", name);
   endcase
