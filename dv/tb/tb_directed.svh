@@ -799,6 +799,75 @@ task automatic test_tb_requests();
   reg_check(REG_TB_LOAD_LO, 32'h0000_4000);
 endtask
 
+// instruction beats at the cycles in which RUN and ABORT act: a beat whose W
+// handshake is in the cycle of the RUN handshake or earlier is written, a
+// later one refused, and after ABORT the beats from the next cycle on are
+// written
+task automatic imem_burst_across(input int first, input logic [31:0] command,
+                                 output int write_cycle[32], output int command_cycle);
+  mem_burst burst = new(IMEM_BASE + 32'(16 * first), 32);
+  int beats_seen = 0;
+  for (int k = 0; k < 32; k++) burst.data[k] = pattern(first + k + 1);
+  fork
+    mem_write(burst);
+    while (beats_seen < 32) begin
+      @(posedge clk);
+      if (s_axi_wvalid && s_axi_wready) begin
+        write_cycle[beats_seen] = cycle;
+        beats_seen++;
+      end
+    end
+    begin
+      wait (beats_seen == 12);
+      fork
+        reg_write(REG_CTRL, command);
+        begin
+          @(lite_write_handshake);
+          command_cycle = cycle;
+        end
+      join
+    end
+  join
+endtask
+
+task automatic test_imem_edges();
+  bundle_t bundles[$];
+  mem_burst back;
+  int run_cycles[32];
+  int abort_cycles[32];
+  int run_cycle;
+  int abort_cycle;
+  bundles = '{jump_to(0)};
+  load_bundles(0, bundles);
+  back = new(IMEM_BASE + 32'(16 * 64), 64);
+  mem_write(back);
+  reg_write(reg_thread_start(0), 0);
+  reg_write(REG_THREAD_EN, 32'h1);
+
+  imem_burst_across(64, CTRL_RUN, run_cycles, run_cycle);
+  reg_check(REG_STATUS, 32'h1, 32'h1);
+  imem_burst_across(96, CTRL_ABORT, abort_cycles, abort_cycle);
+  wait_cycles(4);
+  reg_check(REG_STATUS, 32'h0, 32'h1);
+  $display("RUN handshake in cycle %0d, ABORT in cycle %0d", run_cycle, abort_cycle);
+  if (run_cycles[0] > run_cycle || run_cycles[31] <= run_cycle + 1
+      || abort_cycles[0] > abort_cycle || abort_cycles[31] <= abort_cycle + 1)
+    fail("RUN or ABORT did not fall inside its burst");
+
+  back = new(IMEM_BASE + 32'(16 * 64), 64);
+  mem_read(back);
+  for (int k = 0; k < 32; k++) begin
+    bit run_written = run_cycles[k] <= run_cycle;
+    bit abort_written = abort_cycles[k] > abort_cycle;
+    if (back.data[k] !== (run_written ? pattern(64 + k + 1) : '0))
+      fail($sformatf("beat %0d, W handshake in cycle %0d around RUN in %0d: %s", k,
+                     run_cycles[k], run_cycle, run_written ? "lost" : "written"));
+    if (back.data[32+k] !== (abort_written ? pattern(96 + k + 1) : '0))
+      fail($sformatf("beat %0d, W handshake in cycle %0d around ABORT in %0d: %s", k,
+                     abort_cycles[k], abort_cycle, abort_written ? "lost" : "written"));
+  end
+endtask
+
 task automatic run_directed(string name);
   max_cycles = 100000;
   reset_block();
@@ -815,6 +884,7 @@ task automatic run_directed(string name);
     "mem_rate": test_mem_rate();
     "mem_mixed": test_mem_mixed();
     "tb_requests": test_tb_requests();
+    "imem_edges": test_imem_edges();
     "share_target": test_share_target();
     default: $fatal(1, "unknown test %s", name);
   endcase
