@@ -868,6 +868,37 @@ task automatic test_imem_edges();
   end
 endtask
 
+// read beats read ahead of RREADY keep their data across a BANK_SEL write
+// that makes their bank pending, and the later beats are refused
+task automatic test_mem_read_ahead();
+  mem_burst burst = new(wave_addr(0, 1, 0), 16);
+  mem_burst back = new(wave_addr(0, 1, 0), 16);
+  int taken = 0;
+  for (int k = 0; k < 16; k++) burst.data[k] = pattern(500 + k);
+  mem_write(burst);
+  expect_resp("bank 1 load", burst.resp[0], OKAY);
+  fork
+    mem_read(back);
+    begin
+      while (taken < 2) begin
+        @(posedge clk);
+        if (s_axi_rvalid && s_axi_rready) taken++;
+      end
+      s_axi_rready <= 1'b0;
+      wait_cycles(8);
+      reg_write(REG_BANK_SEL, 32'h1);
+      s_axi_rready <= 1'b1;
+    end
+  join
+  for (int k = 0; k < 16; k++) begin
+    bit ahead = k < 6;
+    expect_resp($sformatf("read-ahead beat %0d", k), back.resp[k], ahead ? OKAY : SLVERR);
+    if (back.data[k] !== (ahead ? burst.data[k] : '0))
+      fail($sformatf("read-ahead beat %0d: %032h", k, back.data[k]));
+  end
+  reg_write(REG_BANK_SEL, 32'h0);
+endtask
+
 task automatic run_directed(string name);
   max_cycles = 100000;
   reset_block();
@@ -885,6 +916,7 @@ task automatic run_directed(string name);
     "mem_mixed": test_mem_mixed();
     "tb_requests": test_tb_requests();
     "imem_edges": test_imem_edges();
+    "mem_read_ahead": test_mem_read_ahead();
     "share_target": test_share_target();
     default: $fatal(1, "unknown test %s", name);
   endcase
