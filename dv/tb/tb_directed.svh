@@ -724,6 +724,181 @@ task automatic test_mem_mixed();
   if (checked < 100) fail("mixed bursts compared too few read beats");
 endtask
 
+// TB_CTRL writes that act in a cycle with sync_i high, and a TB_LOAD write in
+// the cycle of an armed sync_i (Where requests meet)
+task automatic tb_ctrl_with_sync(input logic [31:0] command, output bit loaded,
+                                 input logic [TIMEBASE_W-1:0] load);
+  logic [TIMEBASE_W-1:0] acting;
+  logic [TIMEBASE_W-1:0] after;
+  fork
+    reg_write(REG_TB_CTRL, command);
+    begin
+      @(lite_write_handshake);
+      sync_i <= 1'b1;
+      @(posedge clk);
+      sync_i <= 1'b0;
+      acting = timebase_o;
+      @(posedge clk);
+      after = timebase_o;
+    end
+  join
+  loaded = after === load;
+  if (!loaded && after !== acting + 8)
+    fail($sformatf("timebase %012h then %012h, neither a step nor the load", acting, after));
+endtask
+
+task automatic test_tb_requests();
+  logic [TIMEBASE_W-1:0] load;
+  logic [TIMEBASE_W-1:0] seen;
+  logic [1:0] resp;
+  bit loaded;
+
+  load = 48'h0012_3456_7000;
+  reg_write(REG_TB_LOAD_LO, load[31:0]);
+  reg_write(REG_TB_LOAD_HI, 32'(load[47:32]));
+
+  // ARM_SYNC acting with sync_i high: no load, armed afterwards
+  tb_ctrl_with_sync(TB_ARM_SYNC, loaded, load);
+  if (loaded) fail("sync_i in the cycle in which ARM_SYNC acts loaded an unarmed block");
+  reg_check(REG_STATUS, 32'h2, 32'h2);
+
+  // ARM_SYNC again while armed: the pulse loads and the block stays armed
+  tb_ctrl_with_sync(TB_ARM_SYNC, loaded, load);
+  if (!loaded) fail("armed block did not load on sync_i while ARM_SYNC acted");
+  reg_check(REG_STATUS, 32'h2, 32'h2);
+
+  // DISARM acting with sync_i high while armed: loads, then disarmed
+  load = 48'h0000_0000_8000;
+  reg_write(REG_TB_LOAD_LO, load[31:0]);
+  reg_write(REG_TB_LOAD_HI, 32'(load[47:32]));
+  tb_ctrl_with_sync(TB_DISARM, loaded, load);
+  if (!loaded) fail("armed block did not load on sync_i while DISARM acted");
+  reg_check(REG_STATUS, 32'h0, 32'h2);
+
+  // both bits: armed
+  reg_write(REG_TB_CTRL, TB_ARM_SYNC | TB_DISARM);
+  reg_check(REG_STATUS, 32'h2, 32'h2);
+
+  // TB_LOAD write in the cycle of an armed sync_i: the old value loads
+  @(posedge clk);
+  fork
+    lite_write(REG_TB_LOAD_LO, 32'h0000_4000, resp);
+    begin
+      sync_i <= 1'b1;
+      @(posedge clk);
+      sync_i <= 1'b0;
+      @(posedge clk);
+      seen = timebase_o;
+    end
+  join
+  expect_resp("TB_LOAD_LO write", resp, OKAY);
+  if (lite_write_latency != 0) fail("TB_LOAD_LO handshake not in the cycle of sync_i");
+  if (seen !== load)
+    fail($sformatf("load in the cycle of a TB_LOAD write gave %012h, want %012h", seen, load));
+  reg_check(REG_STATUS, 32'h0, 32'h2);
+  reg_check(REG_TB_LOAD_LO, 32'h0000_4000);
+endtask
+
+// instruction beats at the cycles in which RUN and ABORT act: a beat whose W
+// handshake is in the cycle of the RUN handshake or earlier is written, a
+// later one refused, and after ABORT the beats from the next cycle on are
+// written
+task automatic imem_burst_across(input int first, input logic [31:0] command,
+                                 output int write_cycle[32], output int command_cycle);
+  mem_burst burst = new(IMEM_BASE + 32'(16 * first), 32);
+  int beats_seen = 0;
+  for (int k = 0; k < 32; k++) burst.data[k] = pattern(first + k + 1);
+  fork
+    mem_write(burst);
+    while (beats_seen < 32) begin
+      @(posedge clk);
+      if (s_axi_wvalid && s_axi_wready) begin
+        write_cycle[beats_seen] = cycle;
+        beats_seen++;
+      end
+    end
+    begin
+      wait (beats_seen == 12);
+      fork
+        reg_write(REG_CTRL, command);
+        begin
+          @(lite_write_handshake);
+          command_cycle = cycle;
+        end
+      join
+    end
+  join
+endtask
+
+task automatic test_imem_edges();
+  bundle_t bundles[$];
+  mem_burst back;
+  int run_cycles[32];
+  int abort_cycles[32];
+  int run_cycle;
+  int abort_cycle;
+  bundles = '{jump_to(0)};
+  load_bundles(0, bundles);
+  back = new(IMEM_BASE + 32'(16 * 64), 64);
+  mem_write(back);
+  reg_write(reg_thread_start(0), 0);
+  reg_write(REG_THREAD_EN, 32'h1);
+
+  imem_burst_across(64, CTRL_RUN, run_cycles, run_cycle);
+  reg_check(REG_STATUS, 32'h1, 32'h1);
+  imem_burst_across(96, CTRL_ABORT, abort_cycles, abort_cycle);
+  wait_cycles(4);
+  reg_check(REG_STATUS, 32'h0, 32'h1);
+  $display("RUN handshake in cycle %0d, ABORT in cycle %0d", run_cycle, abort_cycle);
+  if (run_cycles[0] > run_cycle || run_cycles[31] <= run_cycle + 1
+      || abort_cycles[0] > abort_cycle || abort_cycles[31] <= abort_cycle + 1)
+    fail("RUN or ABORT did not fall inside its burst");
+
+  back = new(IMEM_BASE + 32'(16 * 64), 64);
+  mem_read(back);
+  for (int k = 0; k < 32; k++) begin
+    bit run_written = run_cycles[k] <= run_cycle;
+    bit abort_written = abort_cycles[k] > abort_cycle;
+    if (back.data[k] !== (run_written ? pattern(64 + k + 1) : '0))
+      fail($sformatf("beat %0d, W handshake in cycle %0d around RUN in %0d: %s", k,
+                     run_cycles[k], run_cycle, run_written ? "lost" : "written"));
+    if (back.data[32+k] !== (abort_written ? pattern(96 + k + 1) : '0))
+      fail($sformatf("beat %0d, W handshake in cycle %0d around ABORT in %0d: %s", k,
+                     abort_cycles[k], abort_cycle, abort_written ? "lost" : "written"));
+  end
+endtask
+
+// read beats read ahead of RREADY keep their data across a BANK_SEL write
+// that makes their bank pending, and the later beats are refused
+task automatic test_mem_read_ahead();
+  mem_burst burst = new(wave_addr(0, 1, 0), 16);
+  mem_burst back = new(wave_addr(0, 1, 0), 16);
+  int taken = 0;
+  for (int k = 0; k < 16; k++) burst.data[k] = pattern(500 + k);
+  mem_write(burst);
+  expect_resp("bank 1 load", burst.resp[0], OKAY);
+  fork
+    mem_read(back);
+    begin
+      while (taken < 2) begin
+        @(posedge clk);
+        if (s_axi_rvalid && s_axi_rready) taken++;
+      end
+      s_axi_rready <= 1'b0;
+      wait_cycles(8);
+      reg_write(REG_BANK_SEL, 32'h1);
+      s_axi_rready <= 1'b1;
+    end
+  join
+  for (int k = 0; k < 16; k++) begin
+    bit ahead = k < 6;
+    expect_resp($sformatf("read-ahead beat %0d", k), back.resp[k], ahead ? OKAY : SLVERR);
+    if (back.data[k] !== (ahead ? burst.data[k] : '0))
+      fail($sformatf("read-ahead beat %0d: %032h", k, back.data[k]));
+  end
+  reg_write(REG_BANK_SEL, 32'h0);
+endtask
+
 task automatic run_directed(string name);
   max_cycles = 100000;
   reset_block();
@@ -739,6 +914,9 @@ task automatic run_directed(string name);
     "stream_abort": test_stream_abort();
     "mem_rate": test_mem_rate();
     "mem_mixed": test_mem_mixed();
+    "tb_requests": test_tb_requests();
+    "imem_edges": test_imem_edges();
+    "mem_read_ahead": test_mem_read_ahead();
     "share_target": test_share_target();
     default: $fatal(1, "unknown test %s", name);
   endcase
