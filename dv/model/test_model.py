@@ -379,6 +379,23 @@ def test_purity_case():
     assert ideal.sfdr_dbc(y) >= 90
 
 
+def test_bank_swap_judged_from_computed_word():
+    def banks(write_cycle):
+        model = empty_model()
+        model.regs[0x02C] = 1
+        model.timed_writes = [{"addr": 0x02C, "value": 0, "cycle": write_cycle}]
+        lane = model.out_lanes[0]
+        lane.entries = [play(8 * 300, 0, length=64), play(8 * 320, 1, length=64, frame=1),
+                        play(8 * 340, 2, length=64, frame=2)]
+        model.process_output(lane)
+        swaps = [line[2] for line in model.log if line[0] == "bank"]
+        return [p["bank"] for p in lane.pulses], swaps
+    # acts in 311, judged from 319, where a pulse starts in the next word
+    assert banks(310) == ([1, 1, 0], [328])
+    assert banks(300) == ([1, 0, 0], [309])
+    assert banks(298) == ([1, 0, 0], [308])
+
+
 def test_unmute_needs_every_bit_cleared():
     model = empty_model()
     lane = model.out_lanes[1]

@@ -647,10 +647,12 @@ class Model:
 
     def release(self, entries):
         """Queue of one lane, cycle by cycle against the timeline. Sets each
-        entry's cycle (released, or found late) and its late flag."""
+        entry's cycle (released, or found late), its late flag and the order
+        in which it left."""
         timeline = self.timeline
         waiting = sorted(entries, key=lambda e: e["insert"])
         queue = []
+        order = 0
         k = 0
         cycle = waiting[0]["insert"] if waiting else 0
         while k < len(waiting) or queue:
@@ -662,12 +664,12 @@ class Model:
                 entry = waiting[k]
                 k += 1
                 if time_diff(timeline.timebase(entry["insert"]), due_time(entry["t"])) >= 0:
-                    entry["late"], entry["cycle"] = True, entry["insert"]
+                    entry["late"], entry["cycle"], entry["order"] = True, entry["insert"], order
+                    order += 1
                     continue
                 entry["late"] = False
-                now = timeline.timebase(cycle)
-                place = next((i for i, other in enumerate(queue)
-                              if queue_key(entry, now) < queue_key(other, now)), len(queue))
+                place = next((i for i, other in enumerate(queue) if queue_before(entry, other)),
+                             len(queue))
                 queue.insert(place, entry)
 
             # up to two releases at the head
@@ -677,8 +679,9 @@ class Model:
                 if lag < 0:
                     break
                 entry = queue.pop(0)
-                entry["cycle"] = cycle
+                entry["cycle"], entry["order"] = cycle, order
                 entry["late"] = lag > 8 * SLACK
+                order += 1
                 count += 1
 
             following = []
@@ -693,15 +696,11 @@ class Model:
     def process_output(self, lane):
         timeline = self.timeline
         self.release(lane.entries)
-        entries = sorted(lane.entries, key=lambda e: (
-            e["cycle"], queue_key(e, timeline.timebase(e["cycle"]))))
+        entries = sorted(lane.entries, key=lambda e: (e["cycle"], e["order"]))
         lane.pulses = []
         slots = [[], []]
         changes = {}
         seg = 0
-        bank = (self.reg(REG_BANK_SEL) >> lane.index) & 1
-        requests = sorted((w["cycle"] + 1, (w["value"] >> lane.index) & 1)
-                          for w in self.timed_writes if w["addr"] == REG_BANK_SEL)
         for entry in entries:
             t = entry["t"]
             cycle = entry["cycle"]
@@ -738,12 +737,6 @@ class Model:
                 continue
             if entry["op"] != "play":
                 continue
-            while requests and requests[0][0] <= word_cycle:
-                idle = first_idle_cycle(lane.pulses, requests[0][0])
-                if idle >= word_cycle:
-                    break
-                bank = requests.pop(0)[1]
-                self.log.append(("bank", lane.index, idle, bank))
             free = [s for s in (0, 1) if not slots[s] or slots[s][-1]["end"] < u]
             if not free:
                 self.collision(lane, word_cycle, "both slots busy", entry)
@@ -760,10 +753,49 @@ class Model:
             last_cycle = timeline.cycle_of(end, seg)
             if cut is not None:
                 last_cycle = min(last_cycle, timeline.cycle_of(cut, seg) - 1)
-            pulse = dict(entry, slot=s, start=u, end=end, bank=bank, first_cycle=word_cycle,
+            pulse = dict(entry, slot=s, start=u, end=end, first_cycle=word_cycle,
                          last_cycle=last_cycle)
             slots[s].append(pulse)
             lane.pulses.append(pulse)
+        self.bank_swaps(lane)
+
+    def bank_swaps(self, lane):
+        """A request acting in cycle r is judged from the word of cycle r + 8,
+        and the swap falls on the first word with both slots idle and no
+        pulse starting in the next two words."""
+        active = (self.reg(REG_BANK_SEL) >> lane.index) & 1
+        swaps = [(None, active)]
+        requested = active
+        judged_from = None
+
+        def swap_cycle(first):
+            cycle = first
+            while True:
+                cycle = first_idle_cycle(lane.pulses, cycle)
+                starts = [p["first_cycle"] for p in lane.pulses
+                          if cycle < p["first_cycle"] <= cycle + 2]
+                if not starts:
+                    return cycle
+                cycle = min(starts)
+
+        writes = sorted((w["cycle"] + 1, (w["value"] >> lane.index) & 1)
+                        for w in self.timed_writes if w["addr"] == REG_BANK_SEL)
+        for acts, value in writes + [(None, None)]:
+            if judged_from is not None:
+                cycle = swap_cycle(judged_from)
+                if acts is None or cycle < acts + 8:
+                    active = requested
+                    swaps.append((cycle, active))
+                    self.log.append(("bank", lane.index, cycle, active))
+                    judged_from = None
+            if acts is None:
+                break
+            if value != requested or judged_from is None:
+                judged_from = acts + 8 if value != active else None
+            requested = value
+        for pulse in lane.pulses:
+            pulse["bank"] = [bank for cycle, bank in swaps
+                             if cycle is None or cycle <= pulse["first_cycle"]][-1]
 
     def change(self, lane, changes, key, cycle):
         changes[key] = changes.get(key, 0) + 1
@@ -891,6 +923,12 @@ def latest_time(times):
 
 def due_time(t):
     return (word_of(t) - 8 * RELEASE_LEAD) & TIME_MASK
+
+
+def queue_before(entry, other):
+    """A new entry goes ahead of the first queued entry that it comes before."""
+    diff = time_diff(entry["t"], other["t"])
+    return diff < 0 or (diff == 0 and entry["thread"] < other["thread"])
 
 
 def queue_key(entry, reference):
