@@ -83,7 +83,8 @@ A program holds the following.
   the host or left muted, and deliberate collisions (a third pulse, or a
   pulse too soon after another on its slot), cleared or not.
 * One reader thread per readout lane that sets the eight tone frames and
-  issues two to five windows on random tone ranges, some back to back, plus
+  issues two to five windows on random contiguous tone ranges (the
+  assembler takes no tone list in ``acquire``), some back to back, plus
   a dropped acquire inside a window and now and then a late one. It then
   runs a chain of result branches, each followed by a play at M + 48 to 64
   words on either path.
