@@ -203,6 +203,11 @@ gives the outcome of the latest run of that test.
    * - Timebase advance, ``LOAD_NOW`` and ``ARM_SYNC`` loads
      - top ``timebase_load`` (directed, both builds)
      - passes
+   * - Entries, pulses, windows and timers across a timebase load and the
+       2^48 wrap
+     - top cases ``wrap``, ``wrap_queue``, ``wrap_pulse``, ``wrap_window``,
+       ``load_jumps``, ``load_window``
+     - listed in ``dv/known_failing.txt`` with their reasons
    * - Register map, SLVERR and DECERR rules
      - top ``axi_decerr``, ``axi_slverr``, ``share_sum`` (directed, both
        builds)
@@ -235,8 +240,10 @@ gives the outcome of the latest run of that test.
      - ``dv/unit/sched``, top case ``chain``
      - passes
    * - Woken thread issues within 4 cycles, eight simultaneous wakes
-     - ``dv/unit/sched``, ``make share``
-     - passes, at most 3 cycles
+     - ``dv/unit/sched``, ``make share`` (test ``target/share``)
+     - up to two wakes at once at most 2 cycles; eight timer wakes in one
+       cycle issue 1 to 8 cycles after it; no thread window below its share
+       (0 of 43,764)
    * - Lane queue credits, two entries reserved per thread
      - ``dv/unit/sched``
      - passes
