@@ -780,8 +780,10 @@ words, so the load does not shift it.
 Every other ``acquire`` released before L that was not late is dropped,
 whether its window is open or only accepted. A dropped window gives no
 result, posts no event and sets no fault. Each tone of it subtracts one
-from the issuing thread's outstanding count, as for a late ``acquire``, and
-these drops reach the threads within 24 cycles of the load cycle. A ``brr``
+from the issuing thread's outstanding count, as for a late ``acquire``. A
+readout lane passes on one drop a cycle, so these drops reach the threads
+within 24 cycles of the load cycle unless drops of late or refused
+acquires from before the load are still waiting ahead of them. A ``brr``
 that waits on such a tone then resolves with the latest state bit and time
 that the tone had before. An ``acquire`` released before L that is refused
 as a collision is dropped once as usual, and it sets ``COLLISION`` only
