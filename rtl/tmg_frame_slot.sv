@@ -36,6 +36,7 @@ module tmg_frame_slot
   // candidates for the state of a slot at allocation: the slot as it is, or a start or
   // retune by one of the entries being allocated now
   localparam int unsigned CANDIDATES = SLOTS + PAIR;
+  localparam int unsigned CANDIDATE_W = $clog2(CANDIDATES);
   localparam int unsigned SOURCE_W = $clog2(PAIR + 1);
   localparam logic [SOURCE_W-1:0] KEPT = '0;
 
@@ -123,9 +124,13 @@ module tmg_frame_slot
     return relation;
   endfunction
 
-  function automatic int unsigned candidate(input logic [SOURCE_W-1:0] source,
-                                            input int unsigned slot);
-    return (source == KEPT) ? slot : SLOTS + int'(source) - 1;
+  // the source code PAIR + 1 is never written; it reads as kept
+  function automatic logic [CANDIDATE_W-1:0] candidate(input logic [SOURCE_W-1:0] source,
+                                                       input logic [CANDIDATE_W-1:0] slot);
+    if (source == KEPT || int'(source) > PAIR) begin
+      return slot;
+    end
+    return CANDIDATE_W'(SLOTS + int'(source) - 1);
   endfunction
 
   // lowest free slot for a pulse, every covering slot for a retune
@@ -256,10 +261,12 @@ module tmg_frame_slot
       logic pulse_during;
       logic change_same_word;
 
-      assign pulse_free = relation_q1[k][candidate(pulse_source_q[s], s)].free;
-      assign pulse_crowded = relation_q1[k][candidate(pulse_source_q[s], s)].crowded;
-      assign pulse_during = relation_q1[k][candidate(pulse_source_q[s], s)].during;
-      assign change_same_word = relation_q1[k][candidate(change_source_q[s], s)].same_word;
+      assign pulse_free = relation_q1[k][candidate(pulse_source_q[s], CANDIDATE_W'(s))].free;
+      assign pulse_crowded = relation_q1[k][candidate(pulse_source_q[s], CANDIDATE_W'(s))].crowded;
+      assign pulse_during = relation_q1[k][candidate(pulse_source_q[s], CANDIDATE_W'(s))].during;
+      assign change_same_word = relation_q1[k][candidate(
+          change_source_q[s], CANDIDATE_W'(s)
+      )].same_word;
 
       assign entry_check[k][s].free = !slot_q[s].used || pulse_free;
       assign entry_check[k][s].crowded = slot_q[s].used && pulse_crowded;
