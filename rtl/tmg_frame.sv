@@ -136,6 +136,15 @@ module tmg_frame
 
   // high in the load cycle, while the front stage holds the last entries released before it
   logic load_cut_q1;
+
+  // A load that cuts a pulse or a window raises the late output in cycle L + 8, so that the
+  // lane mutes from the word of L + 9, the first word cut.
+  localparam int unsigned CUT_LATE_DELAY = LANE_CMD_LEAD;
+  logic out_cut_found;
+  logic pipe_cut_found;
+  logic pipe_cut_found_q1;
+  logic front_cut_found;
+  logic [CUT_LATE_DELAY-1:0] cut_late_q;
   // drops of windows cut by a load, zero on an output lane
   /* verilator lint_off UNUSEDSIGNAL */
   ro_drop_t [TONE_CUT_DROPS-1:0] tone_cut_drop;
@@ -275,6 +284,45 @@ module tmg_frame
     end
   end
 
+  // starts, collisions and drops in flight when the load strobe is high, and the entries that
+  // the front stage holds in the load cycle
+  always_comb begin
+    pipe_cut_found  = out_cut_found;
+    front_cut_found = 1'b0;
+    for (int unsigned k = 0; k < PAIR; k++) begin
+      if ((front_valid_q1[k] && (alloc_accept[k] || alloc_collision[k])) ||
+          (side_valid_q2[k] && !side_q2[k].is_frame_op && side_q2[k].write != '0) ||
+          (side_valid_q3[k] && !side_q3[k].is_frame_op && side_q3[k].write != '0) ||
+          collision_q2[k] || collision_q3[k]) begin
+        pipe_cut_found = 1'b1;
+      end
+      if (front_valid_q1[k] && !front_q1[k].late &&
+          (front_q1[k].is_play || front_q1[k].is_acquire)) begin
+        front_cut_found = 1'b1;
+      end
+    end
+    for (int unsigned i = 0; i < TONE_CUT_DROPS; i++) begin
+      if (tone_cut_drop[i].valid) begin
+        pipe_cut_found = 1'b1;
+      end
+    end
+    pipe_cut_found  = pipe_cut_found && lane_frame_tb_load_i;
+    front_cut_found = front_cut_found && load_cut_q1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pipe_cut_found_q1 <= 1'b0;
+      cut_late_q <= '0;
+    end else if (host_seq_abort_i) begin
+      pipe_cut_found_q1 <= 1'b0;
+      cut_late_q <= '0;
+    end else begin
+      pipe_cut_found_q1 <= pipe_cut_found;
+      cut_late_q <= {cut_late_q[CUT_LATE_DELAY-2:0], pipe_cut_found_q1 || front_cut_found};
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       front_late_q1 <= 1'b0;
@@ -304,7 +352,7 @@ module tmg_frame
     end
   end
 
-  assign frame_late_o = front_late_q1;
+  assign frame_late_o = front_late_q1 || cut_late_q[CUT_LATE_DELAY-1];
 
   // closed-form products, one per entry of the pair
   for (genvar k = 0; k < PAIR; k++) begin : g_mul
@@ -668,7 +716,8 @@ module tmg_frame
       .commit_collision_i      (collision_q4),
       .commit_collision_index_i(collision_index_q4),
       .frame_word_o            (frame_word_o),
-      .frame_collision_o       (frame_collision_o)
+      .frame_collision_o       (frame_collision_o),
+      .out_cut_found_o         (out_cut_found)
   );
 
 endmodule

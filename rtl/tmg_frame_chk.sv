@@ -15,6 +15,7 @@ module tmg_frame_chk
     input ro_drop_t                                    frame_ro_drop_o,
     input logic                                        frame_late_o,
     input logic                                        frame_collision_o,
+    input logic                                        cut_late,
     input logic          [    TIME_W-1:0]              out_word,
     input logic          [TQ_RELEASE-1:0]              commit_valid,
     input logic          [TQ_RELEASE-1:0]              commit_writes,
@@ -39,9 +40,14 @@ module tmg_frame_chk
     end
   end
 
-  // one late pulse a cycle after each cycle with a late entry
-  assert property (@(posedge clk) disable iff (!rst_n) !host_seq_abort_i |=> frame_late_o == $past(
+  // one late pulse a cycle after each cycle with a late entry, and one for a cut by a load
+  assert property (@(posedge clk) disable iff (!rst_n) !host_seq_abort_i |=> frame_late_o == ($past(
       late_in
+  ) || cut_late));
+
+  // a cut raises late in cycle L + 8, with the load strobe in L - 1
+  assert property (@(posedge clk) disable iff (!rst_n) cut_late |-> $past(
+      lane_frame_tb_load_i, LANE_CMD_LEAD + 1
   ));
 
   // changes in offset order and only in active words
@@ -167,6 +173,7 @@ bind tmg_frame tmg_frame_chk #(
     .frame_ro_drop_o     (frame_ro_drop_o),
     .frame_late_o        (frame_late_o),
     .frame_collision_o   (frame_collision_o),
+    .cut_late            (cut_late_q[CUT_LATE_DELAY-1]),
     .out_word            (out_word),
     .commit_valid        (side_valid_q4),
     .commit_writes       ({|side_q4[1].write, |side_q4[0].write}),

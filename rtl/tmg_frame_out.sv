@@ -20,7 +20,8 @@ module tmg_frame_out
     input  logic         [ TQ_RELEASE-1:0]                  commit_collision_i,
     input  logic         [ TQ_RELEASE-1:0][BUF_INDEX_W-1:0] commit_collision_index_i,
     output slot_word_t   [   CHANNELS-1:0]                  frame_word_o,
-    output logic                                            frame_collision_o
+    output logic                                            frame_collision_o,
+    output logic                                            out_cut_found_o
 );
 
   localparam int unsigned PAIR = TQ_RELEASE;
@@ -35,16 +36,31 @@ module tmg_frame_out
 
   logic [DEPTH-1:0] collision_pending_q;
   logic collision_now;
+  logic collision_later;
+  logic [CHANNELS-1:0] channel_later;
 
   // a collision is reported with the command of its word
   always_comb begin
-    collision_now = collision_pending_q[out_index_i];
+    collision_now   = collision_pending_q[out_index_i];
+    collision_later = 1'b0;
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      if (BUF_INDEX_W'(i) != out_index_i && collision_pending_q[i]) begin
+        collision_later = 1'b1;
+      end
+    end
     for (int unsigned k = 0; k < PAIR; k++) begin
       if (commit_collision_i[k] && commit_collision_index_i[k] == out_index_i) begin
         collision_now = 1'b1;
       end
+      if (commit_collision_i[k] && commit_collision_index_i[k] != out_index_i) begin
+        collision_later = 1'b1;
+      end
     end
   end
+
+  // what a load in this cycle cuts: a pulse that goes on past this word, a start or a
+  // collision of a later word
+  assign out_cut_found_o = lane_frame_tb_load_i && (collision_later || (channel_later != '0));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -75,6 +91,7 @@ module tmg_frame_out
   for (genvar c = 0; c < CHANNELS; c++) begin : g_channel
     slot_word_t word_d;
     logic [TIME_W-1:0] stop_d;
+    logic later;
     logic start_seen;
     logic [DEPTH-1:0][CHANGES-1:0] write_enable;
     slot_change_t [DEPTH-1:0][CHANGES-1:0] write_change;
@@ -118,7 +135,20 @@ module tmg_frame_out
       end
       word_d.cut = load_cut_i;
       word_d.active = start_seen || (busy_q[c] && !time_before(busy_until_q[c], out_word_i));
+
+      later = word_d.active && (word_of(stop_d) != out_word_i);
+      for (int unsigned i = 0; i < DEPTH; i++) begin
+        for (int unsigned p = 0; p < CHANGES; p++) begin
+          if (BUF_INDEX_W'(i) != out_index_i &&
+              ((write_enable[i][p] && write_change[i][p].start) ||
+               (pending_valid_q[c][i][p] && pending_q[c][i][p].start))) begin
+            later = 1'b1;
+          end
+        end
+      end
     end
+
+    assign channel_later[c] = later;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

@@ -59,6 +59,8 @@ module tb;
   int errors;
   int late_expected[UNITS];
   int late_seen[UNITS];
+  // cycles in which the late output must be high: after a late release, and L + 8 after a cut
+  bit late_at[UNITS][int];
   int collision_expected[UNITS];
   int collision_seen[UNITS];
   int prefetch_seen;
@@ -414,7 +416,7 @@ module tb;
       pending[u].delete(index);
       taken++;
     end
-    if (any_late) late_expected[u]++;
+    if (any_late) late_at[u][cycle+1] = 1'b1;
     if (taken > 0) quiet_cycles = 0;
   endtask
 
@@ -496,6 +498,11 @@ module tb;
     for (int u = 0; u < UNITS; u++) begin
       bit expected;
       if (frame_late[u]) late_seen[u]++;
+      if (late_at[u].exists(cycle)) late_expected[u]++;
+      if (frame_late[u] !== late_at[u].exists(cycle)) begin
+        errors++;
+        $error("unit %0d: late %b in cycle %0d", u, frame_late[u], cycle);
+      end
       if (frame_collision[u]) collision_seen[u]++;
       expected = model[u].expect_collision(word_time);
       if (expected) collision_expected[u]++;
@@ -564,8 +571,9 @@ module tb;
       model[RO].now = cycle;
       check_cycle();
       if (tb_load) begin
-        model[OUT].load(word_time - WORD_AHEAD);
-        model[RO].load(word_time - WORD_AHEAD);
+        for (int u = 0; u < UNITS; u++) begin
+          if (model[u].load(word_time - WORD_AHEAD)) late_at[u][cycle+LANE_CMD_LEAD] = 1'b1;
+        end
         start_sent = '0;
       end
       tb_load = 1'b0;

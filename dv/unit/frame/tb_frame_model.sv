@@ -99,9 +99,16 @@ package tb_frame_model_pkg;
     // Timebase load with T the old count in the load cycle. Every word from T + 72 on is cut,
     // and the words before it have been checked, so every command and pulse is forgotten. A
     // window that ends from T + 72 on is dropped.
-    function automatic void load(logic [TIME_W-1:0] old_count);
+    // Returns 1 when the load cuts something: a pulse or window that reaches the cut word, or
+    // a collision that would have been raised from it on.
+    function automatic bit load(logic [TIME_W-1:0] old_count);
       logic [TIME_W-1:0] cut_word;
+      bit cut;
+      cut = 1'b0;
       cut_word = old_count + TIME_W'((LANE_CMD_LEAD + 1) * DAC_SAMPLES);
+      foreach (collision_words[key]) begin
+        if (!earlier(TIME_W'(key) << WORD_SHIFT, cut_word)) cut = 1'b1;
+      end
       foreach (windows[i]) begin
         if (!earlier(windows[i].stop, cut_word)) begin
           ro_drop_t drop;
@@ -112,9 +119,13 @@ package tb_frame_model_pkg;
           drops.push_back(drop);
           drop_cycle.push_back(now - 1);
           cuts++;
+          cut = 1'b1;
         end
       end
       for (int c = 0; c < MAX_CHANNELS; c++) begin
+        foreach (pulses[c][i]) begin
+          if (!earlier(pulses[c][i].stop, cut_word)) cut = 1'b1;
+        end
         cuts += pulses[c].size() > 0 && !earlier(pulses[c][$].stop, cut_word);
         pulses[c].delete();
         prefetch[c].delete();
@@ -123,6 +134,7 @@ package tb_frame_model_pkg;
       notices.delete();
       words.delete();
       collision_words.delete();
+      return cut;
     endfunction
 
     function automatic logic [PHASE_W-1:0] phi(int f, logic [TIME_W-1:0] s);
