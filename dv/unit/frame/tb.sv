@@ -15,10 +15,12 @@ module tb;
   // The stand-in queue and the stimulus count time in steady steps (timebase). The units see
   // physical = timebase + offset, and a load changes the offset. The loads put the wrap of
   // the count into the random output traffic.
-  localparam int unsigned LOADS = 3;
-  localparam logic [TIME_W-1:0] LOAD_AT[LOADS] = '{48'd5200, 48'd11600, 48'd20400};
+  localparam int unsigned LOADS = 4;
+  localparam logic [TIME_W-1:0] LOAD_AT[LOADS] = '{48'd5200, 48'd5240, 48'd11600, 48'd20400};
+  // the second load comes five cycles after the first
   localparam logic [TIME_W-1:0] LOAD_TO[LOADS] = '{
       48'hFFFF_FFFF_CD38,
+      48'hFFFF_FFFF_B1E0,
       48'hFFFF_FFFF_D698,
       48'hFFFF_FFFF_FC18
   };
@@ -332,7 +334,7 @@ module tb;
   // start just before or after it, retunes after it and new entries released after the load
   task automatic build_cuts();
     logic [TIME_W-1:0] base;
-    for (int i = 0; i < 2; i++) begin
+    for (int i = 1; i < 3; i++) begin
       base = LOAD_AT[i];
       unit = OUT;
       add_frame(base - 300, 11);
@@ -346,12 +348,18 @@ module tb;
       add_vz(base + 270, 11);
     end
 
+    // released between the first two loads, cut by the second
+    unit = OUT;
+    add_frame(LOAD_AT[0] - 300, 13);
+    add_play(LOAD_AT[0] + 150, 13, 50);
+    add_vz(LOAD_AT[0] + 160, 13);
+
     unit = RO;
     base = LOAD_AT[0];
     add_acquire(base - 320, 8'h03, 4, 1'b0, 1);
     add_acquire(base - 40, 8'h11, 30, 1'b0, 2);
     add_vz(base + 100, 4);
-    base = LOAD_AT[2];
+    base = LOAD_AT[3];
     add_acquire(base - 80, 8'h06, 2, 1'b0, 3);
     add_acquire(base + 64, 8'h48, 2, 1'b0, 4);
     add_acquire(base + 88, 8'h80, 3, 1'b0, 5);
