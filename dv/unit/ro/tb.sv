@@ -607,9 +607,9 @@ module tb;
     end
 
     // A load cuts an open window whose last word is the first one it cuts, and drops the next
-    // window, released and accepted but not started, both without results or faults. Windows
-    // released after the load are checked against each other only, so a backward load takes new
-    // windows at times below the dropped ones.
+    // window, released and accepted but not started, both without results and with LATE from
+    // L + 9. Windows released after the load are checked against each other only, so a backward
+    // load takes new windows at times below the dropped ones.
     for (int i = 0; i < 2; i++) begin
       next_start = word_of(timebase) + TIME_W'(60 * DAC_SAMPLES);
       acquire(next_start, 8'h3c, 300, 40, 3, 1'b0, 1'b1, 12);
@@ -619,9 +619,21 @@ module tb;
       tb_value = word_of(timebase) + ((i == 0) ? -TIME_W'(2000 * DAC_SAMPLES) :
                                                  TIME_W'(3000 * DAC_SAMPLES));
       next_cycle();
-      repeat (19) next_cycle();
+      repeat (8) next_cycle();
+      if (ro_status.late) begin
+        $error("late fault before L + 9");
+        errors++;
+      end
+      next_cycle();
+      if (!ro_status.late || ro_status.collision) begin
+        $error("cut window: late %0b collision %0b in L + 9, expected late alone", ro_status.late,
+               ro_status.collision);
+        errors++;
+      end
+      repeat (10) next_cycle();
       weight_probe(31, 1'b1, "cut window at L + 19");
       weight_probe(31, 1'b0, "cut window at L + 20");
+      fault_clear.late = 1'b1;
       repeat (10) next_cycle();
       next_start = word_of(timebase) + TIME_W'(40 * DAC_SAMPLES);
       acquire(next_start, 8'h66, 500, 12, 5, 1'b0, 1'b0, 12);
