@@ -287,11 +287,16 @@ class Assembler:
 
     # load VALUE at CYCLE, or load VALUE on sync at CYCLE arm CYCLE. CYCLE is
     # the load cycle, the first in which timebase_o shows VALUE. A negative
-    # VALUE counts back from 2^48.
+    # VALUE counts back from 2^48. load again at CYCLE loads TB_LOAD as it
+    # stands, with LOAD_NOW alone.
     def directive_load(self, args):
-        value = int(args[0], 0) & TIME_MASK
         params = keywords(args[1:])
         load = int(params["at"])
+        if args[0] == "again":
+            self.timed_writes.append({"addr": REG_TB_CTRL, "value": TB_LOAD_NOW,
+                                      "cycle": load - 2})
+            return
+        value = int(args[0], 0) & TIME_MASK
         if params.get("on") == "sync":
             arm = int(params["arm"])
             if arm + 2 > load:
