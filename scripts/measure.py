@@ -143,6 +143,34 @@ def wake_case(delays, period, window=40, first=300):
     return "\n".join(text) + "\n"
 
 
+def spent_case(delays, period, window=24, first=300):
+    """Thread 7 has share 0, so it is below no share at any wake. It
+    acquires, branches on the result and plays at M + D on lanes 0 to 7 in
+    turn, while the same result wakes threads 0 to 6 (share 9 each) into
+    fourteen bundles of work."""
+    lanes = range(8)
+    text = feedback_header(lanes, [3], window)
+    text += [f"run {first + period * len(delays) + 200}",
+             f"shot r0 at {first} state t3=1",
+             "thread t7 share 0/64", "        tabs 256",
+             "        frame r0.t3 freq 100 MHz phase 0 at T+0"]
+    text += [f"        frame L{k}.f0 freq 100 MHz phase 0 at T+1" for k in lanes]
+    text.append(f"        tabs {first}")
+    for k, delay in enumerate(delays):
+        text += [f"shot{k}:  acquire r0 tones 3 weights w0 at T+0 len {window} nowake",
+                 f"        br r0.t3 == 1 -> play{k}",
+                 f"        play L{k % 8}.f0 env flat amp 0.3 at M+{delay}",
+                 f"        jmp next{k}",
+                 f"play{k}:  play L{k % 8}.f0 env flat amp 0.9 at M+{delay}",
+                 f"next{k}:  tadd {period}"]
+    text.append("        halt")
+    for t in range(7):
+        text.append(f"thread t{t} share 9/64 wake on r0.t3 start work")
+    text += ["work:   wait", "        mov r5 6", "spin:   sub r5 r5 1",
+             "        bne r5 r0 spin", "        add r1 r1 1", "        jmp work"]
+    return "\n".join(text) + "\n"
+
+
 def shot_status(work, shots):
     """shots: list of (lane, m, delay). A shot passes when the model has its
     pulse on time and the DAC matches the model over the pulse's words."""
@@ -183,12 +211,46 @@ def smallest_passing(results):
     return best
 
 
-def feedback(out):
-    period = 112
-    delays = list(range(64, 23, -1))
-    cases = {"busy": busy_case(delays, period), "wake8": wake_case(delays, period)}
+def sweep_busy(work, delays):
+    """(delay, on time, figure) for one shot a delay, on lanes 0 to 7 in turn."""
+    with open(os.path.join(work, "expected", "expected.json")) as handle:
+        branches = [b for b in json.load(handle)["branches"] if b["op"] == "brr"]
+    shots = [(k % 8, b["m"], delays[k]) for k, b in enumerate(branches[:len(delays)])]
+    if len(shots) < len(delays):
+        raise Unmeasured(f"{work}: {len(shots)} result branches for {len(delays)} shots")
+    status = shot_status(work, shots)
+    return [(delays[k], s[0] == "on time", s[1]) for k, s in enumerate(status)]
+
+
+def sweep_wake8(work, delays):
+    with open(os.path.join(work, "expected", "expected.json")) as handle:
+        branches = [b for b in json.load(handle)["branches"] if b["op"] == "brr"]
+    by_thread = {}
+    for b in branches:
+        by_thread.setdefault(b["thread"], []).append(b)
+    results = []
+    per_lane = {lane: shot_status(work, [(lane, b["m"], delays[k])
+                                         for k, b in enumerate(by_thread.get(lane, []))])
+                for lane in range(8)}
+    for k, delay in enumerate(delays):
+        marks = [per_lane[lane][k] if k < len(per_lane[lane]) else ("missing", None)
+                 for lane in range(8)]
+        passed = all(mark[0] == "on time" for mark in marks)
+        figure = max(mark[1] for mark in marks) if passed else None
+        results.append((delay, passed, figure))
+    return results
+
+
+FEEDBACK_TITLES = {"busy": "feedback with all eight threads busy",
+                   "wake8": "feedback for the last of eight simultaneous wakes",
+                   "spent": "feedback of a woken thread with no share left in its window"}
+
+
+def measure_feedback(out, cases):
+    """cases: name -> (text, delays, sweep). Prints one line a case and returns
+    whether each met the target, and its figure."""
     works = {}
-    for name, text in cases.items():
+    for name, (text, _, _) in cases.items():
         works[name] = os.path.join(out, name)
         os.makedirs(works[name], exist_ok=True)
         with open(os.path.join(out, f"{name}.tmg"), "w") as handle:
@@ -201,34 +263,14 @@ def feedback(out):
 
     ok = True
     figures = {}
-    for name in cases:
-        with open(os.path.join(works[name], "expected", "expected.json")) as handle:
-            branches = [b for b in json.load(handle)["branches"] if b["op"] == "brr"]
-        if name == "busy":
-            shots = [(k % 8, b["m"], delays[k]) for k, b in enumerate(branches[:len(delays)])]
-            status = shot_status(works[name], shots)
-            results = [(delays[k], s[0] == "on time", s[1]) for k, s in enumerate(status)]
-        else:
-            by_thread = {}
-            for b in branches:
-                by_thread.setdefault(b["thread"], []).append(b)
-            results = []
-            per_lane = {lane: shot_status(works[name], [(lane, b["m"], delays[k])
-                                                         for k, b in enumerate(by_thread.get(lane, []))])
-                        for lane in range(8)}
-            for k, delay in enumerate(delays):
-                marks = [per_lane[lane][k] if k < len(per_lane[lane]) else ("missing", None)
-                         for lane in range(8)]
-                passed = all(mark[0] == "on time" for mark in marks)
-                figure = max(mark[1] for mark in marks) if passed else None
-                results.append((delay, passed, figure))
+    for name, (_, delays, sweep) in cases.items():
+        results = sweep(works[name], delays)
         best = smallest_passing(results)
         lines = [f"M + {d}: " + (f"on time, {f} cycles" if p else "fails")
                  for d, p, f in results]
         with open(os.path.join(out, f"{name}_sweep.txt"), "w") as handle:
             handle.write("\n".join(lines) + "\n")
-        title = {"busy": "feedback with all eight threads busy",
-                 "wake8": "feedback for the last of eight simultaneous wakes"}[name]
+        title = FEEDBACK_TITLES[name]
         if best is None:
             print(f"{title}: no delay from {delays[0]} down is on time, target at most "
                   f"{FEEDBACK_TARGET} cycles: FAIL")
@@ -242,9 +284,28 @@ def feedback(out):
         print(f"{title}: {figure} cycles from the last ADC word to the first DAC word "
               f"(smallest on-time delay M + {delay} words, first failing M + {first_fail}), "
               f"target at most {FEEDBACK_TARGET}: {verdict(passed)}")
+    return ok, figures
+
+
+def feedback(out):
+    period = 112
+    delays = list(range(64, 23, -1))
+    ok, figures = measure_feedback(out, {
+        "busy": (busy_case(delays, period), delays, sweep_busy),
+        "wake8": (wake_case(delays, period), delays, sweep_wake8)})
     print(f"figure: {figures.get('busy', 'none')} cycles with every thread busy, "
           f"{figures.get('wake8', 'none')} for the last of eight simultaneous wakes "
           f"(target at most {FEEDBACK_TARGET})")
+    return ok
+
+
+def feedback_spent(out):
+    period = 200
+    delays = list(range(128, 23, -4))
+    ok, figures = measure_feedback(out, {"spent": (spent_case(delays, period), delays,
+                                                   sweep_busy)})
+    print(f"figure: {figures.get('spent', 'none')} cycles for a woken thread with no share "
+          f"left in its window (target at most {FEEDBACK_TARGET})")
     return ok
 
 
@@ -461,12 +522,13 @@ def share(out):
 
 def main(argv):
     parser = argparse.ArgumentParser(description="measure a target of the requirements")
-    parser.add_argument("target", choices=("feedback", "purity", "share"))
+    parser.add_argument("target", choices=("feedback", "feedback-spent", "purity", "share"))
     parser.add_argument("--out", default=os.path.join(ROOT, "build"))
     args = parser.parse_args(argv)
     out = os.path.abspath(os.path.join(args.out, args.target))
     try:
-        ok = {"feedback": feedback, "purity": purity, "share": share}[args.target](out)
+        ok = {"feedback": feedback, "feedback-spent": feedback_spent, "purity": purity,
+              "share": share}[args.target](out)
     except (Unmeasured, OSError, ValueError, KeyError) as error:
         print(f"{args.target}: cannot measure: {error}: FAIL")
         print("figure: not measured")
