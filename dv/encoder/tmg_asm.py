@@ -101,7 +101,7 @@ def ro_lane(text):
 
 def tones(text):
     mask = 0
-    for part in text.split(","):
+    for part in re.split(r"[,+]", text):
         low, _, high = part.partition("-")
         for k in range(int(low), int(high or low) + 1):
             mask |= 1 << k
@@ -353,6 +353,9 @@ class Assembler:
             timed = 0
             wide_phase = None
             for part in parts:
+                # a tone list keeps its commas, which elsewhere separate operands
+                part = re.sub(r"(tones\s+)([\d,\-]+)",
+                              lambda match: match.group(1) + match.group(2).replace(",", "+"), part)
                 tokens = [t for t in part.replace(",", " ").split() if t not in UNITS]
                 if tokens[0] in TIMED:
                     timed, wide_phase = self.timed(tokens)

@@ -354,6 +354,16 @@ def test_encoder_customer_lines():
     assert (b[10].cname, b[10].imm_sel, b[10].imm) == ("tnow", 0, 4)
 
 
+def test_encoder_tone_lists():
+    case = tmg_asm.assemble("thread t0 share 8/64\n"
+                            "        acquire r0 tones 0,3 row 0 len 4 at T+200\n"
+                            "        acquire r0 tones 1-2,5 row 0 len 4 at T+300\n"
+                            "        add r1, r2, 5\n")
+    b = [tmg_model.Bundle(int(h, 16)) for h in case["imem"]]
+    assert [(x.payload >> 44) & 0xFF for x in b[:2]] == [0x09, 0x26]
+    assert (b[2].cname, b[2].rd, b[2].rs1, b[2].imm) == ("add", 1, 2, 5)
+
+
 def test_timer_wakes_wait():
     model = run_text("""
 start 16
