@@ -90,7 +90,7 @@ Samples and ADC values are two's complement.
 All time arithmetic is modulo 2^48, and the timebase wraps from
 2^48 - 8 to 0 like any other step. Two times are ordered by their
 difference: a is before b when a - b, taken modulo 2^48 and read as a signed
-48-bit number, is negative. A time more than 2^47 samples ahead of the
+48-bit number, is negative. A time 2^47 or more samples ahead of the
 timebase therefore counts as past. Every comparison of times in the block
 follows this rule, among them the queue order, release and lateness, slot
 and window ends, timers, and the result times. The rule orders correctly any
@@ -104,6 +104,11 @@ is high in a cycle in which the block is armed, ``timebase_o`` equals the
 load value in the next cycle and the block disarms. Chips that share the
 clock and ``sync_i`` therefore load identical timebases.
 
+A ``TB_CTRL`` write acts in the cycle after its handshake. ``ARM_SYNC`` arms
+the block and ``DISARM`` disarms it from the cycle after the one in which
+they act, and a load takes the ``TB_LOAD`` value that stands at the start of
+its cycle (see Where requests meet for requests in one cycle).
+
 Timebase loads
 --------------
 
@@ -116,9 +121,10 @@ the timebase forwards or backwards.
   released before its release cycle and is late when it is still queued
   after R + 3 (see Lane queues). A forward load past its word makes it
   late, and a backward load keeps it waiting.
-* A timer fires in the first cycle, from the cycle after it is armed, in
-  which the word of its time t is not after ``timebase_o``. A forward load
-  past t fires it in the load cycle, and a backward load delays it.
+* A timer follows its rule in Events, wait and result branches with the
+  timebase on ``timebase_o``. A forward load past t fires it in the load
+  cycle, or three cycles after its arm if that is later, and a backward
+  load delays it.
 * Thread registers, T, M, pending counts, outstanding counts and the
   latest result bits are not changed. ``tnow`` reads the timebase of its
   dispatch cycle.
@@ -342,11 +348,14 @@ zero. Queue entries of a thread stay queued across its restart.
 is still in flight, so a ``wait`` on a path that is later found to be
 mispredicted never consumes an event.
 
-The timer of a thread is armed by ``timer`` at time t, two cycles after the
-bundle is dispatched, and is not a queue entry, so its lane field is
-ignored. It fires in the cycle in which ``timebase_o`` reaches the word of t,
-or in the next cycle if that word has already passed. Arming again replaces
-the previous time.
+The timer of a thread is armed by ``timer`` at time t in cycle A, two
+cycles after the bundle is dispatched. It is not a queue entry, so its lane
+field is ignored. The timer fires, and its event is posted, in the first
+cycle from A + 3 on in which the word of t is not after ``timebase_o``. It
+therefore fires in the cycle in which ``timebase_o`` reaches the word of t,
+or in A + 3 if that word is reached earlier. Arming again replaces the
+time, and the previous time fires at the latest in the cycle of the new
+arm.
 
 Scheduling
 ----------
@@ -385,6 +394,18 @@ Control flow follows a static prediction. Unconditional branches and
 backward branches are predicted taken, forward branches not taken. A
 mispredicted branch discards the younger bundles of its own thread, which
 then have no effect. Other threads are not affected.
+
+Each thread holds up to four bundles ahead in its instruction window, read
+from the instruction memory two at a time, one read per cycle for all
+threads. The target of the first ``brr`` in a window is read into a target
+buffer while the ``brr`` waits, and the ``brr`` does not complete before its
+target is there. A taken ``brr`` therefore needs no refill and dispatches
+its target in the cycle after it completes, whatever the number of threads
+that complete a ``brr`` in that cycle. A mispredicted branch of the
+``beq`` group is found in the cycle after its dispatch, and the read of the
+right path goes ahead of every other read, so the first bundle of that
+path dispatches 5 cycles after the branch at the earliest. At most one
+branch dispatches per cycle, so these refills never wait for each other.
 
 A WOKEN thread with c < s that stays eligible dispatches its first bundle
 within 4 cycles of the event that woke it, unless more than four threads
@@ -508,6 +529,13 @@ they were computed with. The swap takes effect at the first word from that
 one on in which both slots of the lane are idle in all eight samples and no
 pulse starts in the next two words. A pulse always reads the bank that was
 active at its first sample.
+
+A swap whose word is on ``dac_data_o`` in cycle S is made in cycle S - 8,
+when the lane computes that word. From cycle S - 7 on, ``BANK_STATUS`` shows
+the new bank with no swap pending (for a read whose address handshake is in
+that cycle or later), and the old bank takes waveform beats. A waveform beat
+is judged in the cycle after the port takes it, which for a write beat is
+the cycle after its W handshake.
 
 Output sample
 -------------
@@ -636,6 +664,12 @@ before the load. They are exactly the words the lane would have output
 without it, the samples T to T + 71 of the old count, with every pulse
 start, retune and pulse end that falls in them.
 
+Bank swaps are judged on the words of cycles L to L + 8 as without the load,
+so a pulse that the load cuts still holds a pending swap on such a word when
+it plays in that word or would start in one of the next two. From the word
+of cycle L + 9 on, no pulse released before L holds a swap, and a swap that
+is pending at that word takes effect there.
+
 From cycle L + 9 on the lane plays only pulses released in or after
 cycle L. Every pulse released before L is cut at sample T + 72 of the old
 count. A pulse that is playing there stops, and a released ``play`` whose
@@ -699,6 +733,26 @@ state bit is 1 when CI x I + CQ x Q >= THRESH x 2^16, with the tone's
 signed 16-bit CI and CQ and signed 32-bit THRESH. ``RO_SHIFT`` and the
 discriminator registers are sampled at the end of the window.
 
+Weight lock
+-----------
+
+The host port refuses weight beats of a readout lane while its weight
+memory is locked (see Host memory port). An on-time ``acquire`` locks it
+from the cycle in which it leaves the lane's queue until cycle C + 11, where
+C is the cycle in which the window's last ADC word is on ``adc_data_i``.
+Beats are taken again from C + 12, when the window's results are in the
+result register, whether or not its records wait in the result FIFO. Locks
+of several windows add up.
+
+* An ``acquire`` refused as a collision locks the memory in its release
+  cycle and the eight cycles after it.
+* A late ``acquire`` takes no lock.
+* A window cut by a timebase load with load cycle L holds the lock through
+  L + 19, while its words already in the pipeline drain. An accepted window
+  dropped by the load holds it as a refused ``acquire`` does.
+* An abort ends every lock, and beats are taken from the cycle after it
+  acts.
+
 Clock gating
 ------------
 
@@ -719,8 +773,8 @@ stay on the free clock.
      - clock runs
    * - NCO, one per tone
      - running phase and frequency, the five NCO stages
-     - from the release of an ``acquire`` on the tone until the last word
-       of its window has left the NCO
+     - in the nine cycles after the release of an ``acquire`` on the tone,
+       and while a word of a window on the tone is in the NCO
    * - word, one per tone
      - NCO output delay, mixer products, decimation, the tone's weights,
        weighted terms and accumulators
@@ -736,7 +790,9 @@ stay on the free clock.
        its first stage
      - while the last word of a window is in the pipeline
 
-An idle readout lane therefore clocks none of these groups.
+Every gate closes when the words of its groups have drained, also for
+windows that are refused, cut, dropped or aborted, so an idle readout lane
+clocks none of these groups.
 
 Results
 -------
@@ -808,27 +864,53 @@ address                         memory                layout
 
 Bursts must be INCR with ``AxSIZE`` of 4 (16 bytes) and 16-byte aligned
 addresses. The port accepts one write burst and one read burst at a time.
-Within a burst it takes one write beat in every cycle and returns one read
-beat in every cycle in which ``RREADY`` is high, whichever memory the beats
-go to. When write and read beats wait together, the write beat goes first.
-Each beat is judged on its own:
+
+The port makes at most one memory access per cycle, shared by both
+channels. A write beat taken at its W handshake in cycle t accesses its
+memory in cycle t + 1, so a write burst with ``WVALID`` held high streams at
+one beat per cycle. Read beats access the memory in the cycles that no
+write beat uses, in burst order, from the second cycle after the AR
+handshake. They are read ahead of ``RREADY``: up to four beats of a burst
+have accessed the memory and wait for their R handshake, and a beat
+accesses the memory at least two cycles before its R handshake. A read
+burst with ``RREADY`` held high therefore returns one beat per cycle while
+no write beat streams, and pauses while one does.
+
+Each beat is judged on its own. Decode, strobe and burst checks are made
+at the W handshake or when the read beat is issued, and every other
+refusal against the state of the memory in the beat's access cycle:
 
 * a beat whose address is outside the map gets DECERR;
 * a write beat whose ``WSTRB`` is not all ones gets SLVERR;
-* an instruction memory beat while the sequencer is running gets SLVERR;
-* a waveform beat to a bank that is active or has a swap pending gets
-  SLVERR;
-* a weight beat gets SLVERR from the cycle in which an on-time ``acquire``
-  leaves the lane's queue, 16 cycles before its first word, until the
-  cycle in which the window's results are out;
+* an instruction memory beat gets SLVERR while the sequencer is running
+  (see below);
+* a waveform beat gets SLVERR when its bank is active or is the bank that
+  ``BANK_SEL`` requests for its lane (a swap pending), with ``BANK_SEL``
+  counting from the cycle after its write handshake and the active bank
+  from the cycle after the swap;
+* a weight beat gets SLVERR while the lane's weight lock holds (see
+  Readout lanes);
 * a burst with ``AxBURST`` other than INCR or ``AxSIZE`` other than 4, or
   an unaligned address, gets SLVERR on every beat.
 
-A refused beat changes no memory and a refused read beat returns zero. The
-write response is DECERR if any beat got DECERR, else SLVERR if any beat got
-SLVERR, else OKAY. Each read beat carries its own response. When a read and
-a write to the same address are in progress together, the order between
-them is free. Memory contents are never reset.
+The sequencer counts as running from the second cycle after a
+``CTRL.RUN`` handshake that starts a thread until the first cycle in which
+no thread is RUNNING, WAITING or WOKEN. After ``CTRL.ABORT`` that is the
+second cycle after its handshake. A write beat whose W handshake is in the
+cycle of the ``RUN`` handshake or earlier is therefore written, and is seen
+by the threads that ``RUN`` starts. A write beat whose W handshake follows it
+is refused. After ``ABORT`` the first beat written is the one whose W
+handshake is in the cycle after the ``ABORT`` handshake.
+
+A refused beat changes no memory and a refused read beat returns zero. A
+read beat that has accessed its memory keeps its data and response when a
+later request (a ``BANK_SEL`` write, an ``acquire`` release or ``RUN``)
+would refuse it. The write response is DECERR if any beat got DECERR, else
+SLVERR if any beat got SLVERR, else OKAY. Each read beat carries its own
+response. A read beat and a write beat to the same address are ordered by
+their access cycles, so a read beat returns the data written by every
+write beat that accessed the memory before it. Memory contents are never
+reset.
 
 Registers
 =========
@@ -913,7 +995,7 @@ Where requests meet
 =================================================== ==========================================================================
 case                                                outcome
 =================================================== ==========================================================================
-AXI4 read and write of one address in progress      order free
+AXI4 read and write of one address in progress      ordered by their access cycles (see Host memory port)
 Host write to a waveform bank during playback        SLVERR when the bank is active or pending, else done
 Two inserts with equal time and thread               released in insertion order
 Equal times from two threads on one lane             lower thread number first
@@ -924,6 +1006,10 @@ Fault clear during a pulse                           unmute at the first word wi
 Bank select during a pulse                           swap at the first word with both slots idle and no start in the next two words
 Weight write during a window                         SLVERR
 Instruction write while running                      SLVERR
+``ARM_SYNC`` and ``DISARM`` in one write            armed, as for ``ARM_SYNC`` alone
+``sync_i`` in the cycle in which ``DISARM`` acts    the timebase loads if the block was armed, and the block disarms
+``sync_i`` in the cycle in which ``ARM_SYNC`` acts  the timebase loads only if the block was already armed, and it is armed afterwards
+``TB_LOAD`` handshake in an armed ``sync_i`` cycle  the load takes ``TB_LOAD`` as it was before the write
 =================================================== ==========================================================================
 
 Feedback latency
@@ -931,20 +1017,25 @@ Feedback latency
 
 The feedback figure is counted from the cycle in which the last ADC word of
 a window is on ``adc_data_i`` to the cycle in which the first DAC word of a
-conditional pulse is on ``dac_data_o``. A result reaches the thread
-pipeline 14 cycles after its last ADC word. A woken thread issues its
-timed operation within 4 cycles, the insert follows 2 cycles later, and
-the entry must be inserted at least one cycle before its release cycle,
-16 cycles before its word. The shortest on-time delay after M is
-therefore 37 cycles (M + 296 samples) for one woken thread and 41 cycles
-(M + 328 samples) for the last of eight simultaneous wakes whose threads
-each resolve a ``brr``. A thread that runs ``wait`` and then ``brr``
-completes them in consecutive cycles, so the last of eight such wakes needs
-42 cycles. Programs use M + 42 words or more.
+conditional pulse is on ``dac_data_o``. A result reaches the thread pipeline
+14 cycles after its last ADC word. A woken thread with share left in the
+window (c < s at the wake) issues its timed operation within 4 cycles, the
+insert follows 2 cycles later, and the entry must be inserted at least one
+cycle before its release cycle, 16 cycles before its word. The shortest
+on-time delay after M is therefore 37 cycles (M + 296 samples) for one woken
+thread and 41 cycles (M + 328 samples) for the last of eight simultaneous
+wakes whose threads each resolve a ``brr``, taken or not, since a ``brr``
+target is read before the result arrives (see Scheduling). A thread that
+runs ``wait`` and then ``brr`` completes them in consecutive cycles, so the
+last of eight such wakes needs 42 cycles. Programs use M + 42 words or more.
 
 Known limits
 ============
 
+* The feedback figure holds for a woken thread with c < s at the wake. A
+  thread that has used its share in the window (c = s) dispatches only in
+  class 5, behind every thread that is owed or below its share, so its wake
+  can wait until the window ends, up to 64 cycles.
 * With one dispatch per cycle, when n threads wake in the same cycle the
   k-th of them issues k cycles after the event at best, so the 4-cycle wake
   figure does not hold for the fifth to eighth of eight simultaneous wakes.
@@ -953,3 +1044,10 @@ Known limits
   cycles, never in one, which adds one cycle to the feedback path of a
   thread that uses both.
 * A late entry is dropped, never slipped.
+* The time-order rule cannot order times 2^47 or more samples apart. A
+  timed operation whose word lies 2^47 to 2^47 + 136 samples after its
+  dispatch is called late by the on-time rule but waits in the queue, a
+  load by about 2^47 samples can leave a late entry queued behind a head
+  that is not due for hours, and the latest of three event times spread
+  around the whole range is not defined. Programs and loads that keep every
+  pending time within 2^46 samples of the timebase never meet these cases.
