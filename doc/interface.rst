@@ -657,12 +657,16 @@ slots and banks stay in step.
 Timebase loads on an output lane
 --------------------------------
 
-Let L be the load cycle and T the value that ``timebase_o`` would have
-shown in cycle L without the load, which is its value in cycle L - 1
-plus 8. The words on ``dac_data_o`` in cycles L to L + 8 were computed
-before the load. They are exactly the words the lane would have output
-without it, the samples T to T + 71 of the old count, with every pulse
-start, retune and pulse end that falls in them.
+Let L be the load cycle. The words on ``dac_data_o`` in cycles L to L + 8
+were computed before the load. They are exactly the words the lane would
+have output without it, with every pulse start, retune and pulse end that
+falls in them.
+
+The word of an entry is placed in a cycle by the count under which the
+entry was released: it is output in the cycle in which that count would
+have shown the word on ``timebase_o``. For a single load the word of cycle
+L + 9 in the old count is T + 72, where T is the value that ``timebase_o``
+would have shown in cycle L, which is its value in cycle L - 1 plus 8.
 
 Bank swaps are judged on the words of cycles L to L + 8 as without the load,
 so a pulse that the load cuts still holds a pending swap on such a word when
@@ -671,18 +675,26 @@ of cycle L + 9 on, no pulse released before L holds a swap, and a swap that
 is pending at that word takes effect there.
 
 From cycle L + 9 on the lane plays only pulses released in or after
-cycle L. Every pulse released before L is cut at sample T + 72 of the old
-count. A pulse that is playing there stops, and a released ``play`` whose
-first sample is not before T + 72 never starts. The lane therefore outputs
-zero from cycle L + 9 until a pulse released in or after L starts. Such a
-pulse is on time only from the word of cycle L + 13 on, so the words of
-cycles L + 9 to L + 12 are always zero.
+cycle L. Every pulse released before L is cut after the word of cycle
+L + 8. A pulse that is still playing then stops, and a released ``play``
+whose first sample falls in cycle L + 9 or later never starts. The lane
+therefore outputs zero from cycle L + 9 until a pulse released in or after
+L starts. Such a pulse is on time only from the word of cycle L + 13 on,
+so the words of cycles L + 9 to L + 12 are always zero. Loads that follow
+each other closely cut in the same way, each the pulses released before
+it, so a pulse plays at most up to cycle L + 8 of the first load after its
+release.
 
-An entry released before L whose word is not before T + 72 raises no
-``COLLISION``. Its ``play`` takes no slot, and its frame operation retunes no slot
-but still updates its frame. Entries released before L with earlier words
-are processed as without the load, ``COLLISION`` included. ``LATE`` is
-decided when an entry leaves the queue and is not changed by the load.
+An entry released before L whose word falls in cycle L + 9 or later raises
+no ``COLLISION``. Its ``play`` takes no slot, and its frame operation
+retunes no slot but still updates its frame. Entries released before L
+with earlier words are processed as without the load, ``COLLISION``
+included. A load sets the lane's ``LATE`` fault when it cuts a pulse that
+is still playing in cycle L + 9 or has not started by then, or an entry
+whose ``COLLISION`` it suppresses. The fault is raised in cycle L + 8, so
+``LANE_FAULT`` shows it from cycle L + 9 and the lane mutes from the word
+of that cycle, the first word cut. A late entry raises ``LATE`` when it
+leaves the queue, as without a load.
 
 Entries released in or after L find both slots free. Slot choice, change
 counts, the envelope spacing rule and retunes take only pulses released in
@@ -704,9 +716,12 @@ on, and its result time is M = w0 + 8 (length - 1), the time of its last
 ADC word. An ``acquire`` whose first word is not after the last word of the
 lane's current or accepted window is dropped, clears its outstanding marks,
 and sets the lane's ``COLLISION`` fault. Back-to-back windows, with w0 one
-word after the previous M, are accepted. The lane forgets a window in the
-first cycle in which its last word is before ``timebase_o``, as a slot
-forgets its pulse.
+word after the previous M, are accepted. A readout lane holds every window
+it accepts. Windows do not overlap and an ``acquire`` leaves the queue at
+most 16 cycles before its first word, so at most 17 windows are open or
+accepted at once, and no ``acquire`` is refused for lack of room. The lane
+forgets a window in the first cycle in which its last word is before
+``timebase_o``, as a slot forgets its pulse.
 
 For every tone k in the mask and every word X of the window, with ADC
 samples x_j at X + 2j,
@@ -827,21 +842,26 @@ and its record stable until ``m_axis_tready``.
 Timebase loads on a readout lane
 --------------------------------
 
-With L and T as for output lanes, the ADC words on ``adc_data_i`` in
-cycles L to L + 8 are integrated as without the load. A window released
-before L whose last word is before T + 72 in the old count ends normally.
-Its results carry the result time M = w0 + 8 (length - 1) of its own
-words, so the load does not shift it.
+With L and the placing of words in cycles as for output lanes, the ADC
+words on ``adc_data_i`` in cycles L to L + 8 are integrated as without the
+load. A window released before L whose last word is on ``adc_data_i`` by
+cycle L + 8 ends normally. Its results carry the result time
+M = w0 + 8 (length - 1) of its own words, so the load does not shift it.
 
 Every other ``acquire`` released before L that was not late is dropped,
-whether its window is open or only accepted. A dropped window gives no
-result, posts no event and sets no fault. Each tone of it subtracts one
-from the issuing thread's outstanding count, as for a late ``acquire``, and
-these drops reach the threads within 24 cycles of the load cycle. A ``brr``
+whether its window is open or only accepted, and the load then sets the
+lane's ``LATE`` fault in cycle L + 8, so that ``RO_FAULT`` shows it from
+cycle L + 9. A dropped window gives no result and posts no event, as for a
+late ``acquire``, so a ``wait`` for its result completes only on another
+event. Each tone of it subtracts one from the issuing thread's outstanding
+count. A readout lane passes on one drop a cycle, so these drops reach the
+threads within 24 cycles of the load cycle unless drops of late or refused
+acquires from before the load are still waiting ahead of them. A ``brr``
 that waits on such a tone then resolves with the latest state bit and time
 that the tone had before. An ``acquire`` released before L that is refused
-as a collision is dropped once as usual, and it sets ``COLLISION`` only
-when its first word is before T + 72.
+as a collision is dropped once as usual. It sets ``COLLISION`` when its
+first word is on ``adc_data_i`` by cycle L + 8, and the load sets ``LATE``
+for it otherwise.
 
 ``acquire`` entries released in or after L are checked against windows
 released in or after L only. Tone frames keep their state as output frames
