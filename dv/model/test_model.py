@@ -500,6 +500,7 @@ def test_pulse_cut_at_load():
     assert all(words[60 - 40 + k].any() for k in range(9))
     assert not words[69 - 40:].any()
     assert not lane.faults["COLLISION"]
+    assert lane.fault_raised["LATE"] == [69] and model.muted(lane, 69) and not model.muted(lane, 68)
 
 
 def test_slots_free_after_load():
@@ -542,7 +543,7 @@ def test_window_dropped_at_load():
     assert len(model.records) == 1 and model.records[0]["m"] == 800 + 24
     brr = model.branches[0]
     assert brr["m"] == 824 and brr["taken"] and brr["cycle_lb"] >= 130
-    assert model.faults()["ro_collision"] == [] and model.faults()["ro_late"] == []
+    assert model.faults()["ro_collision"] == [] and model.faults()["ro_late"] == [0]
     assert model.threads[0].outstanding[(0, 0)] == 0
 
 

@@ -26,7 +26,7 @@ What it decides exactly:
     were inserted on time;
   * timebase loads: entries still queued wait or turn late against the new
     timebase, timers fire on it, and pulses and windows released before
-    the load cycle are cut or dropped at it.
+    the load cycle are cut or dropped at it, which raises the lane's LATE.
 
 What it decides only approximately:
   * the dispatch cycle of a bundle. A thread starts at run_cycle + 1,
@@ -531,6 +531,10 @@ class Model:
                 if overlap and (cut is None or w0_u < cut):
                     lane.faults["COLLISION"] = True
                     self.log.append(("ro_collision", lane_index, entry["t"], entry["thread"]))
+                elif overlap:
+                    # the load suppresses the collision and raises LATE instead
+                    lane.faults["LATE"] = True
+                    self.log.append(("ro_cut_collision", lane_index, entry["t"], entry["thread"]))
                 self.push(cycle, "drop", dict(entry, lane_index=lane_index))
                 continue
             window = dict(entry, w0=w0_u & TIME_MASK, m=last_u & TIME_MASK, w0_u=w0_u,
@@ -540,6 +544,7 @@ class Model:
                 # the drop reaches the thread within 24 cycles of the load;
                 # the load cycle is the lower bound
                 load = timeline.segment_end(seg)
+                lane.faults["LATE"] = True
                 self.log.append(("ro_cut", lane_index, entry["t"], entry["thread"], load))
                 self.push(load, "drop", window)
                 continue
@@ -726,6 +731,8 @@ class Model:
                 # released before a load, for a word the lane never outputs
                 if entry["op"] in FRAME_OPS:
                     lane.apply_frame(entry)
+                else:
+                    self.load_late(lane, seg)
                 self.log.append(("cut", lane.index, t, entry["thread"], entry["op"], cycle))
                 continue
             if entry["op"] in FRAME_OPS:
@@ -751,8 +758,9 @@ class Model:
             changes[(seg, s, word)] = changes.get((seg, s, word), 0) + 1
             end = u + entry["length"] - 1
             last_cycle = timeline.cycle_of(end, seg)
-            if cut is not None:
-                last_cycle = min(last_cycle, timeline.cycle_of(cut, seg) - 1)
+            if cut is not None and end >= cut:
+                last_cycle = timeline.cycle_of(cut, seg) - 1
+                self.load_late(lane, seg)
             pulse = dict(entry, slot=s, start=u, end=end, first_cycle=word_cycle,
                          last_cycle=last_cycle)
             slots[s].append(pulse)
@@ -796,6 +804,17 @@ class Model:
         for pulse in lane.pulses:
             pulse["bank"] = [bank for cycle, bank in swaps
                              if cycle is None or cycle <= pulse["first_cycle"]][-1]
+
+    def load_late(self, lane, seg):
+        """A load that cuts a pulse of the lane raises LATE in L + 8, and the
+        lane mutes from the word of L + 9."""
+        cycle = self.timeline.cycle_of(self.timeline.cut(seg), seg)
+        if cycle in lane.fault_raised["LATE"]:
+            return
+        lane.faults["LATE"] = True
+        lane.fault_cycles.append(cycle)
+        lane.fault_raised["LATE"].append(cycle)
+        self.log.append(("load_late", lane.index, cycle))
 
     def change(self, lane, changes, key, cycle):
         changes[key] = changes.get(key, 0) + 1
