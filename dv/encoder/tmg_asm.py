@@ -101,7 +101,7 @@ def ro_lane(text):
 
 def tones(text):
     mask = 0
-    for part in text.split(","):
+    for part in re.split(r"[,+]", text):
         low, _, high = part.partition("-")
         for k in range(int(low), int(high or low) + 1):
             mask |= 1 << k
@@ -287,11 +287,16 @@ class Assembler:
 
     # load VALUE at CYCLE, or load VALUE on sync at CYCLE arm CYCLE. CYCLE is
     # the load cycle, the first in which timebase_o shows VALUE. A negative
-    # VALUE counts back from 2^48.
+    # VALUE counts back from 2^48. load again at CYCLE loads TB_LOAD as it
+    # stands, with LOAD_NOW alone.
     def directive_load(self, args):
-        value = int(args[0], 0) & TIME_MASK
         params = keywords(args[1:])
         load = int(params["at"])
+        if args[0] == "again":
+            self.timed_writes.append({"addr": REG_TB_CTRL, "value": TB_LOAD_NOW,
+                                      "cycle": load - 2})
+            return
+        value = int(args[0], 0) & TIME_MASK
         if params.get("on") == "sync":
             arm = int(params["arm"])
             if arm + 2 > load:
@@ -348,6 +353,9 @@ class Assembler:
             timed = 0
             wide_phase = None
             for part in parts:
+                # a tone list keeps its commas, which elsewhere separate operands
+                part = re.sub(r"(tones\s+)([\d,\-]+)",
+                              lambda match: match.group(1) + match.group(2).replace(",", "+"), part)
                 tokens = [t for t in part.replace(",", " ").split() if t not in UNITS]
                 if tokens[0] in TIMED:
                     timed, wide_phase = self.timed(tokens)

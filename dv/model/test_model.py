@@ -354,6 +354,16 @@ def test_encoder_customer_lines():
     assert (b[10].cname, b[10].imm_sel, b[10].imm) == ("tnow", 0, 4)
 
 
+def test_encoder_tone_lists():
+    case = tmg_asm.assemble("thread t0 share 8/64\n"
+                            "        acquire r0 tones 0,3 row 0 len 4 at T+200\n"
+                            "        acquire r0 tones 1-2,5 row 0 len 4 at T+300\n"
+                            "        add r1, r2, 5\n")
+    b = [tmg_model.Bundle(int(h, 16)) for h in case["imem"]]
+    assert [(x.payload >> 44) & 0xFF for x in b[:2]] == [0x09, 0x26]
+    assert (b[2].cname, b[2].rd, b[2].rs1, b[2].imm) == ("add", 1, 2, 5)
+
+
 def test_timer_wakes_wait():
     model = run_text("""
 start 16
@@ -490,6 +500,7 @@ def test_pulse_cut_at_load():
     assert all(words[60 - 40 + k].any() for k in range(9))
     assert not words[69 - 40:].any()
     assert not lane.faults["COLLISION"]
+    assert lane.fault_raised["LATE"] == [69] and model.muted(lane, 69) and not model.muted(lane, 68)
 
 
 def test_slots_free_after_load():
@@ -532,7 +543,7 @@ def test_window_dropped_at_load():
     assert len(model.records) == 1 and model.records[0]["m"] == 800 + 24
     brr = model.branches[0]
     assert brr["m"] == 824 and brr["taken"] and brr["cycle_lb"] >= 130
-    assert model.faults()["ro_collision"] == [] and model.faults()["ro_late"] == []
+    assert model.faults()["ro_collision"] == [] and model.faults()["ro_late"] == [0]
     assert model.threads[0].outstanding[(0, 0)] == 0
 
 
