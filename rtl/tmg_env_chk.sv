@@ -103,6 +103,10 @@ module tmg_env_chk
         frame_env_prefetch_i[slot].slot == 1'(slot));
     a_prefetch_not_with_start :
     assert property (frame_env_prefetch_i[slot].valid |-> !start);
+    // a bank swap may fall on the cut word, so it must neither play nor announce
+    a_cut_idle :
+    assert property (frame_env_word_i[slot].cut |->
+        !frame_env_word_i[slot].active && !frame_env_prefetch_i[slot].valid);
     a_start_announced :
     assert property (start |-> announced_q);
     a_start_spacing :
