@@ -533,9 +533,8 @@ active at its first sample.
 A swap whose word is on ``dac_data_o`` in cycle S is made in cycle S - 8,
 when the lane computes that word. From cycle S - 7 on, ``BANK_STATUS`` shows
 the new bank with no swap pending (for a read whose address handshake is in
-that cycle or later), and the old bank takes waveform beats. A waveform beat
-is judged in the cycle after the port takes it, which for a write beat is
-the cycle after its W handshake.
+that cycle or later), and waveform beats that access the old bank in that
+cycle or later are taken (see Host memory port for the access cycle).
 
 Output sample
 -------------
@@ -664,12 +663,6 @@ before the load. They are exactly the words the lane would have output
 without it, the samples T to T + 71 of the old count, with every pulse
 start, retune and pulse end that falls in them.
 
-Bank swaps are judged on the words of cycles L to L + 8 as without the load,
-so a pulse that the load cuts still holds a pending swap on such a word when
-it plays in that word or would start in one of the next two. From the word
-of cycle L + 9 on, no pulse released before L holds a swap, and a swap that
-is pending at that word takes effect there.
-
 From cycle L + 9 on the lane plays only pulses released in or after
 cycle L. Every pulse released before L is cut at sample T + 72 of the old
 count. A pulse that is playing there stops, and a released ``play`` whose
@@ -690,6 +683,12 @@ or after L into account. Frames keep their state across the load, frame
 operations released before L apply before every entry released from L on,
 and the phase of a sample after the load follows the formula of Frames
 with the stored t_ref.
+
+Bank swaps are judged on the words of cycles L to L + 8 as without the load,
+so a pulse that the load cuts still holds a pending swap on such a word when
+it plays in that word or would start in one of the next two. From the word
+of cycle L + 9 on, no pulse released before L holds a swap, and a swap that
+is pending at that word takes effect there.
 
 Readout lanes
 =============
