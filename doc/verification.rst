@@ -455,6 +455,28 @@ Tests
 directed tests on both builds, 39 in all, and every one passed. The
 known-failures list is empty.
 
+Random seeds
+------------
+
+``dv/tests/random_seeds.txt`` holds 38 seeds, 19 a build. Of each build's 19,
+three are cut by a reset and three by an abort. On main at eb70b13 every
+seed passed, together with the cases ``bank_swap_idle``, ``bank_swap_near``
+and ``clear_one_fault`` that were written for what the seeds found (the 41
+result targets of ``make test`` run with ``-j2``, 8 minutes 42 seconds on a
+shared and heavily loaded machine, about 16 seconds of processor time a
+seed). The seeds found three faults, all three fixed: the model unmuted a
+lane when only one of two raised fault bits was cleared, and it placed a
+bank swap on an idle word with a pulse starting in the next two words or
+before the words already computed when the request arrives (the manual was
+made exact on the second point). Runs beyond the list (seeds 20 to 49 and
+100 to 109 of both builds, the latter with denser blocks, more pairs,
+equal times, retunes and collisions) found nothing else.
+
+A full ``make test`` of the branch before that merge (on main 2eb61c4) ran
+92 tests and passed 87. The four bank-swap tests failed with the model of
+that time and passed once the model followed the swap rule, and
+``target/share`` failed as listed in ``dv/known_failing.txt`` then.
+
 Formal
 ------
 
