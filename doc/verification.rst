@@ -477,6 +477,10 @@ A full ``make test`` of the branch before that merge (on main 2eb61c4) ran
 that time and passed once the model followed the swap rule, and
 ``target/share`` failed as listed in ``dv/known_failing.txt`` then.
 
+Line and branch coverage with the random seeds counted has not been
+measured yet, so the figures under Coverage predate the seeds and their
+testbench cover points.
+
 Formal
 ------
 
