@@ -28,23 +28,35 @@ Flow
    * - ``make synth-small``
      - Synthesis of the small build whole.
    * - ``make pnr``
-     - Layout unit by unit (``tmg_lane``, ``tmg_ro``, the sequencer core as
+     - Layout of the small build whole (``pnr-small``), and of the large
+       build unit by unit: ``tmg_lane``, ``tmg_ro``, the sequencer core as
        ``tmg_fetch``, ``tmg_sched`` and ``tmg_exec``, then ``tmg_host`` and
-       ``tmg_fb``), then the equivalence check of each routed netlist
-       against its RTL. Both builds pass 40,000 cells by far (the small
-       build has about 977,000 after synthesis), so neither is laid out
-       whole. The lanes and readout lanes of the two builds are the same
-       modules. The small build's core differs only in its thread count and
-       instruction memory and is not laid out on its own.
-   * - ``make pnr UNIT=<name>``
-     - Layout and equivalence check of one unit.
+       ``tmg_fb``. Each routed netlist is then checked for equivalence
+       against its RTL. The lanes and readout lanes of the two builds are
+       the same modules, so the large build's units also stand for the
+       small build's.
+   * - ``make pnr-<run>``, ``make pnr UNIT=<name>``
+     - Layout and equivalence check of one run (``small`` or a unit).
+   * - ``make netlist``
+     - The netlist checks of the small build (``netlist-case`` and
+       ``netlist-reset``), on the netlist of ``make synth-small``.
+   * - ``make power``
+     - Flop toggles and ``report_power`` of an idle and a playing
+       ``tmg_lane``.
 
-Every run synthesizes afresh. Results go to ``build/synth/<run>`` and
-``build/pnr/<run>``. All layout runs take the same ``syn/config.mk`` and
-``syn/tmg.sdc``. A layout run passes when the final report has no setup or
-hold violation at either corner, the router leaves no DRC violation and has
-taken every net of the design, and the routed netlist is proved equal to the
-RTL.
+Every synthesis and layout run starts afresh. Results go to
+``build/synth/<run>`` and ``build/pnr/<run>``. All layout runs take the same
+``syn/config.mk`` and ``syn/tmg.sdc``. A layout run passes when the final
+report has no setup or hold violation at either corner, the router leaves
+no DRC violation and has taken every net of the design, and the routed
+netlist is proved equal to the RTL. An equivalence check that runs past its
+hour fails.
+
+The small build is laid out whole at about a million cells. For that run
+alone, ``syn/config.mk`` turns off the timing-driven passes of global
+placement and the last-gasp pass of timing repair, to shorten a run of this
+size. Repair after placement, after the clock tree and after global routing
+still runs.
 
 Constraints
 ===========
@@ -161,96 +173,55 @@ Areas include the macros (256 ``fakeram7_128x64`` and 32
 Layout
 ------
 
-Measured by ``make pnr-<run>`` (the targets that ``make pnr`` runs), each
-from the netlist of the synthesis run in the table above. Setup
-is the worst slack at the slow corner and hold the worst at the fast corner,
-both after routing. Cells and cell area count tap cells and the buffers of
-the layout, not fill.
+No layout run has passed on the RTL as it stands. The unit layouts that
+passed earlier (every unit meeting setup and hold after routing, with no
+DRC violation and an equal routed netlist) were of the RTL before the
+timebase loads, the clock gates and the timing changes, and every unit has
+changed since, so their figures are withdrawn. The runs below were made by
+``make pnr-<run>`` or, for the first attempt at the small build, by the
+same flow call on the netlist of ``make synth-small``.
+
+The small build whole was taken as far as timing repair after global
+placement, on the RTL of commit cc58531. Its figures are below.
 
 .. list-table::
    :header-rows: 1
 
-   * - run
-     - cells
-     - macros
-     - cell area (um2)
-     - macro area (um2)
-     - setup, slow (ps)
-     - hold, fast (ps)
-     - DRC
-     - equivalence
-   * - ``tmg_lane``
-     - 321,826
-     - 32
-     - 41,324
-     - 11,557
-     - +325
-     - +17.3
-     - 0
-     - equal
-   * - ``tmg_ro``
-     - 413,619
-     - 8
-     - 53,353
-     - 11,236
-     - +446
-     - +14.8
-     - 0
-     - equal
-   * - ``tmg_fetch``
-     - 42,884
-     - 16
-     - 5,096
-     - 22,472
-     - +761
-     - +16.9
-     - 0
-     - equal
-   * - ``tmg_sched``
-     - 24,367
-     - 0
-     - 2,905
-     - 0
-     - +201
-     - +24.0
-     - 0
-     - equal
-   * - ``tmg_exec``
-     - 24,232
-     - 0
-     - 3,320
-     - 0
-     - +566
-     - +23.8
-     - 0
-     - equal
-   * - ``tmg_host``
-     - 14,579
-     - 0
-     - 1,667
-     - 0
-     - +956.8
-     - +27.6
-     - 0
-     - equal
-   * - ``tmg_fb``
-     - 71,624
-     - 0
-     - 9,551
-     - 0
-     - +915.8
-     - +19.4
-     - 0
-     - equal
+   * - stage
+     - figures
+     - time
+   * - floorplan
+     - die 666.8 um square, core 441,700 um2, 40% utilization, 76 macros
+       (64 ``fakeram7_128x64``, 12 ``fakeram_256x128``)
+     - 2 min 47 s
+   * - macro placement
+     -
+     - 2 min 50 s
+   * - global placement
+     - 1,027,688 instances with tap cells, 1,080,753 nets, 8.19 m of
+       estimated wire, worst setup slack -4,101 ps at the slow corner
+       before repair, worst hold slack +22.4 ps
+     - 17 min 31 s
+   * - repair after placement
+     - 63,514 buffers in 32,171 nets and 23,791 cells resized, 3.0% more
+       area, no slew or capacitance violation left
+     - not written out
 
-Every run routed all of its nets (335,234 in ``tmg_lane`` and 443,690 in
-``tmg_ro``) with no violation left by the router, and its final report
-counts no setup or hold violation. ``tmg_host`` and ``tmg_fb`` were laid out
-from a later version of the RTL than the other units, each synthesized
-afresh by its ``make pnr`` run. ``tmg_host`` is sized by its 5,130 pins,
-so its floorplan uses a core utilization of 8%. On an 8-core machine shared with other
-jobs, layout and equivalence check took 65 minutes for ``tmg_lane``, 57 for
-``tmg_ro`` and 15 to 21 for each unit of the sequencer core.
+The first run of the repair stage was killed after 8 minutes, when the
+machine, shared with seven other users, ran out of memory. The stage was
+started again from the placed database, finished its repair and was
+stopped before writing its result, to free memory for the synthesis runs
+of the RTL that lands. Clock tree synthesis, routing, the final timing
+report and the equivalence check of the whole small build have not run.
+From the time taken by the stages that did run on a loaded machine, the
+whole run needs several hours and more memory than the machine had free,
+so it cannot be part of a routine ``make pnr``.
+
+``make pnr-tmg_lane`` on the RTL of commit 2eb61c4, which holds the lane's
+clock gates, was stopped during global placement, again to free memory for
+the synthesis of the whole builds. Whether the flow's clock tree is built
+through the gates and whether the routed netlist is proved equal to its RTL
+has therefore not been seen on any unit.
 
 Timing cases
 ============
@@ -318,35 +289,130 @@ frame 1). The entries enter the lane's queue port 48 cycles ahead of their
 word, one per cycle at most. The other lane gets no entry.
 
 Over a window of 2,000 cycles, which opens once playback is steady, the
-simulator writes the activity of every net of both instances. A flop toggle is a change of the output of a flop cell
-(``DFFHQN*`` and ``DFFASRHQN*``, 28,404 in a lane). The memory macros and the
-testbench are not counted. Flop cells start from values drawn from the seed,
-so a flop that is never loaded still holds a defined value and does not
-count as unknown. The same activity, copied onto the pins of every cell,
-drives ``report_power`` of the timing tool at the typical corner (TT, RVT)
-with the clock of ``syn/tmg.sdc`` and no wire parasitics.
+simulator writes the activity of every net of both instances in SAIF. A
+flop toggle is a change of the output of a flop cell (``DFFHQN*`` and
+``DFFASRHQN*``). The memory macros and the testbench are not counted. Flop
+cells start from values drawn from the seed, so a flop that is never loaded
+still holds a defined value and does not count as unknown.
+
+The same activity, copied onto the pins of every cell, drives
+``report_power`` at the typical corner (TT, RVT) with the clock of
+``syn/tmg.sdc``, an ideal clock and no wire parasitics. The report runs in
+the layout tool, whose ``report_power`` is OpenROAD's. OpenSTA on its own
+(``sta``) had not finished the first of the two reports on the flat lane
+netlist after 40 minutes, where the layout tool took under 10 minutes for
+both on a loaded machine. The clock network's part is that of the clock
+gates, since the synthesized netlist has no clock tree, and the clock pins
+of the flops count as sequential power.
+
+The lane was measured before and after its clock gates, each by ``make
+power`` on the RTL named below. Powers are in mW.
 
 .. list-table::
    :header-rows: 1
 
-   * - lane
-     - flop toggles per cycle
-   * - playing
+   * - figure
+     - playing, before
+     - idle, before
+     - playing, after
+     - idle, after
+   * - flops in a lane
+     - 28,404
+     - 28,404
+     - 28,777
+     - 28,777
+   * - flop toggles per cycle
      - 3,331.7
-   * - idle
      - 5.25
+     - 3,502.7
+     - 5.25
+   * - internal power
+     - 45.40
+     - 38.75
+     - 45.60
+     - 32.57
+   * - switching power
+     - 8.94
+     - 0.014
+     - 10.09
+     - 0.011
+   * - leakage power
+     - 4.16
+     - 4.16
+     - 4.16
+     - 4.17
+   * - total power
+     - 58.50
+     - 42.93
+     - 59.85
+     - 36.75
+   * - of which sequential
+     - 13.51
+     - 11.21
+     - 13.74
+     - 5.03
+   * - of which memory macros
+     - 31.70
+     - 31.67
+     - 31.70
+     - 31.67
+   * - of which clock network
+     - 0
+     - 0
+     - 1.21
+     - 0.0006
 
-The idle lane toggles 0.158% as many flops per cycle as the playing lane,
-against a limit of 3%. All of its toggles come from copies of the timebase,
-which advance every cycle whether the lane plays or not: ``lane_timebase_q``
-and the three word limits of the queue, ``u_tq.tq_insert_limit_q1``,
-``u_tq.tq_due_limit_q1`` and ``u_tq.tq_late_limit_q1``. Per-register figures
-of a run are written to ``build/power/play_registers.txt`` and
-``build/power/idle_registers.txt``.
+"Before" is the RTL of main before the clock gates were added (commit
+cc58531), and "after" that of commit 2eb61c4. The idle lane toggles 0.158%
+(before) and 0.150% (after) as many flops per cycle as the playing lane,
+against a limit of 3%, so both pass. All of its toggles come from copies of
+the timebase, which advance every cycle whether the lane plays or not:
+``lane_timebase_q`` and the three word limits of the queue,
+``u_tq.tq_insert_limit_q1``, ``u_tq.tq_due_limit_q1`` and
+``u_tq.tq_late_limit_q1``. Per-register figures of a run are written to
+``build/power/play_registers.txt`` and ``build/power/idle_registers.txt``.
 
-The ``report_power`` totals of the two cases are not recorded yet. On the
-flat lane netlist of 276,000 cells the timing tool had not finished one
-report after 10 minutes.
+The gates take 6.2 mW (55%) off the sequential power of an idle lane, which
+is the clock pins of the flops behind them. The idle lane still draws
+36.7 mW, of which 31.7 mW is the 32 memory macros. Their library charges
+the same energy at every clock edge whether or not the memory is enabled,
+so an idle lane pays 27.5 mW of internal power for them. With the memories'
+own library, or a gate on the memory clock, that part would change, and it
+should be measured again before power per qubit is quoted.
+
+Netlist checks
+==============
+
+``make netlist`` runs two checks on the synthesized netlist of the small
+build, simulated with the PDK's cell models and the behavioral models of
+the fakeram macros in ``rtl/macros``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 45 30
+
+   * - target
+     - check
+     - result
+   * - ``make netlist-case``
+     - The chain case (``dv/tests/cases/chain.tmg`` in the small build:
+       host load, timed play, acquire, result branch and conditional
+       play) runs on the netlist, with the flops started from values drawn
+       from the seed, and its DAC words, result records, branch outcome
+       and status registers match the reference model exactly.
+     - pass
+   * - ``make netlist-reset``
+     - Every flop and memory starts unknown. In the last two of ten reset
+       cycles and the 64 cycles after the block leaves reset,
+       the ready, valid and response outputs of both AXI ports, the
+       stream's valid and last, ``irq_o`` and ``timebase_o`` are known, and
+       after reset ``dac_data_o`` is zero.
+     - pass
+
+Both passed on the netlist of ``make synth-small`` at commit 2eb61c4,
+which holds the clock gates, and at commit cc58531. The netlist keeps no
+hierarchy, so the testbench's dispatch probe of the share measurement sees
+a stub that never issues. The chain case does not use it.
 
 Not run
 =======
@@ -357,20 +423,24 @@ Not run
 
    * - step
      - reason
-   * - layout of the small build whole
-     - Not part of ``make pnr``. At 976,553 cells it is far past the size at
-       which a block is laid out unit by unit, and its synthesis estimate
-       misses the clock by 224 ps.
-   * - layout of the small build's sequencer core at four threads
-     - Not run. The large build's core units were laid out.
+   * - layout of the small build whole to the end
+     - Stopped after the repair that follows global placement, as given
+       under Layout.
+   * - layout of the units on the RTL as it stands
+     - Only ``tmg_lane`` was started and stopped, as given under Layout.
+       ``tmg_ro``,
+       ``tmg_fetch``, ``tmg_sched``, ``tmg_exec``, ``tmg_host`` and
+       ``tmg_fb`` have changed since their last layout and were not laid
+       out again.
+   * - equivalence check of a netlist with clock gates
+     - Not finished. A check of the synthesized ``tmg_lane`` against its
+       reference had not ended after 25 minutes on the loaded machine and
+       was stopped.
    * - hold before layout
-     - Synthesis times setup only. Hold figures are from the routed runs.
-   * - the synthesized netlist in one top-level test, started from X
-     - Not set up yet.
-   * - report_power totals of the idle and the playing lane
-     - The timing tool did not finish a report on the flat lane netlist
-       within ten minutes. The toggle counts of ``make power`` were
-       measured.
+     - Synthesis times setup only.
+   * - ``report_power`` with a clock tree and wire parasitics
+     - Not run. The figures under Power are of the synthesized netlist with
+       an ideal clock.
 
-The figures above are of the RTL as it stood when they were measured. Units
-edited since must be measured again with ``make synth`` and ``make pnr``.
+The figures above are of the RTL named with each. Units edited since must
+be measured again with ``make synth`` and ``make pnr``.

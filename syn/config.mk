@@ -31,9 +31,8 @@ export CORE_UTILIZATION = 8
 endif
 
 # the small build is laid out whole, at about a million cells. placement
-# skips its timing-driven passes and repair its last gasp, because each
-# takes hours at this size. repair after placement and after the clock tree
-# still runs.
+# skips its timing-driven passes and repair its last gasp, to shorten a run
+# of this size. repair after placement and after the clock tree still runs.
 ifeq ($(DESIGN_NAME),tmg_top)
 export GPL_TIMING_DRIVEN = 0
 export SKIP_LAST_GASP = 1
