@@ -97,78 +97,62 @@ Results
 Synthesis
 ---------
 
-Measured by ``make synth`` and ``make synth-small``. Slacks are at the
-slow corner with ideal clocks and unbuffered nets, which is pessimistic on
-nets of high fan-out. The layout estimate of synthesis adds buffers, wires
-and a clock tree. Hold is not timed in synthesis.
+Slacks are at the slow corner with ideal clocks and unbuffered nets, which
+is pessimistic on nets of high fan-out. The layout estimate of synthesis
+(FLOW-040 in its log) adds buffers, wires and a clock tree, and is the
+figure that the whole builds must meet. Hold is not timed in synthesis.
+Areas include the macros.
 
 .. list-table::
    :header-rows: 1
 
    * - run
+     - target
+     - RTL
      - cells
      - registers
      - area (um2)
      - worst setup (ps)
      - layout estimate (ps)
    * - large build
-     - 3,066,546
-     - 344,554
-     - 555,184
-     - -546
-     - -276
+     - ``make synth-large``
+     - cceb909
+     - 3,114,149
+     - 355,994
+     - 563,660
+     - -329
+     - +154
    * - small build
-     - 976,553
-     - 119,393
-     - 175,255
-     - -357
-     - -224
+     - ``make synth-small``
+     - cceb909
+     - 1,012,017
+     - 124,596
+     - 179,258
+     - -314
+     - +7
+   * - small build
+     - ``make synth-small``
+     - 2eb61c4
+     - 1,015,924
+     - 124,194
+     - 179,536
+     - -314
+     - +29
    * - ``tmg_lane``
-     - 276,164
-     - 28,378
-     - 49,050
-     - -590
-     - -300
-   * - ``tmg_ro``
-     - 358,719
-     - 45,031
-     - 60,592
-     - -360
-     - +119
-   * - ``tmg_fetch``
-     - 28,977
-     - 6,954
-     - 26,287
-     - -195
-     - +15
-   * - ``tmg_sched``
-     - 19,221
-     - 1,854
-     - 2,563
-     - -77
-     - +42
-   * - ``tmg_exec``
-     - 21,255
-     - 5,245
-     - 3,107
-     - -99
-     - +73
-   * - ``tmg_host``
-     - 9,427
-     - 1,792
-     - 1,371
-     - +106
-     - +391
-   * - ``tmg_fb``
-     - 57,422
-     - 12,073
-     - 8,559
-     - -88
-     - +57
+     - ``make pnr-tmg_lane``
+     - 2eb61c4
+     - 277,517
+     - 28,780
+     - 49,189
+     - -265
+     - +17
 
-Areas include the macros (256 ``fakeram7_128x64`` and 32
-``fakeram_256x128`` in the large build, 16 ``fakeram_256x128`` in
-``tmg_fetch``).
+The latest path of the layout estimate, on the RTL of cceb909, runs in the
+small build from ``g_ro[0].u_ro.u_frame.side_q4`` to
+``g_ro[0].u_ro.u_frame.u_out.frame_word_o`` (+7 ps), and in the large build
+from ``g_ro[0].u_ro.u_frame.g_tone.u_tone.frame_ro_window_o`` to
+``g_ro[0].u_ro.window_end_q`` (+154 ps). Both builds meet the clock in the
+estimate.
 
 Layout
 ------
@@ -226,54 +210,53 @@ has therefore not been seen on any unit.
 Timing cases
 ============
 
-Every unit laid out alone meets setup and hold after routing. The whole
-builds miss the clock in the layout estimate of synthesis, by 224 ps (small)
-and 276 ps (large). The paths below must be changed in the RTL, not by
-relaxing the clock. The first two are the misses of the whole builds, and
-the next two are the worst paths by synthesis timing, which meet after
-routing only through the repair of the layout flow.
+Earlier estimates missed the clock by 224 ps (small build) and 276 ps
+(large build). At commit cceb909 both builds meet it in the layout
+estimate. The closest paths of that estimate are listed below, by ``make
+synth-small`` and ``make synth-large``. They are the paths to watch when
+the whole builds are laid out.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 26 16 44
+   :widths: 14 56 15 15
 
-   * - unit
+   * - build
      - path
      - slack (ps)
-     - change
-   * - ``tmg_fb``
-     - ``host_timebase_i`` to ``timer_time_q1``: a 48-bit add of
-       ``TIMER_LEAD``, a 48-bit compare and the enable of 48 flops per
-       thread
-     - -224 (small build, estimate)
-     - Register the horizon one cycle ahead, so that the compare starts at
-       a flop.
-   * - ``tmg_ro``
-     - ``ctrl_q`` of the word control pipeline to ``acc_q_q6``: one flop
-       selects the first word for both accumulators of eight tones, after
-       the accumulate add
-     - -276 (large build, estimate)
-     - Give each tone a registered copy of ``first`` and the enable, and
-       clear by gating the accumulator operand ahead of the add.
-   * - ``tmg_lane``
-     - ``u_frame.front_q1`` to ``u_frame.g_slot.u_slot.slot_q``: the two
-       entries of a pair are allocated in series, each with 48-bit
-       compares, a subtract, an equality and a priority pick
-     - -590 (report), -300 (estimate), +325 (routed)
-     - Compare both entries against the slot state in parallel and resolve
-       the pair with a final mux. Keep ``start + SPACING`` in the slot.
-   * - ``tmg_nco``
-     - ``nco_fine_q2`` to ``nco_cos_raw_q3``: a 17 x 16 multiply, the
-       rounding add and the table add in one stage
-     - -360 (report in ``tmg_ro``), routed meets
-     - Register the products and add in the next stage, or fold the table
-       value and the rounding constant into the multiplier's partial
-       products.
-
-Paths that start at unit inputs with the full input delay (the threshold of
-``tmg_ro``, the issue port of ``tmg_exec``, the redirect port of
-``tmg_sched``) miss by up to 108 ps in synthesis timing and meet after
-routing.
+     - unit
+   * - small
+     - ``u_frame.side_q4`` to ``u_frame.u_out.frame_word_o`` in the
+       readout lane
+     - +6.6
+     - ``tmg_frame``
+   * - small
+     - ``u_frame.side_valid_q3`` to ``u_frame.sum_y_q4`` in an output lane
+     - +18.1
+     - ``tmg_frame``
+   * - small
+     - ``u_sched.issue_q`` to ``u_exec.time_t_q``
+     - +18.3
+     - ``tmg_sched``, ``tmg_exec``
+   * - small
+     - ``u_frame.side_q4`` to ``u_frame.u_out.frame_word_o`` in an output
+       lane
+     - +19.2
+     - ``tmg_frame``
+   * - large
+     - ``u_frame.g_tone.u_tone.frame_ro_window_o`` to ``window_end_q`` in a
+       readout lane
+     - +153.8
+     - ``tmg_frame``, ``tmg_ro``
+   * - large
+     - ``u_tq.tq_release_valid_q`` to ``u_frame.front_mul_b_q1`` in an
+       output lane
+     - +156.6
+     - ``tmg_tq``, ``tmg_frame``
+   * - large
+     - ``u_tq.tq_release_valid_q`` to ``u_frame.g_tone.u_tone.tone_delta_q1``
+       in a readout lane
+     - +157.5
+     - ``tmg_tq``, ``tmg_frame``
 
 Power
 =====
@@ -409,8 +392,8 @@ the fakeram macros in ``rtl/macros``.
        after reset ``dac_data_o`` is zero.
      - pass
 
-Both passed on the netlist of ``make synth-small`` at commit 2eb61c4,
-which holds the clock gates, and at commit cc58531. The netlist keeps no
+Both passed on the netlist of ``make synth-small`` at commit cceb909, at
+commit 2eb61c4 and, before the clock gates, at commit cc58531. The netlist keeps no
 hierarchy, so the testbench's dispatch probe of the share measurement sees
 a stub that never issues. The chain case does not use it.
 
