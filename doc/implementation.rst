@@ -25,8 +25,8 @@ Flow
        their defaults. Prints cells, area and worst setup slack of each run.
    * - ``make synth UNIT=<name>``
      - Synthesis of one unit (``tmg_lane`` or ``lane``).
-   * - ``make synth-small``
-     - Synthesis of the small build whole.
+   * - ``make synth-small``, ``make synth-large``
+     - Synthesis of one build whole.
    * - ``make pnr``
      - Layout of the small build whole (``pnr-small``), and of the large
        build unit by unit: ``tmg_lane``, ``tmg_ro``, the sequencer core as
@@ -192,14 +192,14 @@ placement, on the RTL of commit cc58531. Its figures are below.
      - not written out
 
 The first run of the repair stage was killed after 8 minutes, when the
-machine, shared with seven other users, ran out of memory. The stage was
+machine, shared with other jobs, ran out of memory. The stage was
 started again from the placed database, finished its repair and was
 stopped before writing its result, to free memory for the synthesis runs
 of the RTL that lands. Clock tree synthesis, routing, the final timing
 report and the equivalence check of the whole small build have not run.
-From the time taken by the stages that did run on a loaded machine, the
-whole run needs several hours and more memory than the machine had free,
-so it cannot be part of a routine ``make pnr``.
+Judged by the stages that did run, the whole run needs several hours and
+more memory than the machine had free, so a full ``make pnr`` needs a
+machine of its own.
 
 ``make pnr-tmg_lane`` on the RTL of commit 2eb61c4, which holds the lane's
 clock gates, was stopped during global placement, again to free memory for
@@ -346,7 +346,10 @@ power`` on the RTL named below. Powers are in mW.
      - 0.0006
 
 "Before" is the RTL of main before the clock gates were added (commit
-cc58531), and "after" that of commit 2eb61c4. The idle lane toggles 0.158%
+cc58531), and "after" that of commit 2eb61c4. The "before" run of ``make
+power`` had its report step in OpenSTA's ``sta``, which was stopped, so its
+report was made afterwards by ``scripts/power.py`` of the present ``make
+power`` on the same netlist and activity. The idle lane toggles 0.158%
 (before) and 0.150% (after) as many flops per cycle as the playing lane,
 against a limit of 3%, so both pass. All of its toggles come from copies of
 the timebase, which advance every cycle whether the lane plays or not:
