@@ -213,7 +213,7 @@ endef
 # synth-small (NETLIST_SYNTH names another synthesis folder). netlist-case
 # runs the chain case against the model with the flops started from values
 # drawn from the seed. netlist-reset starts every flop unknown and checks
-# that the control outputs are known through reset and after it, and that
+# that the control outputs are known late in reset and after it, and that
 # dac_data_o is zero after it.
 NETLIST_DIR := $(OUT)/netlist
 NETLIST_SYNTH ?= $(SYNTH_DIR)/small
