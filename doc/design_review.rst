@@ -4,7 +4,9 @@ Design review
 
 The architecture was reviewed before design work began, by reviewers who had
 only the requirements and the plan, and a second set of cases was worked
-through the plan later. Each row gives the failing case, its severity, the
+through the plan later. A third review took the later changes to the plan:
+modular time and the 48-bit wrap, timebase loads, clock gating of the lane
+datapaths and the memory port at one beat per cycle. Each row gives the failing case, its severity, the
 change made, and the test or run that covers it.
 
 First review
@@ -121,3 +123,92 @@ Second review
        record stays until it is accepted.
      - ``dv/unit/fb`` (abort with a stalled record), directed test
        ``stream_abort``
+
+Third review
+============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - Eight threads of share 8 are woken by one result, and the one that
+       used its share earlier in the window dispatches only in the next
+       window, so its conditional pulse is 87 cycles late.
+     - high
+     - None in the scheduler. The feedback figure is stated for a woken
+       thread with c < s, and the case of a spent share is a known limit.
+       The requirement stays unmet for it.
+     - ``make feedback-spent`` (target ``feedback-spent``, 112 cycles,
+       listed as a known failure)
+   * - A timebase load cuts released pulses and drops open windows with no
+       fault, so a ``brr`` then branches on an earlier shot's bit unflagged.
+     - high
+     - A load that cuts a pulse still playing or not yet started, drops a
+       window, or suppresses a collision sets the lane's ``LATE`` in cycle
+       L + 8, and the output lane mutes from the first cut word.
+     - ``dv/unit/frame``, ``dv/unit/ro``, cases ``load_jumps``,
+       ``load_window`` and ``load_twice``
+   * - The feedback budget leaves out the refetch of a taken ``brr`` whose
+       target is outside the instruction window.
+     - medium
+     - None needed. The target of a waiting ``brr`` is read into a target
+       buffer before the branch completes, and the manual states it and the
+       refill after other mispredictions.
+     - ``make feedback`` (seven of eight targets outside the window,
+       41 cycles)
+   * - Two loads less than nine cycles apart compare times of two counts.
+     - medium
+     - Cuts are stated in cycles: an entry released before a load plays at
+       most through the word of cycle L + 8, whatever later loads do.
+     - ``dv/unit/frame`` (loads five cycles apart), case ``load_twice``
+   * - A readout window that gives no result never ends the weight lock or
+       its clock gates.
+     - medium
+     - The weight lock is stated per window for on-time, refused, late,
+       cut, dropped and aborted windows, and every gate enable has a stop
+       for each.
+     - ``dv/unit/ro`` (weight beats probed at the edges of each lock)
+   * - The memory port's write-first rule conflicts with one read beat per
+       cycle, and the cycle in which a beat is judged is not given.
+     - medium
+     - One memory access per cycle, writes first, reads up to four beats
+       ahead of ``RREADY``. Each refusal is judged in the access cycle.
+     - directed tests ``mem_read_ahead``, ``mem_mixed`` and ``mem_rate``
+   * - Instruction beats around ``RUN`` and ``ABORT`` have no defined
+       outcome.
+     - medium
+     - The running interval is stated in cycles from each handshake.
+     - directed test ``imem_edges``
+   * - Consecutive one-word windows leave more accepted windows than the
+       readout lane was said to hold.
+     - medium
+     - The frame unit holds every accepted window (at most 17), and the
+       manual says so.
+     - ``dv/unit/frame``, ``dv/unit/ro`` (twenty one-word windows in a row)
+   * - The timer firing cycle is given two ways, and a re-arm in the firing
+       cycle is not covered.
+     - low
+     - One rule in Events, wait and result branches, with the re-arm
+       outcome.
+     - ``dv/unit/fb`` (loads around armed timers, re-arms)
+   * - Times exactly 2^47 apart are each before the other, and loads of
+       about 2^47 make the on-time and queue rules disagree.
+     - low
+     - Wording corrected. Loads and programs past 2^46 samples are a
+       stated known limit.
+     - ``dv/formal/tq`` task ``far`` (nothing lost or duplicated for any
+       times)
+   * - ``TB_CTRL`` bits and ``sync_i`` in one cycle have no stated outcome.
+     - low
+     - Four rows in Where requests meet, from the design's behavior.
+     - directed test ``tb_requests``
+   * - A bank swap at the word a load cuts depends on starts that the load
+       cancels.
+     - low
+     - The cut word also ends the announcement of a cut start. Swap
+       decisions on the words of L to L + 8 see pulses as without the load.
+     - ``dv/unit/env`` (three swaps held across loads)
