@@ -92,6 +92,7 @@ module tmg_frame_out
     slot_word_t word_d;
     logic [TIME_W-1:0] stop_d;
     logic later;
+    logic start_spans;
     logic start_seen;
     logic [DEPTH-1:0][CHANGES-1:0] write_enable;
     slot_change_t [DEPTH-1:0][CHANGES-1:0] write_change;
@@ -120,6 +121,7 @@ module tmg_frame_out
       end
 
       start_seen = 1'b0;
+      start_spans = 1'b0;
       stop_d = busy_until_q[c];
       for (int unsigned p = 0; p < CHANGES; p++) begin
         if (word_d.change[p].valid && word_d.change[p].start) begin
@@ -127,16 +129,20 @@ module tmg_frame_out
           // a window start counts its length in words
           if (READOUT) begin
             stop_d = out_word_i + (TIME_W'(word_d.change[p].length) << WORD_SHIFT) - TIME_W'(1);
+            start_spans = word_d.change[p].length > PULSE_LEN_W'(1);
           end else begin
             stop_d = out_word_i + TIME_W'(word_d.change[p].offset) +
                 TIME_W'(word_d.change[p].length) - TIME_W'(1);
+            start_spans = (PULSE_LEN_W + 1)'(word_d.change[p].offset) +
+                (PULSE_LEN_W + 1)'(word_d.change[p].length) > (PULSE_LEN_W + 1)'(DAC_SAMPLES);
           end
         end
       end
       word_d.cut = load_cut_i;
       word_d.active = start_seen || (busy_q[c] && !time_before(busy_until_q[c], out_word_i));
 
-      later = word_d.active && (word_of(stop_d) != out_word_i);
+      // the pulse goes on past this word, judged without the full-width end
+      later = start_seen ? start_spans : word_d.active && (word_of(busy_until_q[c]) != out_word_i);
       for (int unsigned i = 0; i < DEPTH; i++) begin
         for (int unsigned p = 0; p < CHANGES; p++) begin
           if (BUF_INDEX_W'(i) != out_index_i &&
