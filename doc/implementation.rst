@@ -201,6 +201,10 @@ Judged by the stages that did run, the whole run needs several hours and
 more memory than the machine had free, so a full ``make pnr`` needs a
 machine of its own.
 
+A second attempt, ``make pnr-small`` on the RTL of commit cceb909, was
+stopped during the floorplan, to free memory for the synthesis of the RTL
+that finally landed.
+
 ``make pnr-tmg_lane`` on the RTL of commit 2eb61c4, which holds the lane's
 clock gates, was stopped during global placement, again to free memory for
 the synthesis of the whole builds. Whether the flow's clock tree is built
