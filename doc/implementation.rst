@@ -124,6 +124,14 @@ Areas include the macros.
      - +154
    * - small build
      - ``make synth-small``
+     - eb70b13
+     - 1,012,617
+     - 124,596
+     - 179,311
+     - -388
+     - +14
+   * - small build
+     - ``make synth-small``
      - cceb909
      - 1,012,017
      - 124,596
@@ -147,10 +155,10 @@ Areas include the macros.
      - -265
      - +17
 
-The latest path of the layout estimate, on the RTL of cceb909, runs in the
-small build from ``g_ro[0].u_ro.u_frame.side_q4`` to
-``g_ro[0].u_ro.u_frame.u_out.frame_word_o`` (+7 ps), and in the large build
-from ``g_ro[0].u_ro.u_frame.g_tone.u_tone.frame_ro_window_o`` to
+The latest path of the layout estimate runs in the small build from
+``g_ro[0].u_ro.u_frame.side_q4`` to
+``g_ro[0].u_ro.u_frame.u_out.frame_word_o`` (+14 ps at eb70b13, +7 ps at
+cceb909), and in the large build at cceb909 from ``g_ro[0].u_ro.u_frame.g_tone.u_tone.frame_ro_window_o`` to
 ``g_ro[0].u_ro.window_end_q`` (+154 ps). Both builds meet the clock in the
 estimate.
 
@@ -215,9 +223,9 @@ Timing cases
 ============
 
 Earlier estimates missed the clock by 224 ps (small build) and 276 ps
-(large build). At commit cceb909 both builds meet it in the layout
-estimate. The closest paths of that estimate are listed below, by ``make
-synth-small`` and ``make synth-large``. They are the paths to watch when
+(large build). Both builds now meet it in the layout estimate. The
+closest paths of that estimate are listed below, by ``make synth-small`` at
+commit eb70b13 and ``make synth-large`` at commit cceb909. They are the paths to watch when
 the whole builds are laid out.
 
 .. list-table::
@@ -231,21 +239,22 @@ the whole builds are laid out.
    * - small
      - ``u_frame.side_q4`` to ``u_frame.u_out.frame_word_o`` in the
        readout lane
-     - +6.6
+     - +13.9
      - ``tmg_frame``
    * - small
-     - ``u_frame.side_valid_q3`` to ``u_frame.sum_y_q4`` in an output lane
-     - +18.1
-     - ``tmg_frame``
-   * - small
-     - ``u_sched.issue_q`` to ``u_exec.time_t_q``
-     - +18.3
+     - ``u_sched.issue_q`` to ``u_exec.entry_time_q2``
+     - +15.7
      - ``tmg_sched``, ``tmg_exec``
    * - small
-     - ``u_frame.side_q4`` to ``u_frame.u_out.frame_word_o`` in an output
+     - ``u_frame.side_valid_q3`` to ``u_frame.sum_y_q4`` in the readout
        lane
-     - +19.2
+     - +17.9
      - ``tmg_frame``
+   * - small
+     - ``u_host.timebase_q`` to ``u_frame.u_out.busy_until_q`` in the
+       readout lane
+     - +19.9
+     - ``tmg_host``, ``tmg_frame``
    * - large
      - ``u_frame.g_tone.u_tone.frame_ro_window_o`` to ``window_end_q`` in a
        readout lane
