@@ -408,8 +408,8 @@ the fakeram macros in ``rtl/macros``.
        after reset ``dac_data_o`` is zero.
      - pass
 
-Both passed on the netlist of ``make synth-small`` at commit cceb909, at
-commit 2eb61c4 and, before the clock gates, at commit cc58531. The netlist keeps no
+Both passed on the netlist of ``make synth-small`` at commits eb70b13,
+cceb909 and 2eb61c4, and before the clock gates at commit cc58531. The netlist keeps no
 hierarchy, so the testbench's dispatch probe of the share measurement sees
 a stub that never issues. The chain case does not use it.
 
