@@ -116,6 +116,14 @@ Areas include the macros.
      - layout estimate (ps)
    * - large build
      - ``make synth-large``
+     - eb70b13
+     - 3,111,402
+     - 355,994
+     - 563,495
+     - -255
+     - +89
+   * - large build
+     - ``make synth-large``
      - cceb909
      - 3,114,149
      - 355,994
@@ -158,9 +166,10 @@ Areas include the macros.
 The latest path of the layout estimate runs in the small build from
 ``g_ro[0].u_ro.u_frame.side_q4`` to
 ``g_ro[0].u_ro.u_frame.u_out.frame_word_o`` (+14 ps at eb70b13, +7 ps at
-cceb909), and in the large build at cceb909 from ``g_ro[0].u_ro.u_frame.g_tone.u_tone.frame_ro_window_o`` to
-``g_ro[0].u_ro.window_end_q`` (+154 ps). Both builds meet the clock in the
-estimate.
+cceb909), and in the large build from
+``g_lane[5].u_lane.u_frame.front_q1`` to
+``g_lane[5].u_lane.u_frame.small_q2`` (+89 ps at eb70b13). Both builds meet
+the clock in the estimate.
 
 Layout
 ------
@@ -224,8 +233,8 @@ Timing cases
 
 Earlier estimates missed the clock by 224 ps (small build) and 276 ps
 (large build). Both builds now meet it in the layout estimate. The
-closest paths of that estimate are listed below, by ``make synth-small`` at
-commit eb70b13 and ``make synth-large`` at commit cceb909. They are the paths to watch when
+closest paths of that estimate at commit eb70b13 are listed below, by
+``make synth-small`` and ``make synth-large``. They are the paths to watch when
 the whole builds are laid out.
 
 .. list-table::
@@ -256,20 +265,13 @@ the whole builds are laid out.
      - +19.9
      - ``tmg_host``, ``tmg_frame``
    * - large
-     - ``u_frame.g_tone.u_tone.frame_ro_window_o`` to ``window_end_q`` in a
-       readout lane
-     - +153.8
-     - ``tmg_frame``, ``tmg_ro``
+     - ``u_frame.front_q1`` to ``u_frame.small_q2`` in an output lane
+     - +89.2
+     - ``tmg_frame``
    * - large
-     - ``u_tq.tq_release_valid_q`` to ``u_frame.front_mul_b_q1`` in an
-       output lane
-     - +156.6
-     - ``tmg_tq``, ``tmg_frame``
-   * - large
-     - ``u_tq.tq_release_valid_q`` to ``u_frame.g_tone.u_tone.tone_delta_q1``
-       in a readout lane
-     - +157.5
-     - ``tmg_tq``, ``tmg_frame``
+     - ``u_frame.side_q3`` to ``u_frame.sum_y_q4`` in an output lane
+     - +103.4
+     - ``tmg_frame``
 
 Power
 =====
