@@ -116,12 +116,28 @@ Areas include the macros.
      - layout estimate (ps)
    * - large build
      - ``make synth-large``
+     - eb70b13
+     - 3,111,402
+     - 355,994
+     - 563,495
+     - -255
+     - +89
+   * - large build
+     - ``make synth-large``
      - cceb909
      - 3,114,149
      - 355,994
      - 563,660
      - -329
      - +154
+   * - small build
+     - ``make synth-small``
+     - eb70b13
+     - 1,012,617
+     - 124,596
+     - 179,311
+     - -388
+     - +14
    * - small build
      - ``make synth-small``
      - cceb909
@@ -147,12 +163,13 @@ Areas include the macros.
      - -265
      - +17
 
-The latest path of the layout estimate, on the RTL of cceb909, runs in the
-small build from ``g_ro[0].u_ro.u_frame.side_q4`` to
-``g_ro[0].u_ro.u_frame.u_out.frame_word_o`` (+7 ps), and in the large build
-from ``g_ro[0].u_ro.u_frame.g_tone.u_tone.frame_ro_window_o`` to
-``g_ro[0].u_ro.window_end_q`` (+154 ps). Both builds meet the clock in the
-estimate.
+The latest path of the layout estimate runs in the small build from
+``g_ro[0].u_ro.u_frame.side_q4`` to
+``g_ro[0].u_ro.u_frame.u_out.frame_word_o`` (+14 ps at eb70b13, +7 ps at
+cceb909), and in the large build from
+``g_lane[5].u_lane.u_frame.front_q1`` to
+``g_lane[5].u_lane.u_frame.small_q2`` (+89 ps at eb70b13). Both builds meet
+the clock in the estimate.
 
 Layout
 ------
@@ -201,6 +218,10 @@ Judged by the stages that did run, the whole run needs several hours and
 more memory than the machine had free, so a full ``make pnr`` needs a
 machine of its own.
 
+A second attempt, ``make pnr-small`` on the RTL of commit cceb909, was
+stopped during the floorplan, to free memory for the synthesis of the RTL
+that finally landed.
+
 ``make pnr-tmg_lane`` on the RTL of commit 2eb61c4, which holds the lane's
 clock gates, was stopped during global placement, again to free memory for
 the synthesis of the whole builds. Whether the flow's clock tree is built
@@ -211,9 +232,9 @@ Timing cases
 ============
 
 Earlier estimates missed the clock by 224 ps (small build) and 276 ps
-(large build). At commit cceb909 both builds meet it in the layout
-estimate. The closest paths of that estimate are listed below, by ``make
-synth-small`` and ``make synth-large``. They are the paths to watch when
+(large build). Both builds now meet it in the layout estimate. The
+closest paths of that estimate at commit eb70b13 are listed below, by
+``make synth-small`` and ``make synth-large``. They are the paths to watch when
 the whole builds are laid out.
 
 .. list-table::
@@ -227,36 +248,30 @@ the whole builds are laid out.
    * - small
      - ``u_frame.side_q4`` to ``u_frame.u_out.frame_word_o`` in the
        readout lane
-     - +6.6
+     - +13.9
      - ``tmg_frame``
    * - small
-     - ``u_frame.side_valid_q3`` to ``u_frame.sum_y_q4`` in an output lane
-     - +18.1
-     - ``tmg_frame``
-   * - small
-     - ``u_sched.issue_q`` to ``u_exec.time_t_q``
-     - +18.3
+     - ``u_sched.issue_q`` to ``u_exec.entry_time_q2``
+     - +15.7
      - ``tmg_sched``, ``tmg_exec``
    * - small
-     - ``u_frame.side_q4`` to ``u_frame.u_out.frame_word_o`` in an output
+     - ``u_frame.side_valid_q3`` to ``u_frame.sum_y_q4`` in the readout
        lane
-     - +19.2
+     - +17.9
+     - ``tmg_frame``
+   * - small
+     - ``u_host.timebase_q`` to ``u_frame.u_out.busy_until_q`` in the
+       readout lane
+     - +19.9
+     - ``tmg_host``, ``tmg_frame``
+   * - large
+     - ``u_frame.front_q1`` to ``u_frame.small_q2`` in an output lane
+     - +89.2
      - ``tmg_frame``
    * - large
-     - ``u_frame.g_tone.u_tone.frame_ro_window_o`` to ``window_end_q`` in a
-       readout lane
-     - +153.8
-     - ``tmg_frame``, ``tmg_ro``
-   * - large
-     - ``u_tq.tq_release_valid_q`` to ``u_frame.front_mul_b_q1`` in an
-       output lane
-     - +156.6
-     - ``tmg_tq``, ``tmg_frame``
-   * - large
-     - ``u_tq.tq_release_valid_q`` to ``u_frame.g_tone.u_tone.tone_delta_q1``
-       in a readout lane
-     - +157.5
-     - ``tmg_tq``, ``tmg_frame``
+     - ``u_frame.side_q3`` to ``u_frame.sum_y_q4`` in an output lane
+     - +103.4
+     - ``tmg_frame``
 
 Power
 =====
@@ -395,8 +410,8 @@ the fakeram macros in ``rtl/macros``.
        after reset ``dac_data_o`` is zero.
      - pass
 
-Both passed on the netlist of ``make synth-small`` at commit cceb909, at
-commit 2eb61c4 and, before the clock gates, at commit cc58531. The netlist keeps no
+Both passed on the netlist of ``make synth-small`` at commits eb70b13,
+cceb909 and 2eb61c4, and before the clock gates at commit cc58531. The netlist keeps no
 hierarchy, so the testbench's dispatch probe of the share measurement sees
 a stub that never issues. The chain case does not use it.
 
