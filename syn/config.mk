@@ -30,6 +30,11 @@ ifeq ($(DESIGN_NAME),tmg_host)
 export CORE_UTILIZATION = 8
 endif
 
+# the scheduler's 3,482 pins need a wider die than its cells do
+ifeq ($(DESIGN_NAME),tmg_sched)
+export CORE_UTILIZATION = 30
+endif
+
 # the small build is laid out whole, at about a million cells. placement
 # skips its timing-driven passes and repair its last gasp, to shorten a run
 # of this size. repair after placement and after the clock tree still runs.
