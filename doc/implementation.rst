@@ -116,6 +116,22 @@ Areas include the macros.
      - layout estimate (ps)
    * - large build
      - ``make synth-large``
+     - ec8f408
+     - 3,118,192
+     - 356,084
+     - 564,210
+     - -166
+     - +157
+   * - small build
+     - ``make synth-small``
+     - ec8f408
+     - 1,013,621
+     - 124,623
+     - 179,573
+     - -311
+     - +9
+   * - large build
+     - ``make synth-large``
      - eb70b13
      - 3,111,402
      - 355,994
@@ -163,13 +179,14 @@ Areas include the macros.
      - -265
      - +17
 
-The latest path of the layout estimate runs in the small build from
-``g_ro[0].u_ro.u_frame.side_q4`` to
-``g_ro[0].u_ro.u_frame.u_out.frame_word_o`` (+14 ps at eb70b13, +7 ps at
-cceb909), and in the large build from
-``g_lane[5].u_lane.u_frame.front_q1`` to
-``g_lane[5].u_lane.u_frame.small_q2`` (+89 ps at eb70b13). Both builds meet
-the clock in the estimate.
+The RTL of commit ec8f408 is the RTL that lands. The latest path of its
+layout estimate runs in the small build from
+``g_lane[0].u_lane.u_env.g_slot[0].u_slot.s2_entry_lo_q`` to
+``slot_interp_diff_i_o`` of the same envelope slot (+9 ps), and in the
+large build from ``g_ro[1].u_ro.u_tq.tq_release_valid_q`` to
+``g_ro[1].u_ro.u_frame.g_tone.u_tone.tone_delta_q1`` (+157 ps). Both builds
+meet the clock in the estimate. The earlier rows show how the margin moved
+with the changes of the day.
 
 Layout
 ------
@@ -232,10 +249,11 @@ Timing cases
 ============
 
 Earlier estimates missed the clock by 224 ps (small build) and 276 ps
-(large build). Both builds now meet it in the layout estimate. The
-closest paths of that estimate at commit eb70b13 are listed below, by
-``make synth-small`` and ``make synth-large``. They are the paths to watch when
-the whole builds are laid out.
+(large build). Both builds now meet it in the layout estimate. The closest
+paths of the small build's estimate at commit ec8f408, by ``make
+synth-small``, are listed below with the closest of the large build, by
+``make synth-large``. They are the paths to watch when the whole builds are
+laid out.
 
 .. list-table::
    :header-rows: 1
@@ -246,32 +264,24 @@ the whole builds are laid out.
      - slack (ps)
      - unit
    * - small
-     - ``u_frame.side_q4`` to ``u_frame.u_out.frame_word_o`` in the
-       readout lane
-     - +13.9
-     - ``tmg_frame``
-   * - small
-     - ``u_sched.issue_q`` to ``u_exec.entry_time_q2``
-     - +15.7
-     - ``tmg_sched``, ``tmg_exec``
-   * - small
-     - ``u_frame.side_valid_q3`` to ``u_frame.sum_y_q4`` in the readout
-       lane
-     - +17.9
-     - ``tmg_frame``
+     - ``u_env.g_slot[0].u_slot.s2_entry_lo_q`` to
+       ``slot_interp_diff_i_o`` in an output lane
+     - +9
+     - ``tmg_env_slot``
    * - small
      - ``u_host.timebase_q`` to ``u_frame.u_out.busy_until_q`` in the
        readout lane
-     - +19.9
+     - +37
      - ``tmg_host``, ``tmg_frame``
+   * - small
+     - ``u_sched.issue_q`` to ``u_exec.entry_time_q2``
+     - +42
+     - ``tmg_sched``, ``tmg_exec``
    * - large
-     - ``u_frame.front_q1`` to ``u_frame.small_q2`` in an output lane
-     - +89.2
-     - ``tmg_frame``
-   * - large
-     - ``u_frame.side_q3`` to ``u_frame.sum_y_q4`` in an output lane
-     - +103.4
-     - ``tmg_frame``
+     - ``u_tq.tq_release_valid_q`` to
+       ``u_frame.g_tone.u_tone.tone_delta_q1`` in a readout lane
+     - +157
+     - ``tmg_tq``, ``tmg_frame``
 
 Power
 =====
@@ -410,8 +420,9 @@ the fakeram macros in ``rtl/macros``.
        after reset ``dac_data_o`` is zero.
      - pass
 
-Both passed on the netlist of ``make synth-small`` at commits eb70b13,
-cceb909 and 2eb61c4, and before the clock gates at commit cc58531. The netlist keeps no
+Both passed on the netlist of ``make synth-small`` at commit ec8f408, the
+RTL that lands, as they did at commits eb70b13, cceb909 and 2eb61c4, and
+before the clock gates at commit cc58531. The netlist keeps no
 hierarchy, so the testbench's dispatch probe of the share measurement sees
 a stub that never issues. The chain case does not use it.
 
