@@ -278,10 +278,12 @@ COV_SIM := scripts/cov_sim.sh
 COV_FILES := $(filter-out rtl/tmg_pkg.sv %_chk.sv,$(shell grep -h '^rtl/.*\.sv$$' rtl/tmg_common.f))
 
 .PHONY: coverage
-# the top-level model is built for the large build only, so the directed
-# tests and random seeds of the small build run in make test alone, as do
-# the model's checks and the measured targets
-COV_TESTS := $(filter-out directed-small/% random/small-% model/% target/%,$(TESTS))
+# the top-level model is built for the large build only, so the cases,
+# directed tests and random seeds of the small build run in make test alone,
+# as do the model's checks and the measured targets
+SMALL_CASES := $(basename $(notdir $(shell grep -l '^build small' dv/tests/cases/*.tmg)))
+COV_TESTS := $(filter-out directed-small/% random/small-% model/% target/% \
+	$(addprefix case/,$(SMALL_CASES)),$(TESTS))
 
 coverage: $(COV_TESTS:%=$(COV_DIR)/%.result)
 	@$(call REPORT,$(COV_TESTS),$(COV_DIR),verilator,/dev/null); status=$$?; \
