@@ -444,16 +444,22 @@ seeds of the large build.
 Results
 =======
 
-The figures below come from one run of ``bash .ci/run`` on a clean clone,
-which ran ``make lint test elab coverage formal mutants`` in about eleven
-minutes on eight cores.
+The figures below come from one run of ``bash .ci/run`` on a clean clone of
+commit 6bcff9e, whose RTL and tests are those that land, on eight cores
+shared with two layout runs. Lint, the elaboration check, ``make test``,
+``make formal`` and ``make mutants`` ran to the end in it. Its coverage
+step was stopped while it ran the random seeds, and coverage was then
+taken on the same compiled model with the three seeds that ``make
+coverage`` now runs (see Coverage).
 
 Tests
 -----
 
-``make test`` ran 11 unit testbenches, 13 top-level cases and the eight
-directed tests on both builds, 39 in all, and every one passed. The
-known-failures list is empty.
+``make test`` ran 10 unit testbenches, 24 top-level cases, 13 directed
+tests on each build, 38 random seeds, the model's own checks and the four
+measured targets, 103 in all. 102 passed. ``target/feedback-spent``
+failed as listed in ``dv/known_failing.txt``, because a woken thread that
+has spent its share misses the 48-cycle feedback target (112 cycles).
 
 Random seeds
 ------------
@@ -489,6 +495,8 @@ proof              kind                                     result
 ================== ======================================== ======
 ``frame@prove``    k-induction at depth 4                   pass
 ``frame@bmc``      bounded, depth 12                        pass
+``time_order``     k-induction at depth 1, time order       pass
+                   equals the sign of the difference
 ``sched@prove2``   k-induction at depth 24, 2 threads       pass
 ``sched@prove3``   k-induction at depth 24, 3 threads       pass
 ``sched@bmc``      bounded, depth 24, 2 threads             pass
@@ -537,9 +545,18 @@ the top level is built once.
 Mutants
 -------
 
-The table holds 30 rows, 15 on control lines and 15 on datapath lines. Of
-them 28 were killed and 2 survived, both waived with their reasons in the
-table (rows 02 and 06). Rows 04, 08 and 10 left the table because their
-lines were rewritten, and rows 31 to 33 were drawn in their place. Row 06
-has since been killed by the blocked-head case of ``dv/unit/tq`` (``make
-mutants MUTANT_UNITS=tq``), so row 02 is the only waiver left.
+The table holds 30 rows, 15 on control lines and 15 on datapath lines.
+``make mutants`` killed 29 of them, and row 02 survived, waived with its
+reason in the table. Rows 04, 08 and 10 left the table because their lines
+were rewritten, and rows 31 to 33 were drawn in their place. Row 06, waived
+earlier as equivalent without a proof, is killed by the blocked-head case
+of ``dv/unit/tq``: it is not equivalent after a timebase load.
+
+Formal and elaboration
+----------------------
+
+``make formal`` passed all ten proofs of the table under Formal. ``make
+elab`` passed on both builds. It warns on each clock-gate enable flop that
+the gate's clock races registers of the same edge, because the check takes
+the gate wrapper as a black box and cannot see its latch. Simulation of the
+gated lanes is bit-exact against the model.

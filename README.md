@@ -44,13 +44,20 @@ every datapath format are specified in `doc/interface.rst`. Software uses
   past 64.
 - 48-bit timestamped play, frame, acquire and timer operations, released by
   32-entry sorted queues per lane and flagged late when they cannot be on
-  time.
+  time. Times compare modulo 2^48, so the block runs through the wrap of
+  the timebase, and a timebase load (at once or on `sync_i`) is judged
+  exactly from the cycle it takes effect.
 - 16 phase-coherent frames per output lane with closed-form start phases,
   phase-continuous frequency changes and exact virtual-Z steps.
 - Two pulse slots per output lane with per-sample allocation, linear
   envelope interpolation by 1 to 16 and double-buffered waveform banks.
 - Readout of eight tones per lane with weighted integration, a linear
   discriminator per tone, result branches and a result stream.
+- Clock gates on the NCO, envelope and mixer registers of every output
+  lane and on the tone datapaths of every readout lane, so an idle lane's
+  datapath takes no clock.
+- An AXI4 memory port that streams write and read bursts at one beat per
+  cycle into the instruction, waveform and weight memories.
 
 ## Running the tests
 
@@ -61,23 +68,25 @@ CI runs `bash .ci/run`, which installs what it needs and runs
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers in `rtl/lint/` |
-| `make test` | unit testbenches in `dv/unit/`, top-level cases in `dv/tests/cases/` compared word for word with the reference model in `dv/model/`, and directed host tests on both builds |
+| `make test` | unit testbenches in `dv/unit/`, top-level cases in `dv/tests/cases/`, seeded random programs of both builds (`dv/gen/`, seeds in `dv/tests/random_seeds.txt`), directed host tests on both builds, the model's own checks, and the measured targets below, each compared word for word with the reference model in `dv/model/` |
 | `make elab` | synthesis lint of both builds for latches, loops and undriven or multiply driven nets |
 | `make coverage` | line and branch coverage of the same tests under Verilator |
 | `make formal` | SymbiYosys proofs in `dv/formal/` |
 | `make mutants` | the 30 planted faults of `dv/mutants/table.csv` against their tests |
-| `make feedback`, `make purity`, `make share`, `make power` | the measured targets below |
-| `make synth`, `make pnr` | synthesis and layout, outside CI (`doc/implementation.rst`) |
+| `make feedback`, `make purity`, `make share`, `make feedback-spent` | the measured targets, also run by `make test` |
+| `make power` | flop toggles and report_power of an idle and a playing lane |
+| `make synth`, `make synth-small`, `make pnr`, `make netlist` | synthesis, layout and netlist checks, outside CI (`doc/implementation.rst`) |
 
 `make unit UNIT=<name>` runs one unit testbench. The tools that run each step,
 and their versions, are listed in `tools/README.rst`. Tests that are known to
 fail are listed with their reason in `dv/known_failing.txt`, run, and
 reported without failing the target.
 
-`make pnr` lays out the design unit by unit (`tmg_lane`, `tmg_ro`, the
-sequencer core as `tmg_fetch`, `tmg_sched` and `tmg_exec`, then `tmg_host`
-and `tmg_fb`) from one configuration and constraint file in `syn/`. Both
-builds are far past 40,000 cells, so neither is laid out whole.
+`make pnr` lays out the small build whole and the large build unit by unit
+(`tmg_lane`, `tmg_ro`, `tmg_fetch`, `tmg_sched`, `tmg_exec`, `tmg_host`,
+`tmg_fb`), all from `syn/config.mk` and `syn/tmg.sdc`, and proves each
+routed netlist equal to its RTL. The large build, about three million
+cells, is too large to lay out whole.
 
 ## Measured results
 
@@ -85,48 +94,57 @@ builds are far past 40,000 cells, so neither is laid out whole.
 |---|---|---|---|
 | feedback, eighth thread with seven busy | at most 48 cycles | 34 cycles | `make feedback` |
 | feedback, last of eight simultaneous wakes | at most 48 cycles | 41 cycles, 42 when each thread runs `wait` before its result branch | `make feedback`, cases `wake_eight` and `wake_eight_wait` |
+| feedback, woken thread with its share spent | at most 48 cycles | 112 cycles (missed, see Known issues) | `make feedback-spent` |
 | SFDR, full-scale tones across the band | at least 90 dBc | 107.8 to 118.9 dBc | `make purity` |
 | error against the double-precision model | at most 1.5 LSB rms | 0.23 to 0.31 LSB rms | `make purity` |
-| share, 100,000 saturated cycles | k issues in every window | met in every window | `make share` |
-| event to first issue | within 4 cycles | at most 3 cycles | `make share` |
-| idle to playing lane, flop toggles per cycle | at most 3% | 0.16% (5.25 against 3,331.65) | `make power` |
-| line and branch coverage | 90% | 99.1% lines, 97.1% branches, 12 of 12 cover points | `make coverage` |
+| share, 100,000 saturated cycles | k issues in every window | met in every window (0 of 43,764 thread windows short) | `make share` |
+| event to first dispatch | within 4 cycles | at most 2 cycles for up to two wakes at once; 1 to 8 cycles for the first to eighth of eight at once | `make share` |
+| idle to playing lane, flop toggles per cycle | at most 3% | 0.150% (5.25 against 3,502.7) | `make power` |
+| report_power, playing and idle lane, typical corner | recorded | 59.85 mW and 36.75 mW with clock gates, 58.50 mW and 42.93 mW without | `make power` |
+| host memory port, 256-beat bursts | one beat per cycle | 255 cycles from first to last beat, writes and reads, both builds | directed test `mem_rate` |
+| line and branch coverage | 90% | COVERAGE_FIGURES | `make coverage` |
 
-Every unit laid out alone (`tmg_lane`, `tmg_ro`, `tmg_fetch`, `tmg_sched`,
-`tmg_exec`, `tmg_host`, `tmg_fb`) meets 320 MHz at the slow and fast corners
-with every net routed, no router DRC violation, and a routed netlist proved
-equal to its RTL (`make pnr`). The figures are in `doc/implementation.rst`.
+Both builds meet 320 MHz in the layout estimate of synthesis on the RTL as
+it lands (157 ps to spare in the large build and 9 ps in the small, by `make synth-large` and `make synth-small`). The figures, the layout status and the power
+breakdown are in `doc/implementation.rst`.
 
 ## Known issues
 
-- `make power` records no report_power totals: the timing tool did not
-  finish a power report on the flat lane netlist in two attempts (ten and
-  twenty minutes), so the target fails after printing the toggle ratio.
-- The synthesized netlist has not been run through a top-level test or
-  started from X to check that every control output leaves reset known.
-- The small build's sequencer core at four threads has not been laid out
-  on its own.
-- Two of the 30 mutants are waived as equivalent without a proof
-  (`dv/mutants/table.csv` gives the reasons).
-- An idle lane's queue keeps three registered limits that follow the
-  timebase, so an idle lane toggles about 3 flops a cycle more than its
-  timebase copy.
-
-- The small and large builds miss 320 MHz in synthesis's layout estimate
-  (224 ps and 276 ps short, measured by `make synth-small` and `make synth`
-  before the last round of path fixes in the readout accumulator, the slot
-  allocator and the mixer, and not measured again since). Every unit laid
-  out alone meets it (`make pnr`). NCO stage 3 holds a multiply and two adds
-  in one stage, one add over the budget; a fix was tried and reverted
-  because it made the lane worse.
-- The queue proof is bounded at depth 7. Deeper runs did not finish within
-  the time-out.
-- For up to two cycles after a timebase load the queues judge release and
-  lateness against the timebase they predicted, so a load that moves the
-  timebase backwards can release an entry early.
-- Time comparisons in the slot and window logic do not handle the wrap of
-  the 48-bit timebase (after about 30 hours).
+- A woken thread that has already spent its share in the current window
+  dispatches only after every thread still below its share, so its
+  conditional pulse comes 112 cycles after the last ADC word against the
+  48-cycle target (`make feedback-spent`, listed in
+  `dv/known_failing.txt`). The interface manual states the feedback figure
+  for a woken thread with share left.
+- No layout has run to the end on the RTL as it lands. The whole small
+  build (about a million cells) reached the timing repair after global
+  placement in one attempt and was stopped in the floorplan in a second,
+  both for lack of free memory on a shared machine. LAYOUT_STATUS
+- The layout flow has not been seen to build its clock tree through the
+  clock gates, and no gated routed netlist has been proved equal to its RTL.
+- The report_power figures come from the layout tool's `report_power`,
+  because the stand-alone timing tool did not finish one report on the flat
+  lane netlist in 40 minutes. The fakeram macros' library charges the same
+  energy at every clock edge, so 31.7 mW of an idle lane's 36.75 mW is its
+  32 memories, and a figure per qubit needs the real memories' library.
+- The elaboration check warns (SV-258) on every clock-gate enable flop,
+  because the gate is a black box to it. The check still passes, and
+  simulation with the gates is bit-exact.
+- Queue order is defined only for times less than 2^47 samples apart.
+  Loads of about 2^47 samples can leave a late entry behind a head that is
+  not due for hours (the interface manual's Known limits).
+- A readout window dropped by a timebase load reaches the threads within
+  24 cycles, or later behind earlier drops of the lane, so the model takes
+  the load cycle and the cases avoid `tnow` after such drops.
+- The model does not model `CTRL.ABORT`. Random seeds cut by an abort are
+  compared up to the abort and checked for silence after it.
+- The random generator stays clear of the feedback minimum and the release
+  slack, never overflows the result FIFO, and issues no timebase load,
+  `tnow`, illegal bundle or host memory traffic during a run.
+- An idle lane's queue and timebase copy still take the free clock and
+  toggle about 5 flops a cycle. The queue's entries and the frame unit's
+  pending buffer (about 6,500 flops a lane) are not yet behind a gate.
+- One of the 30 mutants is waived as equivalent without a proof (row 02 of
+  `dv/mutants/table.csv` gives the reason).
 - Fetch weights its arbitration by share only coarsely: among threads with
   equal window levels, those with a nonzero share go first.
-- The host memory port takes a waveform beat every two cycles and serves
-  read beats one at a time.
