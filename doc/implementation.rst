@@ -191,16 +191,95 @@ with the changes of the day.
 Layout
 ------
 
-No layout run has passed on the RTL as it stands. The unit layouts that
-passed earlier (every unit meeting setup and hold after routing, with no
-DRC violation and an equal routed netlist) were of the RTL before the
-timebase loads, the clock gates and the timing changes, and every unit has
-changed since, so their figures are withdrawn. The runs below were made by
-``make pnr-<run>`` or, for the first attempt at the small build, by the
-same flow call on the netlist of ``make synth-small``.
+Every unit of the large build was laid out alone by ``make pnr UNIT=<name>``
+on the RTL of commit ec8f408, the RTL that lands. Each run met setup at the
+slow corner and hold at the fast corner after routing, with every net
+routed and no router DRC violation. The equivalence check proved the routed
+netlists of ``tmg_fetch``, ``tmg_sched``, ``tmg_exec``, ``tmg_host`` and
+``tmg_fb`` equal to their RTL. For ``tmg_lane`` and ``tmg_ro``, the two
+units with clock gates, it reached no verdict within its hour: 3,008
+compare points of the lane were left undecided, and for the readout lane
+no relation between the registers was found. ``make pnr`` counts both as
+failures.
 
-The small build whole was taken as far as timing repair after global
-placement, on the RTL of commit cc58531. Its figures are below.
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - standard cells
+     - macros
+     - worst setup (ps, WC)
+     - worst hold (ps, BC)
+     - DRC
+     - unrouted
+     - equivalence
+   * - ``tmg_lane``
+     - 335,128
+     - 32
+     - +508.5
+     - +18.1
+     - 0
+     - 0
+     - undecided in 1 hour
+   * - ``tmg_ro``
+     - 451,889
+     - 8
+     - +333.1
+     - +10.5
+     - 0
+     - 0
+     - undecided in 1 hour
+   * - ``tmg_fetch``
+     - 42,963
+     - 16
+     - +709.4
+     - +17.6
+     - 0
+     - 0
+     - equal
+   * - ``tmg_sched``
+     - 24,057
+     - 0
+     - +204.2
+     - +25.1
+     - 0
+     - 0
+     - equal
+   * - ``tmg_exec``
+     - 24,482
+     - 0
+     - +600.7
+     - +23.7
+     - 0
+     - 0
+     - equal
+   * - ``tmg_host``
+     - 18,749
+     - 0
+     - +1,291.8
+     - +18.5
+     - 0
+     - 0
+     - equal
+   * - ``tmg_fb``
+     - 76,126
+     - 0
+     - +1,127.8
+     - +21.2
+     - 0
+     - 0
+     - equal
+
+The clock trees of ``tmg_lane`` and ``tmg_ro`` are built through their
+clock gates (5 and 26 integrated clock gate cells), and both meet hold at
+the fast corner behind them. The lane's final report lists 27 slew
+violations, which the pass rule does not count. ``tmg_sched``
+needs a die wider than its cells do for its 3,482 pins, so ``syn/config.mk``
+lowers its utilization, as it does for ``tmg_host``.
+
+The small build whole has not been laid out to the end in two attempts. The
+first took it as far as timing repair after global placement, on the RTL
+of commit cc58531. Its figures are below.
 
 .. list-table::
    :header-rows: 1
@@ -238,12 +317,6 @@ machine of its own.
 A second attempt, ``make pnr-small`` on the RTL of commit cceb909, was
 stopped during the floorplan, to free memory for the synthesis of the RTL
 that finally landed.
-
-``make pnr-tmg_lane`` on the RTL of commit 2eb61c4, which holds the lane's
-clock gates, was stopped during global placement, again to free memory for
-the synthesis of the whole builds. Whether the flow's clock tree is built
-through the gates and whether the routed netlist is proved equal to its RTL
-has therefore not been seen on any unit.
 
 Timing cases
 ============

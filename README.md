@@ -116,12 +116,17 @@ breakdown are in `doc/implementation.rst`.
   48-cycle target (`make feedback-spent`, listed in
   `dv/known_failing.txt`). The interface manual states the feedback figure
   for a woken thread with share left.
-- No layout has run to the end on the RTL as it lands. The whole small
-  build (about a million cells) reached the timing repair after global
-  placement in one attempt and was stopped in the floorplan in a second,
-  both for lack of free memory on a shared machine. LAYOUT_STATUS
-- The layout flow has not been seen to build its clock tree through the
-  clock gates, and no gated routed netlist has been proved equal to its RTL.
+- The whole small build (about a million cells) has not been laid out to
+  the end. The first attempt reached timing repair after global placement
+  (1,027,688 instances, -4,101 ps before repair, 63,514 buffers added, no
+  slew or capacitance violation left) and the second was stopped in the
+  floorplan, both for lack of free memory on a shared machine. Every unit
+  of the large build was laid out alone on the landing RTL and meets setup
+  at the slow corner and hold at the fast corner with every net routed and
+  no DRC violation (`make pnr UNIT=<name>`).
+- The equivalence check reached no verdict within its hour on the routed
+  netlists of `tmg_lane` and `tmg_ro`, the two units with clock gates, so
+  `make pnr` fails on them. The other five units are proved equal.
 - The report_power figures come from the layout tool's `report_power`,
   because the stand-alone timing tool did not finish one report on the flat
   lane netlist in 40 minutes. The fakeram macros' library charges the same
@@ -144,6 +149,10 @@ breakdown are in `doc/implementation.rst`.
 - An idle lane's queue and timebase copy still take the free clock and
   toggle about 5 flops a cycle. The queue's entries and the frame unit's
   pending buffer (about 6,500 flops a lane) are not yet behind a gate.
+- CI takes over an hour, well past the half hour aimed at. Most of it is
+  the Verilator coverage model of the top level (about half an hour to
+  build) and the three random seeds it runs, each about a hundred times
+  slower than in the simulator.
 - One of the 30 mutants is waived as equivalent without a proof (row 02 of
   `dv/mutants/table.csv` gives the reason).
 - Fetch weights its arbitration by share only coarsely: among threads with
