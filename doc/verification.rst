@@ -449,7 +449,7 @@ commit 6bcff9e, whose RTL and tests are those that land, on eight cores
 shared with two layout runs. Lint, the elaboration check, ``make test``,
 ``make formal`` and ``make mutants`` ran to the end in it. Its coverage
 step was stopped while it ran the random seeds, and coverage was then
-taken on the same compiled model with the three seeds that ``make
+taken on the same compiled model with the two seeds that ``make
 coverage`` now runs (see Coverage).
 
 Tests

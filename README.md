@@ -151,7 +151,7 @@ breakdown are in `doc/implementation.rst`.
   pending buffer (about 6,500 flops a lane) are not yet behind a gate.
 - CI takes over an hour, well past the half hour aimed at. Most of it is
   the Verilator coverage model of the top level (about half an hour to
-  build) and the three random seeds it runs, each about a hundred times
+  build) and the two random seeds it runs, each about a hundred times
   slower than in the simulator.
 - One of the 30 mutants is waived as equivalent without a proof (row 02 of
   `dv/mutants/table.csv` gives the reason).
