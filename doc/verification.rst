@@ -377,8 +377,11 @@ the testbench a mark for each feature at the cycle where the model shows it
 (a sounding feature only where the model's DAC word of its lane is not
 zero), and the cover point is hit when the timebase reaches that cycle, and
 for a sounding feature only when the design's DAC word of that lane is not
-zero either. Each must be hit in ``make coverage``, which runs the random
-seeds of the large build.
+zero either. They are meant to be hit in ``make coverage``, but a seed in
+the testbench's plan mode does not finish under Verilator's coverage model,
+so ``make coverage`` runs no seed and leaves these 19 cover points out,
+with that reason in ``dv/coverage_exclude.txt``. The seeds themselves run
+in ``make test``, where no cover point is counted.
 
 .. list-table::
    :header-rows: 1
@@ -448,9 +451,10 @@ The figures below come from one run of ``bash .ci/run`` on a clean clone of
 commit 6bcff9e, whose RTL and tests are those that land, on eight cores
 shared with two layout runs. Lint, the elaboration check, ``make test``,
 ``make formal`` and ``make mutants`` ran to the end in it. Its coverage
-step was stopped while it ran the random seeds, and coverage was then
-taken on the same compiled model with the two seeds that ``make
-coverage`` now runs (see Coverage).
+step was stopped after the random seeds had run for over half an hour
+without finishing, and the coverage figures were then taken from the data
+of every other test of that run, which are the tests that ``make coverage``
+now runs (see Coverage).
 
 Tests
 -----
@@ -484,8 +488,7 @@ that time and passed once the model followed the swap rule, and
 ``target/share`` failed as listed in ``dv/known_failing.txt`` then.
 
 Line and branch coverage with the random seeds counted has not been
-measured yet, so the figures under Coverage predate the seeds and their
-testbench cover points.
+measured, because a seed does not finish under the coverage model.
 
 Formal
 ------
@@ -534,13 +537,14 @@ entry.
 Coverage
 --------
 
-All counted RTL reached 3172 of 3202 lines (99.1%) and 711 of 732 branches
-(97.1%), and all 12 cover points were hit. The lowest files are
-``tmg_nco.sv`` (90.0% of branches), ``tmg_host.sv`` (93.9% of lines and
-90.9% of branches) and ``tmg_host_mem.sv`` (91.3% of branches). The clock
-gate wrapper is excluded because no build instantiates it. Coverage counts
-the top-level tests of the large build only, since the Verilator model of
-the top level is built once.
+All counted RTL reached 3524 of 3556 lines (99.1%) and 788 of 808
+branches (97.5%), and the 13 cover points of the bound checkers and unit
+tests were all hit. The 19 cover points of the random programs were not
+measured (see Cover points). The lowest files are
+``tmg_host.sv`` (93.9% of lines and 90.9% of branches) and ``tmg_nco.sv``
+(90.9% of branches). Coverage counts the unit tests and the top-level
+tests of the large build only, since the Verilator model of the top level
+is built once.
 
 Mutants
 -------

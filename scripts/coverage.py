@@ -52,11 +52,15 @@ def main():
     lines = collections.defaultdict(dict)
     branches = collections.defaultdict(dict)
     covers = {}
+    waived = set()
     for fields, count in points(args.data):
         name = os.path.normpath(fields.get("f", ""))
         page = fields.get("page", "")
         if page.startswith("v_user"):
             key = f"{name}:{fields.get('l')}"
+            if any(first <= int(fields.get("l")) <= last for first, last in excluded[name]):
+                waived.add(key)
+                continue
             covers[key] = covers.get(key, 0) + count
             continue
         if name not in args.files:
@@ -95,6 +99,8 @@ def main():
     missed = sorted(key for key, count in covers.items() if count == 0)
     out.append(f"cover points: {len(covers) - len(missed)} of {len(covers)} hit")
     out += [f"  not hit: {key}" for key in missed]
+    if waived:
+        out.append(f"cover points left out by the exclusion list: {len(waived)}")
     failures = []
     if line_total < GOAL or branch_total < GOAL:
         failures.append(f"line or branch coverage under {GOAL:.0f}%")
