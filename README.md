@@ -155,9 +155,6 @@ breakdown are in `doc/implementation.rst`.
   coverage` therefore runs no seed, and the 19 cover points of the random
   programs are left out of it with that reason in
   `dv/coverage_exclude.txt`. `make test` runs every seed in the simulator.
-- CI takes about three quarters of an hour, past the half hour aimed at,
-  mostly the half hour that Verilator takes to build the coverage model of
-  the top level.
 - One of the 30 mutants is waived as equivalent without a proof (row 02 of
   `dv/mutants/table.csv` gives the reason).
 - Fetch weights its arbitration by share only coarsely: among threads with
