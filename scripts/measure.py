@@ -87,14 +87,14 @@ def feedback_header(lanes, tones, window):
     return text
 
 
-def busy_case(delays, period, window=24, first=300):
+def shot_thread(delays, period, window, first, share):
     """Thread 7 acquires, branches on the result and plays at M + D, shot by
-    shot on lanes 0 to 7 in turn, while threads 0 to 6 run ALU loops."""
+    shot on lanes 0 to 7 in turn."""
     lanes = range(8)
     text = feedback_header(lanes, [3], window)
     text += [f"run {first + period * len(delays) + 200}",
              f"shot r0 at {first} state t3=1",
-             "thread t7 share 8/64", "        tabs 256",
+             f"thread t7 share {share}/64", "        tabs 256",
              "        frame r0.t3 freq 100 MHz phase 0 at T+0"]
     text += [f"        frame L{k}.f0 freq 100 MHz phase 0 at T+1" for k in lanes]
     text.append(f"        tabs {first}")
@@ -106,6 +106,13 @@ def busy_case(delays, period, window=24, first=300):
                  f"play{k}:  play L{k % 8}.f0 env flat amp 0.9 at M+{delay}",
                  f"next{k}:  tadd {period}"]
     text.append("        halt")
+    return text
+
+
+def busy_case(delays, period, window=24, first=300):
+    """Thread 7 acquires, branches on the result and plays at M + D, shot by
+    shot on lanes 0 to 7 in turn, while threads 0 to 6 run ALU loops."""
+    text = shot_thread(delays, period, window, first, 8)
     for t in range(7):
         text.append(f"thread t{t} share 8/64 start busy")
     text += ["busy:   add r1 r1 1", "        add r2 r2 r1", "        xor r3 r3 r2",
@@ -148,22 +155,7 @@ def spent_case(delays, period, window=24, first=300):
     acquires, branches on the result and plays at M + D on lanes 0 to 7 in
     turn, while the same result wakes threads 0 to 6 (share 9 each) into
     fourteen bundles of work."""
-    lanes = range(8)
-    text = feedback_header(lanes, [3], window)
-    text += [f"run {first + period * len(delays) + 200}",
-             f"shot r0 at {first} state t3=1",
-             "thread t7 share 0/64", "        tabs 256",
-             "        frame r0.t3 freq 100 MHz phase 0 at T+0"]
-    text += [f"        frame L{k}.f0 freq 100 MHz phase 0 at T+1" for k in lanes]
-    text.append(f"        tabs {first}")
-    for k, delay in enumerate(delays):
-        text += [f"shot{k}:  acquire r0 tones 3 weights w0 at T+0 len {window} nowake",
-                 f"        br r0.t3 == 1 -> play{k}",
-                 f"        play L{k % 8}.f0 env flat amp 0.3 at M+{delay}",
-                 f"        jmp next{k}",
-                 f"play{k}:  play L{k % 8}.f0 env flat amp 0.9 at M+{delay}",
-                 f"next{k}:  tadd {period}"]
-    text.append("        halt")
+    text = shot_thread(delays, period, window, first, 0)
     for t in range(7):
         text.append(f"thread t{t} share 9/64 wake on r0.t3 start work")
     text += ["work:   wait", "        mov r5 6", "spin:   sub r5 r5 1",
