@@ -16,7 +16,7 @@ import adc  # noqa: E402
 import run_case  # noqa: E402
 import tmg_model  # noqa: E402
 from run_case import CaseError, report, run, tail  # noqa: E402
-from tmg_gen import KNOBS, Generator  # noqa: E402
+from tmg_gen import Generator, parse_knobs  # noqa: E402
 
 ROOT = run_case.ROOT
 BUILDS = {
@@ -196,12 +196,7 @@ def main(argv):
     parser.add_argument("--knob", action="append", default=[], metavar="NAME=VALUE",
                         help="override a generator knob, for example collision=0.5")
     args = parser.parse_args(argv)
-    knobs = {}
-    for item in args.knob:
-        name, _, value = item.partition("=")
-        if name not in KNOBS:
-            parser.error(f"unknown knob {name}")
-        knobs[name] = json.loads(value)
+    knobs = parse_knobs(parser, args.knob)
     try:
         if args.name.endswith(".tmg"):
             # a written program through the same plan and comparison

@@ -670,6 +670,17 @@ class Generator:
         return "timer"
 
 
+def parse_knobs(parser, items):
+    """Knob overrides given as NAME=VALUE, the value in JSON."""
+    knobs = {}
+    for item in items:
+        name, _, value = item.partition("=")
+        if name not in KNOBS:
+            parser.error(f"unknown knob {name}")
+        knobs[name] = json.loads(value)
+    return knobs
+
+
 def main(argv):
     parser = argparse.ArgumentParser(description="write a random tmg program")
     parser.add_argument("seed", type=int)
@@ -680,12 +691,7 @@ def main(argv):
     parser.add_argument("-o", "--output")
     parser.add_argument("--plan", help="write the layout and feature marks as JSON")
     args = parser.parse_args(argv)
-    knobs = {}
-    for item in args.knob:
-        name, _, value = item.partition("=")
-        if name not in KNOBS:
-            parser.error(f"unknown knob {name}")
-        knobs[name] = json.loads(value)
+    knobs = parse_knobs(parser, args.knob)
     text, plan = Generator(args.seed, args.build, knobs, args.bank).generate()
     if args.output:
         with open(args.output, "w") as handle:
