@@ -376,11 +376,15 @@ the scheduler dispatches one bundle, from the first non-empty class below.
    they woke, lowest thread number first;
 2. the other eligible WOKEN threads with c < s, lowest thread number first;
 3. eligible owed threads, in round-robin order;
-4. eligible threads with c < s, in round-robin order;
-5. any eligible thread, in round-robin order.
+4. eligible WOKEN threads with c = s, lowest thread number first;
+5. eligible threads with c < s, in round-robin order;
+6. any eligible thread, in round-robin order.
 
-Classes 3 to 5 share one round-robin pointer, which after every dispatch
-points to the thread after the one that dispatched. A dispatch by a thread
+Classes 3, 5 and 6 share one round-robin pointer, which after every dispatch
+points to the thread after the one that dispatched. Class 4 serves a woken
+thread that has used its share from the slots that no owed thread needs, so
+every share is still met and the thread's feedback does not wait for the
+threads that are merely below their share. A dispatch by a thread
 with c < s adds one to c. Because the shares sum to
 at most 64, a thread that stays eligible through a window issues at least s
 bundles in it. A bundle that holds only ``wait`` or only ``brr`` (with a
@@ -1052,9 +1056,12 @@ Known limits
 ============
 
 * The feedback figure holds for a woken thread with c < s at the wake. A
-  thread that has used its share in the window (c = s) dispatches only in
-  class 5, behind every thread that is owed or below its share, so its wake
-  can wait until the window ends, up to 64 cycles.
+  thread that has used its share in the window (c = s) dispatches in
+  class 4, behind every owed thread. When the shares sum to 64 and every
+  thread with a share is eligible, nearly every cycle has an owed thread,
+  so such a wake can wait until the window ends, up to 64 cycles. A table
+  that sums to less than 64 leaves unowed slots spread over the window,
+  and the wait is then set by their spacing.
 * With one dispatch per cycle, when n threads wake in the same cycle the
   k-th of them issues k cycles after the event at best, so the 4-cycle wake
   figure does not hold for the fifth to eighth of eight simultaneous wakes.
