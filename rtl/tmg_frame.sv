@@ -50,20 +50,9 @@ module tmg_frame
     return sum;
   endfunction
 
-  // Phase sums on the paths into the word buffer and the phase state, as two halves with the
-  // high half formed for both carries of the low half.
+  // Phase differences into the closed-form product, as two halves with the high half formed
+  // for both borrows of the low half.
   localparam int unsigned HALF_W = PHASE_W / 2;
-
-  function automatic logic [PHASE_W-1:0] phase_plus(input logic [PHASE_W-1:0] a,
-                                                    input logic [PHASE_W-1:0] b);
-    logic [HALF_W:0] low;
-    logic [PHASE_W-HALF_W-1:0] high;
-    logic [PHASE_W-HALF_W-1:0] high_carried;
-    low = {1'b0, a[HALF_W-1:0]} + {1'b0, b[HALF_W-1:0]};
-    high = a[PHASE_W-1:HALF_W] + b[PHASE_W-1:HALF_W];
-    high_carried = a[PHASE_W-1:HALF_W] + b[PHASE_W-1:HALF_W] + 1'b1;
-    return {low[HALF_W] ? high_carried : high, low[HALF_W-1:0]};
-  endfunction
 
   function automatic logic [PHASE_W-1:0] phase_minus(input logic [PHASE_W-1:0] a,
                                                      input logic [PHASE_W-1:0] b);
@@ -98,23 +87,6 @@ module tmg_frame
     logic [PHASE_W-1:0]     value;
     logic [PHASE_W-1:0]     tref_new;
   } front_t;
-
-  // per entry after allocation, phase still to come
-  typedef struct packed {
-    logic                   is_play;
-    logic                   is_frame_op;
-    logic                   is_set;
-    logic                   is_freq;
-    logic                   is_vz;
-    logic [FRAME_IDX_W-1:0] frame;
-    logic [OFFSET_W-1:0]    offset;
-    logic [BUF_INDEX_W-1:0] word_index;
-    tq_play_t               play;
-    logic [FREQ_W-1:0]      freq_new;
-    logic [PHASE_W-1:0]     value;
-    logic [CHANNELS-1:0]    write;
-    logic [CHANNELS-1:0]    position;
-  } side_t;
 
   logic [TIME_W-1:0] out_word;
   logic [BUF_INDEX_W-1:0] out_index;
@@ -156,43 +128,39 @@ module tmg_frame
   logic [PAIR-1:0] alloc_accept;
   logic [PAIR-1:0] alloc_collision;
 
-  // collisions travel with the phase pipeline to the word of the offending entry
-  logic [PAIR-1:0] collision_q2;
-  logic [PAIR-1:0] collision_q3;
-  logic [PAIR-1:0] collision_q4;
-  logic [PAIR-1:0][BUF_INDEX_W-1:0] collision_index_q2;
-  logic [PAIR-1:0][BUF_INDEX_W-1:0] collision_index_q3;
-  logic [PAIR-1:0][BUF_INDEX_W-1:0] collision_index_q4;
-
   // phase pipeline
-  logic [PAIR-1:0] side_valid_d2;
-  side_t [PAIR-1:0] side_d2;
-  logic [PAIR-1:0] side_valid_q2;
-  side_t [PAIR-1:0] side_q2;
-  logic [PAIR-1:0][FREQ_W-1:0] small_d2;
-  logic [PAIR-1:0][FREQ_W-1:0] small_q2;
-  logic [PAIR-1:0] side_valid_q3;
-  side_t [PAIR-1:0] side_q3;
-  logic [PAIR-1:0][FREQ_W-1:0] small_q3;
+  logic [PAIR-1:0] front_play_q1;
+  logic [PAIR-1:0] front_frame_op_q1;
+  logic [PAIR-1:0] front_set_q1;
+  logic [PAIR-1:0] front_freq_op_q1;
+  logic [PAIR-1:0] front_vz_q1;
+  logic [PAIR-1:0][FRAME_IDX_W-1:0] front_frame_q1;
+  logic [PAIR-1:0][OFFSET_W-1:0] front_offset_q1;
+  logic [PAIR-1:0][BUF_INDEX_W-1:0] front_index_q1;
+  tq_play_t [PAIR-1:0] front_pulse_q1;
+  logic [PAIR-1:0][FREQ_W-1:0] front_freq_new_q1;
+  logic [PAIR-1:0][PHASE_W-1:0] front_value_q1;
   logic [PAIR-1:0][PHASE_W-1:0] mul_product_q3;
-  logic [PAIR-1:0] side_valid_q4;
-  side_t [PAIR-1:0] side_q4;
-  logic [PAIR-1:0][PHASE_W-1:0] sum_x_d4;
-  logic [PAIR-1:0][PHASE_W-1:0] sum_y_d4;
-  logic forward_d4;
-  logic [PAIR-1:0][PHASE_W-1:0] sum_x_q4;
-  logic [PAIR-1:0][PHASE_W-1:0] sum_y_q4;
-  logic forward_q4;
-  logic [PAIR-1:0][PHASE_W-1:0] term_x;
-  logic [PAIR-1:0][PHASE_W-1:0] term_y;
+  logic phase_cut_found;
+  // read by the tone windows only, so unused on an output lane
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [PAIR-1:0] phase_accept_d2;
+  logic [NUM_FRAMES-1:0][PHASE_W-1:0] frame_phase_q;
+  logic first_frame_op_q3;
+  logic [FRAME_IDX_W-1:0] first_frame_q3;
+  logic [PHASE_W-1:0] first_step_q3;
+  logic [PHASE_W-1:0] first_base_q4;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // commit
-  logic [NUM_FRAMES-1:0][PHASE_W-1:0] frame_phase_q;
-  logic [PAIR-1:0][PHASE_W-1:0] commit_base;
-  logic [PAIR-1:0][PHASE_W-1:0] commit_phase_after;
-  logic [PAIR-1:0][PHASE_W-1:0] commit_phase;
+  logic [PAIR-1:0] commit_valid_q4;
+  logic [PAIR-1:0][CHANNELS-1:0] commit_write_q4;
+  logic [PAIR-1:0][CHANNELS-1:0] commit_position_q4;
+  logic [PAIR-1:0][BUF_INDEX_W-1:0] commit_index_q4;
   slot_change_t [PAIR-1:0] commit_change;
   slot_change_t [PAIR-1:0][CHANNELS-1:0] commit_channel_change;
+  logic [PAIR-1:0] commit_collision_q4;
+  logic [PAIR-1:0][BUF_INDEX_W-1:0] commit_collision_index_q4;
 
   assign out_word  = lane_frame_timebase_i + CMD_AHEAD;
   assign out_index = out_word[WORD_SHIFT+:BUF_INDEX_W];
@@ -287,13 +255,10 @@ module tmg_frame
   // starts, collisions and drops in flight when the load strobe is high, and the entries that
   // the front stage holds in the load cycle
   always_comb begin
-    pipe_cut_found  = out_cut_found;
+    pipe_cut_found  = out_cut_found || phase_cut_found;
     front_cut_found = 1'b0;
     for (int unsigned k = 0; k < PAIR; k++) begin
-      if ((front_valid_q1[k] && (alloc_accept[k] || alloc_collision[k])) ||
-          (side_valid_q2[k] && !side_q2[k].is_frame_op && side_q2[k].write != '0) ||
-          (side_valid_q3[k] && !side_q3[k].is_frame_op && side_q3[k].write != '0) ||
-          collision_q2[k] || collision_q3[k]) begin
+      if (front_valid_q1[k] && (alloc_accept[k] || alloc_collision[k])) begin
         pipe_cut_found = 1'b1;
       end
       if (front_valid_q1[k] && !front_q1[k].late &&
@@ -468,162 +433,61 @@ module tmg_frame
     assign frame_ro_drop_o = '0;
   end
 
-  // offset product for retunes at the frame's own sample
-  always_comb begin
-    for (int unsigned k = 0; k < PAIR; k++) begin
-      side_d2[k] = '0;
-      side_valid_d2[k] = front_valid_q1[k] && (front_q1[k].is_frame_op || alloc_accept[k]);
-      side_d2[k].is_play = front_q1[k].is_play;
-      side_d2[k].is_frame_op = front_q1[k].is_frame_op;
-      side_d2[k].is_set = front_q1[k].is_set;
-      side_d2[k].is_freq = front_q1[k].is_freq;
-      side_d2[k].is_vz = front_q1[k].is_vz;
-      side_d2[k].frame = front_q1[k].frame;
-      side_d2[k].offset = front_q1[k].time_stamp[OFFSET_W-1:0];
-      side_d2[k].word_index = front_q1[k].time_stamp[WORD_SHIFT+:BUF_INDEX_W];
-      side_d2[k].play = front_q1[k].play;
-      side_d2[k].freq_new = front_q1[k].freq_new;
-      side_d2[k].value = front_q1[k].value;
-      side_d2[k].write = lane_frame_tb_load_i ? '0 : alloc_write[k];
-      side_d2[k].position = alloc_position[k];
-      small_d2[k] = '0;
-      for (int unsigned bit_index = 0; bit_index < OFFSET_W; bit_index++) begin
-        if (front_q1[k].time_stamp[bit_index]) begin
-          small_d2[k] = small_d2[k] + (front_q1[k].freq_new << bit_index);
-        end
-      end
-    end
+  // phase pipeline and phase state
+  for (genvar k = 0; k < PAIR; k++) begin : g_front
+    assign front_play_q1[k] = front_q1[k].is_play;
+    assign front_frame_op_q1[k] = front_q1[k].is_frame_op;
+    assign front_set_q1[k] = front_q1[k].is_set;
+    assign front_freq_op_q1[k] = front_q1[k].is_freq;
+    assign front_vz_q1[k] = front_q1[k].is_vz;
+    assign front_frame_q1[k] = front_q1[k].frame;
+    assign front_offset_q1[k] = front_q1[k].time_stamp[OFFSET_W-1:0];
+    assign front_index_q1[k] = front_q1[k].time_stamp[WORD_SHIFT+:BUF_INDEX_W];
+    assign front_pulse_q1[k] = front_q1[k].play;
+    assign front_freq_new_q1[k] = front_q1[k].freq_new;
+    assign front_value_q1[k] = front_q1[k].value;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      side_valid_q2 <= '0;
-      side_valid_q3 <= '0;
-      side_valid_q4 <= '0;
-      collision_q2  <= '0;
-      collision_q3  <= '0;
-      collision_q4  <= '0;
-    end else begin
-      for (int unsigned k = 0; k < PAIR; k++) begin
-        side_valid_q2[k] <= side_valid_d2[k] && !host_seq_abort_i;
-        side_valid_q3[k] <= side_valid_q2[k] && !host_seq_abort_i;
-        side_valid_q4[k] <= side_valid_q3[k] && !host_seq_abort_i;
-        collision_q2[k]  <= front_valid_q1[k] && alloc_collision[k] && !host_seq_abort_i &&
-            !lane_frame_tb_load_i;
-        collision_q3[k] <= collision_q2[k] && !host_seq_abort_i && !lane_frame_tb_load_i;
-        collision_q4[k] <= collision_q3[k] && !host_seq_abort_i && !lane_frame_tb_load_i;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int unsigned k = 0; k < PAIR; k++) begin
-      if (front_valid_q1[k] && alloc_collision[k]) begin
-        collision_index_q2[k] <= front_q1[k].time_stamp[WORD_SHIFT+:BUF_INDEX_W];
-      end
-      if (collision_q2[k]) begin
-        collision_index_q3[k] <= collision_index_q2[k];
-      end
-      if (collision_q3[k]) begin
-        collision_index_q4[k] <= collision_index_q3[k];
-      end
-      if (side_valid_d2[k]) begin
-        side_q2[k]  <= side_d2[k];
-        small_q2[k] <= small_d2[k];
-      end
-      // a load drops the slot writes of entries released before it, not their frame updates
-      if (side_valid_q2[k]) begin
-        side_q3[k]  <= side_q2[k];
-        small_q3[k] <= small_q2[k];
-        if (lane_frame_tb_load_i) begin
-          side_q3[k].write <= '0;
-        end
-      end
-      if (side_valid_q3[k]) begin
-        side_q4[k] <= side_q3[k];
-        if (lane_frame_tb_load_i) begin
-          side_q4[k].write <= '0;
-        end
-        sum_x_q4[k] <= sum_x_d4[k];
-        sum_y_q4[k] <= sum_y_d4[k];
-      end
-    end
-    if (side_valid_q3[1]) begin
-      forward_q4 <= forward_d4;
-    end
-  end
-
-  // phase terms that do not depend on the stored phase
-  always_comb begin
-    for (int unsigned k = 0; k < PAIR; k++) begin
-      term_x[k] = '0;
-      if (side_q3[k].is_freq) begin
-        term_x[k] = mul_product_q3[k];
-      end else if (side_q3[k].is_vz) begin
-        term_x[k] = side_q3[k].value;
-      end
-      if (side_q3[k].is_play) begin
-        term_y[k] = mul_product_q3[k];
-      end else if (side_q3[k].is_vz) begin
-        term_y[k] = mul_product_q3[k] + side_q3[k].value;
-      end else if (side_q3[k].is_freq) begin
-        term_y[k] = mul_product_q3[k] - small_q3[k];
-      end else begin
-        term_y[k] = '0 - small_q3[k];
-      end
-    end
-
-    forward_d4 = side_valid_q3[0] && side_q3[0].is_frame_op && !side_q3[1].is_set &&
-        side_q3[0].frame == side_q3[1].frame;
-    sum_x_d4 = term_x;
-    sum_y_d4 = term_y;
-    if (forward_d4) begin
-      sum_x_d4[1] = term_x[0] + term_x[1];
-      sum_y_d4[1] = term_x[0] + term_y[1];
-    end
-  end
-
-  // commit phase state and form the changes
-  always_comb begin
-    for (int unsigned k = 0; k < PAIR; k++) begin
-      if (side_q4[k].is_set) begin
-        commit_base[k] = side_q4[k].value;
-      end else if (k > 0 && forward_q4) begin
-        commit_base[k] = commit_base[0];
-      end else begin
-        commit_base[k] = frame_phase_q[side_q4[k].frame];
-      end
-      commit_phase_after[k] = phase_plus(commit_base[k], sum_x_q4[k]);
-      commit_phase[k] = phase_plus(commit_base[k], sum_y_q4[k]);
-
-      commit_change[k] = '0;
-      commit_change[k].valid = 1'b1;
-      commit_change[k].start = side_q4[k].is_play;
-      commit_change[k].offset = side_q4[k].offset;
-      commit_change[k].phase = commit_phase[k];
-      commit_change[k].freq = side_q4[k].freq_new;
-      if (side_q4[k].is_play) begin
-        commit_change[k].amp = side_q4[k].play.amp;
-        commit_change[k].env_row = side_q4[k].play.env_row;
-        commit_change[k].interp_m1 = side_q4[k].play.interp_m1;
-        commit_change[k].length = side_q4[k].play.length;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      frame_phase_q <= '0;
-    end else if (host_seq_abort_i) begin
-      frame_phase_q <= '0;
-    end else begin
-      for (int unsigned k = 0; k < PAIR; k++) begin
-        if (side_valid_q4[k] && side_q4[k].is_frame_op) begin
-          frame_phase_q[side_q4[k].frame] <= commit_phase_after[k];
-        end
-      end
-    end
-  end
+  tmg_frame_phase #(
+      .READOUT(READOUT),
+      .BUF_INDEX_W(BUF_INDEX_W)
+  ) u_phase (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .host_seq_abort_i        (host_seq_abort_i),
+      .lane_frame_tb_load_i    (lane_frame_tb_load_i),
+      .front_valid_i           (front_valid_q1),
+      .front_play_i            (front_play_q1),
+      .front_frame_op_i        (front_frame_op_q1),
+      .front_set_i             (front_set_q1),
+      .front_freq_op_i         (front_freq_op_q1),
+      .front_vz_i              (front_vz_q1),
+      .front_frame_i           (front_frame_q1),
+      .front_offset_i          (front_offset_q1),
+      .front_index_i           (front_index_q1),
+      .front_pulse_i           (front_pulse_q1),
+      .front_freq_new_i        (front_freq_new_q1),
+      .front_value_i           (front_value_q1),
+      .alloc_accept_i          (alloc_accept),
+      .alloc_collision_i       (alloc_collision),
+      .alloc_write_i           (alloc_write),
+      .alloc_position_i        (alloc_position),
+      .mul_phase_product_i     (mul_product_q3),
+      .phase_accept_o          (phase_accept_d2),
+      .phase_cut_found_o       (phase_cut_found),
+      .frame_phase_o           (frame_phase_q),
+      .first_frame_op_o        (first_frame_op_q3),
+      .first_frame_o           (first_frame_q3),
+      .first_step_o            (first_step_q3),
+      .first_base_o            (first_base_q4),
+      .commit_valid_o          (commit_valid_q4),
+      .commit_write_o          (commit_write_q4),
+      .commit_position_o       (commit_position_q4),
+      .commit_index_o          (commit_index_q4),
+      .commit_change_o         (commit_change),
+      .commit_collision_o      (commit_collision_q4),
+      .commit_collision_index_o(commit_collision_index_q4)
+  );
 
   // window starts: one closed-form product per tone of an acquire
   if (READOUT) begin : g_tone
@@ -647,7 +511,7 @@ module tmg_frame
       assign front_time[k] = front_d[k].time_stamp;
       assign front_freq_new[k] = front_d[k].freq_new;
       assign front_tref_new[k] = front_d[k].tref_new;
-      assign alloc_acquire[k] = side_valid_d2[k] && front_q1[k].is_acquire;
+      assign alloc_acquire[k] = phase_accept_d2[k] && front_q1[k].is_acquire;
       assign alloc_thread[k] = front_q1[k].thread;
       assign alloc_acq[k] = front_q1[k].acq;
       assign alloc_time[k] = front_q1[k].time_stamp;
@@ -675,10 +539,10 @@ module tmg_frame
         .alloc_thread_i         (alloc_thread),
         .alloc_acq_i            (alloc_acq),
         .alloc_time_i           (alloc_time),
-        .first_frame_op_i       (side_valid_q3[0] && side_q3[0].is_frame_op),
-        .first_tone_i           (TONE_W'(side_q3[0].frame)),
-        .first_step_i           (term_x[0]),
-        .first_base_i           (commit_base[0]),
+        .first_frame_op_i       (first_frame_op_q3),
+        .first_tone_i           (TONE_W'(first_frame_q3)),
+        .first_step_i           (first_step_q3),
+        .first_base_i           (first_base_q4),
         .commit_change_i        (commit_change),
         .commit_channel_change_o(commit_channel_change),
         .frame_ro_window_o      (frame_ro_window_o),
@@ -708,13 +572,13 @@ module tmg_frame
       .load_cut_i              (load_cut_q1),
       .out_word_i              (out_word),
       .out_index_i             (out_index),
-      .commit_valid_i          (side_valid_q4),
-      .commit_write_i          ({side_q4[1].write, side_q4[0].write}),
-      .commit_position_i       ({side_q4[1].position, side_q4[0].position}),
-      .commit_index_i          ({side_q4[1].word_index, side_q4[0].word_index}),
+      .commit_valid_i          (commit_valid_q4),
+      .commit_write_i          (commit_write_q4),
+      .commit_position_i       (commit_position_q4),
+      .commit_index_i          (commit_index_q4),
       .commit_change_i         (commit_channel_change),
-      .commit_collision_i      (collision_q4),
-      .commit_collision_index_i(collision_index_q4),
+      .commit_collision_i      (commit_collision_q4),
+      .commit_collision_index_i(commit_collision_index_q4),
       .frame_word_o            (frame_word_o),
       .frame_collision_o       (frame_collision_o),
       .out_cut_found_o         (out_cut_found)
