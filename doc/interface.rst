@@ -401,7 +401,9 @@ then have no effect. Other threads are not affected.
 
 Each thread holds up to four bundles ahead in its instruction window, read
 from the instruction memory two at a time, one read per cycle for all
-threads. The target of the first ``brr`` in a window is read into a target
+threads. The clock of the instruction memory is gated as well. Both of its
+banks are clocked only in a cycle with a fetch read or a host access, and in
+synthesis only the row of macros addressed. The target of the first ``brr`` in a window is read into a target
 buffer while the ``brr`` waits, and the ``brr`` does not complete before its
 target is there. A taken ``brr`` therefore needs no refill and dispatches
 its target in the cycle after it completes, whatever the number of threads
@@ -645,6 +647,14 @@ five gates. The NCO takes five cycles
 (``NCO_LAT``), the envelope five (``ENV_LAT``) and the mixer two
 (``MIX_LAT``).
 
+Each waveform memory (one per bank and half) also takes its clock through a
+gate. Its clock runs only in a cycle in which the memory is read for the
+slots or accessed by the host. The gate's enable is the memory's request,
+which is combinational and is latched by the gate before the rising edge,
+so accesses, their cycles and the read data are the same as on the free
+clock. An idle lane's waveform memories take no clock except for host
+accesses.
+
 Mute, faults and unmute
 -----------------------
 
@@ -779,8 +789,8 @@ A gate passes a clock edge only in a cycle in which some register of its
 group can load, and its enable is a register loaded one cycle ahead from the
 lane's word pipeline, so it adds nothing to the clock period and no pipeline
 changes its latency. The queue, the frame unit, the window walk, the valid
-bits of the word pipeline, the weight memory and its port, and the faults
-stay on the free clock.
+bits of the word pipeline, the weight memory's port and the faults stay on
+the free clock.
 
 .. list-table::
    :header-rows: 1
@@ -811,6 +821,14 @@ stay on the free clock.
 Every gate closes when the words of its groups have drained, also for
 windows that are refused, cut, dropped or aborted, so an idle readout lane
 clocks none of these groups.
+
+The weight memory takes its clock through a gate of its own, whose enable
+is the memory's request. Its clock runs only in a cycle in which a row is
+read for a word of a window or the host accesses the memory. The request is
+combinational and is latched by the gate before the rising edge, so reads,
+writes and their timing are the same as on the free clock. In synthesis
+each of its rows of macros has its own gate and only the row addressed is
+clocked.
 
 Results
 -------

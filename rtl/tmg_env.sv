@@ -227,6 +227,7 @@ module tmg_env
 
       assign host_hit = host_access && (host_bank == 1'(bank)) && (host_row[0] == 1'(half));
 
+      // combinational request, latched by the memory clock gate at the rising edge
       always_comb begin
         if (bank_active_q == 1'(bank)) begin
           ram_en = read;

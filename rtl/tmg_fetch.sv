@@ -222,6 +222,7 @@ module tmg_fetch
 
   // memory port, the host only while stopped
   assign host_addr = host_fetch_mem_i.addr[ADDR_W-1:0];
+  // combinational request, latched by the memory clock gate at the rising edge
   assign ram_en = issue || host_go;
   assign ram_row = host_go ? host_addr[ADDR_W-1:1] : pick_pc[ADDR_W-1:1];
   assign ram_we[0] = host_go && host_fetch_mem_i.write && !host_addr[0];

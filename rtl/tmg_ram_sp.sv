@@ -41,17 +41,27 @@ module tmg_ram_sp #(
   end
 
   if (!USE_MACROS) begin : g_flops
+    logic mem_clk;
+
+    // the array takes a clock only in cycles with an access
+    tmg_clk_gate u_gate_mem (
+        .clk    (clk),
+        .en     (en),
+        .test_en(1'b0),
+        .gclk   (mem_clk)
+    );
+
     for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
       logic [SLICE_W-1:0] mem[DEPTH];
       logic [SLICE_W-1:0] rdata_q;
 
-      always_ff @(posedge clk) begin
+      always_ff @(posedge mem_clk) begin
         if (en && we[slice]) begin
           mem[addr] <= wdata[slice*SLICE_W+:SLICE_W];
         end
       end
 
-      always_ff @(posedge clk) begin
+      always_ff @(posedge mem_clk) begin
         if (en) begin
           rdata_q <= mem[addr];
         end
@@ -89,15 +99,24 @@ module tmg_ram_sp #(
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       localparam logic [ROW_W-1:0] ROW_INDEX = ROW_W'(row);
       logic row_en;
+      logic row_clk;
 
       assign row_en = en && (row_select == ROW_INDEX);
+
+      // a macro draws clock energy at every edge, so each row is clocked only when accessed
+      tmg_clk_gate u_gate_row (
+          .clk    (clk),
+          .en     (row_en),
+          .test_en(1'b0),
+          .gclk   (row_clk)
+      );
 
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
         localparam int SLICE = column * MACRO_WIDTH / SLICE_W;
 
         if (WIDE_FITS) begin : g_wide
           fakeram_256x128 u_macro (
-              .clk    (clk),
+              .clk    (row_clk),
               .ce_in  (row_en),
               .we_in  (we[SLICE]),
               .addr_in(addr[MACRO_ADDR_W-1:0]),
@@ -106,7 +125,7 @@ module tmg_ram_sp #(
           );
         end else begin : g_narrow
           fakeram7_128x64 u_macro (
-              .clk    (clk),
+              .clk    (row_clk),
               .ce_in  (row_en),
               .we_in  (we[SLICE]),
               .addr_in(addr[MACRO_ADDR_W-1:0]),

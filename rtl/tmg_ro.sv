@@ -389,6 +389,7 @@ module tmg_ro
   assign host_refuse = host_start && ro_busy;
   assign host_access = host_start && !ro_busy;
 
+  // combinational request, latched by the memory clock gate at the rising edge
   assign weight_en = ctrl[CMD_LEAD+READ_CYCLE].valid || host_access;
   assign weight_addr = ctrl[CMD_LEAD+READ_CYCLE].valid ? ctrl[CMD_LEAD+READ_CYCLE].row :
       host_ro_mem_i.addr[WEIGHT_ROW_W:1];

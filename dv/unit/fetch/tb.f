@@ -1,5 +1,6 @@
 rtl/tmg_pkg.sv
 rtl/tmg_ram_sp.sv
+rtl/tmg_clk_gate.sv
 rtl/tmg_fetch.sv
 rtl/tmg_fetch_chk.sv
 dv/unit/fetch/tb.sv
