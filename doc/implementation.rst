@@ -386,8 +386,12 @@ both on a loaded machine. The clock network's part is that of the clock
 gates, since the synthesized netlist has no clock tree, and the clock pins
 of the flops count as sequential power.
 
-The lane was measured before and after its clock gates, each by ``make
-power`` on the RTL named below. Powers are in mW.
+Register clock gates
+--------------------
+
+The lane was measured before and after the clock gates of its registers,
+each by ``make power`` on the RTL named below, which has no gates on its
+memories. Powers are in mW.
 
 .. list-table::
    :header-rows: 1
@@ -457,12 +461,83 @@ the timebase, which advance every cycle whether the lane plays or not:
 ``build/power/play_registers.txt`` and ``build/power/idle_registers.txt``.
 
 The gates take 6.2 mW (55%) off the sequential power of an idle lane, which
-is the clock pins of the flops behind them. The idle lane still draws
-36.7 mW, of which 31.7 mW is the 32 memory macros. Their library charges
-the same energy at every clock edge whether or not the memory is enabled,
-so an idle lane pays 27.5 mW of internal power for them. With the memories'
-own library, or a gate on the memory clock, that part would change, and it
-should be measured again before power per qubit is quoted.
+is the clock pins of the flops behind them. On that RTL the idle lane still
+drew 36.7 mW, of which 31.7 mW was its 32 memory macros. The fakeram
+library charges the same energy at every clock edge of a macro whether or
+not it is enabled, so the idle lane paid 27.5 mW of internal power for
+memories it never read.
+
+Memory clock gates
+------------------
+
+Every memory behind the RAM wrapper now takes its clock through a clock
+gate whose enable is the memory's request, so a macro is clocked only in a
+cycle in which it is read or written. The table compares two runs of
+``make power``. "Before" is the RTL with the register clock gates and
+without the memory gates, and "after" is the RTL with the memory gates,
+which also has the frame unit's phase pipeline moved into a module of its
+own with no change of logic. Both netlists have 28,786 flops a lane, and
+the toggle count of every register was the same in the two runs, in both
+lanes. Powers are in mW.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - playing, before
+     - idle, before
+     - playing, after
+     - idle, after
+   * - flop toggles per cycle
+     - 3,502.4
+     - 5.25
+     - 3,502.4
+     - 5.25
+   * - internal power
+     - 45.60
+     - 32.58
+     - 24.94
+     - 5.03
+   * - switching power
+     - 10.10
+     - 0.011
+     - 10.14
+     - 0.011
+   * - leakage power
+     - 4.16
+     - 4.17
+     - 4.16
+     - 4.17
+   * - total power
+     - 59.86
+     - 36.75
+     - 39.24
+     - 9.21
+   * - of which sequential
+     - 13.75
+     - 5.03
+     - 13.76
+     - 5.03
+   * - of which memory macros
+     - 31.70
+     - 31.67
+     - 11.04
+     - 4.12
+   * - of which clock network
+     - 1.21
+     - 0.0006
+     - 1.24
+     - 0.0011
+
+The memory gates take 20.6 mW off the playing lane and 27.5 mW off the idle
+lane, all of it internal power of the macros. The idle lane clocks no
+macro in the window, and its 4.12 mW of memory power is the leakage that the fakeram
+library gives its 32 macros. A clock gate cannot remove leakage, so this
+part is set by the memories' own library and by whether they can be put in
+a low-leakage state, and it should be measured with that library before a
+power per qubit is quoted. The playing lane still clocks its active bank in
+the cycles in which the slots read it. The clock network's part grows by
+the four memory gates of the lane, added to the five of its registers.
 
 Netlist checks
 ==============

@@ -55,7 +55,8 @@ every datapath format are specified in `doc/interface.rst`. Software uses
   discriminator per tone, result branches and a result stream.
 - Clock gates on the NCO, envelope and mixer registers of every output
   lane and on the tone datapaths of every readout lane, so an idle lane's
-  datapath takes no clock.
+  datapath takes no clock, and on every memory, which is clocked only in
+  cycles with a read or a write.
 - An AXI4 memory port that streams write and read bursts at one beat per
   cycle into the instruction, waveform and weight memories.
 
@@ -100,7 +101,7 @@ cells, is too large to lay out whole.
 | share, 100,000 saturated cycles | k issues in every window | met in every window (0 of 43,764 thread windows short) | `make share` |
 | event to first dispatch | within 4 cycles | at most 2 cycles for up to two wakes at once; 1 to 8 cycles for the first to eighth of eight at once | `make share` |
 | idle to playing lane, flop toggles per cycle | at most 3% | 0.150% (5.25 against 3,502.7) | `make power` |
-| report_power, playing and idle lane, typical corner | recorded | 59.85 mW and 36.75 mW with clock gates, 58.50 mW and 42.93 mW without | `make power` |
+| report_power, playing and idle lane, typical corner | recorded | 39.24 mW and 9.21 mW with register and memory clock gates, 59.86 mW and 36.75 mW with the register gates alone, 58.50 mW and 42.93 mW with neither | `make power` |
 | host memory port, 256-beat bursts | one beat per cycle | 255 cycles from first to last beat, writes and reads, both builds | directed test `mem_rate` |
 | line and branch coverage | 90% | 99.1% lines, 97.5% branches, 13 of 13 checker cover points (the 19 random-program cover points not measured, see Known issues) | `make coverage` |
 
@@ -126,12 +127,15 @@ breakdown are in `doc/implementation.rst`.
   no DRC violation (`make pnr UNIT=<name>`).
 - The equivalence check reached no verdict within its hour on the routed
   netlists of `tmg_lane` and `tmg_ro`, the two units with clock gates, so
-  `make pnr` fails on them. The other five units are proved equal.
+  `make pnr` fails on them. The other five units are proved equal. Since
+  then `tmg_fetch` has gained clock gates on its instruction memory and has
+  not been laid out or checked again.
 - The report_power figures come from the layout tool's `report_power`,
   because the stand-alone timing tool did not finish one report on the flat
-  lane netlist in 40 minutes. The fakeram macros' library charges the same
-  energy at every clock edge, so 31.7 mW of an idle lane's 36.75 mW is its
-  32 memories, and a figure per qubit needs the real memories' library.
+  lane netlist in 40 minutes. The memories are fakeram macros. Their clock
+  gates leave an idle lane no memory clock, but the library's leakage of
+  the 32 macros, 4.12 mW, is 45% of the idle lane's 9.21 mW, and no clock
+  gate removes it. A figure per qubit needs the real memories' library.
 - The elaboration check warns (SV-258) on every clock-gate enable flop,
   because the gate is a black box to it. The check still passes, and
   simulation with the gates is bit-exact.
