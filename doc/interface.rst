@@ -673,7 +673,10 @@ Timebase loads on an output lane
 Let L be the load cycle. The words on ``dac_data_o`` in cycles L to L + 8
 were computed before the load. They are exactly the words the lane would
 have output without it, with every pulse start, retune and pulse end that
-falls in them.
+falls in them, except for a mute. A queued entry that a forward load makes
+late raises ``LATE`` when it leaves the queue, which can be in one of these
+cycles, and the lane then mutes as given in Mute, faults and unmute, from
+the first word after the fault reaches the output stage.
 
 The word of an entry is placed in a cycle by the count under which the
 entry was released: it is output in the cycle in which that count would
