@@ -52,8 +52,18 @@ What it decides only approximately:
   * readout queues, whose entries are taken at their own release cycles
     without the limit of two a cycle.
 
+Abort: a CTRL write with ABORT acts in the cycle after its handshake. No
+bundle dispatches from then on, no entry leaves a queue, and no window,
+timer or trigger gives a result or event. Words up to the handshake cycle
+are exact, the fifteen words after it are left free (the manual bounds
+only the cycle by which the lanes are silent), and every word from the
+sixteenth is zero. Fault bits are those raised before the abort acts.
+Every fault, record and lost event is also listed in effects with the
+span of cycles in which the design can raise it, so that a test can place
+its abort clear of them. A RUN after the abort is not modelled.
+
 What it does not model: the AXI ports and their responses, the result FIFO
-level and overflow (the stream is assumed always ready), abort, and share
+level and overflow (the stream is assumed always ready), and share
 scheduling inside the thread model (see Scheduler for the share rule on its
 own).
 """
@@ -85,6 +95,10 @@ TIMED_OPS = ["nop", "play", "frame", "freq", "phase", "vz", "acquire", "timer"]
 FRAME_OPS = ("frame", "freq", "phase", "vz")
 
 REG_CTRL = 0x008
+CTRL_RUN = 1
+CTRL_ABORT = 2
+# words after the abort handshake that the manual leaves free
+ABORT_FREE = 15
 REG_THREAD_EN = 0x024
 REG_LANE_EN = 0x028
 REG_BANK_SEL = 0x02C
@@ -233,6 +247,37 @@ class Model:
         self.heap = []
         self.heap_seq = 0
         self.posted_this_cycle = {}
+        self.effects = []
+        self.abort = self.abort_cycle()
+
+    # abort
+    def abort_cycle(self):
+        """Cycle in which the first CTRL.ABORT acts, or None."""
+        aborts = sorted(w["cycle"] for w in self.timed_writes
+                        if w["addr"] == REG_CTRL and w["value"] & CTRL_ABORT)
+        if not aborts:
+            return None
+        runs = [w["cycle"] for w in self.timed_writes
+                if w["addr"] == REG_CTRL and w["value"] & CTRL_RUN and w["cycle"] > aborts[0]]
+        if runs:
+            raise ValueError(f"RUN at cycle {runs[0]} after the abort at {aborts[0]} is not modelled")
+        return aborts[0] + 1
+
+    def aborted(self, cycle):
+        return self.abort is not None and cycle >= self.abort
+
+    def effect(self, first, last, what):
+        self.effects.append((first, max(first, last), what))
+
+    def silence_after_abort(self, out, first_cycle):
+        if self.abort is not None:
+            out[max(0, self.abort + ABORT_FREE - first_cycle):] = 0
+
+    def free_words(self):
+        """Case cycles whose DAC words the manual leaves free."""
+        if self.abort is None:
+            return []
+        return [self.abort, self.abort + ABORT_FREE - 1]
 
     def reg(self, addr):
         return self.regs.get(addr, 0)
@@ -241,8 +286,10 @@ class Model:
         heapq.heappush(self.heap, (cycle, self.heap_seq, kind, data))
         self.heap_seq += 1
 
-    def fault_thread(self, thread, name):
+    def fault_thread(self, thread, name, cycle=None):
         self.thread_faults.setdefault(thread.index, set()).add(name)
+        if cycle is not None:
+            self.effect(cycle, cycle + (16 if name == "ILLEGAL" else 0), f"thread {name}")
 
     def legal(self, b):
         if b.cop in (13, 14, 15, 29) or b.top >= 8:
@@ -290,7 +337,7 @@ class Model:
         b = Bundle(word)
         if not self.legal(b):
             thread.state = FAULTED
-            self.fault_thread(thread, "ILLEGAL")
+            self.fault_thread(thread, "ILLEGAL", thread.clock)
             self.log.append(("illegal", thread.index, thread.pc))
             return
         if b.cname == "wait":
@@ -452,6 +499,8 @@ class Model:
             self.out_lanes[b.lane].entries.append(entry)
 
     def run_threads(self, limit_cycle):
+        if self.abort is not None:
+            limit_cycle = min(limit_cycle, self.abort - 1)
         for thread in self.threads:
             steps = 0
             while thread.state in (RUNNING, WOKEN) and thread.block is None:
@@ -467,7 +516,7 @@ class Model:
             if only is not None and thread.index != only:
                 continue
             if thread.pending == 15:
-                self.fault_thread(thread, "EVENT_OVERFLOW")
+                self.fault_thread(thread, "EVENT_OVERFLOW", cycle)
                 self.events.append({"cycle": cycle, "source": source, "thread": thread.index,
                                     "lost": True})
                 continue
@@ -516,6 +565,7 @@ class Model:
             entry["u"] = timeline.to_unwrapped(entry["t"], cycle)
             if entry["late"]:
                 lane.faults["LATE"] = True
+                self.effect(cycle, cycle + 16, f"readout {lane_index} LATE")
                 self.log.append(("ro_late", lane_index, entry["t"], entry["thread"]))
             if entry["op"] in FRAME_OPS:
                 lane.apply_frame(entry)
@@ -530,10 +580,12 @@ class Model:
             if entry["late"] or overlap:
                 if overlap and (cut is None or w0_u < cut):
                     lane.faults["COLLISION"] = True
+                    self.effect(cycle, cycle + 8, f"readout {lane_index} COLLISION")
                     self.log.append(("ro_collision", lane_index, entry["t"], entry["thread"]))
                 elif overlap:
                     # the load suppresses the collision and raises LATE instead
                     lane.faults["LATE"] = True
+                    self.effect(cycle, timeline.segment_end(seg) + 8, f"readout {lane_index} LATE")
                     self.log.append(("ro_cut_collision", lane_index, entry["t"], entry["thread"]))
                 self.push(cycle, "drop", dict(entry, lane_index=lane_index))
                 continue
@@ -545,6 +597,7 @@ class Model:
                 # the load cycle is the lower bound
                 load = timeline.segment_end(seg)
                 lane.faults["LATE"] = True
+                self.effect(load, load + 8, f"readout {lane_index} LATE at a load")
                 self.log.append(("ro_cut", lane_index, entry["t"], entry["thread"], load))
                 self.push(load, "drop", window)
                 continue
@@ -603,6 +656,7 @@ class Model:
             record = {"m": window["m"], "lane": r, "tone": k, "bit": bit,
                       "thread": window["thread"], "i": value_i, "q": value_q, "cycle": cycle}
             self.records.append(record)
+            self.effect(cycle - 2, cycle, "record")
             self.latest_bit[(r, k)] = (bit, window["m"])
             thread.outstanding[(r, k)] = max(thread.outstanding.get((r, k), 0) - 1, 0)
             exclude = window["thread"] if window["nowake"] else None
@@ -623,7 +677,7 @@ class Model:
             if not candidates:
                 break
             cycle = max(min(candidates), 0)
-            if cycle > end + 64:
+            if cycle > end + 64 or self.aborted(cycle):
                 break
             for r in range(self.n_ro):
                 self.process_ro(r, cycle)
@@ -648,6 +702,9 @@ class Model:
             self.unblock(cycle)
         for lane in self.out_lanes:
             self.process_output(lane)
+        if self.abort is not None:
+            for thread in self.threads:
+                thread.state = IDLE
         return self
 
     def release(self, entries):
@@ -701,7 +758,8 @@ class Model:
     def process_output(self, lane):
         timeline = self.timeline
         self.release(lane.entries)
-        entries = sorted(lane.entries, key=lambda e: (e["cycle"], e["order"]))
+        entries = sorted((e for e in lane.entries if not self.aborted(e["cycle"])),
+                         key=lambda e: (e["cycle"], e["order"]))
         lane.pulses = []
         slots = [[], []]
         changes = {}
@@ -723,6 +781,7 @@ class Model:
                 found = max(cycle, word_cycle if cut is None or word < cut else cycle)
                 lane.fault_cycles.append(found)
                 lane.fault_raised["LATE"].append(found)
+                self.effect(cycle, found + 16, f"lane {lane.index} LATE")
                 self.log.append(("late", lane.index, t, entry["thread"], entry["op"], cycle))
                 if entry["op"] in FRAME_OPS:
                     lane.apply_frame(entry)
@@ -740,20 +799,20 @@ class Model:
                 for s, pulses in enumerate(slots):
                     if pulses and pulses[-1]["frame"] == entry["frame"] \
                             and pulses[-1]["start"] <= u <= pulses[-1]["end"]:
-                        self.change(lane, changes, (seg, s, word), word_cycle)
+                        self.change(lane, changes, (seg, s, word), word_cycle, cycle)
                 continue
             if entry["op"] != "play":
                 continue
             free = [s for s in (0, 1) if not slots[s] or slots[s][-1]["end"] < u]
             if not free:
-                self.collision(lane, word_cycle, "both slots busy", entry)
+                self.collision(lane, word_cycle, "both slots busy", entry, cycle)
                 continue
             s = free[0]
             if slots[s] and u - slots[s][-1]["start"] < SPACING:
-                self.collision(lane, word_cycle, "spacing", entry)
+                self.collision(lane, word_cycle, "spacing", entry, cycle)
                 continue
             if changes.get((seg, s, word), 0) >= 2:
-                self.collision(lane, word_cycle, "third change", entry)
+                self.collision(lane, word_cycle, "third change", entry, cycle)
                 continue
             changes[(seg, s, word)] = changes.get((seg, s, word), 0) + 1
             end = u + entry["length"] - 1
@@ -809,19 +868,21 @@ class Model:
         """A load that cuts a pulse of the lane raises LATE in L + 8, and the
         lane mutes from the word of L + 9."""
         cycle = self.timeline.cycle_of(self.timeline.cut(seg), seg)
-        if cycle in lane.fault_raised["LATE"]:
+        if cycle in lane.fault_raised["LATE"] or self.aborted(cycle):
             return
+        self.effect(cycle, cycle, f"lane {lane.index} LATE at a load")
         lane.faults["LATE"] = True
         lane.fault_cycles.append(cycle)
         lane.fault_raised["LATE"].append(cycle)
         self.log.append(("load_late", lane.index, cycle))
 
-    def change(self, lane, changes, key, cycle):
+    def change(self, lane, changes, key, cycle, released):
         changes[key] = changes.get(key, 0) + 1
         if changes[key] > 2:
-            self.collision(lane, cycle, "third change", None)
+            self.collision(lane, cycle, "third change", None, released)
 
-    def collision(self, lane, cycle, why, entry):
+    def collision(self, lane, cycle, why, entry, released):
+        self.effect(released, cycle, f"lane {lane.index} COLLISION")
         lane.faults["COLLISION"] = True
         lane.fault_cycles.append(cycle)
         lane.fault_raised["COLLISION"].append(cycle)
@@ -858,6 +919,7 @@ class Model:
                 cos, sin = nco(theta)
                 total[offset + lo - start:offset + hi - start + 1] += u_i * cos - u_q * sin
         out = mix_sum(total).reshape(count, 8)
+        self.silence_after_abort(out, first_cycle)
         for w in range(count):
             if self.muted(lane, first_cycle + w):
                 out[w] = 0
@@ -1012,7 +1074,9 @@ def main(argv):
             handle.write("".join(record_hex(r) + "\n" for r in model.records))
         summary = {"records": model.records, "branches": model.branches,
                    "events": model.events, "faults": model.faults(),
-                   "thread_states": model.thread_states(), "min_margin": model.min_margin()}
+                   "thread_states": model.thread_states(), "min_margin": model.min_margin(),
+                   "abort": model.abort, "free_words": model.free_words(),
+                   "effects": sorted(model.effects)}
         with open(os.path.join(args.out, "expected.json"), "w") as handle:
             json.dump(summary, handle, indent=1, default=str)
 
