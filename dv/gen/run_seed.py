@@ -40,6 +40,9 @@ RESULT_DELAY = 14
 # DELIBERATE_LATE behind it, so the model decides both exactly
 MARGIN = 6
 DELIBERATE_LATE = -40
+# an abort handshake keeps this many cycles from the span in which the model
+# lets the design raise a fault or write a record
+ABORT_GUARD = 8
 
 
 def parse_name(name):
@@ -129,12 +132,14 @@ def dac_seen(folder):
     return seen
 
 
-def compare_dac(case, expected, folder, cut=None):
+def compare_dac(case, expected, folder, cut=None, free=()):
     seen = dac_seen(folder)
     differences = []
     for lane in range(case["build"]["n_out"]):
         words = read_dac(os.path.join(expected, f"dac{lane}.hex"))
         for k, word in enumerate(words if cut is None else words[:cut]):
+            if free and free[0] <= k <= free[1]:
+                continue
             got = seen.get((lane, k))
             if got != word:
                 differences.append((k, lane, word, got))
@@ -180,11 +185,67 @@ def compare_cut(part, cut, kind):
 
 def compare_full(part):
     case, expected, folder = part["case"], part["expected"], part["folder"]
-    dac = compare_dac(case, expected, folder)
+    dac = compare_dac(case, expected, folder, free=part["summary"].get("free_words") or ())
     records, want, got = run_case.compare_records(expected, folder)
     branches, _ = run_case.compare_branches(part["summary"], got)
     faults = run_case.compare_faults(case, part["summary"], folder)
     return dac, records, branches, faults, len(want), len(got)
+
+
+# abort
+def abort_clear(cycle, summary):
+    """No fault, lost event or record of the model within reach of an abort
+    whose handshake is in cycle."""
+    for first, last, what in summary["effects"]:
+        after = STREAM_DRAIN if what == "record" else ABORT_GUARD
+        if first - ABORT_GUARD <= cycle <= last + after:
+            return False
+    return True
+
+
+def place_abort(cut, candidates, span, summary):
+    """The drawn cycle if it is clear, else the nearest clear one that plays,
+    else the nearest clear one in the span."""
+    if abort_clear(cut, summary):
+        return cut
+    for pool in (candidates, span):
+        clear = [c for c in pool if abort_clear(c, summary)]
+        if clear:
+            return min(clear, key=lambda c: (abs(c - cut), c))
+    raise CaseError("generator fault: no cycle of the first program is clear for the abort")
+
+
+def abort_case(case, cut):
+    """The case as the testbench runs it: stimulus from 16 cycles before the
+    abort on is not driven, and the abort handshake falls in cycle cut."""
+    limit = cut - 16
+    cut_case = dict(case)
+    cut_case["regs"] = [w for w in case["regs"] if w.get("cycle", -1) < limit]
+    cut_case["regs"].append({"addr": tmg_model.REG_CTRL, "value": tmg_model.CTRL_ABORT,
+                             "cycle": cut})
+    cut_case["triggers"] = [t for t in case.get("triggers", []) if t["cycle"] < limit]
+    cut_case["syncs"] = [c for c in case.get("syncs", []) if c < limit]
+    return cut_case
+
+
+def prepare_abort(part, cut, build):
+    folder = part["folder"]
+    expected = os.path.join(folder, "expected_abort")
+    case_json = os.path.join(folder, "case_abort.json")
+    with open(case_json, "w") as handle:
+        json.dump(abort_case(part["case"], cut), handle, indent=1)
+    if run([sys.executable, run_case.MODEL, case_json, "--out", expected],
+           os.path.join(folder, "model_abort.log"), cwd=os.path.dirname(run_case.MODEL)) != 0:
+        raise CaseError(f"model failed on {case_json}:\n"
+                        f"{tail(os.path.join(folder, 'model_abort.log'))}")
+    with open(os.path.join(expected, "expected.json")) as handle:
+        summary = json.load(handle)
+    # marks past the abort are never reached
+    with open(os.path.join(part["stim"], "marks.txt"), "w") as handle:
+        for cycle, kind, lane in marks_of(part["plan"], summary, expected, build["n_out"]):
+            if cycle <= cut:
+                handle.write(f"{cycle} {kind} {lane}\n")
+    return dict(part, expected=expected, summary=summary)
 
 
 def main(argv):
@@ -195,6 +256,8 @@ def main(argv):
     parser.add_argument("--files", default=run_case.TB_LIST)
     parser.add_argument("--knob", action="append", default=[], metavar="NAME=VALUE",
                         help="override a generator knob, for example collision=0.5")
+    parser.add_argument("--cut", type=int, metavar="CYCLE",
+                        help="cut the first program in this cycle instead of the drawn one")
     args = parser.parse_args(argv)
     knobs = parse_knobs(parser, args.knob)
     try:
@@ -229,6 +292,14 @@ def main(argv):
                    for lane in range(build["n_out"])]
             playing = [c for c in span if any(c < len(words) and words[c] for words in dac)]
             cut = rng.choice(playing or list(span))
+            if args.cut is not None:
+                cut = args.cut
+                if cut_kind == "abort" and not abort_clear(cut, parts[0]["summary"]):
+                    print(f"note: cycle {cut} is not clear of the model's faults and records")
+            elif cut_kind == "abort":
+                cut = place_abort(cut, playing, span, parts[0]["summary"])
+            if cut_kind == "abort":
+                parts[0] = prepare_abort(parts[0], cut, build)
             # an abort keeps the active banks, so the next program loads the other one
             bank = 0 if cut_kind == "abort" else 1
             text, plan = Generator(f"{build_name}-{number}-1", build_name, knobs,
@@ -251,7 +322,7 @@ def main(argv):
                 raise CaseError(f"simulation ended early (exit {status}), see {log}\n{tail(log)}")
             summary = part["summary"]
             title = os.path.relpath(part["source"], work)
-            if k == 0 and cut_kind != "none":
+            if k == 0 and cut_kind == "reset":
                 dac, records, state = compare_cut(part, cut, cut_kind)
                 print(f"{title}: cut by {cut_kind} at cycle {cut} of {part['case']['cycles']}")
                 report("DAC words before the cut (lane, cycle, expected, seen)", dac)
@@ -260,6 +331,10 @@ def main(argv):
                 failed |= bool(dac or records or state)
             else:
                 dac, records, branches, faults, want, got = compare_full(part)
+                if k == 0 and cut_kind == "abort":
+                    free = summary["free_words"]
+                    print(f"{title}: cut by abort at cycle {cut}, words of cycles {free[0]} "
+                          f"to {free[1]} free")
                 print(f"{title}: {part['case']['cycles']} cycles, {want} records expected, "
                       f"{got} seen, {len(summary['branches'])} branches, faults "
                       f"{json.dumps(summary['faults'])}, least margin {summary['min_margin']}")

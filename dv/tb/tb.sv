@@ -944,7 +944,8 @@ module tb
 
     reg_write(REG_TB_LOAD_LO, '0);
     reg_write(REG_TB_LOAD_HI, '0);
-    dac_end = limit;
+    // the model knows the lanes after an abort, so capture goes on to the end
+    dac_end = cut_kind == CUT_RESET ? cut_cycle : cycles;
     case_origin = -1;
     dac_arm = 1'b1;
     reg_write(REG_TB_CTRL, TB_LOAD_NOW);
@@ -965,8 +966,8 @@ module tb
         cut_abort_now = 1'b1;
         @(posedge clk);
         cut_abort_now = 1'b0;
-        wait_cycles(15);
         dac_zero_check = 1'b1;
+        while (dac_capture) @(posedge clk);
       end
       CUT_RESET: begin
         wait_case_cycle(cut_cycle);
