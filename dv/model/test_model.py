@@ -578,6 +578,47 @@ def test_wrap_shift_invariance():
     assert wrapped.records[0]["i"] == plain.records[0]["i"]
 
 
+ABORT_CASE = """
+start 16
+run 400
+env e0 lane L0,L1 row 0 interp 16 len 2000 shape const i 0.5 q 0
+weights w0 lane r0 row 0 len 20 tones 0 wi 1.0 wq 0
+stim r0 seed 3 noise 0
+stim r0.t0 freq 0 MHz amp 1000 phase0 0.5 phase1 0
+lanes L0 L1
+write 0x008 0x2 at 200
+thread t0 share 64/64
+        tabs 100
+        play L0.f0 env e0 amp 0.5 at T+0
+        acquire r0 tones 0 weights w0 at T+10 len 4
+        acquire r0 tones 0 weights w0 at T+150 len 4
+        play L1.f0 env e0 amp 0.5 at T+0
+        play L1.f0 env e0 amp 0.5 len 8 at T+10
+        play L1.f1 env e0 amp 0.5 len 8 at T+10.1
+        halt
+"""
+
+
+def test_abort_silences_and_keeps_faults():
+    model = run_text(ABORT_CASE)
+    words = model.dac()[0]
+    assert model.abort == 201 and model.free_words() == [201, 215]
+    assert words[150:201].any() and not words[216:].any()
+    assert len(model.records) == 1 and model.records[0]["cycle"] < 201
+    assert model.faults()["lane_collision"] == [1]
+    assert model.thread_states() == [tmg_model.IDLE] * 8
+    assert any(what == "lane 1 COLLISION" for _, _, what in model.effects)
+
+
+def test_run_after_abort_refused():
+    text = ABORT_CASE.replace("write 0x008 0x2 at 200", "write 0x008 0x2 at 200\nwrite 0x008 0x1 at 300")
+    try:
+        run_text(text)
+    except ValueError:
+        return
+    raise AssertionError("a RUN after an abort was taken")
+
+
 def main():
     tests = [(name, fn) for name, fn in sorted(globals().items())
              if name.startswith("test_") and callable(fn)]
