@@ -545,6 +545,7 @@ def test_window_dropped_at_load():
     assert brr["m"] == 824 and brr["taken"] and brr["cycle_lb"] >= 130
     assert model.faults()["ro_collision"] == [] and model.faults()["ro_late"] == [0]
     assert model.threads[0].outstanding[(0, 0)] == 0
+    assert model.drift(model.threads[0], brr["cycle_lb"]) == tmg_model.LOAD_DROP_SPAN
 
 
 def test_collision_at_load_only_before_cut():

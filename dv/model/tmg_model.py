@@ -38,7 +38,9 @@ What it decides only approximately:
     bound; every entry gets a margin in cycles (release cycle - 1 - its
     insert cycle at the lower bound) and tests keep margins of at least 8
     cycles. A window dropped by a load reaches its thread within 24 cycles
-    of the load cycle, and the model takes the load cycle;
+    of the load cycle, and the model takes the load cycle. The entries that
+    a thread dispatches after such a drop has let it go on carry 24 cycles
+    less margin, until it is woken after that span;
   * tnow reads the timebase of dispatch_lb, so programs under test use tabs,
     tadd or tfromm;
   * the cycle in which a late entry is found, hence the cycle in which LATE
@@ -84,6 +86,7 @@ SLACK = 3
 INSERT_DELAY = 2
 TRIGGER_DELAY = 2
 SPACING = 32
+LOAD_DROP_SPAN = 24
 
 (IDLE, RUNNING, WAITING, WOKEN, HALTED, FAULTED) = range(6)
 
@@ -454,6 +457,8 @@ class Model:
         insert = dispatch + INSERT_DELAY
         entry["insert"] = insert
         entry["margin"] = time_diff(due_time(t), self.timeline.timebase(insert)) // 8 - 1
+        on_time = entry["margin"] >= 0
+        entry["margin"] -= self.drift(thread, dispatch)
         if name == "timer":
             fire = self.timeline.reach(word_of(t), insert + 1)
             thread.timer_id += 1
@@ -487,7 +492,7 @@ class Model:
                     thread.outstanding[key] = thread.outstanding.get(key, 0) + 1
         self.entries.append(entry)
         if b.lane >= 8:
-            if entry["margin"] < 0:
+            if not on_time:
                 entry["late"] = True
                 entry["cycle"] = insert
             else:
@@ -545,6 +550,8 @@ class Model:
                 rank += 1
                 thread.block = None
                 thread.clock = max(thread.clock, cycle + rank)
+                start = getattr(thread, "drift_from", None)
+                thread.woken_after_drift = start is not None and cycle > start + LOAD_DROP_SPAN
                 b = Bundle(self.imem[thread.pc])
                 if kind == "wait":
                     self.finish_wait(thread)
@@ -599,16 +606,33 @@ class Model:
                 lane.faults["LATE"] = True
                 self.effect(load, load + 8, f"readout {lane_index} LATE at a load")
                 self.log.append(("ro_cut", lane_index, entry["t"], entry["thread"], load))
-                self.push(load, "drop", window)
+                self.push(load, "drop", dict(window, load_drop=load))
                 continue
             self.push(timeline.cycle_of(last_u, seg) + RESULT_DELAY, "result", window)
 
     def drop(self, entry):
         thread = self.threads[entry["thread"]]
+        if "load_drop" in entry:
+            self.load_drop_drift(thread, entry["load_drop"])
         for k in range(8):
             if (entry["mask"] >> k) & 1:
                 key = (entry["lane_index"], k)
                 thread.outstanding[key] = max(thread.outstanding.get(key, 0) - 1, 0)
+
+    # A window dropped by a load reaches its thread in some cycle up to
+    # LOAD_DROP_SPAN after the load cycle, which the manual leaves open. The
+    # model takes the load cycle, so a thread that a drop releases dispatches
+    # up to that much later than its bound until it next sleeps and is woken
+    # after the span, and its entries lose that much margin.
+    def load_drop_drift(self, thread, load):
+        thread.drift_from = load
+        thread.woken_after_drift = False
+
+    def drift(self, thread, dispatch):
+        start = getattr(thread, "drift_from", None)
+        if start is None or getattr(thread, "woken_after_drift", False):
+            return 0
+        return LOAD_DROP_SPAN
 
     def adc_words(self, lane_index, first_cycle, count):
         record = self.adc.get(lane_index)
