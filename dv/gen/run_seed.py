@@ -16,7 +16,7 @@ import adc  # noqa: E402
 import run_case  # noqa: E402
 import tmg_model  # noqa: E402
 from run_case import CaseError, report, run, tail  # noqa: E402
-from tmg_gen import Generator, parse_knobs  # noqa: E402
+from tmg_gen import PROFILES, Generator, parse_knobs  # noqa: E402
 
 ROOT = run_case.ROOT
 BUILDS = {
@@ -28,7 +28,8 @@ CUTS = {"none": 0, "reset": 1, "abort": 2}
 # the order of the testbench's mark_kind_t
 MARKS = ["pair", "retune", "equal_time", "offset7", "interp16", "late", "collision",
          "adjacent_windows", "overlap_window", "brr_taken", "brr_not_taken", "wait_wake",
-         "timer", "trigger", "reaction", "event_overflow"]
+         "timer", "trigger", "reaction", "event_overflow",
+         "load_forward", "load_backward", "load_sync", "load_cut"]
 LANE_MARKS = ("pair", "retune", "equal_time", "offset7", "interp16", "reaction")
 
 # records of a cut program that must have left the stream before the cut
@@ -45,11 +46,23 @@ DELIBERATE_LATE = -40
 ABORT_GUARD = 8
 
 
+TAGS = "|".join(PROFILES)
+
+
 def parse_name(name):
-    match = re.fullmatch(r"(large|small)-(\d+)(?:-(reset|abort))?", name)
+    match = re.fullmatch(rf"(large|small)-(\d+)((?:-(?:{TAGS}))*)(?:-(reset|abort))?", name)
     if not match:
-        raise CaseError(f"bad seed name {name}, want <large|small>-<number>[-reset|-abort]")
-    return match.group(1), int(match.group(2)), match.group(3) or "none"
+        raise CaseError(f"bad seed name {name}, want <large|small>-<number>[-<tag>...]"
+                        f"[-reset|-abort] with tags {TAGS.replace('|', ', ')}")
+    return match.group(1), int(match.group(2)), match.group(4) or "none"
+
+
+def profile_knobs(name):
+    """Knobs set by the tags of a seed's name."""
+    knobs = {}
+    for tag in re.findall(rf"-({TAGS})(?=-|$)", name):
+        knobs.update(PROFILES[tag])
+    return knobs
 
 
 def read_dac(path):
@@ -74,6 +87,13 @@ def marks_of(plan, summary, expected, n_out):
         if name == "collision" and not faults["lane_collision"]:
             continue
         if name == "overlap_window" and not faults["ro_collision"]:
+            continue
+        if name == "load_cut":
+            # a pulse still sounding in the last word before the cut
+            lanes = [k for k, words in sorted(dac.items()) if 0 <= cycle < len(words) and words[cycle]]
+            if not lanes:
+                continue
+            kept.append((cycle, MARKS.index(name), lanes[0]))
             continue
         kept.append((cycle, MARKS.index(name), lane if name in LANE_MARKS else -1))
     for branch in summary.get("branches", []):
@@ -271,6 +291,7 @@ def main(argv):
             label = os.path.splitext(os.path.basename(args.name))[0]
         else:
             build_name, number, cut_kind = parse_name(args.name)
+            knobs = dict(profile_knobs(args.name), **knobs)
             # an abort keeps the active banks, so the first program of an
             # abort seed leaves them as they were loaded
             first_knobs = dict(knobs, bank_swap=0) if cut_kind == "abort" else knobs

@@ -42,6 +42,17 @@ KNOBS = {
     "envelopes": (3, 5),
     "interp": (1, 16),
     "span_words": (500, 900),
+    "loads": (0, 0),             # timebase loads in mid-run
+    "load_sync": 0.5,            # a load on sync_i rather than at once
+    "load_back": 0.5,            # a load that moves the timebase backwards
+    "load_words": (4, 300),      # how far a load moves the timebase
+    "load_clear": 0.7,           # the host clears LATE after a load
+}
+
+# knobs that a tag in a seed's name sets
+PROFILES = {
+    "load": {"loads": (1, 3), "windows": (1, 3), "timer_waiter": 0.4, "trigger_waiter": 0.4,
+             "result_waiter": 0.3, "span_words": (700, 1200)},
 }
 
 SPACING = 32
@@ -91,6 +102,9 @@ class Generator:
         self.marks = []           # (feature, sample relative to C0, lane or -1)
         self.shots = {r: [] for r in range(self.n_ro)}
         self.late_lanes = []
+        self.timer_times = []
+        self.loads = []           # (count cycle, words moved, on sync), relative to C0
+        self.load_marks = []      # (feature, case cycle, lane)
 
     def chance(self, name):
         return self.rng.random() < self.knobs[name]
@@ -313,6 +327,7 @@ class Generator:
                 for _ in range(rng.randint(1, 4)):
                     cursor += 8 * rng.randint(80, 160) + rng.randint(0, 7)
                     times.append(cursor)
+                self.timer_times += times
                 info["wake"].add(20)
             elif kind == "trigger":
                 source = rng.randint(0, 3)
@@ -588,6 +603,88 @@ class Generator:
     def bundles_before_sleep(self, info):
         return 1 + len(info["pre"]) + (24 if info.get("loop") else 0)
 
+    # timebase loads, drawn from their own stream so that programs without
+    # loads stay as they were
+    def plan_loads(self, c0):
+        low, high = self.knobs["loads"]
+        if high <= 0:
+            return
+        rng = random.Random(f"{self.seed}-load")
+        blocked = []
+        for r in self.windows:
+            for w in self.windows[r]:
+                blocked.append((w["w0"] // 8 - 24, w["m"] // 8 + 40))
+        for event in self.result_events():
+            blocked.append((event["cycle"] - 40, event["cycle"] + 40))
+        for at in self.timer_times:
+            blocked.append((at // 8 - 40, at // 8 + 40))
+        for _, cycle in self.triggers:
+            blocked.append((cycle - 40, cycle + 40))
+        for cycle, _, _ in self.writes:
+            blocked.append((cycle - 24, cycle + 24))
+        ends = [b // 8 for lane in self.lanes for _, b in lane.busy]
+        last = max(ends + [64])
+        floor = 40
+        for _ in range(rng.randint(low, high)):
+            if floor > last:
+                break
+            for _ in range(60):
+                at = rng.randint(floor, last)
+                moved = rng.randint(*self.knobs["load_words"])
+                if rng.random() < self.knobs["load_back"]:
+                    moved = -min(moved, c0 + at - 64)
+                band = (at + min(moved, 0) - 40, at + max(moved, 0) + 40)
+                if all(band[1] < a or band[0] > b for a, b in blocked) \
+                        and self.load_mute_defined(at, moved):
+                    break
+            else:
+                break
+            self.loads.append((at, moved, rng.random() < self.knobs["load_sync"]))
+            blocked.append(band)
+            floor = at + max(moved, 0) + 80
+        self.load_rng = rng
+
+    def load_mute_defined(self, at, moved):
+        """A forward load that makes a queued entry late must not do so on a
+        lane that sounds in the words computed before the load, because the
+        manual does not fix from which of those words such a late entry
+        mutes the lane."""
+        if moved <= 0:
+            return True
+        for lane in self.lanes:
+            late = any(a <= 8 * (at + moved + 24) and b >= 8 * (at + 16) for a, b in lane.busy)
+            sounding = any(a <= 8 * (at + 10) and b >= 8 * (at - 2) for a, b in lane.busy)
+            if late and sounding:
+                return False
+        return True
+
+    def case_cycle(self, cycle):
+        """Case cycle, relative to C0, in which the count shows cycle."""
+        return cycle - sum(moved for at, moved, _ in self.loads if at < cycle)
+
+    def load_lines(self, c0):
+        """Load directives, the case cycles of their writes, and the host's
+        clears of LATE after them."""
+        lines, used, clears = [], set(), []
+        rng = getattr(self, "load_rng", None)
+        late_bits = (1 << self.n_out) - 1
+        for at, moved, sync in self.loads:
+            cycle = c0 + self.case_cycle(at)
+            value = 8 * (c0 + at + moved)
+            if sync:
+                arm = cycle - rng.randint(4, 40)
+                lines.append(f"load {value:#x} on sync at {cycle} arm {arm}")
+                used |= {arm - 12, arm - 6, arm}
+                self.load_marks.append(("load_sync", cycle, -1))
+            else:
+                lines.append(f"load {value:#x} at {cycle}")
+                used |= {cycle - 14, cycle - 8, cycle - 2}
+            self.load_marks.append(("load_backward" if moved < 0 else "load_forward", cycle, -1))
+            self.load_marks.append(("load_cut", cycle + 8, -1))
+            if rng.random() < self.knobs["load_clear"]:
+                clears.append((cycle + rng.randint(24, 60), 0x040, late_bits))
+        return lines, used, clears
+
     def layout(self):
         rng = self.rng
         # The model knows dispatch cycles only as a lower bound, so every time
@@ -602,6 +699,9 @@ class Generator:
         ends += [8 * w["m"] // 8 for r in self.windows for w in self.windows[r]]
         ends += [8 * (cycle + 2) for _, cycle in self.triggers]
         cycles = c0 + max(ends) // 8 + 120
+        self.plan_loads(c0)
+        cycles += sum(-moved for _, moved, _ in self.loads if moved < 0)
+        load_lines, load_used, load_clears = self.load_lines(c0)
         out = [f"# random program, seed {self.seed}, {self.build_name} build",
                f"build {self.build_name}", f"start {self.run_cycle}", f"run {cycles}"]
         out.append("lanes " + " ".join(f"L{k}" for k in self.lane_enable))
@@ -629,21 +729,26 @@ class Generator:
                 out.append(f"stim r{r}.t{k} freq {self.tone_freq[(r, k)]} MHz "
                            f"amp {rng.randint(600, 1500)} phase0 0 phase1 0.5")
             for at, state in sorted(self.shots[r]):
+                at = 8 * self.case_cycle(at // 8) + at % 8
                 out.append(f"shot r{r} at {words(8 * c0 + at)[1:]} state {state:#x}")
         for lane in self.late_lanes:
             if rng.random() < self.knobs["late_clear"]:
                 self.writes.append((dispatch_bound + 16 - c0, 0x040, 1 << lane))
         merged = {}
         for cycle, address, value in self.writes:
-            merged[(c0 + cycle, address)] = merged.get((c0 + cycle, address), 0) | value
-        used = set()
+            cycle = c0 + self.case_cycle(cycle)
+            merged[(cycle, address)] = merged.get((cycle, address), 0) | value
+        for cycle, address, value in load_clears:
+            merged[(cycle, address)] = merged.get((cycle, address), 0) | value
+        used = set(load_used)
         for (cycle, address), value in sorted(merged.items()):
             while any(abs(cycle - other) < 12 for other in used):
                 cycle += 4
             used.add(cycle)
             out.append(f"write {address:#05x} {value:#x} at {cycle}")
+        out += load_lines
         for source, cycle in self.triggers:
-            out.append(f"trig {source} at {c0 + cycle}")
+            out.append(f"trig {source} at {c0 + self.case_cycle(cycle)}")
         for thread, info in enumerate(self.threads):
             wake = " ".join(self.source_name(s) for s in sorted(info["wake"]))
             out.append("")
@@ -658,7 +763,8 @@ class Generator:
                     out.append("        " + line)
             if not info.get("sleeps"):
                 out.append("        halt")
-        marks = [(name, c0 + at // 8, lane) for name, at, lane in self.marks]
+        marks = [(name, c0 + self.case_cycle(at // 8), lane) for name, at, lane in self.marks]
+        marks += self.load_marks
         return "\n".join(out) + "\n", {"c0": c0, "dispatch_bound": dispatch_bound,
                                         "cycles": cycles, "marks": marks}
 

@@ -872,6 +872,10 @@ module tb
   c_random_trigger : cover property (@(posedge clk) mark_seen[MARK_TRIGGER]);
   c_random_reaction : cover property (@(posedge clk) mark_seen[MARK_REACTION]);
   c_random_event_overflow : cover property (@(posedge clk) mark_seen[MARK_EVENT_OVERFLOW]);
+  c_random_load_forward : cover property (@(posedge clk) mark_seen[MARK_LOAD_FORWARD]);
+  c_random_load_backward : cover property (@(posedge clk) mark_seen[MARK_LOAD_BACKWARD]);
+  c_random_load_sync : cover property (@(posedge clk) mark_seen[MARK_LOAD_SYNC]);
+  c_random_load_cut : cover property (@(posedge clk) mark_seen[MARK_LOAD_CUT]);
   c_random_stream_stall : cover property (@(posedge clk) plan_mode && m_axis_tvalid && !m_axis_tready);
   c_random_reset_busy : cover property (@(posedge clk)
       cut_reset_now && (m_axis_tvalid || dac_data_o != '0));

@@ -189,6 +189,10 @@ package tmg_tb_pkg;
     MARK_TRIGGER,
     MARK_REACTION,
     MARK_EVENT_OVERFLOW,
+    MARK_LOAD_FORWARD,
+    MARK_LOAD_BACKWARD,
+    MARK_LOAD_SYNC,
+    MARK_LOAD_CUT,
     MARK_KINDS
   } mark_kind_t;
 
