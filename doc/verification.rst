@@ -96,6 +96,13 @@ A program holds the following.
   write at a random cycle, so that the pulses after the swap play them. A
   seed cut by an abort has no swap in its first program, so the second one
   knows which bank is active.
+* In seeds tagged ``load``, one to three timebase loads in mid-run, by
+  ``LOAD_NOW`` or by ``ARM_SYNC`` and a ``sync_i`` pulse, that move the
+  timebase 4 to 300 words forwards or backwards while entries are queued
+  and pulses play. The player blocks are planned in the count of the
+  timebase, and the writes, trigger pulses and ADC shots are moved to the
+  cycles in which that count comes round after the loads. After a load the
+  host now and then clears every ``LATE`` bit.
 
 .. list-table:: Generator knobs (``--knob NAME=VALUE``)
    :header-rows: 1
@@ -157,9 +164,34 @@ A program holds the following.
      - 3 to 5, 1 to 16, 500 to 900
      - envelopes, their interpolation range, and the span of the player
        blocks in words
+   * - ``loads``
+     - 0 (1 to 3 with ``load``)
+     - timebase loads per program
+   * - ``load_sync``, ``load_back``, ``load_clear``
+     - 0.5, 0.5, 0.7
+     - probability per load of a load on ``sync_i``, of a backward load, and
+       of a host write that clears ``LATE`` after it
+   * - ``load_words``
+     - 4 to 300
+     - words that a load moves the timebase
 
-A seed is named ``<build>-<number>``. A seed named with ``-reset`` or
-``-abort`` runs two programs. The first is cut by ``rst_n`` or by a
+A load is placed where the model decides every outcome exactly. Its span of
+the count, from 40 cycles before the load to 40 cycles past the words that
+it skips or repeats, holds no readout window, result, timer, trigger or host
+write, so no window is dropped by a load, no thread dispatches near it, and
+no event time is skipped. A forward load that makes a queued entry late
+does so only on lanes that are silent in the words computed before the load,
+because the manual gives no single cycle from which such an entry mutes a
+lane that sounds in those words. Programs never use ``tnow``. The ``load``
+tag also sets ``windows`` to 1 to 3, ``span_words`` to 700 to 1,200 and the
+three waiter probabilities to 0.4, 0.4 and 0.3, which leaves room for the
+loads.
+
+A seed is named ``<build>-<number>``, followed by tags that set knobs (so
+far ``-load``) and then by ``-reset`` or ``-abort``. A program without tags
+is the same as before the tags existed, because the loads are drawn from a
+random stream of their own. A seed named with ``-reset`` or ``-abort`` runs
+two programs. The first is cut by ``rst_n`` or by a
 ``CTRL.ABORT`` write at a random cycle in which the model has some lane
 playing, and the second
 starts on the block as the cut left it. After an abort the testbench clears
@@ -167,16 +199,34 @@ the shares and fault bits and the second program loads the other waveform
 bank, since the banks and registers are kept. The testbench loads a
 waveform bank that is active when loading starts (bank 0 after reset) only
 after the program's ``BANK_SEL`` write has moved its lane to the other bank
-and no swap is pending, as software must. The uncut program is compared
-word for word with the model (every DAC word, result record, result branch,
-fault register and thread state). The cut one is compared up to the cut.
-Its DAC words before the cut must match, its records must be a prefix of
-the expected ones that holds every record finished 64 cycles before the
-cut, every thread must read IDLE after the cut and, after a reset, every
-fault register zero. Every lane must output zero from the sixteenth cycle
-after the cut until the next program starts. The result stream sees random
+and no swap is pending, as software must. The result stream sees random
 ``TREADY`` backpressure (ready three cycles in four), and the simulator
 starts from the state drawn from the seed's number.
+
+An uncut program is compared word for word with the model (every DAC word,
+result record, result branch, fault register and thread state).
+
+A program cut by an abort is compared in full as well. The model takes the
+abort write in the cycle of its handshake H and acts from H + 1. No bundle
+dispatches and no entry leaves a queue from then on, and no window, timer
+or trigger gives a result or an event. The DAC words up to H must match.
+The words of H + 1 to H + 15 are not compared, because the manual only
+bounds the cycle by which the lanes fall silent, and every word from
+H + 16 to the end of the program must be zero. The records must be exactly
+those that the model finishes before the abort, the fault registers must
+hold the faults raised before it, and every thread must read IDLE. The
+model lists for every fault, lost event and record the cycles in which the
+design can raise or write it. The drawn cut is kept when no such span comes
+within 8 cycles of it (64 cycles after a record, so that the stream
+drains), and is otherwise moved to the nearest clear cycle in which a lane
+plays. ``run_seed.py --cut CYCLE`` takes a given cycle instead.
+
+A program cut by a reset is compared up to the cut. Its DAC words before
+the cut must match, its records must be a prefix of the expected ones that
+holds every record finished 64 cycles before the cut, every thread must
+read IDLE after the reset and every fault register zero. Every lane must
+output zero from the sixteenth cycle after the cut until the next program
+starts.
 
 The seeds run by ``make test`` are listed in ``dv/tests/random_seeds.txt``
 and are only ever added to. ``make build/test/random/<seed>.result`` runs
@@ -379,7 +429,7 @@ zero), and the cover point is hit when the timebase reaches that cycle, and
 for a sounding feature only when the design's DAC word of that lane is not
 zero either. They are meant to be hit in ``make coverage``, but a seed in
 the testbench's plan mode does not finish under Verilator's coverage model,
-so ``make coverage`` runs no seed and leaves these 19 cover points out,
+so ``make coverage`` runs no seed and leaves these 23 cover points out,
 with that reason in ``dv/coverage_exclude.txt``. The seeds themselves run
 in ``make test``, where no cover point is counted.
 
@@ -438,6 +488,12 @@ in ``make test``, where no cover point is counted.
        ``c_random_wait_wake``, ``c_random_timer``, ``c_random_trigger``,
        ``c_random_reaction``, ``c_random_event_overflow``
      - random seeds
+   * - Random programs: a timebase load forwards, backwards and on
+       ``sync_i``, and a pulse sounding in the last word before a load cuts
+       it
+     - testbench ``c_random_load_forward``, ``c_random_load_backward``,
+       ``c_random_load_sync``, ``c_random_load_cut``
+     - seeds tagged ``load``
    * - A record held while ``m_axis_tready`` is low in a random program, and
        a reset or abort while a lane plays or a record is offered
      - testbench ``c_random_stream_stall``, ``c_random_reset_busy``,
@@ -542,7 +598,7 @@ Coverage
 
 All counted RTL reached 3524 of 3556 lines (99.1%) and 788 of 808
 branches (97.5%), and the 13 cover points of the bound checkers and unit
-tests were all hit. The 19 cover points of the random programs were not
+tests were all hit. The 19 cover points that the random programs had then were not
 measured (see Cover points). The lowest files are
 ``tmg_host.sv`` (93.9% of lines and 90.9% of branches) and ``tmg_nco.sv``
 (90.9% of branches). Coverage counts the unit tests and the top-level
