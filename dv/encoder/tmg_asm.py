@@ -155,6 +155,7 @@ class Assembler:
         self.adc = {}
         self.triggers = []
         self.syncs = []
+        self.host = []
         self.cycles = 4096
         self.run_cycle = 64
 
@@ -312,6 +313,23 @@ class Assembler:
              "cycle": first - 2 * WRITE_SPACING},
             {"addr": REG_TB_LOAD_HI, "value": value >> 32, "cycle": first - WRITE_SPACING},
             {"addr": REG_TB_CTRL, "value": control[1], "cycle": control[0]}]
+
+    # host write ADDR DATA[,DATA...] at CYCLE, or host read ADDR BEATS at
+    # CYCLE: a memory port burst whose address goes out in CYCLE, DATA in 32
+    # hex digits a beat
+    def directive_host(self, args):
+        kind, address = args[0], int(args[1], 0)
+        if args[-2] != "at" or kind not in ("write", "read"):
+            raise AsmError("want host write ADDR DATA,... at CYCLE or host read ADDR BEATS at CYCLE")
+        access = {"kind": kind, "addr": address, "cycle": int(args[-1])}
+        if kind == "write":
+            access["data"] = [f"{int(d, 16):032x}" for d in args[2].split(",")]
+            access["beats"] = len(access["data"])
+        else:
+            access["beats"] = int(args[2])
+        if address % 16 or not 1 <= access["beats"] <= 16:
+            raise AsmError("a host burst is 16-byte aligned and 1 to 16 beats long")
+        self.host.append(access)
 
     def directive_trig(self, args):
         self.triggers.append({"input": int(args[0]), "cycle": int(args[-1])})
@@ -538,6 +556,7 @@ class Assembler:
             "adc": list(self.adc.values()),
             "triggers": self.triggers,
             "syncs": sorted(self.syncs),
+            "host": sorted(self.host, key=lambda access: access["cycle"]),
             "labels": self.labels,
         }
 

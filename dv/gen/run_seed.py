@@ -29,7 +29,8 @@ CUTS = {"none": 0, "reset": 1, "abort": 2}
 MARKS = ["pair", "retune", "equal_time", "offset7", "interp16", "late", "collision",
          "adjacent_windows", "overlap_window", "brr_taken", "brr_not_taken", "wait_wake",
          "timer", "trigger", "reaction", "event_overflow",
-         "load_forward", "load_backward", "load_sync", "load_cut"]
+         "load_forward", "load_backward", "load_sync", "load_cut",
+         "host_wave_done", "host_wave_refused", "host_weight_done", "host_weight_refused"]
 LANE_MARKS = ("pair", "retune", "equal_time", "offset7", "interp16", "reaction")
 
 # records of a cut program that must have left the stream before the cut
@@ -88,6 +89,8 @@ def marks_of(plan, summary, expected, n_out):
             continue
         if name == "overlap_window" and not faults["ro_collision"]:
             continue
+        if name.startswith("host_") and not host_mark_kept(name, cycle, summary):
+            continue
         if name == "load_cut":
             # a pulse still sounding in the last word before the cut
             lanes = [k for k, words in sorted(dac.items()) if 0 <= cycle < len(words) and words[cycle]]
@@ -103,6 +106,69 @@ def marks_of(plan, summary, expected, n_out):
     if any("EVENT_OVERFLOW" in names for names in faults["thread"].values()):
         kept.append((plan["cycles"] - 1, MARKS.index("event_overflow"), -1))
     return sorted(kept)
+
+
+# host bursts
+def host_mark_kept(name, cycle, summary):
+    """A host mark stands where the model gives its burst that outcome."""
+    refused = name.endswith("_refused")
+    for access in summary.get("host", []):
+        if access["cycle"] == cycle:
+            return (tmg_model.SLVERR in access["resp"]) == refused
+    return False
+
+
+def write_host(case, stim):
+    with open(os.path.join(stim, "host.txt"), "w") as handle:
+        for access in case.get("host", []):
+            data = " ".join(access.get("data", []))
+            handle.write(f"{access['cycle']} {int(access['kind'] == 'write')} "
+                         f"{access['addr']:08x} {access['beats']} {data}\n")
+
+
+def check_host(summary, source):
+    undecided = summary.get("host_undecided", [])
+    if undecided:
+        raise CaseError(f"generator fault in {source}, host bursts the model cannot decide: "
+                        + "; ".join(f"cycle {c} address {a:08x} ({why})"
+                                    for c, a, why in undecided[:4]))
+
+
+def compare_host(summary, folder, limit=None):
+    """Every burst of the program before limit, its responses and read data."""
+    want = [a for a in summary.get("host", []) if limit is None or a["cycle"] < limit]
+    if not want:
+        return []
+    seen = {}
+    path = os.path.join(folder, "host_seen.txt")
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                fields = line.split()
+                if fields[0] == "W" and len(fields) == 4:
+                    seen[(int(fields[1]), "write", 0)] = (int(fields[3]), None)
+                elif fields[0] == "R" and len(fields) == 6:
+                    seen[(int(fields[1]), "read", int(fields[3]))] = (int(fields[4]), fields[5])
+                else:
+                    raise CaseError(f"unparsed host capture line: {line.strip()}")
+    differences = []
+    for access in want:
+        head = f"{access['kind']} {access['addr']:08x} at cycle {access['cycle']}"
+        if access["kind"] == "write":
+            got = seen.get((access["cycle"], "write", 0))
+            if got is None:
+                differences.append(f"{head}: no response")
+            elif got[0] != access["bresp"]:
+                differences.append(f"{head}: response {got[0]}, expected {access['bresp']}")
+            continue
+        for beat, (resp, data) in enumerate(zip(access["resp"], access["data"])):
+            got = seen.get((access["cycle"], "read", beat))
+            if got is None:
+                differences.append(f"{head} beat {beat}: nothing seen")
+            elif got != (resp, data):
+                differences.append(f"{head} beat {beat}: seen response {got[0]} data {got[1]}, "
+                                   f"expected {resp} {data}")
+    return differences
 
 
 def prepare(work, name, text, plan, build):
@@ -131,6 +197,8 @@ def prepare(work, name, text, plan, build):
                         + "; ".join(f"thread {e['thread']} {e['op']} at {e['t']} margin "
                                     f"{e['margin']}" for e in close[:4]))
     run_case.write_stimulus(case, expected, stim)
+    write_host(case, stim)
+    check_host(summary, source)
     with open(os.path.join(stim, "marks.txt"), "w") as handle:
         for cycle, kind, lane in marks_of(plan, summary, expected, build["n_out"]):
             handle.write(f"{cycle} {kind} {lane}\n")
@@ -245,6 +313,7 @@ def abort_case(case, cut):
                              "cycle": cut})
     cut_case["triggers"] = [t for t in case.get("triggers", []) if t["cycle"] < limit]
     cut_case["syncs"] = [c for c in case.get("syncs", []) if c < limit]
+    cut_case["host"] = [a for a in case.get("host", []) if a["cycle"] < limit]
     return cut_case
 
 
@@ -260,6 +329,7 @@ def prepare_abort(part, cut, build):
                         f"{tail(os.path.join(folder, 'model_abort.log'))}")
     with open(os.path.join(expected, "expected.json")) as handle:
         summary = json.load(handle)
+    check_host(summary, case_json)
     # marks past the abort are never reached
     with open(os.path.join(part["stim"], "marks.txt"), "w") as handle:
         for cycle, kind, lane in marks_of(part["plan"], summary, expected, build["n_out"]):
@@ -349,7 +419,9 @@ def main(argv):
                 report("DAC words before the cut (lane, cycle, expected, seen)", dac)
                 report("result records before the cut", records)
                 report(f"state after the {cut_kind}", state)
-                failed |= bool(dac or records or state)
+                host = compare_host(summary, part["folder"], cut - 16)
+                report("host bursts before the cut", host)
+                failed |= bool(dac or records or state or host)
             else:
                 dac, records, branches, faults, want, got = compare_full(part)
                 if k == 0 and cut_kind == "abort":
@@ -363,7 +435,9 @@ def main(argv):
                 report("result records", records)
                 report("branch outcomes", branches)
                 report("fault registers", faults)
-                failed |= bool(dac or records or branches or faults)
+                host = compare_host(summary, part["folder"])
+                report("host bursts", host)
+                failed |= bool(dac or records or branches or faults or host)
         if errors:
             print(f"testbench errors ({len(errors)}), the first:")
             for line in errors[:run_case.SHOWN]:

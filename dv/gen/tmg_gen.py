@@ -47,13 +47,21 @@ KNOBS = {
     "load_back": 0.5,            # a load that moves the timebase backwards
     "load_words": (4, 300),      # how far a load moves the timebase
     "load_clear": 0.7,           # the host clears LATE after a load
+    "host_bursts": (0, 0),       # host memory bursts in mid-run
+    "host_refused": 0.4,         # a burst that the active bank or a weight lock refuses
 }
 
 # knobs that a tag in a seed's name sets
 PROFILES = {
     "load": {"loads": (1, 3), "windows": (1, 3), "timer_waiter": 0.4, "trigger_waiter": 0.4,
              "result_waiter": 0.3, "span_words": (700, 1200)},
+    "host": {"host_bursts": (4, 8), "host_refused": 0.5, "bank_swap": 0, "windows": (3, 5)},
 }
+
+WAVE_BASE = 0x0010_0000
+WEIGHT_BASE = 0x0020_0000
+# weight rows from here on are never read by a window
+FREE_WEIGHT_ROW = 128
 
 SPACING = 32
 ENTRY_GAP = 40            # samples between reserved intervals of one lane
@@ -105,6 +113,7 @@ class Generator:
         self.timer_times = []
         self.loads = []           # (count cycle, words moved, on sync), relative to C0
         self.load_marks = []      # (feature, case cycle, lane)
+        self.host_lines = []
 
     def chance(self, name):
         return self.rng.random() < self.knobs[name]
@@ -658,6 +667,91 @@ class Generator:
                 return False
         return True
 
+    # host bursts to the inactive bank and the weights, and refused ones to
+    # the active bank and to weights under a window's lock, each clear of the
+    # cycles in which its outcome changes
+    def plan_host(self, c0):
+        low, high = self.knobs["host_bursts"]
+        if high <= 0:
+            return
+        rng = random.Random(f"{self.seed}-host")
+        locks = {r: [(w["w0"] // 8 - 16, w["m"] // 8 + 11) for w in self.windows[r]]
+                 for r in range(self.n_ro)}
+        taken = [(at + min(moved, 0) - 48, at + max(moved, 0) + 48) for at, moved, _ in self.loads]
+        ends = [b // 8 for lane in self.lanes for _, b in lane.busy]
+        ends += [w["m"] // 8 + 40 for r in self.windows for w in self.windows[r]]
+        last = max(ends + [200])
+        used_rows = max(env["row"] + ((env["length"] - 1) // env["interp"] + 17) // 16
+                        for env in self.envelopes)
+
+        def clear(cycle, spans, before=16, after=32):
+            return all(cycle + after < a or cycle - before > b for a, b in spans)
+
+        def pick(accept, first=40):
+            for _ in range(200 if first < last else 0):
+                cycle = rng.randint(first, last)
+                if clear(cycle, taken, 32, 32) and accept(cycle):
+                    taken.append((cycle, cycle))
+                    return cycle
+            return None
+
+        def data(beats):
+            return ",".join(f"{rng.getrandbits(128):032x}" for _ in range(beats))
+
+        def emit(kind, address, cycle, payload, mark):
+            self.host_lines.append((cycle, f"host {kind} {address:#010x} {payload} "
+                                           f"at {c0 + self.case_cycle(cycle)}"))
+            self.load_marks.append((mark, c0 + self.case_cycle(cycle), -1))
+
+        for _ in range(rng.randint(low, high)):
+            beats = rng.randint(1, 4)
+            refused = rng.random() < self.knobs["host_refused"]
+            if rng.random() < 0.5 and used_rows < 255:
+                lane = rng.randrange(self.n_out)
+                bank = self.bank if refused else 1 - self.bank
+                row = rng.randint(used_rows, 255)
+                address = WAVE_BASE + 0x8000 * lane + 0x4000 * bank + 64 * row \
+                    + 16 * rng.randint(0, 4 - beats)
+                write = pick(lambda c: True)
+                read = write is not None and pick(lambda c: c > write + 48)
+                if write is None or not read:
+                    continue
+                mark = "host_wave_refused" if refused else "host_wave_done"
+                emit("write", address, write, data(beats), mark)
+                emit("read", address, read, beats, mark)
+                continue
+            r = rng.randrange(self.n_ro)
+            row = rng.randint(FREE_WEIGHT_ROW, 1023 - 2)
+            address = WEIGHT_BASE + 0x8000 * r + 32 * row + 16 * rng.randint(0, 1)
+            beats = min(beats, 2)
+            if refused:
+                # a write before a window, a refused write and read under its
+                # lock, and a read after it that finds the first data
+                inside = [(a + 8, b - 28) for a, b in locks[r] if b - a >= 36]
+                during = pick(lambda c: any(a <= c <= b for a, b in inside), 72)
+                if during is None:
+                    continue
+                write = pick(lambda c: clear(c, locks[r]) and c < during - 32)
+                reading = pick(lambda c: any(a <= c <= b for a, b in inside) and c > during)
+                after = pick(lambda c: clear(c, locks[r]) and c > max(during, reading or 0) + 32,
+                             during + 32)
+                if write is None or after is None:
+                    continue
+                emit("write", address, write, data(beats), "host_weight_done")
+                emit("write", address, during, data(beats), "host_weight_refused")
+                if reading is not None:
+                    emit("read", address, reading, beats, "host_weight_refused")
+                emit("read", address, after, beats, "host_weight_done")
+                continue
+            write = pick(lambda c: clear(c, locks[r]))
+            if write is None:
+                continue
+            read = pick(lambda c: clear(c, locks[r]) and c > write + 48, write + 48)
+            if read is None:
+                continue
+            emit("write", address, write, data(beats), "host_weight_done")
+            emit("read", address, read, beats, "host_weight_done")
+
     def case_cycle(self, cycle):
         """Case cycle, relative to C0, in which the count shows cycle."""
         return cycle - sum(moved for at, moved, _ in self.loads if at < cycle)
@@ -702,6 +796,7 @@ class Generator:
         self.plan_loads(c0)
         cycles += sum(-moved for _, moved, _ in self.loads if moved < 0)
         load_lines, load_used, load_clears = self.load_lines(c0)
+        self.plan_host(c0)
         out = [f"# random program, seed {self.seed}, {self.build_name} build",
                f"build {self.build_name}", f"start {self.run_cycle}", f"run {cycles}"]
         out.append("lanes " + " ".join(f"L{k}" for k in self.lane_enable))
@@ -747,6 +842,7 @@ class Generator:
             used.add(cycle)
             out.append(f"write {address:#05x} {value:#x} at {cycle}")
         out += load_lines
+        out += [line for _, line in sorted(self.host_lines)]
         for source, cycle in self.triggers:
             out.append(f"trig {source} at {c0 + self.case_cycle(cycle)}")
         for thread, info in enumerate(self.threads):

@@ -98,6 +98,9 @@ TIMED_OPS = ["nop", "play", "frame", "freq", "phase", "vz", "acquire", "timer"]
 FRAME_OPS = ("frame", "freq", "phase", "vz")
 
 REG_CTRL = 0x008
+OKAY = 0
+SLVERR = 2
+DECERR = 3
 CTRL_RUN = 1
 CTRL_ABORT = 2
 # words after the abort handshake that the manual leaves free
@@ -252,6 +255,15 @@ class Model:
         self.posted_this_cycle = {}
         self.effects = []
         self.abort = self.abort_cycle()
+        self.host = case.get("host", [])
+        self.locks = {}
+        self.known = set()
+        for block in case.get("wave", []):
+            for k in range(len(block["points"])):
+                self.known.add(("wave", block["lane"], block["bank"], (16 * block["row"] + k) % 4096))
+        for block in case.get("weights", []):
+            for k in range(len(block["rows"])):
+                self.known.add(("weight", block["lane"], (block["row"] + k) % 1024))
 
     # abort
     def abort_cycle(self):
@@ -584,6 +596,8 @@ class Model:
             cut = timeline.cut(seg)
             windows = self.windows[lane_index]
             overlap = bool(windows) and windows[-1]["seg"] == seg and w0_u <= windows[-1]["last_u"]
+            if overlap and not entry["late"]:
+                self.weight_lock(lane_index, cycle, cycle + 8)
             if entry["late"] or overlap:
                 if overlap and (cut is None or w0_u < cut):
                     lane.faults["COLLISION"] = True
@@ -599,6 +613,7 @@ class Model:
             window = dict(entry, w0=w0_u & TIME_MASK, m=last_u & TIME_MASK, w0_u=w0_u,
                           last_u=last_u, c0=timeline.cycle_of(w0_u, seg), lane_index=lane_index)
             windows.append(window)
+            self.window_lock(window, cycle, cut)
             if cut is not None and last_u >= cut:
                 # the drop reaches the thread within 24 cycles of the load;
                 # the load cycle is the lower bound
@@ -618,6 +633,23 @@ class Model:
             if (entry["mask"] >> k) & 1:
                 key = (entry["lane_index"], k)
                 thread.outstanding[key] = max(thread.outstanding.get(key, 0) - 1, 0)
+
+    # weight locks, by readout lane, as spans of cycles
+    def weight_lock(self, lane_index, first, last):
+        if self.abort is not None:
+            last = min(last, self.abort - 1)
+        self.locks.setdefault(lane_index, []).append((first, last))
+
+    def window_lock(self, window, released, cut):
+        timeline = self.timeline
+        seg = window["seg"]
+        last_cycle = timeline.cycle_of(window["last_u"], seg)
+        if cut is None or window["last_u"] < cut:
+            self.weight_lock(window["lane_index"], released, last_cycle + 11)
+        elif window["c0"] <= timeline.segment_end(seg) + LOAD_LAG - 1:
+            self.weight_lock(window["lane_index"], released, timeline.segment_end(seg) + 19)
+        else:
+            self.weight_lock(window["lane_index"], released, released + 8)
 
     # A window dropped by a load reaches its thread in some cycle up to
     # LOAD_DROP_SPAN after the load cycle, which the manual leaves open. The
@@ -884,6 +916,7 @@ class Model:
             if value != requested or judged_from is None:
                 judged_from = acts + 8 if value != active else None
             requested = value
+        lane.swaps = swaps
         for pulse in lane.pulses:
             pulse["bank"] = [bank for cycle, bank in swaps
                              if cycle is None or cycle <= pulse["first_cycle"]][-1]
@@ -1007,6 +1040,138 @@ class Model:
         return min(margins) if margins else None
 
 
+class HostPort:
+    """Outcome of the host's memory bursts during a run. The testbench puts
+    each burst's address out in its cycle X, and its beats access the memory
+    within SPAN + 2 beats cycles of X. A burst whose outcome could change
+    within that span, or that reads memory whose content the case does not
+    set, is listed as undecided."""
+
+    SPAN = 10
+    GUARD = 4
+
+    def __init__(self, model):
+        self.model = model
+        self.undecided = []
+
+    def decode(self, address):
+        model = self.model
+        if 0x0010_0000 <= address < 0x0010_0000 + 0x8000 * model.n_out:
+            offset = address - 0x0010_0000
+            return ("wave", offset // 0x8000, (offset >> 14) & 1, (offset & 0x3FFF) // 4)
+        if 0x0020_0000 <= address < 0x0020_0000 + 0x8000 * model.n_ro:
+            offset = address - 0x0020_0000
+            return ("weight", offset // 0x8000, (offset & 0x7FFF) // 32, (offset >> 4) & 1)
+        return None
+
+    def refused(self, target, cycle):
+        model = self.model
+        if target[0] == "wave":
+            lane, bank = target[1], target[2]
+            if model.aborted(cycle):
+                return False
+            active = [b for c, b in getattr(model.out_lanes[lane], "swaps", [(None, 0)])
+                      if c is None or c - 7 <= cycle][-1]
+            requested = (model.reg(REG_BANK_SEL) >> lane) & 1
+            for write in model.timed_writes:
+                if write["addr"] == REG_BANK_SEL and write["cycle"] + 1 <= cycle:
+                    requested = (write["value"] >> lane) & 1
+            return bank in (active, requested)
+        return any(first <= cycle <= last for first, last in model.locks.get(target[1], []))
+
+    def words(self, target):
+        """The (kind, lane, ...) keys and 32-bit words of one beat."""
+        if target[0] == "wave":
+            _, lane, bank, point = target
+            return [("wave", lane, bank, (point + k) % 4096) for k in range(4)]
+        _, lane, row, half = target
+        return [("weight", lane, row, 4 * half + k) for k in range(4)]
+
+    def read_word(self, key):
+        model = self.model
+        if key[0] == "wave":
+            mem = model.wave.get((key[1], key[2]))
+            return 0 if mem is None else int(mem[key[3]]) & 0xFFFFFFFF
+        mem = model.weights.get(key[1])
+        return 0 if mem is None else int(mem[key[2], key[3]]) & 0xFFFFFFFF
+
+    def known(self, key):
+        if key[0] == "wave":
+            return key in self.model.known
+        return ("weight", key[1], key[2]) in self.model.known
+
+    def write_word(self, key, value, used):
+        model = self.model
+        if key[0] == "wave":
+            mem = model.wave.setdefault((key[1], key[2]), np.zeros(4096, dtype=np.int64))
+            index = key[3]
+            model.known.add(key)
+        else:
+            mem = model.weights.setdefault(key[1], np.zeros((1024, 8), dtype=np.int64))
+            index = (key[2], key[3])
+        if key in used and int(mem[index]) & 0xFFFFFFFF != value:
+            raise ValueError(f"host write changes {key}, which the program reads; not modelled")
+        mem[index] = value
+
+    def used(self):
+        """Memory words that the program's pulses and windows read."""
+        model = self.model
+        words = set()
+        for lane in model.out_lanes:
+            for pulse in lane.pulses:
+                count = (pulse["length"] - 1) // pulse["interp"] + 2
+                for k in range(count):
+                    words.add(("wave", lane.index, pulse["bank"], (16 * pulse["row"] + k) % 4096))
+        for r, windows in model.windows.items():
+            for window in windows:
+                for n in range(window["length"]):
+                    for k in range(8):
+                        words.add(("weight", r, (window["wrow"] + n) % 1024, k))
+        return words
+
+    def run(self):
+        used = self.used()
+        results = []
+        for access in sorted(self.model.host, key=lambda a: a["cycle"]):
+            first = access["cycle"]
+            last = first + self.SPAN + 2 * access["beats"]
+            responses, data = [], []
+            for beat in range(access["beats"]):
+                target = self.decode(access["addr"] + 16 * beat)
+                if target is None:
+                    responses.append(DECERR)
+                    data.append(0)
+                    continue
+                outcomes = {self.refused(target, c)
+                            for c in range(first - self.GUARD, last + self.GUARD + 1)}
+                if len(outcomes) > 1:
+                    self.undecided.append((first, access["addr"] + 16 * beat, "refusal changes"))
+                refused = outcomes.pop() if len(outcomes) == 1 else True
+                keys = self.words(target)
+                if refused:
+                    responses.append(SLVERR)
+                    data.append(0)
+                elif access["kind"] == "write":
+                    value = int(access["data"][beat], 16)
+                    for j, key in enumerate(keys):
+                        self.write_word(key, (value >> (32 * j)) & 0xFFFFFFFF, used)
+                        if key[0] == "weight":
+                            self.model.known.add(("weight", key[1], key[2]))
+                    responses.append(OKAY)
+                    data.append(value)
+                else:
+                    if not all(self.known(key) for key in keys):
+                        self.undecided.append((first, access["addr"] + 16 * beat, "content unknown"))
+                    responses.append(OKAY)
+                    data.append(sum(self.read_word(key) << (32 * j) for j, key in enumerate(keys)))
+            result = {"cycle": first, "kind": access["kind"], "addr": access["addr"],
+                      "resp": responses, "data": [f"{d:032x}" for d in data]}
+            if access["kind"] == "write":
+                result["bresp"] = DECERR if DECERR in responses else max(responses)
+            results.append(result)
+        return results
+
+
 def first_idle_cycle(pulses, cycle):
     moved = True
     while moved:
@@ -1101,6 +1266,10 @@ def main(argv):
                    "thread_states": model.thread_states(), "min_margin": model.min_margin(),
                    "abort": model.abort, "free_words": model.free_words(),
                    "effects": sorted(model.effects)}
+        if model.host:
+            port = HostPort(model)
+            summary["host"] = port.run()
+            summary["host_undecided"] = port.undecided
         with open(os.path.join(args.out, "expected.json"), "w") as handle:
             json.dump(summary, handle, indent=1, default=str)
 

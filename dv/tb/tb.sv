@@ -876,6 +876,11 @@ module tb
   c_random_load_backward : cover property (@(posedge clk) mark_seen[MARK_LOAD_BACKWARD]);
   c_random_load_sync : cover property (@(posedge clk) mark_seen[MARK_LOAD_SYNC]);
   c_random_load_cut : cover property (@(posedge clk) mark_seen[MARK_LOAD_CUT]);
+  c_random_host_wave_done : cover property (@(posedge clk) mark_seen[MARK_HOST_WAVE_DONE]);
+  c_random_host_wave_refused : cover property (@(posedge clk) mark_seen[MARK_HOST_WAVE_REFUSED]);
+  c_random_host_weight_done : cover property (@(posedge clk) mark_seen[MARK_HOST_WEIGHT_DONE]);
+  c_random_host_weight_refused : cover property (@(posedge clk)
+      mark_seen[MARK_HOST_WEIGHT_REFUSED]);
   c_random_stream_stall : cover property (@(posedge clk) plan_mode && m_axis_tvalid && !m_axis_tready);
   c_random_reset_busy : cover property (@(posedge clk)
       cut_reset_now && (m_axis_tvalid || dac_data_o != '0));
@@ -912,6 +917,72 @@ module tb
     $fclose(reg_fd);
   endtask
 
+  // host bursts in mid-run, one line each in host.txt: cycle, 1 for a write
+  // or 0 for a read, address, beats and the data of a write
+  typedef struct {
+    longint when;
+    bit write;
+    logic [31:0] addr;
+    int beats;
+    logic [127:0] data[$];
+  } host_access_t;
+
+  host_access_t host_accesses[$];
+  bit host_busy = 1'b0;
+
+  task automatic load_host(string stim);
+    integer fd;
+    host_accesses.delete();
+    fd = $fopen({stim, "/host.txt"}, "r");
+    if (fd == 0) return;
+    while (!$feof(
+        fd
+    )) begin
+      host_access_t access;
+      int kind;
+      if ($fscanf(fd, "%d %d %h %d", access.when, kind, access.addr, access.beats) != 4) break;
+      access.write = kind == 1;
+      if (access.write)
+        for (int k = 0; k < access.beats; k++) begin
+          logic [127:0] data;
+          void'($fscanf(fd, "%h", data));
+          access.data.push_back(data);
+        end
+      host_accesses.push_back(access);
+    end
+    $fclose(fd);
+  endtask
+
+  // each burst puts its address out in its own case cycle
+  task automatic drive_host(string out, longint limit);
+    integer fd;
+    if (host_accesses.size() == 0) return;
+    host_busy = 1'b1;
+    fd = $fopen({out, "/host_seen.txt"}, "w");
+    foreach (host_accesses[k]) begin
+      mem_burst burst;
+      if (host_accesses[k].when >= limit) break;
+      if (case_cycle_now() >= host_accesses[k].when)
+        fail($sformatf("host burst for cycle %0d starts late", host_accesses[k].when));
+      else wait_case_cycle(host_accesses[k].when - 1);
+      burst = new(host_accesses[k].addr, host_accesses[k].beats);
+      if (host_accesses[k].write) begin
+        foreach (host_accesses[k].data[j]) burst.data[j] = host_accesses[k].data[j];
+        mem_write(burst);
+        if (traffic_kill) break;
+        $fwrite(fd, "W %0d %08h %0d\n", host_accesses[k].when, burst.addr, burst.resp[0]);
+      end else begin
+        mem_read(burst);
+        if (traffic_kill) break;
+        foreach (burst.resp[j])
+          $fwrite(fd, "R %0d %08h %0d %0d %032h\n", host_accesses[k].when, burst.addr, j,
+                  burst.resp[j], burst.data[j]);
+      end
+    end
+    $fclose(fd);
+    host_busy = 1'b0;
+  endtask
+
   task automatic run_segment(string stim, string out, longint cycles, int cut_kind,
                              longint cut_cycle, int index, int previous_cut);
     mem_burst bursts[$];
@@ -919,6 +990,7 @@ module tb
     longint limit;
     load_case(stim, bursts);
     load_marks(stim);
+    load_host(stim);
     limit = cut_kind == CUT_NONE ? cycles : cut_cycle;
     $display("segment %0d: %0d bursts, %0d register writes, %0d cycles, cut %0d at %0d", index,
              bursts.size(), case_writes.size(), cycles, cut_kind, cut_cycle);
@@ -959,6 +1031,7 @@ module tb
     fork
       drive_triggers(limit - 16);
       drive_syncs(limit - 16);
+      drive_host(out, limit - 16);
     join_none
     foreach (case_writes[k])
       if (case_writes[k].when >= 0 && case_writes[k].when < limit - 16)
@@ -985,6 +1058,7 @@ module tb
       default: while (dac_capture) @(posedge clk);
     endcase
     drain_stream();
+    if (host_busy) fail("host bursts still open at the end of the segment");
     write_status(out);
     $fclose(dac_fd);
     dac_fd = 0;
