@@ -620,6 +620,44 @@ def test_run_after_abort_refused():
     raise AssertionError("a RUN after an abort was taken")
 
 
+HOST_CASE = """
+start 16
+run 400
+env e0 lane L0 bank 1 row 0 len 64 shape const i 0.5 q 0
+weights w0 lane r0 row 0 len 20 tones 0 wi 1.0 wq 0
+stim r0 seed 3 noise 0
+stim r0.t0 freq 0 MHz amp 1000 phase0 0.5 phase1 0
+host write 0x00206400 11,22 at 40
+host write 0x00206400 33,44 at 120
+host read 0x00206400 2 at 126
+host read 0x00206400 2 at 200
+host write 0x00100040 55 at 60
+host read 0x00100040 1 at 80
+host write 0x00104040 66 at 90
+host read 0x00104040 1 at 110
+host read 0x00900000 1 at 300
+thread t0 share 64/64
+        tabs 100
+        acquire r0 tones 0 weights w0 at T+20 len 40
+        halt
+"""
+
+
+def test_host_bursts_against_locks_and_banks():
+    case = tmg_asm.assemble(HOST_CASE)
+    model = tmg_model.Model(case, adc.record(case)).run()
+    assert model.locks[0] == [(104, 170)]
+    port = tmg_model.HostPort(model)
+    results = port.run()
+    assert not port.undecided
+    slverr, okay = tmg_model.SLVERR, tmg_model.OKAY
+    assert [r.get("bresp") for r in results if r["kind"] == "write"] == [okay, okay, slverr, slverr]
+    reads = [(r["cycle"], r["resp"], [int(d, 16) for d in r["data"]])
+             for r in results if r["kind"] == "read"]
+    assert reads == [(80, [okay], [0x55]), (110, [slverr], [0]), (126, [slverr, slverr], [0, 0]),
+                     (200, [okay, okay], [0x11, 0x22]), (300, [tmg_model.DECERR], [0])]
+
+
 def main():
     tests = [(name, fn) for name, fn in sorted(globals().items())
              if name.startswith("test_") and callable(fn)]
