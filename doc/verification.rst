@@ -103,6 +103,15 @@ A program holds the following.
   timebase, and the writes, trigger pulses and ADC shots are moved to the
   cycles in which that count comes round after the loads. After a load the
   host now and then clears every ``LATE`` bit.
+* In seeds tagged ``host``, four to eight groups of memory port bursts of
+  one to four beats while lanes play and windows integrate. A waveform
+  group writes rows of the inactive bank that no envelope uses and reads
+  them back, or writes and reads the active bank, which must refuse both. A
+  weight group writes rows 128 and up, which no window reads, and reads them
+  back outside every lock, or writes such a row before a window, writes it
+  again and reads it under the window's lock (both refused) and reads it
+  after the lock, when it must still hold the first data. The tag turns off
+  the bank swap, so the active bank stays as loaded.
 
 .. list-table:: Generator knobs (``--knob NAME=VALUE``)
    :header-rows: 1
@@ -174,6 +183,10 @@ A program holds the following.
    * - ``load_words``
      - 4 to 300
      - words that a load moves the timebase
+   * - ``host_bursts``, ``host_refused``
+     - 0 (4 to 8 with ``host``), 0.4 (0.5 with ``host``)
+     - groups of host memory bursts per program, and probability per group
+       of one that the active bank or a weight lock refuses
 
 A load is placed where the model decides every outcome exactly. Its span of
 the count, from 40 cycles before the load to 40 cycles past the words that
@@ -187,10 +200,26 @@ tag also sets ``windows`` to 1 to 3, ``span_words`` to 700 to 1,200 and the
 three waiter probabilities to 0.4, 0.4 and 0.3, which leaves room for the
 loads.
 
-A seed is named ``<build>-<number>``, followed by tags that set knobs (so
-far ``-load``) and then by ``-reset`` or ``-abort``. A program without tags
-is the same as before the tags existed, because the loads are drawn from a
-random stream of their own. A seed named with ``-reset`` or ``-abort`` runs
+The model decides each host burst from its own weight locks (from the
+release of an on-time ``acquire`` to 11 cycles after its last ADC word, the
+release cycle and the eight after it for a refused one, and the spans of
+the manual for windows that a load cuts or drops) and from its active and
+requested bank of every lane. It takes every beat of a burst as accessing
+the memory within 10 + 2n cycles of the cycle in which the testbench puts
+the address out (n beats), and lists a burst whose outcome changes within
+that span and 4 cycles either side, or that reads memory whose content the
+case does not set, as undecided, which the runner reports as a generator
+fault. The generator keeps each burst 16 cycles before and 32 cycles after
+a lock clear of it, 32 cycles from every other burst, and 48 cycles from
+the span of a load. A write that changes a word that a pulse or window of
+the program reads is refused by the model, because its memories do not
+change over time. The runner compares the write response of every burst
+and the response and data of every read beat.
+
+A seed is named ``<build>-<number>``, followed by tags that set knobs
+(``-load``, ``-host`` or both) and then by ``-reset`` or ``-abort``. A
+program without tags is the same as before the tags existed, because the
+loads and the host bursts are drawn from random streams of their own. A seed named with ``-reset`` or ``-abort`` runs
 two programs. The first is cut by ``rst_n`` or by a
 ``CTRL.ABORT`` write at a random cycle in which the model has some lane
 playing, and the second
@@ -224,9 +253,9 @@ plays. ``run_seed.py --cut CYCLE`` takes a given cycle instead.
 A program cut by a reset is compared up to the cut. Its DAC words before
 the cut must match, its records must be a prefix of the expected ones that
 holds every record finished 64 cycles before the cut, every thread must
-read IDLE after the reset and every fault register zero. Every lane must
-output zero from the sixteenth cycle after the cut until the next program
-starts.
+read IDLE after the reset and every fault register zero, and the host
+bursts from before the cut must match. Every lane must output zero from the
+sixteenth cycle after the cut until the next program starts.
 
 The seeds run by ``make test`` are listed in ``dv/tests/random_seeds.txt``
 and are only ever added to. ``make build/test/random/<seed>.result`` runs
@@ -429,7 +458,7 @@ zero), and the cover point is hit when the timebase reaches that cycle, and
 for a sounding feature only when the design's DAC word of that lane is not
 zero either. They are meant to be hit in ``make coverage``, but a seed in
 the testbench's plan mode does not finish under Verilator's coverage model,
-so ``make coverage`` runs no seed and leaves these 23 cover points out,
+so ``make coverage`` runs no seed and leaves these 27 cover points out,
 with that reason in ``dv/coverage_exclude.txt``. The seeds themselves run
 in ``make test``, where no cover point is counted.
 
@@ -494,6 +523,11 @@ in ``make test``, where no cover point is counted.
      - testbench ``c_random_load_forward``, ``c_random_load_backward``,
        ``c_random_load_sync``, ``c_random_load_cut``
      - seeds tagged ``load``
+   * - Random programs: host bursts to the waveform banks and the weights,
+       done and refused
+     - testbench ``c_random_host_wave_done``, ``c_random_host_wave_refused``,
+       ``c_random_host_weight_done``, ``c_random_host_weight_refused``
+     - seeds tagged ``host``
    * - A record held while ``m_axis_tready`` is low in a random program, and
        a reset or abort while a lane plays or a record is offered
      - testbench ``c_random_stream_stall``, ``c_random_reset_busy``,

@@ -102,7 +102,7 @@ cells, is too large to lay out whole.
 | idle to playing lane, flop toggles per cycle | at most 3% | 0.150% (5.25 against 3,502.7) | `make power` |
 | report_power, playing and idle lane, typical corner | recorded | 59.85 mW and 36.75 mW with clock gates, 58.50 mW and 42.93 mW without | `make power` |
 | host memory port, 256-beat bursts | one beat per cycle | 255 cycles from first to last beat, writes and reads, both builds | directed test `mem_rate` |
-| line and branch coverage | 90% | 99.1% lines, 97.5% branches, 13 of 13 checker cover points (the 19 random-program cover points not measured, see Known issues) | `make coverage` |
+| line and branch coverage | 90% | 99.1% lines, 97.5% branches, 13 of 13 checker cover points (the 27 random-program cover points not measured, see Known issues) | `make coverage` |
 
 Both builds meet 320 MHz in the layout estimate of synthesis on the RTL as
 it lands (157 ps to spare in the large build and 9 ps in the small, by `make synth-large` and `make synth-small`). The figures, the layout status and the power
@@ -139,20 +139,33 @@ breakdown are in `doc/implementation.rst`.
   Loads of about 2^47 samples can leave a late entry behind a head that is
   not due for hours (the interface manual's Known limits).
 - A readout window dropped by a timebase load reaches the threads within
-  24 cycles, or later behind earlier drops of the lane, so the model takes
-  the load cycle and the cases avoid `tnow` after such drops.
-- The model does not model `CTRL.ABORT`. Random seeds cut by an abort are
-  compared up to the abort and checked for silence after it.
+  24 cycles, or later behind earlier drops of the lane. The model takes the
+  load cycle and takes 24 cycles off the margin of every entry that a
+  thread released by such a drop dispatches until it is next woken. Random
+  programs drop no window by a load, and the cases avoid `tnow` after such
+  drops.
+- An abort that acts in the cycle in which an output lane's queue releases
+  an entry leaves the scheduler's count of that queue wrong (the checker's
+  `a_queue_bound` fails from then on), and the next program runs wrongly.
+  Seeds `small-14-abort` and `large-306-load-abort` meet it and are listed
+  in `dv/known_failing.txt`.
+- The interface manual gives two readings for a forward timebase load that
+  makes a queued entry late while its lane sounds in the words computed
+  before the load: those words are as without the load, or the lane mutes
+  once the fault reaches the output stage. The design mutes two cycles
+  after the load. Random programs keep such loads off sounding lanes.
 - The random generator stays clear of the feedback minimum and the release
-  slack, never overflows the result FIFO, and issues no timebase load,
-  `tnow`, illegal bundle or host memory traffic during a run.
+  slack, never overflows the result FIFO, and issues no `tnow`, illegal
+  bundle, bank swap request during host traffic, or instruction memory
+  access during a run. Its timebase loads and host bursts keep clear of
+  the cycles in which their outcome changes.
 - An idle lane's queue and timebase copy still take the free clock and
   toggle about 5 flops a cycle. The queue's entries and the frame unit's
   pending buffer (about 6,500 flops a lane) are not yet behind a gate.
 - A random seed does not finish under Verilator's coverage model: in the
   testbench's plan mode it ran for over half an hour, where the simulator
   takes about 16 seconds, and the cause has not been found. `make
-  coverage` therefore runs no seed, and the 19 cover points of the random
+  coverage` therefore runs no seed, and the 27 cover points of the random
   programs are left out of it with that reason in
   `dv/coverage_exclude.txt`. `make test` runs every seed in the simulator.
 - One of the 30 mutants is waived as equivalent without a proof (row 02 of
