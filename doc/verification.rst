@@ -285,8 +285,10 @@ gives the outcome of the latest run of that test.
    * - Entries, pulses, windows and timers across a timebase load and the
        2^48 wrap
      - top cases ``wrap``, ``wrap_queue``, ``wrap_pulse``, ``wrap_window``,
-       ``load_jumps``, ``load_window``
-     - listed in ``dv/known_failing.txt`` with their reasons
+       ``load_jumps``, ``load_window``, random seeds tagged ``load``
+     - ``wrap_window``, ``load_jumps``, ``load_window`` and the load seeds
+       pass (one load seed cut by an abort fails on the abort), the other
+       cases were not run again for the load seeds
    * - Register map, SLVERR and DECERR rules
      - top ``axi_decerr``, ``axi_slverr``, ``share_sum`` (directed, both
        builds)
@@ -294,7 +296,8 @@ gives the outcome of the latest run of that test.
    * - Memory port refusals (instruction memory while running, active or
        pending bank, weights during a window)
      - top ``busy_refusals`` (directed), ``dv/unit/fetch``, ``dv/unit/env``,
-       ``dv/unit/ro``
+       ``dv/unit/ro``, random seeds tagged ``host`` (active bank and weight
+       lock, no pending bank)
      - all pass
    * - Bundle decoding, ALU, time operations, branches and illegal bundles
      - ``dv/unit/exec``
@@ -356,8 +359,9 @@ gives the outcome of the latest run of that test.
      - passes
    * - Abort: threads, queues and windows restart, offered record kept
      - top ``abort_mid``, ``stream_abort`` (directed), ``dv/unit/tq``,
-       ``dv/unit/ro``, ``dv/unit/fb``
-     - all pass
+       ``dv/unit/ro``, ``dv/unit/fb``, random seeds cut by an abort
+     - directed tests and testbenches pass, 16 of the 18 abort seeds pass
+       (see Random seeds)
    * - A timestamp equal to the current time
      - top case ``late_now``
      - passes
@@ -574,6 +578,25 @@ before the words already computed when the request arrives (the manual was
 made exact on the second point). Runs beyond the list (seeds 20 to 49 and
 100 to 109 of both builds, the latter with denser blocks, more pairs,
 equal times, retunes and collisions) found nothing else.
+
+The list then grew by 40 seeds, 20 a build: 9 tagged ``load`` (3 of them
+cut by an abort), 7 tagged ``host`` (2 cut by an abort and 1 by a reset)
+and 4 tagged both (1 cut by an abort and 1 by a reset). These 40 and the 6
+earlier abort seeds, now compared in full, were run one by one in the
+simulator, together with the model's checks, the cases ``load_jumps``,
+``load_window``, ``load_twice``, ``load_small``, ``wrap_window`` and
+``bank_swap_near``, and the directed tests ``busy_refusals``,
+``mem_mixed``, ``mem_read_ahead``, ``mem_rate`` and ``abort_mid`` on both
+builds. The rest of ``make test`` was not run for this. 44 of the 46 seeds
+passed. ``small-14-abort``, whose drawn cut moved to a cycle clear of a
+record, and ``large-306-load-abort`` fail on the abort named in the
+README's known issues and are listed in ``dv/known_failing.txt``. The same
+program as ``small-14-abort`` passes when cut in cycle 781, 783, 784 or
+790, and fails only with the handshake in cycle 782, in which the abort
+acts in the release cycle of a lane 0 entry. The first load seeds also
+found the two readings of a load that makes an entry late on a sounding
+lane (see Random programs). The cut of ``large-14-abort`` and
+``large-18-abort`` moved as well, and both pass.
 
 A full ``make test`` of the branch before that merge (on main 2eb61c4) ran
 92 tests and passed 87. The four bank-swap tests failed with the model of
