@@ -45,6 +45,8 @@ DELIBERATE_LATE = -40
 # an abort handshake keeps this many cycles from the span in which the model
 # lets the design raise a fault or write a record
 ABORT_GUARD = 8
+# and this many from the start of a host burst that the testbench still drives
+HOST_REACH = 64
 
 
 TAGS = "|".join(PROFILES)
@@ -288,7 +290,8 @@ def abort_clear(cycle, summary):
         after = STREAM_DRAIN if what == "record" else ABORT_GUARD
         if first - ABORT_GUARD <= cycle <= last + after:
             return False
-    return True
+    return all(not access["cycle"] <= cycle <= access["cycle"] + HOST_REACH
+               for access in summary.get("host", []))
 
 
 def place_abort(cut, candidates, span, summary):
@@ -340,7 +343,8 @@ def prepare_abort(part, cut, build):
 
 def main(argv):
     parser = argparse.ArgumentParser(description="run one random seed on tmg_top")
-    parser.add_argument("name", help="<large|small>-<number>[-reset|-abort], or a .tmg program")
+    parser.add_argument("name", help="<large|small>-<number>[-<tag>...][-reset|-abort], "
+                                     "or a .tmg program")
     parser.add_argument("--out", help="work folder")
     parser.add_argument("--verilator", action="store_true", help="simulate in Verilator")
     parser.add_argument("--files", default=run_case.TB_LIST)

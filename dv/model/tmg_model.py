@@ -1068,8 +1068,6 @@ class HostPort:
         model = self.model
         if target[0] == "wave":
             lane, bank = target[1], target[2]
-            if model.aborted(cycle):
-                return False
             active = [b for c, b in getattr(model.out_lanes[lane], "swaps", [(None, 0)])
                       if c is None or c - 7 <= cycle][-1]
             requested = (model.reg(REG_BANK_SEL) >> lane) & 1
