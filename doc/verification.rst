@@ -209,9 +209,11 @@ the memory within 10 + 2n cycles of the cycle in which the testbench puts
 the address out (n beats), and lists a burst whose outcome changes within
 that span and 4 cycles either side, or that reads memory whose content the
 case does not set, as undecided, which the runner reports as a generator
-fault. The generator keeps each burst 16 cycles before and 32 cycles after
-a lock clear of it, 32 cycles from every other burst, and 48 cycles from
-the span of a load. A write that changes a word that a pulse or window of
+fault. The generator starts each burst that a lock must not refuse at
+least 32 cycles before the lock or 16 cycles after it, a refused one from
+8 cycles after the lock begins to 28 cycles before it ends, every burst 32
+cycles from every other, and 48 cycles from the span of a load. A cut by
+an abort also keeps 64 cycles after the start of every burst. A write that changes a word that a pulse or window of
 the program reads is refused by the model, because its memories do not
 change over time. The runner compares the write response of every burst
 and the response and data of every read beat.
@@ -254,7 +256,7 @@ A program cut by a reset is compared up to the cut. Its DAC words before
 the cut must match, its records must be a prefix of the expected ones that
 holds every record finished 64 cycles before the cut, every thread must
 read IDLE after the reset and every fault register zero, and the host
-bursts from before the cut must match. Every lane must output zero from the
+bursts that start 64 cycles or more before the cut must match. Every lane must output zero from the
 sixteenth cycle after the cut until the next program starts.
 
 The seeds run by ``make test`` are listed in ``dv/tests/random_seeds.txt``

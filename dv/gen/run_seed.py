@@ -423,7 +423,8 @@ def main(argv):
                 report("DAC words before the cut (lane, cycle, expected, seen)", dac)
                 report("result records before the cut", records)
                 report(f"state after the {cut_kind}", state)
-                host = compare_host(summary, part["folder"], cut - 16)
+                # a burst still open at the reset gets no response
+                host = compare_host(summary, part["folder"], cut - HOST_REACH)
                 report("host bursts before the cut", host)
                 failed |= bool(dac or records or state or host)
             else:

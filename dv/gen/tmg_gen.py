@@ -112,7 +112,7 @@ class Generator:
         self.late_lanes = []
         self.timer_times = []
         self.loads = []           # (count cycle, words moved, on sync), relative to C0
-        self.load_marks = []      # (feature, case cycle, lane)
+        self.case_marks = []      # (feature, case cycle, lane)
         self.host_lines = []
 
     def chance(self, name):
@@ -701,7 +701,7 @@ class Generator:
         def emit(kind, address, cycle, payload, mark):
             self.host_lines.append((cycle, f"host {kind} {address:#010x} {payload} "
                                            f"at {c0 + self.case_cycle(cycle)}"))
-            self.load_marks.append((mark, c0 + self.case_cycle(cycle), -1))
+            self.case_marks.append((mark, c0 + self.case_cycle(cycle), -1))
 
         for _ in range(rng.randint(low, high)):
             beats = rng.randint(1, 4)
@@ -769,12 +769,12 @@ class Generator:
                 arm = cycle - rng.randint(4, 40)
                 lines.append(f"load {value:#x} on sync at {cycle} arm {arm}")
                 used |= {arm - 12, arm - 6, arm}
-                self.load_marks.append(("load_sync", cycle, -1))
+                self.case_marks.append(("load_sync", cycle, -1))
             else:
                 lines.append(f"load {value:#x} at {cycle}")
                 used |= {cycle - 14, cycle - 8, cycle - 2}
-            self.load_marks.append(("load_backward" if moved < 0 else "load_forward", cycle, -1))
-            self.load_marks.append(("load_cut", cycle + 8, -1))
+            self.case_marks.append(("load_backward" if moved < 0 else "load_forward", cycle, -1))
+            self.case_marks.append(("load_cut", cycle + 8, -1))
             if rng.random() < self.knobs["load_clear"]:
                 clears.append((cycle + rng.randint(24, 60), 0x040, late_bits))
         return lines, used, clears
@@ -860,7 +860,7 @@ class Generator:
             if not info.get("sleeps"):
                 out.append("        halt")
         marks = [(name, c0 + self.case_cycle(at // 8), lane) for name, at, lane in self.marks]
-        marks += self.load_marks
+        marks += self.case_marks
         return "\n".join(out) + "\n", {"c0": c0, "dispatch_bound": dispatch_bound,
                                         "cycles": cycles, "marks": marks}
 
