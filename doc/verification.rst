@@ -362,7 +362,7 @@ gives the outcome of the latest run of that test.
    * - Abort: threads, queues and windows restart, offered record kept
      - top ``abort_mid``, ``stream_abort`` (directed), ``dv/unit/tq``,
        ``dv/unit/ro``, ``dv/unit/fb``, random seeds cut by an abort
-     - directed tests and testbenches pass, 16 of the 18 abort seeds pass
+     - directed tests and testbenches pass, 15 of the 18 abort seeds pass
        (see Random seeds)
    * - A timestamp equal to the current time
      - top case ``late_now``
@@ -589,13 +589,15 @@ simulator, together with the model's checks, the cases ``load_jumps``,
 ``load_window``, ``load_twice``, ``load_small``, ``wrap_window`` and
 ``bank_swap_near``, and the directed tests ``busy_refusals``,
 ``mem_mixed``, ``mem_read_ahead``, ``mem_rate`` and ``abort_mid`` on both
-builds. The rest of ``make test`` was not run for this. 44 of the 46 seeds
+builds. The rest of ``make test`` was not run for this. 43 of the 46 seeds
 passed. ``small-14-abort``, whose drawn cut moved to a cycle clear of a
-record, and ``large-306-load-abort`` fail on the abort named in the
-README's known issues and are listed in ``dv/known_failing.txt``. The same
+record, ``small-405-host-abort`` and ``large-306-load-abort`` fail on the
+abort named in the README's known issues and are listed in
+``dv/known_failing.txt``. They are the three abort seeds in which the model
+releases an entry of an output lane in the cycle in which the abort acts,
+and the seeds with a release one or two cycles earlier pass. The same
 program as ``small-14-abort`` passes when cut in cycle 781, 783, 784 or
-790, and fails only with the handshake in cycle 782, in which the abort
-acts in the release cycle of a lane 0 entry. The first load seeds also
+790, and fails only with the handshake in cycle 782. The first load seeds also
 found the two readings of a load that makes an entry late on a sounding
 lane (see Random programs). The cut of ``large-14-abort`` and
 ``large-18-abort`` moved as well, and both pass.
