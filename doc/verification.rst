@@ -213,19 +213,20 @@ fault. The generator starts each burst that a lock must not refuse at
 least 32 cycles before the lock or 16 cycles after it, a refused one from
 8 cycles after the lock begins to 28 cycles before it ends, every burst 32
 cycles from every other, and 48 cycles from the span of a load. A cut by
-an abort also keeps 64 cycles after the start of every burst. A write that changes a word that a pulse or window of
-the program reads is refused by the model, because its memories do not
-change over time. The runner compares the write response of every burst
-and the response and data of every read beat.
+an abort also keeps 64 cycles after the start of every burst. A write that
+changes a word that a pulse or window of the program reads is refused by
+the model, because its memories do not change over time. The runner
+compares the write response of every burst and the response and data of
+every read beat.
 
 A seed is named ``<build>-<number>``, followed by tags that set knobs
 (``-load``, ``-host`` or both) and then by ``-reset`` or ``-abort``. A
 program without tags is the same as before the tags existed, because the
-loads and the host bursts are drawn from random streams of their own. A seed named with ``-reset`` or ``-abort`` runs
-two programs. The first is cut by ``rst_n`` or by a
-``CTRL.ABORT`` write at a random cycle in which the model has some lane
-playing, and the second
-starts on the block as the cut left it. After an abort the testbench clears
+loads and the host bursts are drawn from random streams of their own. A
+seed named with ``-reset`` or ``-abort`` runs two programs. The first is
+cut by ``rst_n`` or by a ``CTRL.ABORT`` write at a random cycle in which
+the model has some lane playing, and the second starts on the block as the
+cut left it. After an abort the testbench clears
 the shares and fault bits and the second program loads the other waveform
 bank, since the banks and registers are kept. The testbench loads a
 waveform bank that is active when loading starts (bank 0 after reset) only
