@@ -214,8 +214,8 @@ least 32 cycles before the lock or 16 cycles after it, a refused one from
 8 cycles after the lock begins to 28 cycles before it ends, every burst 32
 cycles from every other, and 48 cycles from the span of a load. A cut by
 an abort also keeps 64 cycles after the start of every burst. A write that
-changes a word that a pulse or window of the program reads is refused by
-the model, because its memories do not change over time. The runner
+changes a word that a pulse or window of the program reads stops the
+model with an error, because its memories do not change over time. The runner
 compares the write response of every burst and the response and data of
 every read beat.
 
