@@ -96,6 +96,22 @@ A program holds the following.
   write at a random cycle, so that the pulses after the swap play them. A
   seed cut by an abort has no swap in its first program, so the second one
   knows which bank is active.
+* In seeds tagged ``load``, one to three timebase loads in mid-run, by
+  ``LOAD_NOW`` or by ``ARM_SYNC`` and a ``sync_i`` pulse, that move the
+  timebase 4 to 300 words forwards or backwards while entries are queued
+  and pulses play. The player blocks are planned in the count of the
+  timebase, and the writes, trigger pulses and ADC shots are moved to the
+  cycles in which that count comes round after the loads. After a load the
+  host now and then clears every ``LATE`` bit.
+* In seeds tagged ``host``, four to eight groups of memory port bursts of
+  one to four beats while lanes play and windows integrate. A waveform
+  group writes rows of the inactive bank that no envelope uses and reads
+  them back, or writes and reads the active bank, which must refuse both. A
+  weight group writes rows 128 and up, which no window reads, and reads them
+  back outside every lock, or writes such a row before a window, writes it
+  again and reads it under the window's lock (both refused) and reads it
+  after the lock, when it must still hold the first data. The tag turns off
+  the bank swap, so the active bank stays as loaded.
 
 .. list-table:: Generator knobs (``--knob NAME=VALUE``)
    :header-rows: 1
@@ -157,26 +173,92 @@ A program holds the following.
      - 3 to 5, 1 to 16, 500 to 900
      - envelopes, their interpolation range, and the span of the player
        blocks in words
+   * - ``loads``
+     - 0 (1 to 3 with ``load``)
+     - timebase loads per program
+   * - ``load_sync``, ``load_back``, ``load_clear``
+     - 0.5, 0.5, 0.7
+     - probability per load of a load on ``sync_i``, of a backward load, and
+       of a host write that clears ``LATE`` after it
+   * - ``load_words``
+     - 4 to 300
+     - words that a load moves the timebase
+   * - ``host_bursts``, ``host_refused``
+     - 0 (4 to 8 with ``host``), 0.4 (0.5 with ``host``)
+     - groups of host memory bursts per program, and probability per group
+       of one that the active bank or a weight lock refuses
 
-A seed is named ``<build>-<number>``. A seed named with ``-reset`` or
-``-abort`` runs two programs. The first is cut by ``rst_n`` or by a
-``CTRL.ABORT`` write at a random cycle in which the model has some lane
-playing, and the second
-starts on the block as the cut left it. After an abort the testbench clears
+A load is placed where the model decides every outcome exactly. Its span of
+the count, from 40 cycles before the load to 40 cycles past the words that
+it skips or repeats, holds no readout window, result, timer, trigger or host
+write, so no window is dropped by a load, no thread dispatches near it, and
+no event time is skipped. A forward load that makes a queued entry late
+does so only on lanes that are silent in the words computed before the load,
+because the manual gives no single cycle from which such an entry mutes a
+lane that sounds in those words. Programs never use ``tnow``. The ``load``
+tag also sets ``windows`` to 1 to 3, ``span_words`` to 700 to 1,200 and the
+three waiter probabilities to 0.4, 0.4 and 0.3, which leaves room for the
+loads.
+
+The model decides each host burst from its own weight locks (from the
+release of an on-time ``acquire`` to 11 cycles after its last ADC word, the
+release cycle and the eight after it for a refused one, and the spans of
+the manual for windows that a load cuts or drops) and from its active and
+requested bank of every lane. It takes every beat of a burst as accessing
+the memory within 10 + 2n cycles of the cycle in which the testbench puts
+the address out (n beats), and lists a burst whose outcome changes within
+that span and 4 cycles either side, or that reads memory whose content the
+case does not set, as undecided, which the runner reports as a generator
+fault. The generator starts each burst that a lock must not refuse at
+least 32 cycles before the lock or 16 cycles after it, a refused one from
+8 cycles after the lock begins to 28 cycles before it ends, every burst 32
+cycles from every other, and 48 cycles from the span of a load. A cut by
+an abort also keeps 64 cycles after the start of every burst. A write that
+changes a word that a pulse or window of the program reads stops the
+model with an error, because its memories do not change over time. The runner
+compares the write response of every burst and the response and data of
+every read beat.
+
+A seed is named ``<build>-<number>``, followed by tags that set knobs
+(``-load``, ``-host`` or both) and then by ``-reset`` or ``-abort``. A
+program without tags is the same as before the tags existed, because the
+loads and the host bursts are drawn from random streams of their own. A
+seed named with ``-reset`` or ``-abort`` runs two programs. The first is
+cut by ``rst_n`` or by a ``CTRL.ABORT`` write at a random cycle in which
+the model has some lane playing, and the second starts on the block as the
+cut left it. After an abort the testbench clears
 the shares and fault bits and the second program loads the other waveform
 bank, since the banks and registers are kept. The testbench loads a
 waveform bank that is active when loading starts (bank 0 after reset) only
 after the program's ``BANK_SEL`` write has moved its lane to the other bank
-and no swap is pending, as software must. The uncut program is compared
-word for word with the model (every DAC word, result record, result branch,
-fault register and thread state). The cut one is compared up to the cut.
-Its DAC words before the cut must match, its records must be a prefix of
-the expected ones that holds every record finished 64 cycles before the
-cut, every thread must read IDLE after the cut and, after a reset, every
-fault register zero. Every lane must output zero from the sixteenth cycle
-after the cut until the next program starts. The result stream sees random
+and no swap is pending, as software must. The result stream sees random
 ``TREADY`` backpressure (ready three cycles in four), and the simulator
 starts from the state drawn from the seed's number.
+
+An uncut program is compared word for word with the model (every DAC word,
+result record, result branch, fault register and thread state).
+
+A program cut by an abort is compared in full as well. The model takes the
+abort write in the cycle of its handshake H and acts from H + 1. No bundle
+dispatches and no entry leaves a queue from then on, and no window, timer
+or trigger gives a result or an event. The DAC words up to H must match.
+The words of H + 1 to H + 15 are not compared, because the manual only
+bounds the cycle by which the lanes fall silent, and every word from
+H + 16 to the end of the program must be zero. The records must be exactly
+those that the model finishes before the abort, the fault registers must
+hold the faults raised before it, and every thread must read IDLE. The
+model lists for every fault, lost event and record the cycles in which the
+design can raise or write it. The drawn cut is kept when no such span comes
+within 8 cycles of it (64 cycles after a record, so that the stream
+drains), and is otherwise moved to the nearest clear cycle in which a lane
+plays. ``run_seed.py --cut CYCLE`` takes a given cycle instead.
+
+A program cut by a reset is compared up to the cut. Its DAC words before
+the cut must match, its records must be a prefix of the expected ones that
+holds every record finished 64 cycles before the cut, every thread must
+read IDLE after the reset and every fault register zero, and the host
+bursts that start 64 cycles or more before the cut must match. Every lane must output zero from the
+sixteenth cycle after the cut until the next program starts.
 
 The seeds run by ``make test`` are listed in ``dv/tests/random_seeds.txt``
 and are only ever added to. ``make build/test/random/<seed>.result`` runs
@@ -206,8 +288,10 @@ gives the outcome of the latest run of that test.
    * - Entries, pulses, windows and timers across a timebase load and the
        2^48 wrap
      - top cases ``wrap``, ``wrap_queue``, ``wrap_pulse``, ``wrap_window``,
-       ``load_jumps``, ``load_window``
-     - listed in ``dv/known_failing.txt`` with their reasons
+       ``load_jumps``, ``load_window``, random seeds tagged ``load``
+     - ``wrap_window``, ``load_jumps``, ``load_window`` and the load seeds
+       pass (one load seed cut by an abort fails on the abort), the other
+       cases were not run again for the load seeds
    * - Register map, SLVERR and DECERR rules
      - top ``axi_decerr``, ``axi_slverr``, ``share_sum`` (directed, both
        builds)
@@ -215,7 +299,8 @@ gives the outcome of the latest run of that test.
    * - Memory port refusals (instruction memory while running, active or
        pending bank, weights during a window)
      - top ``busy_refusals`` (directed), ``dv/unit/fetch``, ``dv/unit/env``,
-       ``dv/unit/ro``
+       ``dv/unit/ro``, random seeds tagged ``host`` (active bank and weight
+       lock, no pending bank)
      - all pass
    * - Bundle decoding, ALU, time operations, branches and illegal bundles
      - ``dv/unit/exec``
@@ -277,8 +362,9 @@ gives the outcome of the latest run of that test.
      - passes
    * - Abort: threads, queues and windows restart, offered record kept
      - top ``abort_mid``, ``stream_abort`` (directed), ``dv/unit/tq``,
-       ``dv/unit/ro``, ``dv/unit/fb``
-     - all pass
+       ``dv/unit/ro``, ``dv/unit/fb``, random seeds cut by an abort
+     - directed tests and testbenches pass, 15 of the 18 abort seeds pass
+       (see Random seeds)
    * - A timestamp equal to the current time
      - top case ``late_now``
      - passes
@@ -379,7 +465,7 @@ zero), and the cover point is hit when the timebase reaches that cycle, and
 for a sounding feature only when the design's DAC word of that lane is not
 zero either. They are meant to be hit in ``make coverage``, but a seed in
 the testbench's plan mode does not finish under Verilator's coverage model,
-so ``make coverage`` runs no seed and leaves these 19 cover points out,
+so ``make coverage`` runs no seed and leaves these 27 cover points out,
 with that reason in ``dv/coverage_exclude.txt``. The seeds themselves run
 in ``make test``, where no cover point is counted.
 
@@ -438,6 +524,17 @@ in ``make test``, where no cover point is counted.
        ``c_random_wait_wake``, ``c_random_timer``, ``c_random_trigger``,
        ``c_random_reaction``, ``c_random_event_overflow``
      - random seeds
+   * - Random programs: a timebase load forwards, backwards and on
+       ``sync_i``, and a pulse sounding in the last word before a load cuts
+       it
+     - testbench ``c_random_load_forward``, ``c_random_load_backward``,
+       ``c_random_load_sync``, ``c_random_load_cut``
+     - seeds tagged ``load``
+   * - Random programs: host bursts to the waveform banks and the weights,
+       done and refused
+     - testbench ``c_random_host_wave_done``, ``c_random_host_wave_refused``,
+       ``c_random_host_weight_done``, ``c_random_host_weight_refused``
+     - seeds tagged ``host``
    * - A record held while ``m_axis_tready`` is low in a random program, and
        a reset or abort while a lane plays or a record is offered
      - testbench ``c_random_stream_stall``, ``c_random_reset_busy``,
@@ -484,6 +581,27 @@ before the words already computed when the request arrives (the manual was
 made exact on the second point). Runs beyond the list (seeds 20 to 49 and
 100 to 109 of both builds, the latter with denser blocks, more pairs,
 equal times, retunes and collisions) found nothing else.
+
+The list then grew by 40 seeds, 20 a build: 9 tagged ``load`` (3 of them
+cut by an abort), 7 tagged ``host`` (2 cut by an abort and 1 by a reset)
+and 4 tagged both (1 cut by an abort and 1 by a reset). These 40 and the 6
+earlier abort seeds, now compared in full, were run one by one in the
+simulator, together with the model's checks, the cases ``load_jumps``,
+``load_window``, ``load_twice``, ``load_small``, ``wrap_window`` and
+``bank_swap_near``, and the directed tests ``busy_refusals``,
+``mem_mixed``, ``mem_read_ahead``, ``mem_rate`` and ``abort_mid`` on both
+builds. The rest of ``make test`` was not run for this. 43 of the 46 seeds
+passed. ``small-14-abort``, whose drawn cut moved to a cycle clear of a
+record, ``small-405-host-abort`` and ``large-306-load-abort`` fail on the
+abort named in the README's known issues and are listed in
+``dv/known_failing.txt``. They are the three abort seeds in which the model
+releases an entry of an output lane in the cycle in which the abort acts,
+and the seeds with a release one or two cycles earlier pass. The same
+program as ``small-14-abort`` passes when cut in cycle 781, 783, 784 or
+790, and fails only with the handshake in cycle 782. The first load seeds also
+found the two readings of a load that makes an entry late on a sounding
+lane (see Random programs). The cut of ``large-14-abort`` and
+``large-18-abort`` moved as well, and both pass.
 
 A full ``make test`` of the branch before that merge (on main 2eb61c4) ran
 92 tests and passed 87. The four bank-swap tests failed with the model of
@@ -542,7 +660,7 @@ Coverage
 
 All counted RTL reached 3524 of 3556 lines (99.1%) and 788 of 808
 branches (97.5%), and the 13 cover points of the bound checkers and unit
-tests were all hit. The 19 cover points of the random programs were not
+tests were all hit. The 19 cover points that the random programs had then were not
 measured (see Cover points). The lowest files are
 ``tmg_host.sv`` (93.9% of lines and 90.9% of branches) and ``tmg_nco.sv``
 (90.9% of branches). Coverage counts the unit tests and the top-level

@@ -16,7 +16,7 @@ import adc  # noqa: E402
 import run_case  # noqa: E402
 import tmg_model  # noqa: E402
 from run_case import CaseError, report, run, tail  # noqa: E402
-from tmg_gen import Generator, parse_knobs  # noqa: E402
+from tmg_gen import PROFILES, Generator, parse_knobs  # noqa: E402
 
 ROOT = run_case.ROOT
 BUILDS = {
@@ -28,7 +28,9 @@ CUTS = {"none": 0, "reset": 1, "abort": 2}
 # the order of the testbench's mark_kind_t
 MARKS = ["pair", "retune", "equal_time", "offset7", "interp16", "late", "collision",
          "adjacent_windows", "overlap_window", "brr_taken", "brr_not_taken", "wait_wake",
-         "timer", "trigger", "reaction", "event_overflow"]
+         "timer", "trigger", "reaction", "event_overflow",
+         "load_forward", "load_backward", "load_sync", "load_cut",
+         "host_wave_done", "host_wave_refused", "host_weight_done", "host_weight_refused"]
 LANE_MARKS = ("pair", "retune", "equal_time", "offset7", "interp16", "reaction")
 
 # records of a cut program that must have left the stream before the cut
@@ -40,13 +42,30 @@ RESULT_DELAY = 14
 # DELIBERATE_LATE behind it, so the model decides both exactly
 MARGIN = 6
 DELIBERATE_LATE = -40
+# an abort handshake keeps this many cycles from the span in which the model
+# lets the design raise a fault or write a record
+ABORT_GUARD = 8
+# and this many from the start of a host burst that the testbench still drives
+HOST_REACH = 64
+
+
+TAGS = "|".join(PROFILES)
 
 
 def parse_name(name):
-    match = re.fullmatch(r"(large|small)-(\d+)(?:-(reset|abort))?", name)
+    match = re.fullmatch(rf"(large|small)-(\d+)((?:-(?:{TAGS}))*)(?:-(reset|abort))?", name)
     if not match:
-        raise CaseError(f"bad seed name {name}, want <large|small>-<number>[-reset|-abort]")
-    return match.group(1), int(match.group(2)), match.group(3) or "none"
+        raise CaseError(f"bad seed name {name}, want <large|small>-<number>[-<tag>...]"
+                        f"[-reset|-abort] with tags {TAGS.replace('|', ', ')}")
+    return match.group(1), int(match.group(2)), match.group(4) or "none"
+
+
+def profile_knobs(name):
+    """Knobs set by the tags of a seed's name."""
+    knobs = {}
+    for tag in re.findall(rf"-({TAGS})(?=-|$)", name):
+        knobs.update(PROFILES[tag])
+    return knobs
 
 
 def read_dac(path):
@@ -72,6 +91,15 @@ def marks_of(plan, summary, expected, n_out):
             continue
         if name == "overlap_window" and not faults["ro_collision"]:
             continue
+        if name.startswith("host_") and not host_mark_kept(name, cycle, summary):
+            continue
+        if name == "load_cut":
+            # a pulse still sounding in the last word before the cut
+            lanes = [k for k, words in sorted(dac.items()) if 0 <= cycle < len(words) and words[cycle]]
+            if not lanes:
+                continue
+            kept.append((cycle, MARKS.index(name), lanes[0]))
+            continue
         kept.append((cycle, MARKS.index(name), lane if name in LANE_MARKS else -1))
     for branch in summary.get("branches", []):
         if branch.get("op") == "brr":
@@ -80,6 +108,69 @@ def marks_of(plan, summary, expected, n_out):
     if any("EVENT_OVERFLOW" in names for names in faults["thread"].values()):
         kept.append((plan["cycles"] - 1, MARKS.index("event_overflow"), -1))
     return sorted(kept)
+
+
+# host bursts
+def host_mark_kept(name, cycle, summary):
+    """A host mark stands where the model gives its burst that outcome."""
+    refused = name.endswith("_refused")
+    for access in summary.get("host", []):
+        if access["cycle"] == cycle:
+            return (tmg_model.SLVERR in access["resp"]) == refused
+    return False
+
+
+def write_host(case, stim):
+    with open(os.path.join(stim, "host.txt"), "w") as handle:
+        for access in case.get("host", []):
+            data = " ".join(access.get("data", []))
+            handle.write(f"{access['cycle']} {int(access['kind'] == 'write')} "
+                         f"{access['addr']:08x} {access['beats']} {data}\n")
+
+
+def check_host(summary, source):
+    undecided = summary.get("host_undecided", [])
+    if undecided:
+        raise CaseError(f"generator fault in {source}, host bursts the model cannot decide: "
+                        + "; ".join(f"cycle {c} address {a:08x} ({why})"
+                                    for c, a, why in undecided[:4]))
+
+
+def compare_host(summary, folder, limit=None):
+    """Every burst of the program before limit, its responses and read data."""
+    want = [a for a in summary.get("host", []) if limit is None or a["cycle"] < limit]
+    if not want:
+        return []
+    seen = {}
+    path = os.path.join(folder, "host_seen.txt")
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                fields = line.split()
+                if fields[0] == "W" and len(fields) == 4:
+                    seen[(int(fields[1]), "write", 0)] = (int(fields[3]), None)
+                elif fields[0] == "R" and len(fields) == 6:
+                    seen[(int(fields[1]), "read", int(fields[3]))] = (int(fields[4]), fields[5])
+                else:
+                    raise CaseError(f"unparsed host capture line: {line.strip()}")
+    differences = []
+    for access in want:
+        head = f"{access['kind']} {access['addr']:08x} at cycle {access['cycle']}"
+        if access["kind"] == "write":
+            got = seen.get((access["cycle"], "write", 0))
+            if got is None:
+                differences.append(f"{head}: no response")
+            elif got[0] != access["bresp"]:
+                differences.append(f"{head}: response {got[0]}, expected {access['bresp']}")
+            continue
+        for beat, (resp, data) in enumerate(zip(access["resp"], access["data"])):
+            got = seen.get((access["cycle"], "read", beat))
+            if got is None:
+                differences.append(f"{head} beat {beat}: nothing seen")
+            elif got != (resp, data):
+                differences.append(f"{head} beat {beat}: seen response {got[0]} data {got[1]}, "
+                                   f"expected {resp} {data}")
+    return differences
 
 
 def prepare(work, name, text, plan, build):
@@ -108,6 +199,8 @@ def prepare(work, name, text, plan, build):
                         + "; ".join(f"thread {e['thread']} {e['op']} at {e['t']} margin "
                                     f"{e['margin']}" for e in close[:4]))
     run_case.write_stimulus(case, expected, stim)
+    write_host(case, stim)
+    check_host(summary, source)
     with open(os.path.join(stim, "marks.txt"), "w") as handle:
         for cycle, kind, lane in marks_of(plan, summary, expected, build["n_out"]):
             handle.write(f"{cycle} {kind} {lane}\n")
@@ -129,12 +222,14 @@ def dac_seen(folder):
     return seen
 
 
-def compare_dac(case, expected, folder, cut=None):
+def compare_dac(case, expected, folder, cut=None, free=()):
     seen = dac_seen(folder)
     differences = []
     for lane in range(case["build"]["n_out"]):
         words = read_dac(os.path.join(expected, f"dac{lane}.hex"))
         for k, word in enumerate(words if cut is None else words[:cut]):
+            if free and free[0] <= k <= free[1]:
+                continue
             got = seen.get((lane, k))
             if got != word:
                 differences.append((k, lane, word, got))
@@ -180,21 +275,83 @@ def compare_cut(part, cut, kind):
 
 def compare_full(part):
     case, expected, folder = part["case"], part["expected"], part["folder"]
-    dac = compare_dac(case, expected, folder)
+    dac = compare_dac(case, expected, folder, free=part["summary"].get("free_words") or ())
     records, want, got = run_case.compare_records(expected, folder)
     branches, _ = run_case.compare_branches(part["summary"], got)
     faults = run_case.compare_faults(case, part["summary"], folder)
     return dac, records, branches, faults, len(want), len(got)
 
 
+# abort
+def abort_clear(cycle, summary):
+    """No fault, lost event or record of the model within reach of an abort
+    whose handshake is in cycle."""
+    for first, last, what in summary["effects"]:
+        after = STREAM_DRAIN if what == "record" else ABORT_GUARD
+        if first - ABORT_GUARD <= cycle <= last + after:
+            return False
+    return all(not access["cycle"] <= cycle <= access["cycle"] + HOST_REACH
+               for access in summary.get("host", []))
+
+
+def place_abort(cut, candidates, span, summary):
+    """The drawn cycle if it is clear, else the nearest clear one that plays,
+    else the nearest clear one in the span."""
+    if abort_clear(cut, summary):
+        return cut
+    for pool in (candidates, span):
+        clear = [c for c in pool if abort_clear(c, summary)]
+        if clear:
+            return min(clear, key=lambda c: (abs(c - cut), c))
+    raise CaseError("generator fault: no cycle of the first program is clear for the abort")
+
+
+def abort_case(case, cut):
+    """The case as the testbench runs it: stimulus from 16 cycles before the
+    abort on is not driven, and the abort handshake falls in cycle cut."""
+    limit = cut - 16
+    cut_case = dict(case)
+    cut_case["regs"] = [w for w in case["regs"] if w.get("cycle", -1) < limit]
+    cut_case["regs"].append({"addr": tmg_model.REG_CTRL, "value": tmg_model.CTRL_ABORT,
+                             "cycle": cut})
+    cut_case["triggers"] = [t for t in case.get("triggers", []) if t["cycle"] < limit]
+    cut_case["syncs"] = [c for c in case.get("syncs", []) if c < limit]
+    cut_case["host"] = [a for a in case.get("host", []) if a["cycle"] < limit]
+    return cut_case
+
+
+def prepare_abort(part, cut, build):
+    folder = part["folder"]
+    expected = os.path.join(folder, "expected_abort")
+    case_json = os.path.join(folder, "case_abort.json")
+    with open(case_json, "w") as handle:
+        json.dump(abort_case(part["case"], cut), handle, indent=1)
+    if run([sys.executable, run_case.MODEL, case_json, "--out", expected],
+           os.path.join(folder, "model_abort.log"), cwd=os.path.dirname(run_case.MODEL)) != 0:
+        raise CaseError(f"model failed on {case_json}:\n"
+                        f"{tail(os.path.join(folder, 'model_abort.log'))}")
+    with open(os.path.join(expected, "expected.json")) as handle:
+        summary = json.load(handle)
+    check_host(summary, case_json)
+    # marks past the abort are never reached
+    with open(os.path.join(part["stim"], "marks.txt"), "w") as handle:
+        for cycle, kind, lane in marks_of(part["plan"], summary, expected, build["n_out"]):
+            if cycle <= cut:
+                handle.write(f"{cycle} {kind} {lane}\n")
+    return dict(part, expected=expected, summary=summary)
+
+
 def main(argv):
     parser = argparse.ArgumentParser(description="run one random seed on tmg_top")
-    parser.add_argument("name", help="<large|small>-<number>[-reset|-abort], or a .tmg program")
+    parser.add_argument("name", help="<large|small>-<number>[-<tag>...][-reset|-abort], "
+                                     "or a .tmg program")
     parser.add_argument("--out", help="work folder")
     parser.add_argument("--verilator", action="store_true", help="simulate in Verilator")
     parser.add_argument("--files", default=run_case.TB_LIST)
     parser.add_argument("--knob", action="append", default=[], metavar="NAME=VALUE",
                         help="override a generator knob, for example collision=0.5")
+    parser.add_argument("--cut", type=int, metavar="CYCLE",
+                        help="cut the first program in this cycle instead of the drawn one")
     args = parser.parse_args(argv)
     knobs = parse_knobs(parser, args.knob)
     try:
@@ -208,6 +365,7 @@ def main(argv):
             label = os.path.splitext(os.path.basename(args.name))[0]
         else:
             build_name, number, cut_kind = parse_name(args.name)
+            knobs = dict(profile_knobs(args.name), **knobs)
             # an abort keeps the active banks, so the first program of an
             # abort seed leaves them as they were loaded
             first_knobs = dict(knobs, bank_swap=0) if cut_kind == "abort" else knobs
@@ -229,6 +387,14 @@ def main(argv):
                    for lane in range(build["n_out"])]
             playing = [c for c in span if any(c < len(words) and words[c] for words in dac)]
             cut = rng.choice(playing or list(span))
+            if args.cut is not None:
+                cut = args.cut
+                if cut_kind == "abort" and not abort_clear(cut, parts[0]["summary"]):
+                    print(f"note: cycle {cut} is not clear of the model's faults and records")
+            elif cut_kind == "abort":
+                cut = place_abort(cut, playing, span, parts[0]["summary"])
+            if cut_kind == "abort":
+                parts[0] = prepare_abort(parts[0], cut, build)
             # an abort keeps the active banks, so the next program loads the other one
             bank = 0 if cut_kind == "abort" else 1
             text, plan = Generator(f"{build_name}-{number}-1", build_name, knobs,
@@ -251,15 +417,22 @@ def main(argv):
                 raise CaseError(f"simulation ended early (exit {status}), see {log}\n{tail(log)}")
             summary = part["summary"]
             title = os.path.relpath(part["source"], work)
-            if k == 0 and cut_kind != "none":
+            if k == 0 and cut_kind == "reset":
                 dac, records, state = compare_cut(part, cut, cut_kind)
                 print(f"{title}: cut by {cut_kind} at cycle {cut} of {part['case']['cycles']}")
                 report("DAC words before the cut (lane, cycle, expected, seen)", dac)
                 report("result records before the cut", records)
                 report(f"state after the {cut_kind}", state)
-                failed |= bool(dac or records or state)
+                # a burst still open at the reset gets no response
+                host = compare_host(summary, part["folder"], cut - HOST_REACH)
+                report("host bursts before the cut", host)
+                failed |= bool(dac or records or state or host)
             else:
                 dac, records, branches, faults, want, got = compare_full(part)
+                if k == 0 and cut_kind == "abort":
+                    free = summary["free_words"]
+                    print(f"{title}: cut by abort at cycle {cut}, words of cycles {free[0]} "
+                          f"to {free[1]} free")
                 print(f"{title}: {part['case']['cycles']} cycles, {want} records expected, "
                       f"{got} seen, {len(summary['branches'])} branches, faults "
                       f"{json.dumps(summary['faults'])}, least margin {summary['min_margin']}")
@@ -267,7 +440,9 @@ def main(argv):
                 report("result records", records)
                 report("branch outcomes", branches)
                 report("fault registers", faults)
-                failed |= bool(dac or records or branches or faults)
+                host = compare_host(summary, part["folder"])
+                report("host bursts", host)
+                failed |= bool(dac or records or branches or faults or host)
         if errors:
             print(f"testbench errors ({len(errors)}), the first:")
             for line in errors[:run_case.SHOWN]:

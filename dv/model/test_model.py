@@ -545,6 +545,7 @@ def test_window_dropped_at_load():
     assert brr["m"] == 824 and brr["taken"] and brr["cycle_lb"] >= 130
     assert model.faults()["ro_collision"] == [] and model.faults()["ro_late"] == [0]
     assert model.threads[0].outstanding[(0, 0)] == 0
+    assert model.drift(model.threads[0], brr["cycle_lb"]) == tmg_model.LOAD_DROP_SPAN
 
 
 def test_collision_at_load_only_before_cut():
@@ -576,6 +577,85 @@ def test_wrap_shift_invariance():
     for lane in range(8):
         assert np.array_equal(wrapped.dac()[lane], plain.dac()[lane])
     assert wrapped.records[0]["i"] == plain.records[0]["i"]
+
+
+ABORT_CASE = """
+start 16
+run 400
+env e0 lane L0,L1 row 0 interp 16 len 2000 shape const i 0.5 q 0
+weights w0 lane r0 row 0 len 20 tones 0 wi 1.0 wq 0
+stim r0 seed 3 noise 0
+stim r0.t0 freq 0 MHz amp 1000 phase0 0.5 phase1 0
+lanes L0 L1
+write 0x008 0x2 at 200
+thread t0 share 64/64
+        tabs 100
+        play L0.f0 env e0 amp 0.5 at T+0
+        acquire r0 tones 0 weights w0 at T+10 len 4
+        acquire r0 tones 0 weights w0 at T+150 len 4
+        play L1.f0 env e0 amp 0.5 at T+0
+        play L1.f0 env e0 amp 0.5 len 8 at T+10
+        play L1.f1 env e0 amp 0.5 len 8 at T+10.1
+        halt
+"""
+
+
+def test_abort_silences_and_keeps_faults():
+    model = run_text(ABORT_CASE)
+    words = model.dac()[0]
+    assert model.abort == 201 and model.free_words() == [201, 215]
+    assert words[150:201].any() and not words[216:].any()
+    assert len(model.records) == 1 and model.records[0]["cycle"] < 201
+    assert model.faults()["lane_collision"] == [1]
+    assert model.thread_states() == [tmg_model.IDLE] * 8
+    assert any(what == "lane 1 COLLISION" for _, _, what in model.effects)
+
+
+def test_run_after_abort_refused():
+    text = ABORT_CASE.replace("write 0x008 0x2 at 200", "write 0x008 0x2 at 200\nwrite 0x008 0x1 at 300")
+    try:
+        run_text(text)
+    except ValueError:
+        return
+    raise AssertionError("a RUN after an abort was taken")
+
+
+HOST_CASE = """
+start 16
+run 400
+env e0 lane L0 bank 1 row 0 len 64 shape const i 0.5 q 0
+weights w0 lane r0 row 0 len 20 tones 0 wi 1.0 wq 0
+stim r0 seed 3 noise 0
+stim r0.t0 freq 0 MHz amp 1000 phase0 0.5 phase1 0
+host write 0x00206400 11,22 at 40
+host write 0x00206400 33,44 at 120
+host read 0x00206400 2 at 126
+host read 0x00206400 2 at 200
+host write 0x00100040 55 at 60
+host read 0x00100040 1 at 80
+host write 0x00104040 66 at 90
+host read 0x00104040 1 at 110
+host read 0x00900000 1 at 300
+thread t0 share 64/64
+        tabs 100
+        acquire r0 tones 0 weights w0 at T+20 len 40
+        halt
+"""
+
+
+def test_host_bursts_against_locks_and_banks():
+    case = tmg_asm.assemble(HOST_CASE)
+    model = tmg_model.Model(case, adc.record(case)).run()
+    assert model.locks[0] == [(104, 170)]
+    port = tmg_model.HostPort(model)
+    results = port.run()
+    assert not port.undecided
+    slverr, okay = tmg_model.SLVERR, tmg_model.OKAY
+    assert [r.get("bresp") for r in results if r["kind"] == "write"] == [okay, okay, slverr, slverr]
+    reads = [(r["cycle"], r["resp"], [int(d, 16) for d in r["data"]])
+             for r in results if r["kind"] == "read"]
+    assert reads == [(80, [okay], [0x55]), (110, [slverr], [0]), (126, [slverr, slverr], [0, 0]),
+                     (200, [okay, okay], [0x11, 0x22]), (300, [tmg_model.DECERR], [0])]
 
 
 def main():

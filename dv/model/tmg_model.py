@@ -38,7 +38,9 @@ What it decides only approximately:
     bound; every entry gets a margin in cycles (release cycle - 1 - its
     insert cycle at the lower bound) and tests keep margins of at least 8
     cycles. A window dropped by a load reaches its thread within 24 cycles
-    of the load cycle, and the model takes the load cycle;
+    of the load cycle, and the model takes the load cycle. The entries that
+    a thread dispatches after such a drop has let it go on carry 24 cycles
+    less margin, until it is woken after that span;
   * tnow reads the timebase of dispatch_lb, so programs under test use tabs,
     tadd or tfromm;
   * the cycle in which a late entry is found, hence the cycle in which LATE
@@ -52,8 +54,18 @@ What it decides only approximately:
   * readout queues, whose entries are taken at their own release cycles
     without the limit of two a cycle.
 
+Abort: a CTRL write with ABORT acts in the cycle after its handshake. No
+bundle dispatches from then on, no entry leaves a queue, and no window,
+timer or trigger gives a result or event. Words up to the handshake cycle
+are exact, the fifteen words after it are left free (the manual bounds
+only the cycle by which the lanes are silent), and every word from the
+sixteenth is zero. Fault bits are those raised before the abort acts.
+Every fault, record and lost event is also listed in effects with the
+span of cycles in which the design can raise it, so that a test can place
+its abort clear of them. A RUN after the abort is not modelled.
+
 What it does not model: the AXI ports and their responses, the result FIFO
-level and overflow (the stream is assumed always ready), abort, and share
+level and overflow (the stream is assumed always ready), and share
 scheduling inside the thread model (see Scheduler for the share rule on its
 own).
 """
@@ -74,6 +86,7 @@ SLACK = 3
 INSERT_DELAY = 2
 TRIGGER_DELAY = 2
 SPACING = 32
+LOAD_DROP_SPAN = 24
 
 (IDLE, RUNNING, WAITING, WOKEN, HALTED, FAULTED) = range(6)
 
@@ -85,6 +98,13 @@ TIMED_OPS = ["nop", "play", "frame", "freq", "phase", "vz", "acquire", "timer"]
 FRAME_OPS = ("frame", "freq", "phase", "vz")
 
 REG_CTRL = 0x008
+OKAY = 0
+SLVERR = 2
+DECERR = 3
+CTRL_RUN = 1
+CTRL_ABORT = 2
+# words after the abort handshake that the manual leaves free
+ABORT_FREE = 15
 REG_THREAD_EN = 0x024
 REG_LANE_EN = 0x028
 REG_BANK_SEL = 0x02C
@@ -233,6 +253,46 @@ class Model:
         self.heap = []
         self.heap_seq = 0
         self.posted_this_cycle = {}
+        self.effects = []
+        self.abort = self.abort_cycle()
+        self.host = case.get("host", [])
+        self.locks = {}
+        self.known = set()
+        for block in case.get("wave", []):
+            for k in range(len(block["points"])):
+                self.known.add(("wave", block["lane"], block["bank"], (16 * block["row"] + k) % 4096))
+        for block in case.get("weights", []):
+            for k in range(len(block["rows"])):
+                self.known.add(("weight", block["lane"], (block["row"] + k) % 1024))
+
+    # abort
+    def abort_cycle(self):
+        """Cycle in which the first CTRL.ABORT acts, or None."""
+        aborts = sorted(w["cycle"] for w in self.timed_writes
+                        if w["addr"] == REG_CTRL and w["value"] & CTRL_ABORT)
+        if not aborts:
+            return None
+        runs = [w["cycle"] for w in self.timed_writes
+                if w["addr"] == REG_CTRL and w["value"] & CTRL_RUN and w["cycle"] > aborts[0]]
+        if runs:
+            raise ValueError(f"RUN at cycle {runs[0]} after the abort at {aborts[0]} is not modelled")
+        return aborts[0] + 1
+
+    def aborted(self, cycle):
+        return self.abort is not None and cycle >= self.abort
+
+    def effect(self, first, last, what):
+        self.effects.append((first, max(first, last), what))
+
+    def silence_after_abort(self, out, first_cycle):
+        if self.abort is not None:
+            out[max(0, self.abort + ABORT_FREE - first_cycle):] = 0
+
+    def free_words(self):
+        """Case cycles whose DAC words the manual leaves free."""
+        if self.abort is None:
+            return []
+        return [self.abort, self.abort + ABORT_FREE - 1]
 
     def reg(self, addr):
         return self.regs.get(addr, 0)
@@ -241,8 +301,10 @@ class Model:
         heapq.heappush(self.heap, (cycle, self.heap_seq, kind, data))
         self.heap_seq += 1
 
-    def fault_thread(self, thread, name):
+    def fault_thread(self, thread, name, cycle=None):
         self.thread_faults.setdefault(thread.index, set()).add(name)
+        if cycle is not None:
+            self.effect(cycle, cycle + (16 if name == "ILLEGAL" else 0), f"thread {name}")
 
     def legal(self, b):
         if b.cop in (13, 14, 15, 29) or b.top >= 8:
@@ -290,7 +352,7 @@ class Model:
         b = Bundle(word)
         if not self.legal(b):
             thread.state = FAULTED
-            self.fault_thread(thread, "ILLEGAL")
+            self.fault_thread(thread, "ILLEGAL", thread.clock)
             self.log.append(("illegal", thread.index, thread.pc))
             return
         if b.cname == "wait":
@@ -407,6 +469,8 @@ class Model:
         insert = dispatch + INSERT_DELAY
         entry["insert"] = insert
         entry["margin"] = time_diff(due_time(t), self.timeline.timebase(insert)) // 8 - 1
+        on_time = entry["margin"] >= 0
+        entry["margin"] -= self.drift(thread, dispatch)
         if name == "timer":
             fire = self.timeline.reach(word_of(t), insert + 1)
             thread.timer_id += 1
@@ -440,7 +504,7 @@ class Model:
                     thread.outstanding[key] = thread.outstanding.get(key, 0) + 1
         self.entries.append(entry)
         if b.lane >= 8:
-            if entry["margin"] < 0:
+            if not on_time:
                 entry["late"] = True
                 entry["cycle"] = insert
             else:
@@ -452,6 +516,8 @@ class Model:
             self.out_lanes[b.lane].entries.append(entry)
 
     def run_threads(self, limit_cycle):
+        if self.abort is not None:
+            limit_cycle = min(limit_cycle, self.abort - 1)
         for thread in self.threads:
             steps = 0
             while thread.state in (RUNNING, WOKEN) and thread.block is None:
@@ -467,7 +533,7 @@ class Model:
             if only is not None and thread.index != only:
                 continue
             if thread.pending == 15:
-                self.fault_thread(thread, "EVENT_OVERFLOW")
+                self.fault_thread(thread, "EVENT_OVERFLOW", cycle)
                 self.events.append({"cycle": cycle, "source": source, "thread": thread.index,
                                     "lost": True})
                 continue
@@ -496,6 +562,8 @@ class Model:
                 rank += 1
                 thread.block = None
                 thread.clock = max(thread.clock, cycle + rank)
+                start = getattr(thread, "drift_from", None)
+                thread.woken_after_drift = start is not None and cycle > start + LOAD_DROP_SPAN
                 b = Bundle(self.imem[thread.pc])
                 if kind == "wait":
                     self.finish_wait(thread)
@@ -516,6 +584,7 @@ class Model:
             entry["u"] = timeline.to_unwrapped(entry["t"], cycle)
             if entry["late"]:
                 lane.faults["LATE"] = True
+                self.effect(cycle, cycle + 16, f"readout {lane_index} LATE")
                 self.log.append(("ro_late", lane_index, entry["t"], entry["thread"]))
             if entry["op"] in FRAME_OPS:
                 lane.apply_frame(entry)
@@ -527,35 +596,75 @@ class Model:
             cut = timeline.cut(seg)
             windows = self.windows[lane_index]
             overlap = bool(windows) and windows[-1]["seg"] == seg and w0_u <= windows[-1]["last_u"]
+            if overlap and not entry["late"]:
+                self.weight_lock(lane_index, cycle, cycle + 8)
             if entry["late"] or overlap:
                 if overlap and (cut is None or w0_u < cut):
                     lane.faults["COLLISION"] = True
+                    self.effect(cycle, cycle + 8, f"readout {lane_index} COLLISION")
                     self.log.append(("ro_collision", lane_index, entry["t"], entry["thread"]))
                 elif overlap:
                     # the load suppresses the collision and raises LATE instead
                     lane.faults["LATE"] = True
+                    self.effect(cycle, timeline.segment_end(seg) + 8, f"readout {lane_index} LATE")
                     self.log.append(("ro_cut_collision", lane_index, entry["t"], entry["thread"]))
                 self.push(cycle, "drop", dict(entry, lane_index=lane_index))
                 continue
             window = dict(entry, w0=w0_u & TIME_MASK, m=last_u & TIME_MASK, w0_u=w0_u,
                           last_u=last_u, c0=timeline.cycle_of(w0_u, seg), lane_index=lane_index)
             windows.append(window)
+            self.window_lock(window, cycle, cut)
             if cut is not None and last_u >= cut:
                 # the drop reaches the thread within 24 cycles of the load;
                 # the load cycle is the lower bound
                 load = timeline.segment_end(seg)
                 lane.faults["LATE"] = True
+                self.effect(load, load + 8, f"readout {lane_index} LATE at a load")
                 self.log.append(("ro_cut", lane_index, entry["t"], entry["thread"], load))
-                self.push(load, "drop", window)
+                self.push(load, "drop", dict(window, load_drop=load))
                 continue
             self.push(timeline.cycle_of(last_u, seg) + RESULT_DELAY, "result", window)
 
     def drop(self, entry):
         thread = self.threads[entry["thread"]]
+        if "load_drop" in entry:
+            self.load_drop_drift(thread, entry["load_drop"])
         for k in range(8):
             if (entry["mask"] >> k) & 1:
                 key = (entry["lane_index"], k)
                 thread.outstanding[key] = max(thread.outstanding.get(key, 0) - 1, 0)
+
+    # weight locks, by readout lane, as spans of cycles
+    def weight_lock(self, lane_index, first, last):
+        if self.abort is not None:
+            last = min(last, self.abort - 1)
+        self.locks.setdefault(lane_index, []).append((first, last))
+
+    def window_lock(self, window, released, cut):
+        timeline = self.timeline
+        seg = window["seg"]
+        last_cycle = timeline.cycle_of(window["last_u"], seg)
+        if cut is None or window["last_u"] < cut:
+            self.weight_lock(window["lane_index"], released, last_cycle + 11)
+        elif window["c0"] <= timeline.segment_end(seg) + LOAD_LAG - 1:
+            self.weight_lock(window["lane_index"], released, timeline.segment_end(seg) + 19)
+        else:
+            self.weight_lock(window["lane_index"], released, released + 8)
+
+    # A window dropped by a load reaches its thread in some cycle up to
+    # LOAD_DROP_SPAN after the load cycle, which the manual leaves open. The
+    # model takes the load cycle, so a thread that a drop releases dispatches
+    # up to that much later than its bound until it next sleeps and is woken
+    # after the span, and its entries lose that much margin.
+    def load_drop_drift(self, thread, load):
+        thread.drift_from = load
+        thread.woken_after_drift = False
+
+    def drift(self, thread, dispatch):
+        start = getattr(thread, "drift_from", None)
+        if start is None or getattr(thread, "woken_after_drift", False):
+            return 0
+        return LOAD_DROP_SPAN
 
     def adc_words(self, lane_index, first_cycle, count):
         record = self.adc.get(lane_index)
@@ -603,6 +712,7 @@ class Model:
             record = {"m": window["m"], "lane": r, "tone": k, "bit": bit,
                       "thread": window["thread"], "i": value_i, "q": value_q, "cycle": cycle}
             self.records.append(record)
+            self.effect(cycle - 2, cycle, "record")
             self.latest_bit[(r, k)] = (bit, window["m"])
             thread.outstanding[(r, k)] = max(thread.outstanding.get((r, k), 0) - 1, 0)
             exclude = window["thread"] if window["nowake"] else None
@@ -623,7 +733,7 @@ class Model:
             if not candidates:
                 break
             cycle = max(min(candidates), 0)
-            if cycle > end + 64:
+            if cycle > end + 64 or self.aborted(cycle):
                 break
             for r in range(self.n_ro):
                 self.process_ro(r, cycle)
@@ -648,6 +758,9 @@ class Model:
             self.unblock(cycle)
         for lane in self.out_lanes:
             self.process_output(lane)
+        if self.abort is not None:
+            for thread in self.threads:
+                thread.state = IDLE
         return self
 
     def release(self, entries):
@@ -701,7 +814,8 @@ class Model:
     def process_output(self, lane):
         timeline = self.timeline
         self.release(lane.entries)
-        entries = sorted(lane.entries, key=lambda e: (e["cycle"], e["order"]))
+        entries = sorted((e for e in lane.entries if not self.aborted(e["cycle"])),
+                         key=lambda e: (e["cycle"], e["order"]))
         lane.pulses = []
         slots = [[], []]
         changes = {}
@@ -723,6 +837,7 @@ class Model:
                 found = max(cycle, word_cycle if cut is None or word < cut else cycle)
                 lane.fault_cycles.append(found)
                 lane.fault_raised["LATE"].append(found)
+                self.effect(cycle, found + 16, f"lane {lane.index} LATE")
                 self.log.append(("late", lane.index, t, entry["thread"], entry["op"], cycle))
                 if entry["op"] in FRAME_OPS:
                     lane.apply_frame(entry)
@@ -740,20 +855,20 @@ class Model:
                 for s, pulses in enumerate(slots):
                     if pulses and pulses[-1]["frame"] == entry["frame"] \
                             and pulses[-1]["start"] <= u <= pulses[-1]["end"]:
-                        self.change(lane, changes, (seg, s, word), word_cycle)
+                        self.change(lane, changes, (seg, s, word), word_cycle, cycle)
                 continue
             if entry["op"] != "play":
                 continue
             free = [s for s in (0, 1) if not slots[s] or slots[s][-1]["end"] < u]
             if not free:
-                self.collision(lane, word_cycle, "both slots busy", entry)
+                self.collision(lane, word_cycle, "both slots busy", entry, cycle)
                 continue
             s = free[0]
             if slots[s] and u - slots[s][-1]["start"] < SPACING:
-                self.collision(lane, word_cycle, "spacing", entry)
+                self.collision(lane, word_cycle, "spacing", entry, cycle)
                 continue
             if changes.get((seg, s, word), 0) >= 2:
-                self.collision(lane, word_cycle, "third change", entry)
+                self.collision(lane, word_cycle, "third change", entry, cycle)
                 continue
             changes[(seg, s, word)] = changes.get((seg, s, word), 0) + 1
             end = u + entry["length"] - 1
@@ -801,6 +916,7 @@ class Model:
             if value != requested or judged_from is None:
                 judged_from = acts + 8 if value != active else None
             requested = value
+        lane.swaps = swaps
         for pulse in lane.pulses:
             pulse["bank"] = [bank for cycle, bank in swaps
                              if cycle is None or cycle <= pulse["first_cycle"]][-1]
@@ -809,19 +925,21 @@ class Model:
         """A load that cuts a pulse of the lane raises LATE in L + 8, and the
         lane mutes from the word of L + 9."""
         cycle = self.timeline.cycle_of(self.timeline.cut(seg), seg)
-        if cycle in lane.fault_raised["LATE"]:
+        if cycle in lane.fault_raised["LATE"] or self.aborted(cycle):
             return
+        self.effect(cycle, cycle, f"lane {lane.index} LATE at a load")
         lane.faults["LATE"] = True
         lane.fault_cycles.append(cycle)
         lane.fault_raised["LATE"].append(cycle)
         self.log.append(("load_late", lane.index, cycle))
 
-    def change(self, lane, changes, key, cycle):
+    def change(self, lane, changes, key, cycle, released):
         changes[key] = changes.get(key, 0) + 1
         if changes[key] > 2:
-            self.collision(lane, cycle, "third change", None)
+            self.collision(lane, cycle, "third change", None, released)
 
-    def collision(self, lane, cycle, why, entry):
+    def collision(self, lane, cycle, why, entry, released):
+        self.effect(released, cycle, f"lane {lane.index} COLLISION")
         lane.faults["COLLISION"] = True
         lane.fault_cycles.append(cycle)
         lane.fault_raised["COLLISION"].append(cycle)
@@ -858,6 +976,7 @@ class Model:
                 cos, sin = nco(theta)
                 total[offset + lo - start:offset + hi - start + 1] += u_i * cos - u_q * sin
         out = mix_sum(total).reshape(count, 8)
+        self.silence_after_abort(out, first_cycle)
         for w in range(count):
             if self.muted(lane, first_cycle + w):
                 out[w] = 0
@@ -919,6 +1038,136 @@ class Model:
     def min_margin(self):
         margins = [e["margin"] for e in self.entries]
         return min(margins) if margins else None
+
+
+class HostPort:
+    """Outcome of the host's memory bursts during a run. The testbench puts
+    each burst's address out in its cycle X, and its beats access the memory
+    within SPAN + 2 beats cycles of X. A burst whose outcome could change
+    within that span, or that reads memory whose content the case does not
+    set, is listed as undecided."""
+
+    SPAN = 10
+    GUARD = 4
+
+    def __init__(self, model):
+        self.model = model
+        self.undecided = []
+
+    def decode(self, address):
+        model = self.model
+        if 0x0010_0000 <= address < 0x0010_0000 + 0x8000 * model.n_out:
+            offset = address - 0x0010_0000
+            return ("wave", offset // 0x8000, (offset >> 14) & 1, (offset & 0x3FFF) // 4)
+        if 0x0020_0000 <= address < 0x0020_0000 + 0x8000 * model.n_ro:
+            offset = address - 0x0020_0000
+            return ("weight", offset // 0x8000, (offset & 0x7FFF) // 32, (offset >> 4) & 1)
+        return None
+
+    def refused(self, target, cycle):
+        model = self.model
+        if target[0] == "wave":
+            lane, bank = target[1], target[2]
+            active = [b for c, b in getattr(model.out_lanes[lane], "swaps", [(None, 0)])
+                      if c is None or c - 7 <= cycle][-1]
+            requested = (model.reg(REG_BANK_SEL) >> lane) & 1
+            for write in model.timed_writes:
+                if write["addr"] == REG_BANK_SEL and write["cycle"] + 1 <= cycle:
+                    requested = (write["value"] >> lane) & 1
+            return bank in (active, requested)
+        return any(first <= cycle <= last for first, last in model.locks.get(target[1], []))
+
+    def words(self, target):
+        """The (kind, lane, ...) keys and 32-bit words of one beat."""
+        if target[0] == "wave":
+            _, lane, bank, point = target
+            return [("wave", lane, bank, (point + k) % 4096) for k in range(4)]
+        _, lane, row, half = target
+        return [("weight", lane, row, 4 * half + k) for k in range(4)]
+
+    def read_word(self, key):
+        model = self.model
+        if key[0] == "wave":
+            mem = model.wave.get((key[1], key[2]))
+            return 0 if mem is None else int(mem[key[3]]) & 0xFFFFFFFF
+        mem = model.weights.get(key[1])
+        return 0 if mem is None else int(mem[key[2], key[3]]) & 0xFFFFFFFF
+
+    def known(self, key):
+        if key[0] == "wave":
+            return key in self.model.known
+        return ("weight", key[1], key[2]) in self.model.known
+
+    def write_word(self, key, value, used):
+        model = self.model
+        if key[0] == "wave":
+            mem = model.wave.setdefault((key[1], key[2]), np.zeros(4096, dtype=np.int64))
+            index = key[3]
+            model.known.add(key)
+        else:
+            mem = model.weights.setdefault(key[1], np.zeros((1024, 8), dtype=np.int64))
+            index = (key[2], key[3])
+        if key in used and int(mem[index]) & 0xFFFFFFFF != value:
+            raise ValueError(f"host write changes {key}, which the program reads; not modelled")
+        mem[index] = value
+
+    def used(self):
+        """Memory words that the program's pulses and windows read."""
+        model = self.model
+        words = set()
+        for lane in model.out_lanes:
+            for pulse in lane.pulses:
+                count = (pulse["length"] - 1) // pulse["interp"] + 2
+                for k in range(count):
+                    words.add(("wave", lane.index, pulse["bank"], (16 * pulse["row"] + k) % 4096))
+        for r, windows in model.windows.items():
+            for window in windows:
+                for n in range(window["length"]):
+                    for k in range(8):
+                        words.add(("weight", r, (window["wrow"] + n) % 1024, k))
+        return words
+
+    def run(self):
+        used = self.used()
+        results = []
+        for access in sorted(self.model.host, key=lambda a: a["cycle"]):
+            first = access["cycle"]
+            last = first + self.SPAN + 2 * access["beats"]
+            responses, data = [], []
+            for beat in range(access["beats"]):
+                target = self.decode(access["addr"] + 16 * beat)
+                if target is None:
+                    responses.append(DECERR)
+                    data.append(0)
+                    continue
+                outcomes = {self.refused(target, c)
+                            for c in range(first - self.GUARD, last + self.GUARD + 1)}
+                if len(outcomes) > 1:
+                    self.undecided.append((first, access["addr"] + 16 * beat, "refusal changes"))
+                refused = outcomes.pop() if len(outcomes) == 1 else True
+                keys = self.words(target)
+                if refused:
+                    responses.append(SLVERR)
+                    data.append(0)
+                elif access["kind"] == "write":
+                    value = int(access["data"][beat], 16)
+                    for j, key in enumerate(keys):
+                        self.write_word(key, (value >> (32 * j)) & 0xFFFFFFFF, used)
+                        if key[0] == "weight":
+                            self.model.known.add(("weight", key[1], key[2]))
+                    responses.append(OKAY)
+                    data.append(value)
+                else:
+                    if not all(self.known(key) for key in keys):
+                        self.undecided.append((first, access["addr"] + 16 * beat, "content unknown"))
+                    responses.append(OKAY)
+                    data.append(sum(self.read_word(key) << (32 * j) for j, key in enumerate(keys)))
+            result = {"cycle": first, "kind": access["kind"], "addr": access["addr"],
+                      "resp": responses, "data": [f"{d:032x}" for d in data]}
+            if access["kind"] == "write":
+                result["bresp"] = DECERR if DECERR in responses else max(responses)
+            results.append(result)
+        return results
 
 
 def first_idle_cycle(pulses, cycle):
@@ -1012,7 +1261,13 @@ def main(argv):
             handle.write("".join(record_hex(r) + "\n" for r in model.records))
         summary = {"records": model.records, "branches": model.branches,
                    "events": model.events, "faults": model.faults(),
-                   "thread_states": model.thread_states(), "min_margin": model.min_margin()}
+                   "thread_states": model.thread_states(), "min_margin": model.min_margin(),
+                   "abort": model.abort, "free_words": model.free_words(),
+                   "effects": sorted(model.effects)}
+        if model.host:
+            port = HostPort(model)
+            summary["host"] = port.run()
+            summary["host_undecided"] = port.undecided
         with open(os.path.join(args.out, "expected.json"), "w") as handle:
             json.dump(summary, handle, indent=1, default=str)
 
