@@ -5,7 +5,7 @@ PARAMS_small := -GN_OUT=2 -GN_RO=1 -GN_THR=4 -GIMEM_DEPTH=1024
 
 # simulation
 SIM_EXE := poppy
-SIM := $(SIM_EXE) sim --seed $(SEED)
+SIM = $(SIM_EXE) sim --seed $(SEED)
 
 # the module named in $(1) and everything below it start from values drawn
 # from the seed, so the design cannot lean on an initial value
