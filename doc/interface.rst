@@ -857,8 +857,10 @@ bits        field
 =========== ==================================================
 
 Records of one window are written in tone order. When windows of two lanes
-end in the same cycle, lane 0 comes first. The FIFO holds 64 records. A
-record that finds it full is dropped, sets the sticky ``RESULT_OVERFLOW``
+end in the same cycle, lane 0 comes first. The FIFO holds 64 records, and
+one more can be offered on the stream, so a stalled stream holds 65 records
+while ``RESULT_LEVEL`` reads 64. A record that finds the FIFO full is
+dropped, sets the sticky ``RESULT_OVERFLOW``
 flag and adds one to ``RESULT_DROPS`` (saturating). The routing of results
 to threads is never delayed or dropped. The stream holds ``m_axis_tvalid``
 and its record stable until ``m_axis_tready``.
@@ -1012,7 +1014,9 @@ boundary. A ``THREAD_START`` or ``THREAD_WAKE`` write takes effect at once,
 the start address at the thread's next start.
 
 ``irq_o`` is high while any fault bit of a group whose ``IRQ_EN`` bit is set
-is high. Clearing ``RESULT_OVERFLOW`` also clears ``RESULT_DROPS``.
+is high. Clearing ``RESULT_OVERFLOW`` also clears ``RESULT_DROPS``. A drop
+that is counted in the cycle in which the clear acts is kept, so the flag
+stays set and ``RESULT_DROPS`` holds the drops of that cycle.
 
 Reset and abort
 ===============
@@ -1054,6 +1058,7 @@ Instruction write while running                      SLVERR
 ``sync_i`` in the cycle in which ``DISARM`` acts    the timebase loads if the block was armed, and the block disarms
 ``sync_i`` in the cycle in which ``ARM_SYNC`` acts  the timebase loads only if the block was already armed, and it is armed afterwards
 ``TB_LOAD`` handshake in an armed ``sync_i`` cycle  the load takes ``TB_LOAD`` as it was before the write
+``RESULT_OVERFLOW`` clear in a cycle with a drop    the drop is kept (see Registers)
 =================================================== ==========================================================================
 
 Feedback latency
