@@ -361,8 +361,12 @@ Scheduling
 ----------
 
 Each thread has a share s of 0 to 64 issue slots per aligned 64-cycle
-window. Windows are counted from reset and from each abort. The shares in
-force during a window are those accepted before its first cycle. Each
+window. Windows are counted from reset and from each abort. The first cycle
+after reset is window cycle 0, and the cycle after the one in which an abort
+acts is window cycle 0 of a new window. The shares in
+force during a window are those accepted before its first cycle, so the
+first window after reset has every share at zero. The round-robin pointer
+below points to thread 0 after reset and is kept through an abort. Each
 thread has a charge counter c that is zero at the start of every window.
 
 At window cycle k, a thread is *owed* while c < ceil(s (k + 1) / 64). A
@@ -781,8 +785,8 @@ of several windows add up.
 * A window cut by a timebase load with load cycle L holds the lock through
   L + 19, while its words already in the pipeline drain. An accepted window
   dropped by the load holds it as a refused ``acquire`` does.
-* An abort ends every lock, and beats are taken from the cycle after it
-  acts.
+* An abort ends every lock and every weight read of its windows, and beats
+  are taken from the cycle after it acts.
 
 Clock gating
 ------------
@@ -1023,7 +1027,8 @@ Reset and abort
 
 ``rst_n`` clears every register, queue, thread, frame, slot, window, FIFO
 and fault, loads the timebase with zero, and selects bank 0 on every lane.
-Memory contents are kept.
+Memory contents are kept, except that a write whose access cycle is cut by
+the fall of ``rst_n`` leaves the word it addresses undefined.
 
 Writing one to ``CTRL.ABORT`` resets the sequencer alone. It acts in the
 cycle after the write handshake, and ``THREAD_STATE`` reads IDLE for every
