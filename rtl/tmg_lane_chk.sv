@@ -5,6 +5,7 @@ module tmg_lane_chk
 ) (
     input logic                                       clk,
     input logic                                       rst_n,
+    input logic                                       host_seq_abort_i,
     input logic         [      TIME_W-1:0]            host_timebase_i,
     input logic         [      TIME_W-1:0]            lane_timebase_q,
     input tq_release_t  [  TQ_RELEASE-1:0]            tq_frame_release,
@@ -25,10 +26,10 @@ module tmg_lane_chk
   // own timebase copy equals timebase_o, loads included
   assert property (@(posedge clk) disable iff (!rst_n) lane_timebase_q == host_timebase_i);
 
-  // one credit back for every released entry
+  // one credit back for every released entry that the abort did not clear
   for (genvar k = 0; k < TQ_RELEASE; k++) begin : g_free
     assert property (@(posedge clk) disable iff (!rst_n) lane_sched_free_o[k].valid == $past(
-        tq_frame_release[k].valid
+        tq_frame_release[k].valid && !host_seq_abort_i
     ) && (!lane_sched_free_o[k].valid || lane_sched_free_o[k].thread == $past(
         tq_frame_release[k].entry.thread
     )));
@@ -68,6 +69,7 @@ endmodule
 bind tmg_lane tmg_lane_chk u_tmg_lane_chk (
     .clk                    (clk),
     .rst_n                  (rst_n),
+    .host_seq_abort_i       (host_seq_abort_i),
     .host_timebase_i        (host_timebase_i),
     .lane_timebase_q        (lane_timebase_q),
     .tq_frame_release       (tq_frame_release),

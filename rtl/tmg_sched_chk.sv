@@ -140,6 +140,7 @@ module tmg_sched_chk
   logic [N_QUEUES-1:0][  N_THR-1:0][COUNT_W-1:0] used_q;
   logic [N_QUEUES-1:0][COUNT_W-1:0]              total;
   logic [N_QUEUES-1:0][COUNT_W-1:0]              shared;
+  logic [N_QUEUES-1:0]                           free_counted;
   logic                                          d1_valid_q;
   logic [THREAD_W-1:0]                           d1_thread_q;
   logic                                          d1_queue_valid_q;
@@ -163,6 +164,23 @@ module tmg_sched_chk
         if (used_q[q][t] > COUNT_W'(TQ_RESERVED)) begin
           shared[q] = shared[q] + used_q[q][t] - COUNT_W'(TQ_RESERVED);
         end
+      end
+    end
+  end
+
+  // frees against the entries counted
+  always_comb begin
+    for (int q = 0; q < N_QUEUES; q++) begin
+      free_counted[q] = 1'b1;
+      for (int t = 0; t < N_THR; t++) begin
+        logic [COUNT_W-1:0] freed;
+        freed = '0;
+        for (int i = 0; i < TQ_RELEASE; i++) begin
+          if (queue_free[q][i].valid && queue_free[q][i].thread == THREAD_W'(t)) begin
+            freed = freed + COUNT_W'(1);
+          end
+        end
+        if (freed > used_q[q][t]) free_counted[q] = 1'b0;
       end
     end
   end
@@ -215,6 +233,8 @@ module tmg_sched_chk
   for (genvar q = 0; q < N_QUEUES; q++) begin : g_queue
     a_queue_bound :
     assert property (@(posedge clk) disable iff (!rst_n) total[q] <= COUNT_W'(TQ_DEPTH));
+    a_free_counted :
+    assert property (@(posedge clk) disable iff (!rst_n) free_counted[q]);
     a_take_has_room :
     assert property (@(posedge clk) disable iff (!rst_n || host_seq_abort_i)
         take_valid && take_queue == QUEUE_W'(q) |->
