@@ -85,14 +85,15 @@ module tmg_lane
       .tq_frame_release_o(tq_frame_release)
   );
 
-  // credits return one cycle after release
+  // Credits return one cycle after release. An entry on the release port in the abort cycle
+  // returns no credit, because the abort has already cleared the scheduler's count of it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lane_sched_free_o <= '0;
     end else begin
       for (int unsigned k = 0; k < TQ_RELEASE; k++) begin
         if (tq_frame_release[k].valid || lane_sched_free_o[k].valid) begin
-          lane_sched_free_o[k].valid  <= tq_frame_release[k].valid;
+          lane_sched_free_o[k].valid  <= tq_frame_release[k].valid && !host_seq_abort_i;
           lane_sched_free_o[k].thread <= tq_frame_release[k].entry.thread;
         end
       end
