@@ -64,6 +64,7 @@ module tb;
   int unsigned pulled_in_count;
   int unsigned wrap_release_count;
   int unsigned blocked_count;
+  int unsigned abort_release_count;
 
   initial begin
     clk = 1'b0;
@@ -217,6 +218,7 @@ module tb;
     loaded_last_cycle = load;
     previous_timebase = timebase;
     if (model_queue.size() >= TQ_DEPTH) full_cycles++;
+    if (do_abort && release_port[0].valid) abort_release_count++;
     abort  = do_abort;
     insert = 1'b0;
     load = load_pending;
@@ -383,6 +385,25 @@ module tb;
     step(1'b1, $urandom_range(1, 0) == 1, item);
   endtask
 
+  // Two entries of one word, aborted from two cycles before to two cycles after the cycle in
+  // which both are on the release port. The output lane returns their credits a cycle later.
+  task automatic abort_near_release();
+    model_entry_t none;
+    for (int unsigned offset = 0; offset <= 4; offset++) begin
+      stamp_t word;
+      stamp_t abort_at;
+      idle(LOOKAHEAD_CYCLES + 40);
+      word = word_of_time(timebase) + 8 * (LOOKAHEAD_CYCLES + 20);
+      abort_at = release_cycle(word) + stamp_t'(8 * offset) - 8 * 2;
+      step(1'b0, 1'b1, make_entry(word + $urandom_range(7, 0), $urandom_range(7, 0)));
+      step(1'b0, 1'b1, make_entry(word + $urandom_range(7, 0), $urandom_range(7, 0)));
+      while (timebase + 8 != abort_at) idle(1);
+      step(1'b1, 1'b0, none);
+      idle(4);
+      if (model_queue.size() != 0) report("entries left after the abort");
+    end
+  endtask
+
   task automatic reset_dut();
     rst_n  = 1'b0;
     abort  = 1'b0;
@@ -431,6 +452,7 @@ module tb;
       random_traffic($urandom_range(200, 20), 70, 0, 40, 8);
       abort_now();
     end
+    abort_near_release();
     random_traffic(500, 50, 10, 40, 8);
     idle(100);
 
@@ -453,7 +475,7 @@ module tb;
     if (live_tags.num() != 0) report("entries never released");
     if (late_insert_count == 0 || late_count == 0 || full_cycles == 0 || same_cycle_count == 0 ||
         load_release_count == 0 || held_back_count == 0 || pulled_in_count == 0 ||
-        wrap_release_count == 0 || blocked_count == 0)
+        wrap_release_count == 0 || blocked_count == 0 || abort_release_count == 0)
       report("a scenario was not reached");
     $display("released %0d, late %0d, late inserts %0d, full cycles %0d, busy inserts %0d",
              released_count, late_count, late_insert_count, full_cycles, same_cycle_count);
@@ -461,6 +483,7 @@ module tb;
              load_count, load_release_count, held_back_count, pulled_in_count);
     $display("releases past the wrap %0d, cycles with a blocked head %0d", wrap_release_count,
              blocked_count);
+    $display("aborts with an entry on the release port %0d", abort_release_count);
     if (errors == 0) $display("PASS");
     $finish;
   end
