@@ -290,8 +290,7 @@ gives the outcome of the latest run of that test.
      - top cases ``wrap``, ``wrap_queue``, ``wrap_pulse``, ``wrap_window``,
        ``load_jumps``, ``load_window``, random seeds tagged ``load``
      - ``wrap_window``, ``load_jumps``, ``load_window`` and the load seeds
-       pass (one load seed cut by an abort fails on the abort), the other
-       cases were not run again for the load seeds
+       pass, the other cases were not run again for the load seeds
    * - Register map, SLVERR and DECERR rules
      - top ``axi_decerr``, ``axi_slverr``, ``share_sum`` (directed, both
        builds)
@@ -363,8 +362,7 @@ gives the outcome of the latest run of that test.
    * - Abort: threads, queues and windows restart, offered record kept
      - top ``abort_mid``, ``stream_abort`` (directed), ``dv/unit/tq``,
        ``dv/unit/ro``, ``dv/unit/fb``, random seeds cut by an abort
-     - directed tests and testbenches pass, 15 of the 18 abort seeds pass
-       (see Random seeds)
+     - directed tests, testbenches and the 18 abort seeds pass
    * - A timestamp equal to the current time
      - top case ``late_now``
      - passes
@@ -592,13 +590,15 @@ simulator, together with the model's checks, the cases ``load_jumps``,
 ``mem_mixed``, ``mem_read_ahead``, ``mem_rate`` and ``abort_mid`` on both
 builds. The rest of ``make test`` was not run for this. 43 of the 46 seeds
 passed. ``small-14-abort``, whose drawn cut moved to a cycle clear of a
-record, ``small-405-host-abort`` and ``large-306-load-abort`` fail on the
-abort named in the README's known issues and are listed in
-``dv/known_failing.txt``. They are the three abort seeds in which the model
-releases an entry of an output lane in the cycle in which the abort acts,
-and the seeds with a release one or two cycles earlier pass. The same
-program as ``small-14-abort`` passes when cut in cycle 781, 783, 784 or
-790, and fails only with the handshake in cycle 782. The first load seeds also
+record, ``small-405-host-abort`` and ``large-306-load-abort`` failed. They
+are the three abort seeds in which an output lane's queue has an entry on
+its release port in the cycle in which the abort acts. The lane returned
+the entry's credit in the next cycle, after the abort had cleared the
+scheduler's count, and the count of that thread wrapped below zero. The
+lane now returns no credit for an entry on the port in the abort cycle,
+and all 18 abort seeds pass. The scheduler's checker flags a credit freed
+for an entry that it did not count (``a_free_counted``), and the queue
+testbench aborts from two cycles before to two cycles after a release. The first load seeds also
 found the two readings of a load that makes an entry late on a sounding
 lane (see Random programs). The cut of ``large-14-abort`` and
 ``large-18-abort`` moved as well, and both pass.

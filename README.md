@@ -148,11 +148,6 @@ breakdown are in `doc/implementation.rst`.
   thread released by such a drop dispatches until it is next woken. Random
   programs drop no window by a load, and the cases avoid `tnow` after such
   drops.
-- An abort that acts in the cycle in which an output lane's queue releases
-  an entry leaves the scheduler's count of that queue wrong (the checker's
-  `a_queue_bound` fails from then on), and the next program runs wrongly.
-  Seeds `small-14-abort`, `small-405-host-abort` and `large-306-load-abort`
-  meet it and are listed in `dv/known_failing.txt`.
 - The interface manual gives two readings for a forward timebase load that
   makes a queued entry late while its lane sounds in the words computed
   before the load: those words are as without the load, or the lane mutes
