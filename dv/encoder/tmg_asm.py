@@ -140,6 +140,14 @@ def envelope_points(shape, params, length, interp):
     raise AsmError(f"unknown envelope shape {shape}")
 
 
+def raw_bundle(parts):
+    """A code line bundle 0x<hex> is placed as it stands, legal or not."""
+    tokens = parts[0].split()
+    if len(parts) != 1 or tokens[0] != "bundle":
+        return None
+    return int(tokens[1], 16) & ((1 << 128) - 1)
+
+
 class Assembler:
     def __init__(self):
         self.build = dict(BUILDS["large"])
@@ -157,6 +165,7 @@ class Assembler:
         self.syncs = []
         self.cycles = 4096
         self.run_cycle = 64
+        self.stream = {}
 
     def parse(self, text):
         for line_number, raw in enumerate(text.splitlines(), 1):
@@ -275,6 +284,17 @@ class Assembler:
         for text in args:
             self.lane_enable |= 1 << out_lane(text)
 
+    # stream ready P seed S: TREADY high with probability P in every cycle,
+    # drawn from seed S. stall at CYCLE len N: TREADY low for N cycles.
+    def directive_stream(self, args):
+        params = keywords(args)
+        self.stream["ready"] = float(params.get("ready", 1.0))
+        self.stream["seed"] = int(params.get("seed", 1))
+
+    def directive_stall(self, args):
+        params = keywords(args)
+        self.stream.setdefault("stalls", []).append([int(params["at"]), int(params["len"])])
+
     def directive_bank(self, args):
         lane = out_lane(args[0])
         self.bank_select = (self.bank_select or 0) & ~(1 << lane) | (int(args[1]) << lane)
@@ -349,6 +369,10 @@ class Assembler:
     def encode(self):
         bundles = []
         for address, parts in enumerate(self.program):
+            raw = raw_bundle(parts)
+            if raw is not None:
+                bundles.append(raw)
+                continue
             control = (0, 0, 0, 0, 0)
             timed = 0
             wide_phase = None
@@ -539,7 +563,7 @@ class Assembler:
             "triggers": self.triggers,
             "syncs": sorted(self.syncs),
             "labels": self.labels,
-        }
+        } | ({"stream": self.stream} if self.stream else {})
 
     def beats(self, bundles, wave, weights):
         beats = [[16 * n, f"{b:032x}"] for n, b in enumerate(bundles)]

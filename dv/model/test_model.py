@@ -11,6 +11,7 @@ import adc  # noqa: E402
 import datapath as dp  # noqa: E402
 import ideal  # noqa: E402
 import sched  # noqa: E402
+import stream  # noqa: E402
 import tmg_asm  # noqa: E402
 import timeline  # noqa: E402
 import tmg_model  # noqa: E402
@@ -576,6 +577,44 @@ def test_wrap_shift_invariance():
     for lane in range(8):
         assert np.array_equal(wrapped.dac()[lane], plain.dac()[lane])
     assert wrapped.records[0]["i"] == plain.records[0]["i"]
+
+
+# result FIFO and stream
+
+def stream_records(cycles):
+    return [{"cycle": c} for c in cycles]
+
+
+def test_fifo_holds_sixty_five_while_stalled():
+    ready = [False] * 400 + [True] * 200
+    for variant in stream.VARIANTS:
+        records = stream_records([10 + 20 * (k // 8) for k in range(80)])
+        result = stream.simulate(records, ready, [], variant)
+        assert [i for i, _ in result["accepted"]] == list(range(65))
+        assert [i for i, _ in result["dropped"]] == list(range(65, 80))
+        assert result["drops"] == 15 and result["overflow"]
+        assert result["accepted"][0][1] == 400
+
+
+def test_fifo_clear_restarts_drop_count():
+    ready = [False] * 300 + [True] * 700
+    records = stream_records([10 + 20 * (k // 7) for k in range(70)] + [600] * 3)
+    result = stream.simulate(records, ready, [500], stream.VARIANTS[0])
+    assert result["drops"] == 0 and not result["overflow"]
+    assert len(result["accepted"]) == 68
+
+
+def test_ready_pattern_stalls():
+    ready = stream.ready_pattern({"ready": 0.75, "seed": 5, "stalls": [[100, 50]]}, 400)
+    assert not any(ready[100:150]) and 0.6 < sum(ready[:100]) / 100 < 0.9
+    assert ready == stream.ready_pattern({"ready": 0.75, "seed": 5, "stalls": [[100, 50]]}, 400)
+
+
+def test_encoder_raw_bundle_and_stream():
+    case = tmg_asm.assemble("stream ready 0.5 seed 3\nstall at 100 len 20\n"
+                            "thread t0 share 1/64\n        bundle 0xe8" + "0" * 30 + "\n")
+    assert case["imem"] == ["e8" + "0" * 30]
+    assert case["stream"] == {"ready": 0.5, "seed": 3, "stalls": [[100, 20]]}
 
 
 def main():

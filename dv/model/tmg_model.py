@@ -52,8 +52,10 @@ What it decides only approximately:
   * readout queues, whose entries are taken at their own release cycles
     without the limit of two a cycle.
 
-What it does not model: the AXI ports and their responses, the result FIFO
-level and overflow (the stream is assumed always ready), abort, and share
+The result FIFO and the stream are modelled in stream.py when the case
+gives its TREADY pattern, and otherwise the stream is taken as always ready.
+
+What it does not model: the AXI ports and their responses, abort, and share
 scheduling inside the thread model (see Scheduler for the share rule on its
 own).
 """
@@ -64,6 +66,7 @@ import sys
 
 import numpy as np
 
+import stream
 from datapath import (PHASE_MASK, TIME_MASK, frame_phase, interpolate, mix_sum, nco,
                       demod_word, discriminate, sat, scale, signed)
 from timeline import LOAD_LAG, Timeline, time_diff, word_of
@@ -89,6 +92,7 @@ REG_THREAD_EN = 0x024
 REG_LANE_EN = 0x028
 REG_BANK_SEL = 0x02C
 REG_LANE_FAULT = 0x040
+REG_MISC_FAULT = 0x04C
 
 
 def field(word, high, low):
@@ -291,7 +295,7 @@ class Model:
         if not self.legal(b):
             thread.state = FAULTED
             self.fault_thread(thread, "ILLEGAL")
-            self.log.append(("illegal", thread.index, thread.pc))
+            self.log.append(("illegal", thread.index, thread.pc, thread.clock))
             return
         if b.cname == "wait":
             if thread.pending == 0:
@@ -920,6 +924,16 @@ class Model:
         margins = [e["margin"] for e in self.entries]
         return min(margins) if margins else None
 
+    def result_stream(self, pattern):
+        """Records through the FIFO and the stream under a TREADY pattern."""
+        clears = [w["cycle"] + 1 for w in self.timed_writes
+                  if w["addr"] == REG_MISC_FAULT and (w["value"] >> 1) & 1]
+        return stream.outcome(self.records, pattern, clears, self.cycles)
+
+    def illegal_bundles(self):
+        return [{"thread": item[1], "pc": item[2], "cycle": item[3]}
+                for item in self.log if item[0] == "illegal"]
+
 
 def first_idle_cycle(pulses, cycle):
     moved = True
@@ -1008,11 +1022,25 @@ def main(argv):
                 handle.write("\n".join(adc.word_hex(words)) + "\n")
         with open(os.path.join(args.out, "timebase.hex"), "w") as handle:
             handle.write("".join(f"{t:012x}\n" for t in model.timebases()))
+        records = model.records
+        delivery = None
+        if "stream" in case:
+            delivery = model.result_stream(case["stream"])
+            records = [model.records[index] for index, _ in delivery["accepted"]]
+            with open(os.path.join(args.out, "tready.txt"), "w") as handle:
+                handle.write("".join("1\n" if bit else "0\n" for bit in delivery["ready"]))
         with open(os.path.join(args.out, "results.hex"), "w") as handle:
-            handle.write("".join(record_hex(r) + "\n" for r in model.records))
-        summary = {"records": model.records, "branches": model.branches,
+            handle.write("".join(record_hex(r) + "\n" for r in records))
+        summary = {"records": records, "branches": model.branches,
                    "events": model.events, "faults": model.faults(),
-                   "thread_states": model.thread_states(), "min_margin": model.min_margin()}
+                   "thread_states": model.thread_states(), "min_margin": model.min_margin(),
+                   "illegal": model.illegal_bundles()}
+        if delivery is not None:
+            summary["stream"] = {
+                "drops": delivery["drops"], "overflow": delivery["overflow"],
+                "decided": delivery["decided"], "disagree": delivery["disagree"],
+                "dropped": [dict(model.records[index], dropped_at=cycle)
+                            for index, cycle in delivery["dropped"]]}
         with open(os.path.join(args.out, "expected.json"), "w") as handle:
             json.dump(summary, handle, indent=1, default=str)
 
