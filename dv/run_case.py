@@ -22,7 +22,9 @@ REG_RO_FAULT = 0x044
 REG_THREAD_FAULT = 0x048
 REG_MISC_FAULT = 0x04C
 REG_THREAD_STATE = 0x034
+REG_RESULT_LEVEL = 0x054
 REG_RESULT_DROPS = 0x058
+REG_IRQ_EN = 0x050
 ACTIVE_STATES = (1, 2, 3)
 
 
@@ -142,6 +144,9 @@ def write_stimulus(case, expected, stim):
     with open(os.path.join(stim, "sync.txt"), "w") as handle:
         for cycle in case.get("syncs", []):
             handle.write(f"{cycle}\n")
+    ready = os.path.join(expected, "tready.txt")
+    if os.path.exists(ready):
+        shutil.copy(ready, os.path.join(stim, "tready.txt"))
     for r in range(case["build"]["n_ro"]):
         source = os.path.join(expected, f"adc{r}.hex")
         if os.path.exists(source):
@@ -213,12 +218,55 @@ def compare_branches(summary, records):
                  if ((r >> 48) & 0xF, (r >> 52) & 0x7, r & ((1 << 48) - 1)) == key]
         text = (f"thread {branch['thread']} brr r{branch['lane']}.t{branch['tone']} at M={branch['m']}:"
                 f" bit {branch['bit']}, {'taken' if branch['taken'] else 'not taken'}")
+        if not match and dropped_record(summary, key):
+            lines.append(text + ", its record dropped by the full result FIFO")
+            continue
         if not match:
             differences.append(text + ", no result record for it")
         elif any(((r >> 55) & 1) != branch["bit"] for r in match):
             differences.append(text + ", record carries the other bit")
         lines.append(text)
     return differences, lines
+
+
+def dropped_record(summary, key):
+    dropped = summary.get("stream", {}).get("dropped", [])
+    return any((r["lane"], r["tone"], r["m"] & ((1 << 48) - 1)) == key for r in dropped)
+
+
+def expected_irq(case, summary):
+    """irq_o from the expected fault bits and the last IRQ_EN write."""
+    enable = 0
+    for write in case["regs"]:
+        if write["addr"] == REG_IRQ_EN:
+            enable = write["value"]
+    faults = summary["faults"]
+    groups = [faults["lane_late"] or faults["lane_collision"],
+              faults["ro_late"] or faults["ro_collision"],
+              any(faults["thread"].values()),
+              summary.get("stream", {}).get("overflow", False)]
+    return int(any(bool(g) and (enable >> k) & 1 for k, g in enumerate(groups)))
+
+
+def compare_stream(case, summary, regs, differences):
+    """Drop count, overflow flag, FIFO level and irq_o after the drain."""
+    stream = summary.get("stream", {})
+    drops = stream.get("drops", 0)
+    overflow = int(stream.get("overflow", False))
+    for name, address, want in (("MISC_FAULT.RESULT_OVERFLOW", REG_MISC_FAULT, overflow << 1),
+                                ("RESULT_DROPS", REG_RESULT_DROPS, drops),
+                                ("RESULT_LEVEL", REG_RESULT_LEVEL, 0)):
+        value, resp = regs.get(address, (None, None))
+        field_mask = 0x2 if address == REG_MISC_FAULT else 0xFFFFFFFF
+        if resp != 0:
+            differences.append(f"{name}: read response {resp}")
+        elif value & field_mask != want:
+            differences.append(f"{name}: expected {want:08x}, seen {value & field_mask:08x}")
+    irq = regs.get("irq")
+    if irq is None:
+        differences.append("irq_o: not captured by the testbench")
+    elif irq != expected_irq(case, summary):
+        differences.append(f"irq_o: expected {expected_irq(case, summary)}, seen {irq}")
 
 
 def compare_faults(case, summary, work):
@@ -228,6 +276,10 @@ def compare_faults(case, summary, work):
         for line in handle:
             address, value, resp = line.split()
             regs[int(address, 16)] = (int(value, 16), int(resp))
+    irq_file = os.path.join(work, "irq_seen.txt")
+    if os.path.exists(irq_file):
+        with open(irq_file) as handle:
+            regs["irq"] = int(handle.read().split()[-1])
     differences = []
     faults = summary["faults"]
 
@@ -252,8 +304,8 @@ def compare_faults(case, summary, work):
     overflow = [int(t) for t, names in faults["thread"].items() if "EVENT_OVERFLOW" in names]
     check("THREAD_FAULT", REG_THREAD_FAULT, threads | threads << 8,
           mask(illegal) | mask(overflow, 8))
-    check("MISC_FAULT", REG_MISC_FAULT, 0x3, 0)
-    check("RESULT_DROPS", REG_RESULT_DROPS, 0xFFFFFFFF, 0)
+    check("MISC_FAULT.SHARE_REFUSED", REG_MISC_FAULT, 0x1, 0)
+    compare_stream(case, summary, regs, differences)
     states = summary["thread_states"]
     state_mask = sum(0x7 << (4 * t) for t in range(build["n_thr"]))
     check("THREAD_STATE", REG_THREAD_STATE, state_mask,

@@ -465,6 +465,35 @@ module tb
     expect_resp($sformatf("memory read %08h", addr), burst.resp[0], expected);
   endtask
 
+  // TREADY pattern of a case, one bit per case cycle from stim/tready.txt;
+  // cycles past the file are ready
+  logic ready_memory[ADC_DEPTH];
+  bit ready_pattern_on = 1'b0;
+
+  function automatic logic ready_at(longint value);
+    if (value < 0 || value >= ADC_DEPTH) return 1'b1;
+    return ready_memory[int'(value)];
+  endfunction
+
+  task automatic load_ready_pattern(string stim);
+    integer fd;
+    string name = {stim, "/tready.txt"};
+    ready_pattern_on = 1'b0;
+    fd = $fopen(name, "r");
+    if (fd == 0) return;
+    $fclose(fd);
+    for (int k = 0; k < ADC_DEPTH; k++) ready_memory[k] = 1'b1;
+    $readmemb(name, ready_memory);
+    for (int k = 0; k < ADC_DEPTH; k++) if ($isunknown(ready_memory[k])) ready_memory[k] = 1'b1;
+    ready_pattern_on = 1'b1;
+  endtask
+
+  task automatic write_irq(string out);
+    integer fd = $fopen({out, "/irq_seen.txt"}, "w");
+    $fwrite(fd, "irq %0d\n", irq_o);
+    $fclose(fd);
+  endtask
+
   // result stream sink
   mailbox #(stream_record) stream_box = new();
   int stream_mode = 0;  // 0 random, 1 never ready, 2 always ready
@@ -497,7 +526,9 @@ module tb
     case (stream_mode)
       1: m_axis_tready <= 1'b0;
       2: m_axis_tready <= 1'b1;
-      default: m_axis_tready <= stream_lfsr[1:0] != 2'b00;
+      default:
+      if (ready_pattern_on && case_origin >= 0) m_axis_tready <= ready_at(case_cycle_now() + 1);
+      else m_axis_tready <= stream_lfsr[1:0] != 2'b00;
     endcase
   end
 
@@ -691,6 +722,8 @@ module tb
       $fclose(fd);
     end
 
+    load_ready_pattern(stim);
+
     for (int k = 0; k < 2 * ADC_DEPTH; k++) adc_memory[k] = '0;
     for (int r = 0; r < N_RO; r++) begin
       string name = $sformatf("%s/adc%0d.hex", stim, r);
@@ -815,6 +848,7 @@ module tb
       $fwrite(reg_fd, "%03h %08h %0d\n", status_regs[k], value, resp);
     end
     $fclose(reg_fd);
+    write_irq(out);
     $fclose(dac_fd);
     $fclose(result_fd);
     $display("case done: %0d DAC words a lane, %0d records, %0d errors", dac_words, stream_records,
@@ -872,6 +906,9 @@ module tb
   c_random_trigger : cover property (@(posedge clk) mark_seen[MARK_TRIGGER]);
   c_random_reaction : cover property (@(posedge clk) mark_seen[MARK_REACTION]);
   c_random_event_overflow : cover property (@(posedge clk) mark_seen[MARK_EVENT_OVERFLOW]);
+  c_random_result_overflow : cover property (@(posedge clk)
+      mark_seen[MARK_RESULT_OVERFLOW] && m_axis_tvalid && !m_axis_tready);
+  c_random_illegal : cover property (@(posedge clk) mark_seen[MARK_ILLEGAL]);
   c_random_stream_stall : cover property (@(posedge clk) plan_mode && m_axis_tvalid && !m_axis_tready);
   c_random_reset_busy : cover property (@(posedge clk)
       cut_reset_now && (m_axis_tvalid || dac_data_o != '0));
@@ -906,6 +943,7 @@ module tb
       $fwrite(reg_fd, "%03h %08h %0d\n", status_regs[k], value, resp);
     end
     $fclose(reg_fd);
+    write_irq(out);
   endtask
 
   task automatic run_segment(string stim, string out, longint cycles, int cut_kind,

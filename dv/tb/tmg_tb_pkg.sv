@@ -189,6 +189,8 @@ package tmg_tb_pkg;
     MARK_TRIGGER,
     MARK_REACTION,
     MARK_EVENT_OVERFLOW,
+    MARK_RESULT_OVERFLOW,
+    MARK_ILLEGAL,
     MARK_KINDS
   } mark_kind_t;
 
