@@ -465,35 +465,6 @@ module tb
     expect_resp($sformatf("memory read %08h", addr), burst.resp[0], expected);
   endtask
 
-  // TREADY pattern of a case, one bit per case cycle from stim/tready.txt;
-  // cycles past the file are ready
-  logic ready_memory[ADC_DEPTH];
-  bit ready_pattern_on = 1'b0;
-
-  function automatic logic ready_at(longint value);
-    if (value < 0 || value >= ADC_DEPTH) return 1'b1;
-    return ready_memory[int'(value)];
-  endfunction
-
-  task automatic load_ready_pattern(string stim);
-    integer fd;
-    string name = {stim, "/tready.txt"};
-    ready_pattern_on = 1'b0;
-    fd = $fopen(name, "r");
-    if (fd == 0) return;
-    $fclose(fd);
-    for (int k = 0; k < ADC_DEPTH; k++) ready_memory[k] = 1'b1;
-    $readmemb(name, ready_memory);
-    for (int k = 0; k < ADC_DEPTH; k++) if ($isunknown(ready_memory[k])) ready_memory[k] = 1'b1;
-    ready_pattern_on = 1'b1;
-  endtask
-
-  task automatic write_irq(string out);
-    integer fd = $fopen({out, "/irq_seen.txt"}, "w");
-    $fwrite(fd, "irq %0d\n", irq_o);
-    $fclose(fd);
-  endtask
-
   // result stream sink
   mailbox #(stream_record) stream_box = new();
   int stream_mode = 0;  // 0 random, 1 never ready, 2 always ready
@@ -526,9 +497,7 @@ module tb
     case (stream_mode)
       1: m_axis_tready <= 1'b0;
       2: m_axis_tready <= 1'b1;
-      default:
-      if (ready_pattern_on && case_origin >= 0) m_axis_tready <= ready_at(case_cycle_now() + 1);
-      else m_axis_tready <= stream_lfsr[1:0] != 2'b00;
+      default: m_axis_tready <= next_ready();
     endcase
   end
 
@@ -906,14 +875,14 @@ module tb
   c_random_trigger : cover property (@(posedge clk) mark_seen[MARK_TRIGGER]);
   c_random_reaction : cover property (@(posedge clk) mark_seen[MARK_REACTION]);
   c_random_event_overflow : cover property (@(posedge clk) mark_seen[MARK_EVENT_OVERFLOW]);
-  c_random_result_overflow : cover property (@(posedge clk)
-      mark_seen[MARK_RESULT_OVERFLOW] && m_axis_tvalid && !m_axis_tready);
-  c_random_illegal : cover property (@(posedge clk) mark_seen[MARK_ILLEGAL]);
   c_random_stream_stall : cover property (@(posedge clk) plan_mode && m_axis_tvalid && !m_axis_tready);
   c_random_reset_busy : cover property (@(posedge clk)
       cut_reset_now && (m_axis_tvalid || dac_data_o != '0));
   c_random_abort_busy : cover property (@(posedge clk)
       cut_abort_now && (m_axis_tvalid || dac_data_o != '0));
+  c_random_result_overflow : cover property (@(posedge clk)
+      mark_seen[MARK_RESULT_OVERFLOW] && m_axis_tvalid && !m_axis_tready);
+  c_random_illegal : cover property (@(posedge clk) mark_seen[MARK_ILLEGAL]);
 
   task automatic load_marks(string stim);
     integer fd;
@@ -1055,6 +1024,39 @@ module tb
     if (result_fd != 0) $fclose(result_fd);
     result_fd = 0;
     plan_mode = 1'b0;
+  endtask
+
+  // TREADY pattern of a case, one bit per case cycle from stim/tready.txt;
+  // cycles past the file are ready
+  logic ready_memory[ADC_DEPTH];
+  bit ready_pattern_on = 1'b0;
+
+  // TREADY for the next cycle: the case's pattern once its cycles count,
+  // else ready three cycles in four
+  function automatic logic next_ready();
+    longint value = case_cycle_now() + 1;
+    if (!ready_pattern_on || case_origin < 0) return stream_lfsr[1:0] != 2'b00;
+    if (value >= ADC_DEPTH) return 1'b1;
+    return ready_memory[int'(value)];
+  endfunction
+
+  task automatic load_ready_pattern(string stim);
+    integer fd;
+    string name = {stim, "/tready.txt"};
+    ready_pattern_on = 1'b0;
+    fd = $fopen(name, "r");
+    if (fd == 0) return;
+    $fclose(fd);
+    for (int k = 0; k < ADC_DEPTH; k++) ready_memory[k] = 1'b1;
+    $readmemb(name, ready_memory);
+    for (int k = 0; k < ADC_DEPTH; k++) if ($isunknown(ready_memory[k])) ready_memory[k] = 1'b1;
+    ready_pattern_on = 1'b1;
+  endtask
+
+  task automatic write_irq(string out);
+    integer fd = $fopen({out, "/irq_seen.txt"}, "w");
+    $fwrite(fd, "irq %0d\n", irq_o);
+    $fclose(fd);
   endtask
 
   `include "tb_directed.svh"
