@@ -16,7 +16,7 @@ import adc  # noqa: E402
 import run_case  # noqa: E402
 import tmg_model  # noqa: E402
 from run_case import CaseError, report, run, tail  # noqa: E402
-from tmg_gen import Generator, parse_knobs  # noqa: E402
+from tmg_gen import PROFILES, Generator, parse_knobs  # noqa: E402
 
 ROOT = run_case.ROOT
 BUILDS = {
@@ -28,7 +28,7 @@ CUTS = {"none": 0, "reset": 1, "abort": 2}
 # the order of the testbench's mark_kind_t
 MARKS = ["pair", "retune", "equal_time", "offset7", "interp16", "late", "collision",
          "adjacent_windows", "overlap_window", "brr_taken", "brr_not_taken", "wait_wake",
-         "timer", "trigger", "reaction", "event_overflow"]
+         "timer", "trigger", "reaction", "event_overflow", "result_overflow", "illegal"]
 LANE_MARKS = ("pair", "retune", "equal_time", "offset7", "interp16", "reaction")
 
 # records of a cut program that must have left the stream before the cut
@@ -43,10 +43,40 @@ DELIBERATE_LATE = -40
 
 
 def parse_name(name):
-    match = re.fullmatch(r"(large|small)-(\d+)(?:-(reset|abort))?", name)
+    match = re.fullmatch(r"(large|small)-(\d+)((?:-(?:%s))*)(?:-(reset|abort))?"
+                         % "|".join(PROFILES), name)
     if not match:
-        raise CaseError(f"bad seed name {name}, want <large|small>-<number>[-reset|-abort]")
-    return match.group(1), int(match.group(2)), match.group(3) or "none"
+        raise CaseError(f"bad seed name {name}, want <large|small>-<number>[-<profile>]"
+                        f"[-reset|-abort], profiles {', '.join(PROFILES)}")
+    return match.group(1), int(match.group(2)), match.group(4) or "none"
+
+
+def profile_knobs(name, knobs):
+    """Knobs of the profiles that a seed's name carries, under the ones given."""
+    merged = {}
+    for tag in name.split("-")[2:]:
+        merged.update(PROFILES.get(tag, {}))
+    return dict(merged, **knobs)
+
+
+def stream_marks(summary):
+    """The first record dropped by the full FIFO, and every illegal bundle."""
+    kept = []
+    dropped = summary.get("stream", {}).get("dropped", [])
+    if dropped:
+        kept.append((dropped[0]["dropped_at"] + 1, MARKS.index("result_overflow"), -1))
+    for item in summary.get("illegal", []):
+        kept.append((item["cycle"], MARKS.index("illegal"), -1))
+    return kept
+
+
+def stream_decided(summary, source):
+    """The model decides the FIFO outcome only when it does not hang on the
+    cycles that the manual leaves open."""
+    stream = summary.get("stream")
+    if stream and not stream["decided"]:
+        raise CaseError(f"generator fault in {source}, the result FIFO outcome depends on "
+                        f"its write and offer cycles (variants {', '.join(stream['disagree'])})")
 
 
 def read_dac(path):
@@ -79,6 +109,7 @@ def marks_of(plan, summary, expected, n_out):
             kept.append((branch["m"] // 8 + RESULT_DELAY, MARKS.index(name), -1))
     if any("EVENT_OVERFLOW" in names for names in faults["thread"].values()):
         kept.append((plan["cycles"] - 1, MARKS.index("event_overflow"), -1))
+    kept += stream_marks(summary)
     return sorted(kept)
 
 
@@ -101,6 +132,7 @@ def prepare(work, name, text, plan, build):
         case = json.load(handle)
     with open(os.path.join(expected, "expected.json")) as handle:
         summary = json.load(handle)
+    stream_decided(summary, source)
     model = tmg_model.Model(case, adc.record(case)).run()
     close = [e for e in model.entries if DELIBERATE_LATE <= e["margin"] < MARGIN]
     if close:
@@ -196,7 +228,7 @@ def main(argv):
     parser.add_argument("--knob", action="append", default=[], metavar="NAME=VALUE",
                         help="override a generator knob, for example collision=0.5")
     args = parser.parse_args(argv)
-    knobs = parse_knobs(parser, args.knob)
+    knobs = profile_knobs(args.name, parse_knobs(parser, args.knob))
     try:
         if args.name.endswith(".tmg"):
             # a written program through the same plan and comparison

@@ -42,6 +42,20 @@ KNOBS = {
     "envelopes": (3, 5),
     "interp": (1, 16),
     "span_words": (500, 900),
+    "stream_stall": 0,           # TREADY stalls long enough to fill the result FIFO
+    "stalls": (1, 2),
+    "stall_records": (70, 110),  # records that arrive in one stall
+    "overflow_clear": 0.5,       # host clears RESULT_OVERFLOW after a stall
+    "all_tones": 0,              # a window takes all eight tones
+    "irq_enable": 0,             # IRQ_EN written with random groups
+    "illegal": 0,                # illegal bundle, per player thread
+    "illegal_shadow": 0,         # illegal bundle on a mispredicted path, per player
+}
+
+# knob sets named by a seed's tag, as in large-200-overflow
+PROFILES = {
+    "overflow": {"stream_stall": 1.0, "windows": (12, 16), "all_tones": 0.8, "irq_enable": 0.7},
+    "illegal": {"illegal": 0.6, "illegal_shadow": 0.4, "irq_enable": 0.7},
 }
 
 SPACING = 32
@@ -81,6 +95,7 @@ class Generator:
         self.n_out = self.build["n_out"]
         self.n_ro = self.build["n_ro"]
         self.n_thr = self.build["n_thr"]
+        self.imem_depth = {"large": 4096, "small": 1024}[build]
         self.shared = 32 - 2 * self.n_thr
         self.lanes = [Lane(k) for k in range(self.n_out)]
         self.ro_lanes = [Lane(8 + r) for r in range(self.n_ro)]
@@ -220,6 +235,8 @@ class Generator:
                 self.marks.append(("late_acquire", 0, -1))
 
     def tone_range(self):
+        if self.knobs["all_tones"] and self.rng.random() < self.knobs["all_tones"]:
+            return 0xFF
         low = self.rng.randrange(8)
         high = self.rng.randint(low, 7) if self.rng.random() < 0.6 else low
         return sum(1 << k for k in range(low, high + 1))
@@ -583,6 +600,8 @@ class Generator:
         for thread in players:
             if self.chance("loop"):
                 self.loop_block(thread)
+        self.defer_acquires()
+        self.plan_illegal()
         return self.layout()
 
     def bundles_before_sleep(self, info):
@@ -633,6 +652,7 @@ class Generator:
         for lane in self.late_lanes:
             if rng.random() < self.knobs["late_clear"]:
                 self.writes.append((dispatch_bound + 16 - c0, 0x040, 1 << lane))
+        out += self.plan_stream(c0, cycles)
         merged = {}
         for cycle, address, value in self.writes:
             merged[(c0 + cycle, address)] = merged.get((c0 + cycle, address), 0) | value
@@ -661,6 +681,193 @@ class Generator:
         marks = [(name, c0 + at // 8, lane) for name, at, lane in self.marks]
         return "\n".join(out) + "\n", {"c0": c0, "dispatch_bound": dispatch_bound,
                                         "cycles": cycles, "marks": marks}
+
+    # result stream stalls that fill the FIFO, placed between result batches
+    # so that the FIFO is empty when a stall starts and drains before the next
+    # batch after it
+    def plan_stream(self, c0, cycles):
+        lines = []
+        rng = random.Random(f"{self.seed}-stream")
+        if self.knobs["irq_enable"] and rng.random() < self.knobs["irq_enable"]:
+            self.writes.append((self.run_cycle + 10 - c0, 0x050, rng.randint(1, 15)))
+        if not (self.knobs["stream_stall"] and rng.random() < self.knobs["stream_stall"]):
+            return lines
+        lines.append(f"stream ready 0.75 seed {rng.randint(1, 1 << 30)}")
+        batches = {}
+        for r in range(self.n_ro):
+            for window in self.windows[r]:
+                cycle = c0 + window["m"] // 8 + 14
+                batches[cycle] = batches.get(cycle, 0) + bin(window["mask"]).count("1")
+        times = sorted(batches)
+        stalls = []
+        wanted = self.between("stalls")
+        for attempt in range(200):
+            if len(stalls) == wanted or not times:
+                break
+            target = self.between_from(rng, "stall_records")
+            i = rng.randrange(len(times))
+            start = times[i] - rng.randint(16, 40)
+            if i and times[i - 1] + 20 + 2 * batches[times[i - 1]] > start:
+                continue
+            if stalls and start < stalls[-1][1] + 400:
+                continue
+            total, j = 0, i
+            while j < len(times) and total < target:
+                total += batches[times[j]]
+                j += 1
+            end = times[j - 1] + rng.randint(48, 90)
+            # a batch close to the end joins the stall
+            while j < len(times) and times[j] < end + 30:
+                total += batches[times[j]]
+                end = times[j] + rng.randint(48, 90)
+                j += 1
+            if total <= 64 + 8 and attempt < 150:
+                continue
+            if not self.drains(batches, times[j:], end, min(total, 65)):
+                continue
+            stalls.append((start, end))
+        for start, end in stalls:
+            lines.append(f"stall at {start} len {end - start}")
+            clear = end + rng.randint(30, 150)
+            if rng.random() < self.knobs["overflow_clear"] and clear < cycles - 40:
+                self.writes.append((clear - c0, 0x04C, 0x2))
+        return lines
+
+    @staticmethod
+    def drains(batches, later, end, held):
+        """The FIFO, drained at a cautious 0.6 records a cycle from the end of
+        a stall, keeps ten places free for every later batch."""
+        level, cycle = held, end
+        for when in later:
+            level = max(0.0, level - 0.6 * (when - cycle)) + batches[when]
+            cycle = when
+            if level > 54:
+                return False
+        return True
+
+    def between_from(self, rng, name):
+        low, high = self.knobs[name]
+        return rng.randint(low, high)
+
+    # An eighth outstanding acquire on a tone holds its thread until a result
+    # comes back, so a reader with more windows issues the later ones after
+    # its player blocks, where that wait delays nothing else.
+    def defer_acquires(self):
+        for r, thread in enumerate(self.readers):
+            pre = self.threads[thread]["pre"]
+            lines = [k for k, line in enumerate(pre)
+                     if line.startswith(f"acquire r{r} ") and "{late}" not in line]
+            counts = [0] * 8
+            deferred = set()
+            for index, window in zip(lines, self.windows[r]):
+                tones = [k for k in range(8) if (window["mask"] >> k) & 1]
+                if deferred or any(counts[k] >= 7 for k in tones):
+                    deferred.add(index)
+                for k in tones:
+                    counts[k] += 1
+            self.threads[thread]["pre"] = ([line for k, line in enumerate(pre) if k not in deferred]
+                                           + [pre[k] for k in sorted(deferred)])
+
+    # illegal bundles in player and waiter threads, some on the path of a branch that is
+    # predicted not taken and taken, so that the flush must discard them
+    def plan_illegal(self):
+        if not (self.knobs["illegal"] or self.knobs["illegal_shadow"]):
+            return
+        rng = random.Random(f"{self.seed}-illegal")
+        for thread in range(self.n_thr):
+            info = self.threads[thread]
+            if info.get("role") not in ("player", "waiter"):
+                continue
+            # the loop's nine lines stay whole, so its dispatch bound holds
+            limit = len(info["pre"]) - (9 if info.get("loop") else 0)
+            if rng.random() < self.knobs["illegal_shadow"]:
+                at = rng.randint(0, limit)
+                label = f"t{thread}s"
+                info["pre"][at:at] = [f"beq r0 r0 {label}",
+                                      f"bundle {self.illegal_word(rng):#034x}", f"{label}: nop"]
+                limit = at
+            if rng.random() < self.knobs["illegal"]:
+                info["pre"].insert(rng.randint(0, limit), f"bundle {self.illegal_word(rng):#034x}")
+
+    def illegal_word(self, rng):
+        n_out, n_ro = self.n_out, self.n_ro
+        bad_out = list(range(n_out, 16))
+        bad_frame_lane = list(range(n_out, 8)) + list(range(8 + n_ro, 16))
+        bad_ro = list(range(0, 8)) + list(range(8 + n_ro, 16))
+        env = self.envelopes[0]
+
+        def control(op, rd=0, rs1=0, imm_sel=0, imm=0):
+            return (op << 123) | (rd << 119) | (rs1 << 115) | (imm_sel << 114) \
+                | ((imm & 0xFFFFFFFF) << 80)
+
+        def timed(op, lane, payload=0):
+            # far enough ahead that a leaked entry would sound on time
+            offset = 8 * rng.randint(200, 2000) + rng.randint(0, 7)
+            return (op << 76) | (lane << 72) | ((offset & 0x3FFFF) << 52) | payload
+
+        def play(lane, length=None):
+            length = env["length"] if length is None else length
+            return timed(1, lane, (rng.randrange(16) << 48) | (0x4000 << 32)
+                         | (env["row"] << 22) | ((env["interp"] - 1) << 18) | length)
+
+        def retune(lane, frame=None):
+            frame = rng.randrange(16) if frame is None else frame
+            return timed(rng.choice((3, 4, 5)), lane,
+                         (frame << 48) | rng.getrandbits(40))
+
+        def acquire(lane, mask=None, length=None):
+            mask = rng.randint(1, 255) if mask is None else mask
+            length = rng.randint(1, 16) if length is None else length
+            return timed(6, lane, (mask << 44) | (rng.randrange(1024) << 34) | length)
+
+        good_lane = rng.choice(self.lane_enable)
+        kinds = ["control_opcode", "timed_opcode", "wide_alone", "frame_alone", "play_lane",
+                 "frame_lane", "readout_frame", "acquire_lane", "acquire_empty", "play_empty",
+                 "wait_timed"]
+        # only the small build has targets and readout lanes that its fields can name
+        if self.imem_depth < 4096:
+            kinds.append("branch_target")
+        if n_ro < 2:
+            kinds.append("brr_lane")
+        kind = rng.choice(kinds)
+        alu = control(rng.randint(1, 12), rng.randint(1, 15), rng.randint(0, 15), 1,
+                      rng.getrandbits(32))
+        if kind == "control_opcode":
+            return control(rng.choice((13, 14, 15, 29)), rng.randint(0, 15), rng.randint(0, 15),
+                           rng.randint(0, 1), rng.getrandbits(32)) | play(good_lane)
+        if kind == "timed_opcode":
+            return alu | (rng.randint(8, 15) << 76) | rng.getrandbits(76)
+        if kind == "wide_alone":
+            return control(31, imm=rng.getrandbits(32)) \
+                | rng.choice((0, play(good_lane), retune(good_lane)))
+        if kind == "frame_alone":
+            return rng.choice((0, alu)) | timed(2, good_lane, (rng.randrange(16) << 48)
+                                                | rng.getrandbits(40))
+        if kind == "play_lane":
+            return alu | play(rng.choice(bad_out))
+        if kind == "frame_lane":
+            return alu | retune(rng.choice(bad_frame_lane))
+        if kind == "readout_frame":
+            return alu | retune(8 + rng.randrange(n_ro), rng.randint(8, 15))
+        if kind == "acquire_lane":
+            return alu | acquire(rng.choice(bad_ro))
+        if kind == "acquire_empty":
+            lane = 8 + rng.randrange(n_ro)
+            return alu | (acquire(lane, mask=0) if rng.random() < 0.5 else acquire(lane, length=0))
+        if kind == "play_empty":
+            return alu | play(good_lane, 0)
+        if kind == "wait_timed":
+            if rng.random() < 0.5:
+                head = control(24)
+            else:
+                head = control(23, rs1=8 * rng.randrange(n_ro) + rng.randrange(8), imm_sel=1,
+                               imm=rng.randint(0, 1))
+            return head | play(good_lane)
+        if kind == "branch_target":
+            target = rng.randint(self.imem_depth, 4095)
+            return control(rng.randint(16, 22), rs1=0, imm_sel=1, imm=target << 16)
+        # brr on a readout lane that the build does not have
+        return control(23, rs1=8 + rng.randrange(8), imm_sel=1, imm=rng.randint(0, 1))
 
     def source_name(self, source):
         if source < 16:
