@@ -783,11 +783,15 @@ class Generator:
             if rng.random() < self.knobs["illegal_shadow"]:
                 at = rng.randint(0, limit)
                 label = f"t{thread}s"
-                info["pre"][at:at] = [f"beq r0 r0 {label}",
-                                      f"bundle {self.illegal_word(rng):#034x}", f"{label}: nop"]
+                info["pre"][at:at] = [f"beq r0 r0 {label}", self.illegal_line(rng),
+                                      f"{label}: nop"]
                 limit = at
             if rng.random() < self.knobs["illegal"]:
-                info["pre"].insert(rng.randint(0, limit), f"bundle {self.illegal_word(rng):#034x}")
+                info["pre"].insert(rng.randint(0, limit), self.illegal_line(rng))
+
+    def illegal_line(self, rng):
+        word, kind = self.illegal_word(rng)
+        return f"bundle {word:#034x}  # illegal, {kind.replace('_', ' ')}"
 
     def illegal_word(self, rng):
         n_out, n_ro = self.n_out, self.n_ro
@@ -833,41 +837,43 @@ class Generator:
         alu = control(rng.randint(1, 12), rng.randint(1, 15), rng.randint(0, 15), 1,
                       rng.getrandbits(32))
         if kind == "control_opcode":
-            return control(rng.choice((13, 14, 15, 29)), rng.randint(0, 15), rng.randint(0, 15),
+            word = control(rng.choice((13, 14, 15, 29)), rng.randint(0, 15), rng.randint(0, 15),
                            rng.randint(0, 1), rng.getrandbits(32)) | play(good_lane)
-        if kind == "timed_opcode":
-            return alu | (rng.randint(8, 15) << 76) | rng.getrandbits(76)
-        if kind == "wide_alone":
-            return control(31, imm=rng.getrandbits(32)) \
+        elif kind == "timed_opcode":
+            word = alu | (rng.randint(8, 15) << 76) | rng.getrandbits(76)
+        elif kind == "wide_alone":
+            word = control(31, imm=rng.getrandbits(32)) \
                 | rng.choice((0, play(good_lane), retune(good_lane)))
-        if kind == "frame_alone":
-            return rng.choice((0, alu)) | timed(2, good_lane, (rng.randrange(16) << 48)
+        elif kind == "frame_alone":
+            word = rng.choice((0, alu)) | timed(2, good_lane, (rng.randrange(16) << 48)
                                                 | rng.getrandbits(40))
-        if kind == "play_lane":
-            return alu | play(rng.choice(bad_out))
-        if kind == "frame_lane":
-            return alu | retune(rng.choice(bad_frame_lane))
-        if kind == "readout_frame":
-            return alu | retune(8 + rng.randrange(n_ro), rng.randint(8, 15))
-        if kind == "acquire_lane":
-            return alu | acquire(rng.choice(bad_ro))
-        if kind == "acquire_empty":
+        elif kind == "play_lane":
+            word = alu | play(rng.choice(bad_out))
+        elif kind == "frame_lane":
+            word = alu | retune(rng.choice(bad_frame_lane))
+        elif kind == "readout_frame":
+            word = alu | retune(8 + rng.randrange(n_ro), rng.randint(8, 15))
+        elif kind == "acquire_lane":
+            word = alu | acquire(rng.choice(bad_ro))
+        elif kind == "acquire_empty":
             lane = 8 + rng.randrange(n_ro)
-            return alu | (acquire(lane, mask=0) if rng.random() < 0.5 else acquire(lane, length=0))
-        if kind == "play_empty":
-            return alu | play(good_lane, 0)
-        if kind == "wait_timed":
+            word = alu | (acquire(lane, mask=0) if rng.random() < 0.5 else acquire(lane, length=0))
+        elif kind == "play_empty":
+            word = alu | play(good_lane, 0)
+        elif kind == "wait_timed":
             if rng.random() < 0.5:
                 head = control(24)
             else:
                 head = control(23, rs1=8 * rng.randrange(n_ro) + rng.randrange(8), imm_sel=1,
                                imm=rng.randint(0, 1))
-            return head | play(good_lane)
-        if kind == "branch_target":
+            word = head | play(good_lane)
+        elif kind == "branch_target":
             target = rng.randint(self.imem_depth, 4095)
-            return control(rng.randint(16, 22), rs1=0, imm_sel=1, imm=target << 16)
-        # brr on a readout lane that the build does not have
-        return control(23, rs1=8 + rng.randrange(8), imm_sel=1, imm=rng.randint(0, 1))
+            word = control(rng.randint(16, 22), rs1=0, imm_sel=1, imm=target << 16)
+        else:
+            # brr on a readout lane that the build does not have
+            word = control(23, rs1=8 + rng.randrange(8), imm_sel=1, imm=rng.randint(0, 1))
+        return word, kind
 
     def source_name(self, source):
         if source < 16:
