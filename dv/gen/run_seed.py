@@ -243,6 +243,10 @@ def main(argv):
             # an abort keeps the active banks, so the first program of an
             # abort seed leaves them as they were loaded
             first_knobs = dict(knobs, bank_swap=0) if cut_kind == "abort" else knobs
+            # a cut drops the records held in a stall, which the prefix check
+            # of a cut program would count as lost
+            if cut_kind != "none":
+                first_knobs = dict(first_knobs, stream_stall=0)
             first_text, first_plan = Generator(f"{build_name}-{number}-0", build_name,
                                                first_knobs).generate()
             label = args.name
