@@ -932,7 +932,8 @@ module tb
     dac_words = 0;
 
     // an abort keeps the registers and fault bits, so the shares are cleared
-    // before the new ones, which the sum check would otherwise refuse
+    // before the new ones, which the sum check would otherwise refuse, and
+    // the interrupt enables as the next program expects them after reset
     if (index == 0) reset_block();
     if (previous_cut == CUT_ABORT) begin
       for (int t = 0; t < N_THR; t++) reg_write(reg_thread_share(t), '0);
@@ -940,6 +941,7 @@ module tb
       reg_write(REG_RO_FAULT, '1);
       reg_write(REG_THREAD_FAULT, '1);
       reg_write(REG_MISC_FAULT, '1);
+      reg_write(REG_IRQ_EN, '0);
     end
     dac_zero_check = 1'b1;
 
