@@ -144,6 +144,9 @@ def write_stimulus(case, expected, stim):
     with open(os.path.join(stim, "sync.txt"), "w") as handle:
         for cycle in case.get("syncs", []):
             handle.write(f"{cycle}\n")
+    with open(os.path.join(stim, "reads.txt"), "w") as handle:
+        for read in case.get("reads", []):
+            handle.write(f"{read['addr']:04x} {read['cycle']}\n")
     ready = os.path.join(expected, "tready.txt")
     if os.path.exists(ready):
         shutil.copy(ready, os.path.join(stim, "tready.txt"))
@@ -269,6 +272,35 @@ def compare_stream(case, summary, regs, differences):
         differences.append(f"irq_o: expected {expected_irq(case, summary)}, seen {irq}")
 
 
+def compare_reads(case, summary, work, differences):
+    """Register reads in mid-run against the model's values."""
+    reads = case.get("reads", [])
+    if not reads:
+        return
+    expected = {(r["addr"], r["cycle"]): r for r in summary.get("stream", {}).get("reads", [])}
+    seen = {}
+    path = os.path.join(work, "reads_seen.txt")
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                address, value, resp, cycle = line.split()
+                seen[int(address, 16)] = seen.get(int(address, 16), []) + [
+                    (int(value, 16), int(resp), int(cycle))]
+    for read in reads:
+        name = f"read {read['addr']:03x} at cycle {read['cycle']}"
+        want = expected.get((read["addr"], read["cycle"]))
+        got = [g for g in seen.get(read["addr"], []) if g[2] == read["cycle"]]
+        if want is None:
+            differences.append(f"{name}: the model gives no value for it")
+        elif not got:
+            differences.append(f"{name}: no read with its handshake in that cycle")
+        elif got[0][1] != 0:
+            differences.append(f"{name}: read response {got[0][1]}")
+        elif got[0][0] & want["mask"] != want["value"]:
+            differences.append(f"{name}: expected {want['value']:08x}, "
+                               f"seen {got[0][0] & want['mask']:08x}")
+
+
 def compare_faults(case, summary, work):
     build = case["build"]
     regs = {}
@@ -306,6 +338,7 @@ def compare_faults(case, summary, work):
           mask(illegal) | mask(overflow, 8))
     check("MISC_FAULT.SHARE_REFUSED", REG_MISC_FAULT, 0x1, 0)
     compare_stream(case, summary, regs, differences)
+    compare_reads(case, summary, work, differences)
     states = summary["thread_states"]
     state_mask = sum(0x7 << (4 * t) for t in range(build["n_thr"]))
     check("THREAD_STATE", REG_THREAD_STATE, state_mask,

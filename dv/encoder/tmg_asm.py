@@ -166,6 +166,7 @@ class Assembler:
         self.cycles = 4096
         self.run_cycle = 64
         self.stream = {}
+        self.reads = []
 
     def parse(self, text):
         for line_number, raw in enumerate(text.splitlines(), 1):
@@ -294,6 +295,10 @@ class Assembler:
     def directive_stall(self, args):
         params = keywords(args)
         self.stream.setdefault("stalls", []).append([int(params["at"]), int(params["len"])])
+
+    # read ADDR at CYCLE: a register read whose address handshake is in CYCLE
+    def directive_read(self, args):
+        self.reads.append({"addr": int(args[0], 0), "cycle": int(args[2])})
 
     def directive_bank(self, args):
         lane = out_lane(args[0])
@@ -563,7 +568,8 @@ class Assembler:
             "triggers": self.triggers,
             "syncs": sorted(self.syncs),
             "labels": self.labels,
-        } | ({"stream": self.stream} if self.stream else {})
+        } | ({"stream": self.stream} if self.stream else {}) \
+          | ({"reads": self.reads} if self.reads else {})
 
     def beats(self, bundles, wave, weights):
         beats = [[16 * n, f"{b:032x}"] for n, b in enumerate(bundles)]

@@ -47,11 +47,12 @@ def ready_pattern(stream, length):
     return ready
 
 
-def simulate(records, ready, clears, variant):
+def simulate(records, ready, clears, variant, probes=()):
     """records in FIFO order, each with its result cycle. clears are the
     cycles in which a RESULT_OVERFLOW clear acts. Returns the accepted
     records with their handshake cycles, the dropped ones with their cycles,
-    and the drop count and flag as they stand after the last cycle."""
+    the drop count and flag as they stand after the last cycle, and the
+    FIFO level, drop count and flag at the end of every probe cycle."""
     arrivals = {}
     free = None
     for index, record in enumerate(records):
@@ -68,7 +69,8 @@ def simulate(records, ready, clears, variant):
     dropped = []
     drops = 0
     overflow = False
-    last = max(list(arrivals) + clears + [0])
+    seen = {}
+    last = max(list(arrivals) + clears + list(probes) + [0])
     cycle = min(list(arrivals) + [0])
     while cycle <= last or fifo or offered is not None:
         if cycle >= len(ready):
@@ -92,19 +94,46 @@ def simulate(records, ready, clears, variant):
         if offered is None and fifo and fifo[0][1] + variant.offer_lag <= cycle + 1:
             index, written = fifo.pop(0)
             offered = (index, max(written + variant.offer_lag, cycle + 1))
+        if cycle in probes:
+            seen[cycle] = (len(fifo), drops, overflow)
         cycle += 1
-    return {"accepted": accepted, "dropped": dropped, "drops": drops, "overflow": overflow}
+    return {"accepted": accepted, "dropped": dropped, "drops": drops, "overflow": overflow,
+            "probes": seen}
 
 
-def outcome(records, stream, clears, cycles):
+# registers that a read in mid-run can check, with the probe value they show
+PROBED = {0x054: lambda level, drops, overflow: level,
+          0x058: lambda level, drops, overflow: drops,
+          0x04C: lambda level, drops, overflow: int(overflow) << 1}
+PROBED_MASK = {0x054: 0xFFFFFFFF, 0x058: 0xFFFFFFFF, 0x04C: 0x2}
+# cycles from a read's handshake target over which its register must hold
+READ_SPAN = 6
+
+
+def outcome(records, stream, clears, cycles, reads=()):
     """The outcome under every variant. decided is False when the variants
-    disagree on which records are dropped, the drop count or the flag."""
+    disagree on which records are dropped, the drop count or the flag, or on
+    a register read in mid-run at any cycle of its span."""
     ready = ready_pattern(stream, cycles + TAIL)
-    results = [simulate(records, ready, clears, v) for v in VARIANTS]
+    reads = [r for r in reads if r["addr"] in PROBED]
+    probes = {r["cycle"] + k for r in reads for k in range(READ_SPAN)}
+    results = [simulate(records, ready, clears, v, probes) for v in VARIANTS]
+
+    def values(result):
+        return [sorted({PROBED[r["addr"]](*result["probes"][r["cycle"] + k])
+                        for k in range(READ_SPAN)}) for r in reads]
 
     def key(result):
-        return ([i for i, _ in result["accepted"]], result["drops"], result["overflow"])
+        return ([i for i, _ in result["accepted"]], result["drops"], result["overflow"],
+                values(result))
 
     first = results[0]
     spread = [v.name for v, r in zip(VARIANTS, results) if key(r) != key(first)]
-    return dict(first, decided=not spread, disagree=spread, ready=ready)
+    expected = []
+    for read, span in zip(reads, values(first)):
+        expected.append(dict(read, value=span[0], mask=PROBED_MASK[read["addr"]],
+                             steady=len(span) == 1))
+    steady = all(r["steady"] for r in expected)
+    if not steady:
+        spread.append("read span")
+    return dict(first, decided=not spread, disagree=spread, ready=ready, reads=expected)

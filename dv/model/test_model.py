@@ -589,7 +589,8 @@ def test_fifo_holds_sixty_five_while_stalled():
     ready = [False] * 400 + [True] * 200
     for variant in stream.VARIANTS:
         records = stream_records([10 + 20 * (k // 8) for k in range(80)])
-        result = stream.simulate(records, ready, [], variant)
+        result = stream.simulate(records, ready, [], variant, probes={300})
+        assert result["probes"][300] == (64, 15, True)
         assert [i for i, _ in result["accepted"]] == list(range(65))
         assert [i for i, _ in result["dropped"]] == list(range(65, 80))
         assert result["drops"] == 15 and result["overflow"]

@@ -219,6 +219,7 @@ class Model:
         self.timeline = Timeline.from_case(case.get("regs", []), case.get("syncs", []))
         self.regs = {}
         self.timed_writes = []
+        self.reads = case.get("reads", [])
         for write in case.get("regs", []):
             if "cycle" in write:
                 self.timed_writes.append(write)
@@ -928,7 +929,7 @@ class Model:
         """Records through the FIFO and the stream under a TREADY pattern."""
         clears = [w["cycle"] + 1 for w in self.timed_writes
                   if w["addr"] == REG_MISC_FAULT and (w["value"] >> 1) & 1]
-        return stream.outcome(self.records, pattern, clears, self.cycles)
+        return stream.outcome(self.records, pattern, clears, self.cycles, self.reads)
 
     def illegal_bundles(self):
         return [{"thread": item[1], "pc": item[2], "cycle": item[3]}
@@ -1039,6 +1040,7 @@ def main(argv):
             summary["stream"] = {
                 "drops": delivery["drops"], "overflow": delivery["overflow"],
                 "decided": delivery["decided"], "disagree": delivery["disagree"],
+                "reads": delivery["reads"],
                 "dropped": [dict(model.records[index], dropped_at=cycle)
                             for index, cycle in delivery["dropped"]]}
         with open(os.path.join(args.out, "expected.json"), "w") as handle:

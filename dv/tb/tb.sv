@@ -691,7 +691,7 @@ module tb
       $fclose(fd);
     end
 
-    load_ready_pattern(stim);
+    load_stream_stimulus(stim);
 
     for (int k = 0; k < 2 * ADC_DEPTH; k++) adc_memory[k] = '0;
     for (int r = 0; r < N_RO; r++) begin
@@ -797,6 +797,7 @@ module tb
     fork
       drive_triggers();
       drive_syncs();
+      drive_reads(out);
     join_none
     foreach (case_writes[k])
       if (case_writes[k].when >= 0)
@@ -963,6 +964,7 @@ module tb
     fork
       drive_triggers(limit - 16);
       drive_syncs(limit - 16);
+      drive_reads(out, limit - 16);
     join_none
     foreach (case_writes[k])
       if (case_writes[k].when >= 0 && case_writes[k].when < limit - 16)
@@ -1042,9 +1044,19 @@ module tb
     return ready_memory[int'(value)];
   endfunction
 
-  task automatic load_ready_pattern(string stim);
+  reg_write_t case_reads[$];
+
+  task automatic load_stream_stimulus(string stim);
     integer fd;
     string name = {stim, "/tready.txt"};
+    reg_write_t read;
+    case_reads.delete();
+    fd = $fopen({stim, "/reads.txt"}, "r");
+    if (fd != 0) begin
+      while ($fscanf(fd, "%h %d\n", read.addr, read.when) == 2) case_reads.push_back(read);
+      $fclose(fd);
+    end
+
     ready_pattern_on = 1'b0;
     fd = $fopen(name, "r");
     if (fd == 0) return;
@@ -1053,6 +1065,35 @@ module tb
     $readmemb(name, ready_memory);
     for (int k = 0; k < ADC_DEPTH; k++) if ($isunknown(ready_memory[k])) ready_memory[k] = 1'b1;
     ready_pattern_on = 1'b1;
+  endtask
+
+  // register reads whose address handshake falls in a given case cycle; the
+  // read channel is apart from the writes, so this runs beside them
+  task automatic drive_reads(string out, longint limit = -1);
+    integer fd;
+    if (case_reads.size() == 0) return;
+    fd = $fopen({out, "/reads_seen.txt"}, "w");
+    foreach (case_reads[k]) begin
+      logic [31:0] value;
+      logic [ 1:0] resp;
+      longint handshake;
+      if (limit >= 0 && case_reads[k].when >= limit) break;
+      if (case_cycle_now() >= case_reads[k].when - 1) begin
+        fail($sformatf("timed read %03h for cycle %0d comes too late", case_reads[k].addr,
+                       case_reads[k].when));
+        continue;
+      end
+      wait_case_cycle(case_reads[k].when - 1);
+      s_axil_araddr  <= case_reads[k].addr;
+      s_axil_arvalid <= 1'b1;
+      do @(posedge clk); while (!s_axil_arready);
+      handshake = case_cycle_now();
+      s_axil_arvalid <= 1'b0;
+      while (lite_r_queue.size() == 0) @(posedge clk);
+      {resp, value} = lite_r_queue.pop_front();
+      $fwrite(fd, "%03h %08h %0d %0d\n", case_reads[k].addr, value, resp, handshake);
+    end
+    $fclose(fd);
   endtask
 
   task automatic write_irq(string out);
