@@ -728,6 +728,9 @@ class Generator:
             stalls.append((start, end))
         for start, end in stalls:
             lines.append(f"stall at {start} len {end - start}")
+            # the level, count and flag while the full FIFO waits
+            for k, address in enumerate((0x054, 0x058, 0x04C)):
+                lines.append(f"read {address:#05x} at {end - 24 + 6 * k}")
             clear = end + rng.randint(30, 150)
             if rng.random() < self.knobs["overflow_clear"] and clear < cycles - 40:
                 self.writes.append((clear - c0, 0x04C, 0x2))
