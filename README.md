@@ -102,7 +102,7 @@ cells, is too large to lay out whole.
 | idle to playing lane, flop toggles per cycle | at most 3% | 0.150% (5.25 against 3,502.7) | `make power` |
 | report_power, playing and idle lane, typical corner | recorded | 59.85 mW and 36.75 mW with clock gates, 58.50 mW and 42.93 mW without | `make power` |
 | host memory port, 256-beat bursts | one beat per cycle | 255 cycles from first to last beat, writes and reads, both builds | directed test `mem_rate` |
-| line and branch coverage | 90% | 99.1% lines, 97.5% branches, 13 of 13 checker cover points (the 19 random-program cover points not measured, see Known issues) | `make coverage` |
+| line and branch coverage | 90% | 99.1% lines, 97.5% branches, 13 of 13 checker cover points (the 21 random-program cover points not measured, see Known issues) | `make coverage` |
 
 Both builds meet 320 MHz in the layout estimate of synthesis on the RTL as
 it lands (157 ps to spare in the large build and 9 ps in the small, by `make synth-large` and `make synth-small`). The figures, the layout status and the power
@@ -144,15 +144,18 @@ breakdown are in `doc/implementation.rst`.
 - The model does not model `CTRL.ABORT`. Random seeds cut by an abort are
   compared up to the abort and checked for silence after it.
 - The random generator stays clear of the feedback minimum and the release
-  slack, never overflows the result FIFO, and issues no timebase load,
-  `tnow`, illegal bundle or host memory traffic during a run.
+  slack, and issues no timebase load, `tnow` or host memory traffic during
+  a run. Only the seeds of the `overflow` and `illegal` profiles overflow
+  the result FIFO or issue illegal bundles, and the FIFO outcome is checked
+  only where it does not depend on the cycles in which a record enters the
+  FIFO and reaches the stream, which the interface manual leaves open.
 - An idle lane's queue and timebase copy still take the free clock and
   toggle about 5 flops a cycle. The queue's entries and the frame unit's
   pending buffer (about 6,500 flops a lane) are not yet behind a gate.
 - A random seed does not finish under Verilator's coverage model: in the
   testbench's plan mode it ran for over half an hour, where the simulator
   takes about 16 seconds, and the cause has not been found. `make
-  coverage` therefore runs no seed, and the 19 cover points of the random
+  coverage` therefore runs no seed, and the 21 cover points of the random
   programs are left out of it with that reason in
   `dv/coverage_exclude.txt`. `make test` runs every seed in the simulator.
 - One of the 30 mutants is waived as equivalent without a proof (row 02 of
