@@ -97,6 +97,45 @@ A program holds the following.
   seed cut by an abort has no swap in its first program, so the second one
   knows which bank is active.
 
+A seed whose name carries a profile (``large-200-overflow``) runs the
+program with that profile's knobs. Two profiles add error cases.
+
+* ``overflow`` gives every readout lane 12 to 16 windows, most of them on
+  all eight tones, and holds ``m_axis_tready`` low for a stall long enough
+  to fill the result FIFO. A stall starts when the FIFO is empty, holds
+  back 70 to 110 records, and ends where the FIFO can drain before the next
+  result. The host then clears ``RESULT_OVERFLOW`` in half of the programs.
+  A reader issues any window beyond the seventh on a tone after its player
+  blocks, because an eighth outstanding ``acquire`` holds the thread until a
+  result comes back.
+* ``illegal`` places one illegal bundle at a random point of player and
+  waiter threads, of every kind that the interface manual lists for the
+  build (bad control or timed opcode, ``wide`` without ``frame`` and the
+  reverse, a lane, frame, tone mask or length out of range, a branch target
+  or ``brr`` lane outside the small build, a timed operation in a ``wait``
+  or ``brr`` bundle). Where the illegal bundle would otherwise be legal, its
+  timed operation is a play on an enabled lane far enough ahead to sound if
+  it leaked. Some threads also hold an illegal bundle on the path of a
+  ``beq r0 r0`` that is predicted not taken and taken, which the flush must
+  discard without a fault.
+
+Both profiles write ``IRQ_EN`` with random groups in most programs, and
+``irq_o`` is compared at the end of the run.
+
+The model takes the ``TREADY`` pattern of an ``overflow`` program as an
+input (``stream ready`` and ``stall`` lines of the program) and runs the
+FIFO and the stream cycle by cycle (``dv/model/stream.py``). The FIFO holds
+64 records, and the record offered on the stream is held outside them, so
+65 records wait in a stall. The manual leaves open in which cycle a record
+enters the FIFO and in which cycle the head moves to the stream, so the
+model computes the outcome for five choices of both, and the runner refuses
+a program on which they disagree as a generator fault. Every delivered
+record is compared, and so are ``RESULT_LEVEL``, ``RESULT_DROPS`` and
+``MISC_FAULT.RESULT_OVERFLOW``, both near the end of each stall (read at a
+given cycle while the full FIFO waits) and after the drain, and ``irq_o``
+after the drain. A result branch whose record was dropped is checked by its
+reaction alone.
+
 .. list-table:: Generator knobs (``--knob NAME=VALUE``)
    :header-rows: 1
    :widths: 28 14 58
@@ -157,8 +196,26 @@ A program holds the following.
      - 3 to 5, 1 to 16, 500 to 900
      - envelopes, their interpolation range, and the span of the player
        blocks in words
+   * - ``stream_stall``, ``stalls``, ``stall_records``
+     - 0, 1 to 2, 70 to 110
+     - probability of a ``TREADY`` pattern with stalls, the stalls wanted,
+       and the records that one stall holds back
+   * - ``overflow_clear``
+     - 0.5
+     - probability per stall that the host clears ``RESULT_OVERFLOW`` after it
+   * - ``all_tones``
+     - 0
+     - probability that a window takes all eight tones
+   * - ``irq_enable``
+     - 0
+     - probability that ``IRQ_EN`` is written with random groups
+   * - ``illegal``, ``illegal_shadow``
+     - 0, 0
+     - probability per player or waiter thread of an illegal bundle, and of
+       one on a mispredicted path
 
-A seed is named ``<build>-<number>``. A seed named with ``-reset`` or
+A seed is named ``<build>-<number>``, with a profile added when it has one.
+A seed named with ``-reset`` or
 ``-abort`` runs two programs. The first is cut by ``rst_n`` or by a
 ``CTRL.ABORT`` write at a random cycle in which the model has some lane
 playing, and the second
@@ -175,8 +232,9 @@ the expected ones that holds every record finished 64 cycles before the
 cut, every thread must read IDLE after the cut and, after a reset, every
 fault register zero. Every lane must output zero from the sixteenth cycle
 after the cut until the next program starts. The result stream sees random
-``TREADY`` backpressure (ready three cycles in four), and the simulator
-starts from the state drawn from the seed's number.
+``TREADY`` backpressure (ready three cycles in four), drawn by the testbench
+or, in an ``overflow`` program, from the program's pattern, and the
+simulator starts from the state drawn from the seed's number.
 
 The seeds run by ``make test`` are listed in ``dv/tests/random_seeds.txt``
 and are only ever added to. ``make build/test/random/<seed>.result`` runs
@@ -273,8 +331,12 @@ gives the outcome of the latest run of that test.
      - passes
    * - Result routing, records, FIFO overflow, stream held until ready,
        timers and triggers
-     - ``dv/unit/fb``
+     - ``dv/unit/fb``, random seeds ``*-overflow``
      - passes
+   * - Illegal bundles fault their thread and have no effect, and one on a
+       mispredicted path is discarded
+     - ``dv/unit/exec``, random seeds ``*-illegal``
+     - see Random seeds
    * - Abort: threads, queues and windows restart, offered record kept
      - top ``abort_mid``, ``stream_abort`` (directed), ``dv/unit/tq``,
        ``dv/unit/ro``, ``dv/unit/fb``
@@ -379,7 +441,7 @@ zero), and the cover point is hit when the timebase reaches that cycle, and
 for a sounding feature only when the design's DAC word of that lane is not
 zero either. They are meant to be hit in ``make coverage``, but a seed in
 the testbench's plan mode does not finish under Verilator's coverage model,
-so ``make coverage`` runs no seed and leaves these 19 cover points out,
+so ``make coverage`` runs no seed and leaves these 21 cover points out,
 with that reason in ``dv/coverage_exclude.txt``. The seeds themselves run
 in ``make test``, where no cover point is counted.
 
@@ -443,6 +505,10 @@ in ``make test``, where no cover point is counted.
      - testbench ``c_random_stream_stall``, ``c_random_reset_busy``,
        ``c_random_abort_busy``
      - random seeds
+   * - A record dropped by the full result FIFO while the stream is stalled,
+       and an illegal bundle
+     - testbench ``c_random_result_overflow``, ``c_random_illegal``
+     - seeds ``*-overflow`` and ``*-illegal``
 
 Results
 =======
@@ -471,8 +537,9 @@ has spent its share misses the 48-cycle feedback target (112 cycles).
 Random seeds
 ------------
 
-``dv/tests/random_seeds.txt`` holds 38 seeds, 19 a build. Of each build's 19,
-three are cut by a reset and three by an abort. On main at eb70b13 every
+``dv/tests/random_seeds.txt`` holds 62 seeds, 31 a build. Of each build's 31,
+three are cut by a reset, three by an abort, six run the ``overflow``
+profile and six the ``illegal`` profile. On main at eb70b13 every
 seed passed, together with the cases ``bank_swap_idle``, ``bank_swap_near``
 and ``clear_one_fault`` that were written for what the seeds found (the 41
 result targets of ``make test`` run with ``-j2``, 8 minutes 42 seconds on a
@@ -484,6 +551,20 @@ before the words already computed when the request arrives (the manual was
 made exact on the second point). Runs beyond the list (seeds 20 to 49 and
 100 to 109 of both builds, the latter with denser blocks, more pairs,
 equal times, retunes and collisions) found nothing else.
+
+The 24 profile seeds (``large-200-overflow`` to ``large-205-overflow``,
+``large-210-illegal`` to ``large-215-illegal`` and the same of the small
+build) passed in the simulator, and so did seeds 206 to 209 and 216 to 219
+of both profiles and builds, both profiles at once (seed 220 of each
+build), and the ``illegal`` profile cut by an abort and by a reset (seed
+221), none of which are in the list. The overflow seeds drop 13 to 142
+records each, and the RTL holds 65 records in a stall, as the model does.
+With them ran the model's checks, seeds 1 to 5 of both builds, the 24
+top-level cases and the directed test ``stream_abort`` on both builds, all
+of which passed. The generator writes the same programs for the seeds that
+were already listed, so their comparison did not change. The runner now
+also compares ``RESULT_LEVEL`` and ``irq_o`` after the drain in every case
+and seed.
 
 A full ``make test`` of the branch before that merge (on main 2eb61c4) ran
 92 tests and passed 87. The four bank-swap tests failed with the model of
