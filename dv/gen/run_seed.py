@@ -71,8 +71,8 @@ def stream_marks(summary):
 
 
 def stream_decided(summary, source):
-    """The model decides the FIFO outcome only when it does not hang on the
-    cycles that the manual leaves open."""
+    """The model decides the FIFO outcome only when the cycles in which
+    records enter the FIFO and reach the stream do not change it."""
     stream = summary.get("stream")
     if stream and not stream["decided"]:
         raise CaseError(f"generator fault in {source}, the result FIFO outcome depends on "

@@ -2,9 +2,9 @@
 
 The FIFO holds 64 records, and the record offered on the stream sits in the
 stream's output register outside them, so 65 records can be held. A record
-that finds the 64 taken is dropped. The manual gives neither the cycle in
-which a record enters the FIFO nor the cycle in which the head moves to the
-stream, so the outcome is computed for several choices of both (VARIANTS),
+that finds the 64 taken is dropped. Neither the cycle in which a record
+enters the FIFO nor the cycle in which the head moves to the stream is
+fixed, so the outcome is computed for several choices of both (VARIANTS),
 and a program whose outcome depends on them is not one that the model
 decides.
 """
