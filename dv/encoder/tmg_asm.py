@@ -148,6 +148,16 @@ def raw_bundle(parts):
     return int(tokens[1], 16) & ((1 << 128) - 1)
 
 
+def extra_bits(parts):
+    """|| bits 0x<hex> sets further bits of the bundle, such as reserved ones."""
+    extra = 0
+    for part in parts:
+        tokens = part.split()
+        if tokens[0] == "bits":
+            extra |= int(tokens[1], 16) & ((1 << 128) - 1)
+    return extra
+
+
 class Assembler:
     def __init__(self):
         self.build = dict(BUILDS["large"])
@@ -381,6 +391,8 @@ class Assembler:
             control = (0, 0, 0, 0, 0)
             timed = 0
             wide_phase = None
+            extra = extra_bits(parts)
+            parts = [part for part in parts if part.split()[0] != "bits"]
             for part in parts:
                 # a tone list keeps its commas, which elsewhere separate operands
                 part = re.sub(r"(tones\s+)([\d,\-]+)",
@@ -398,7 +410,7 @@ class Assembler:
                 op, rd, rs1, imm_sel, imm = control
                 word = (op << 123) | (rd << 119) | (rs1 << 115) | (imm_sel << 114) \
                     | ((imm & 0xFFFFFFFF) << 80)
-            bundles.append(word | timed)
+            bundles.append(word | timed | extra)
         return bundles
 
     def target(self, name):

@@ -616,6 +616,8 @@ def test_encoder_raw_bundle_and_stream():
                             "thread t0 share 1/64\n        bundle 0xe8" + "0" * 30 + "\n")
     assert case["imem"] == ["e8" + "0" * 30]
     assert case["stream"] == {"ready": 0.5, "seed": 3, "stalls": [[100, 20]]}
+    case = tmg_asm.assemble(f"thread t0 share 1/64\n        halt || bits {3 << 112:#x}\n")
+    assert case["imem"] == [f"{(30 << 123) | (3 << 112):032x}"]
 
 
 def main():
