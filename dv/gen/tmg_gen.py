@@ -50,12 +50,13 @@ KNOBS = {
     "irq_enable": 0,             # IRQ_EN written with random groups
     "illegal": 0,                # illegal bundle, per player thread
     "illegal_shadow": 0,         # illegal bundle on a mispredicted path, per player
+    "reserved_bits": 0,          # reserved bits set in a timed operation's bundle
 }
 
 # knob sets named by a seed's tag, as in large-200-overflow
 PROFILES = {
     "overflow": {"stream_stall": 1.0, "windows": (12, 16), "all_tones": 0.8, "irq_enable": 0.7},
-    "illegal": {"illegal": 0.6, "illegal_shadow": 0.4, "irq_enable": 0.7},
+    "illegal": {"illegal": 0.6, "illegal_shadow": 0.4, "reserved_bits": 0.3, "irq_enable": 0.7},
 }
 
 SPACING = 32
@@ -602,6 +603,7 @@ class Generator:
                 self.loop_block(thread)
         self.defer_acquires()
         self.plan_illegal()
+        self.plan_reserved()
         return self.layout()
 
     def bundles_before_sleep(self, info):
@@ -791,6 +793,29 @@ class Generator:
                 limit = at
             if rng.random() < self.knobs["illegal"]:
                 info["pre"].insert(rng.randint(0, limit), self.illegal_line(rng))
+
+    # reserved bits that a legal bundle carries and the block must ignore:
+    # bundle bits [113:112] and the unlisted payload bits of each timed operation
+    RESERVED = {"play": (1 << 30) | (3 << 16), "freq": 0xFF << 40, "phase": 0xFF << 40,
+                "vz": 0x7F << 40, "acquire": 0x1FFFF << 16}
+
+    def plan_reserved(self):
+        if not self.knobs["reserved_bits"]:
+            return
+        rng = random.Random(f"{self.seed}-reserved")
+        for info in self.threads:
+            for part in ("pre", "post"):
+                lines = info[part]
+                for k, line in enumerate(lines):
+                    op = line.split(":")[-1].split("||")[-1].split()
+                    if not op or op[0] not in self.RESERVED or "bundle" in line:
+                        continue
+                    if rng.random() >= self.knobs["reserved_bits"]:
+                        continue
+                    bits = (rng.getrandbits(2) << 112) | (rng.getrandbits(52)
+                                                         & self.RESERVED[op[0]])
+                    if bits:
+                        lines[k] = f"{line} || bits {bits:#x}"
 
     def illegal_line(self, rng):
         word, kind = self.illegal_word(rng)
