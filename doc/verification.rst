@@ -117,7 +117,10 @@ program with that profile's knobs. Two profiles add error cases.
   timed operation is a play on an enabled lane far enough ahead to sound if
   it leaked. Some threads also hold an illegal bundle on the path of a
   ``beq r0 r0`` that is predicted not taken and taken, which the flush must
-  discard without a fault.
+  discard without a fault. A third of the ``play``, ``freq``, ``phase``,
+  ``vz`` and ``acquire`` bundles carry random reserved bits (bundle bits
+  [113:112] and the payload bits that their operation does not list), which
+  must be ignored.
 
 Both profiles write ``IRQ_EN`` with random groups in most programs, and
 ``irq_o`` is compared at the end of the run.
@@ -213,6 +216,9 @@ reaction alone.
      - 0, 0
      - probability per player or waiter thread of an illegal bundle, and of
        one on a mispredicted path
+   * - ``reserved_bits``
+     - 0
+     - probability per timed operation of random reserved bits
 
 A seed is named ``<build>-<number>``, with a profile added when it has one.
 A seed named with ``-reset`` or
