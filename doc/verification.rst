@@ -104,11 +104,12 @@ program with that profile's knobs. Two profiles add error cases.
   all eight tones, and holds ``m_axis_tready`` low for a stall long enough
   to fill the result FIFO. A stall starts when the FIFO is empty, holds
   back 70 to 110 records, and ends where the FIFO can drain before the next
-  result. The host then clears ``RESULT_OVERFLOW`` in half of the programs.
+  result. The host clears ``RESULT_OVERFLOW`` after about half of the
+  stalls.
   A reader issues any window beyond the seventh on a tone after its player
   blocks, because an eighth outstanding ``acquire`` holds the thread until a
   result comes back.
-* ``illegal`` places one illegal bundle at a random point of player and
+* ``illegal`` places an illegal bundle at a random point of most player and
   waiter threads, of every kind that the interface manual lists for the
   build (bad control or timed opcode, ``wide`` without ``frame`` and the
   reverse, a lane, frame, tone mask or length out of range, a branch target
@@ -127,9 +128,10 @@ Both profiles write ``IRQ_EN`` with random groups in most programs, and
 
 The model takes the ``TREADY`` pattern of an ``overflow`` program as an
 input (``stream ready`` and ``stall`` lines of the program) and runs the
-FIFO and the stream cycle by cycle (``dv/model/stream.py``). The FIFO holds
-64 records, and the record offered on the stream is held outside them, so
-65 records wait in a stall. The manual leaves open in which cycle a record
+FIFO and the stream cycle by cycle (``dv/model/stream.py``). It reads the
+manual's 64 records as the FIFO alone, with the offered record held outside
+them in the stream's output register, which an abort keeps, so 65 records
+wait in a stall. The manual leaves open in which cycle a record
 enters the FIFO and in which cycle the head moves to the stream, so the
 model computes the outcome for five choices of both, and the runner refuses
 a program on which they disagree as a generator fault. Every delivered
