@@ -567,7 +567,8 @@ of both profiles and builds, both profiles at once (seed 220 of each
 build), and the ``illegal`` profile cut by an abort and by a reset (seed
 221), none of which are in the list. The overflow seeds drop 13 to 142
 records each, and the RTL holds 65 records in a stall, as the model does.
-With them ran the model's checks, seeds 1 to 5 of both builds, the 24
+With them ran the model's checks, seeds 1 to 5 of both builds, the six
+seeds cut by an abort and one cut by a reset of each build, the 24
 top-level cases and the directed test ``stream_abort`` on both builds, all
 of which passed. The generator writes the same programs for the seeds that
 were already listed, so their comparison did not change. The runner now
