@@ -140,6 +140,24 @@ def envelope_points(shape, params, length, interp):
     raise AsmError(f"unknown envelope shape {shape}")
 
 
+def raw_bundle(parts):
+    """A code line bundle 0x<hex> is placed as it stands, legal or not."""
+    tokens = parts[0].split()
+    if len(parts) != 1 or tokens[0] != "bundle":
+        return None
+    return int(tokens[1], 16) & ((1 << 128) - 1)
+
+
+def extra_bits(parts):
+    """|| bits 0x<hex> sets further bits of the bundle, such as reserved ones."""
+    extra = 0
+    for part in parts:
+        tokens = part.split()
+        if tokens[0] == "bits":
+            extra |= int(tokens[1], 16) & ((1 << 128) - 1)
+    return extra
+
+
 class Assembler:
     def __init__(self):
         self.build = dict(BUILDS["large"])
@@ -158,6 +176,8 @@ class Assembler:
         self.host = []
         self.cycles = 4096
         self.run_cycle = 64
+        self.stream = {}
+        self.reads = []
 
     def parse(self, text):
         for line_number, raw in enumerate(text.splitlines(), 1):
@@ -276,6 +296,21 @@ class Assembler:
         for text in args:
             self.lane_enable |= 1 << out_lane(text)
 
+    # stream ready P seed S: TREADY high with probability P in every cycle,
+    # drawn from seed S. stall at CYCLE len N: TREADY low for N cycles.
+    def directive_stream(self, args):
+        params = keywords(args)
+        self.stream["ready"] = float(params.get("ready", 1.0))
+        self.stream["seed"] = int(params.get("seed", 1))
+
+    def directive_stall(self, args):
+        params = keywords(args)
+        self.stream.setdefault("stalls", []).append([int(params["at"]), int(params["len"])])
+
+    # read ADDR at CYCLE: a register read whose address handshake is in CYCLE
+    def directive_read(self, args):
+        self.reads.append({"addr": int(args[0], 0), "cycle": int(args[2])})
+
     def directive_bank(self, args):
         lane = out_lane(args[0])
         self.bank_select = (self.bank_select or 0) & ~(1 << lane) | (int(args[1]) << lane)
@@ -367,9 +402,15 @@ class Assembler:
     def encode(self):
         bundles = []
         for address, parts in enumerate(self.program):
+            raw = raw_bundle(parts)
+            if raw is not None:
+                bundles.append(raw)
+                continue
             control = (0, 0, 0, 0, 0)
             timed = 0
             wide_phase = None
+            extra = extra_bits(parts)
+            parts = [part for part in parts if part.split()[0] != "bits"]
             for part in parts:
                 # a tone list keeps its commas, which elsewhere separate operands
                 part = re.sub(r"(tones\s+)([\d,\-]+)",
@@ -387,7 +428,7 @@ class Assembler:
                 op, rd, rs1, imm_sel, imm = control
                 word = (op << 123) | (rd << 119) | (rs1 << 115) | (imm_sel << 114) \
                     | ((imm & 0xFFFFFFFF) << 80)
-            bundles.append(word | timed)
+            bundles.append(word | timed | extra)
         return bundles
 
     def target(self, name):
@@ -558,7 +599,8 @@ class Assembler:
             "syncs": sorted(self.syncs),
             "host": sorted(self.host, key=lambda access: access["cycle"]),
             "labels": self.labels,
-        }
+        } | ({"stream": self.stream} if self.stream else {}) \
+          | ({"reads": self.reads} if self.reads else {})
 
     def beats(self, bundles, wave, weights):
         beats = [[16 * n, f"{b:032x}"] for n, b in enumerate(bundles)]

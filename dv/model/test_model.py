@@ -11,6 +11,7 @@ import adc  # noqa: E402
 import datapath as dp  # noqa: E402
 import ideal  # noqa: E402
 import sched  # noqa: E402
+import stream  # noqa: E402
 import tmg_asm  # noqa: E402
 import timeline  # noqa: E402
 import tmg_model  # noqa: E402
@@ -656,6 +657,66 @@ def test_host_bursts_against_locks_and_banks():
              for r in results if r["kind"] == "read"]
     assert reads == [(80, [okay], [0x55]), (110, [slverr], [0]), (126, [slverr, slverr], [0, 0]),
                      (200, [okay, okay], [0x11, 0x22]), (300, [tmg_model.DECERR], [0])]
+
+
+# result FIFO and stream
+
+def stream_records(cycles):
+    return [{"cycle": c} for c in cycles]
+
+
+def test_fifo_holds_sixty_five_while_stalled():
+    ready = [False] * 400 + [True] * 200
+    for variant in stream.VARIANTS:
+        records = stream_records([10 + 20 * (k // 8) for k in range(80)])
+        result = stream.simulate(records, ready, [], variant, probes={300})
+        assert result["probes"][300] == (64, 15, True)
+        assert [i for i, _ in result["accepted"]] == list(range(65))
+        assert [i for i, _ in result["dropped"]] == list(range(65, 80))
+        assert result["drops"] == 15 and result["overflow"]
+        assert result["accepted"][0][1] == 400
+
+
+def test_fifo_clear_restarts_drop_count():
+    ready = [False] * 300 + [True] * 700
+    records = stream_records([10 + 20 * (k // 7) for k in range(70)] + [600] * 3)
+    result = stream.simulate(records, ready, [500], stream.VARIANTS[0])
+    assert result["drops"] == 0 and not result["overflow"]
+    assert len(result["accepted"]) == 68
+
+
+def test_abort_discards_fifo_and_keeps_offered():
+    ready = [False] * 400 + [True] * 200
+    records = stream_records([10 + 20 * (k // 8) for k in range(40)] + [250])
+    for variant in stream.VARIANTS:
+        result = stream.simulate(records, ready, [], variant, probes={150, 300}, abort=200)
+        assert [a for a in result["accepted"]] == [(0, 400)]
+        assert [i for i, _ in result["flushed"]] == list(range(1, 41))
+        assert result["probes"][300] == (0, 0, False) and result["drops"] == 0
+
+
+def test_abort_with_stalled_stream():
+    text = ABORT_CASE.replace("lanes L0 L1", "lanes L0 L1\nstream ready 1.0 seed 1\nstall at 100 len 300")
+    case = tmg_asm.assemble(text)
+    model = tmg_model.Model(case, adc.record(case)).run()
+    delivery = model.result_stream(case["stream"])
+    assert delivery["decided"] and not delivery["flushed"]
+    assert [(i, c) for i, c in delivery["accepted"]] == [(0, 400)]
+
+
+def test_ready_pattern_stalls():
+    ready = stream.ready_pattern({"ready": 0.75, "seed": 5, "stalls": [[100, 50]]}, 400)
+    assert not any(ready[100:150]) and 0.6 < sum(ready[:100]) / 100 < 0.9
+    assert ready == stream.ready_pattern({"ready": 0.75, "seed": 5, "stalls": [[100, 50]]}, 400)
+
+
+def test_encoder_raw_bundle_and_stream():
+    case = tmg_asm.assemble("stream ready 0.5 seed 3\nstall at 100 len 20\n"
+                            "thread t0 share 1/64\n        bundle 0xe8" + "0" * 30 + "\n")
+    assert case["imem"] == ["e8" + "0" * 30]
+    assert case["stream"] == {"ready": 0.5, "seed": 3, "stalls": [[100, 20]]}
+    case = tmg_asm.assemble(f"thread t0 share 1/64\n        halt || bits {3 << 112:#x}\n")
+    assert case["imem"] == [f"{(30 << 123) | (3 << 112):032x}"]
 
 
 def main():

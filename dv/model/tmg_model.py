@@ -60,12 +60,16 @@ timer or trigger gives a result or event. Words up to the handshake cycle
 are exact, the fifteen words after it are left free (the manual bounds
 only the cycle by which the lanes are silent), and every word from the
 sixteenth is zero. Fault bits are those raised before the abort acts.
+Records still in the result FIFO when the abort acts are dropped, and a
+record already offered on the stream stays offered until it is accepted.
 Every fault, record and lost event is also listed in effects with the
 span of cycles in which the design can raise it, so that a test can place
 its abort clear of them. A RUN after the abort is not modelled.
 
-What it does not model: the AXI ports and their responses, the result FIFO
-level and overflow (the stream is assumed always ready), and share
+The result FIFO and the stream are modelled in stream.py when the case
+gives its TREADY pattern, and otherwise the stream is taken as always ready.
+
+What it does not model: the AXI ports and their responses, and share
 scheduling inside the thread model (see Scheduler for the share rule on its
 own).
 """
@@ -76,6 +80,7 @@ import sys
 
 import numpy as np
 
+import stream
 from datapath import (PHASE_MASK, TIME_MASK, frame_phase, interpolate, mix_sum, nco,
                       demod_word, discriminate, sat, scale, signed)
 from timeline import LOAD_LAG, Timeline, time_diff, word_of
@@ -109,6 +114,7 @@ REG_THREAD_EN = 0x024
 REG_LANE_EN = 0x028
 REG_BANK_SEL = 0x02C
 REG_LANE_FAULT = 0x040
+REG_MISC_FAULT = 0x04C
 
 
 def field(word, high, low):
@@ -235,6 +241,7 @@ class Model:
         self.timeline = Timeline.from_case(case.get("regs", []), case.get("syncs", []))
         self.regs = {}
         self.timed_writes = []
+        self.reads = case.get("reads", [])
         for write in case.get("regs", []):
             if "cycle" in write:
                 self.timed_writes.append(write)
@@ -353,7 +360,7 @@ class Model:
         if not self.legal(b):
             thread.state = FAULTED
             self.fault_thread(thread, "ILLEGAL", thread.clock)
-            self.log.append(("illegal", thread.index, thread.pc))
+            self.log.append(("illegal", thread.index, thread.pc, thread.clock))
             return
         if b.cname == "wait":
             if thread.pending == 0:
@@ -1039,6 +1046,16 @@ class Model:
         margins = [e["margin"] for e in self.entries]
         return min(margins) if margins else None
 
+    def result_stream(self, pattern):
+        """Records through the FIFO and the stream under a TREADY pattern."""
+        clears = [w["cycle"] + 1 for w in self.timed_writes
+                  if w["addr"] == REG_MISC_FAULT and (w["value"] >> 1) & 1]
+        return stream.outcome(self.records, pattern, clears, self.cycles, self.reads, self.abort)
+
+    def illegal_bundles(self):
+        return [{"thread": item[1], "pc": item[2], "cycle": item[3]}
+                for item in self.log if item[0] == "illegal"]
+
 
 class HostPort:
     """Outcome of the host's memory bursts during a run. The testbench puts
@@ -1257,13 +1274,29 @@ def main(argv):
                 handle.write("\n".join(adc.word_hex(words)) + "\n")
         with open(os.path.join(args.out, "timebase.hex"), "w") as handle:
             handle.write("".join(f"{t:012x}\n" for t in model.timebases()))
+        records = model.records
+        delivery = None
+        if "stream" in case:
+            delivery = model.result_stream(case["stream"])
+            records = [model.records[index] for index, _ in delivery["accepted"]]
+            with open(os.path.join(args.out, "tready.txt"), "w") as handle:
+                handle.write("".join("1\n" if bit else "0\n" for bit in delivery["ready"]))
         with open(os.path.join(args.out, "results.hex"), "w") as handle:
-            handle.write("".join(record_hex(r) + "\n" for r in model.records))
-        summary = {"records": model.records, "branches": model.branches,
+            handle.write("".join(record_hex(r) + "\n" for r in records))
+        summary = {"records": records, "branches": model.branches,
                    "events": model.events, "faults": model.faults(),
                    "thread_states": model.thread_states(), "min_margin": model.min_margin(),
                    "abort": model.abort, "free_words": model.free_words(),
-                   "effects": sorted(model.effects)}
+                   "effects": sorted(model.effects), "illegal": model.illegal_bundles()}
+        if delivery is not None:
+            summary["stream"] = {
+                "drops": delivery["drops"], "overflow": delivery["overflow"],
+                "decided": delivery["decided"], "disagree": delivery["disagree"],
+                "reads": delivery["reads"],
+                "dropped": [dict(model.records[index], dropped_at=cycle)
+                            for index, cycle in delivery["dropped"]],
+                "flushed": [dict(model.records[index], flushed_at=cycle)
+                            for index, cycle in delivery["flushed"]]}
         if model.host:
             port = HostPort(model)
             summary["host"] = port.run()

@@ -197,6 +197,8 @@ package tmg_tb_pkg;
     MARK_HOST_WAVE_REFUSED,
     MARK_HOST_WEIGHT_DONE,
     MARK_HOST_WEIGHT_REFUSED,
+    MARK_RESULT_OVERFLOW,
+    MARK_ILLEGAL,
     MARK_KINDS
   } mark_kind_t;
 
