@@ -348,8 +348,9 @@ def prepare_abort(part, cut, build):
     folder = part["folder"]
     expected = os.path.join(folder, "expected_abort")
     case_json = os.path.join(folder, "case_abort.json")
+    case = abort_case(part["case"], cut)
     with open(case_json, "w") as handle:
-        json.dump(abort_case(part["case"], cut), handle, indent=1)
+        json.dump(case, handle, indent=1)
     if run([sys.executable, run_case.MODEL, case_json, "--out", expected],
            os.path.join(folder, "model_abort.log"), cwd=os.path.dirname(run_case.MODEL)) != 0:
         raise CaseError(f"model failed on {case_json}:\n"
@@ -363,7 +364,8 @@ def prepare_abort(part, cut, build):
         for cycle, kind, lane in marks_of(part["plan"], summary, expected, build["n_out"]):
             if cycle <= cut:
                 handle.write(f"{cycle} {kind} {lane}\n")
-    return dict(part, expected=expected, summary=summary)
+    # the comparison takes the writes and reads that the testbench drives
+    return dict(part, case=case, expected=expected, summary=summary)
 
 
 def main(argv):
