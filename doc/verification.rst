@@ -438,7 +438,7 @@ gives the outcome of the latest run of that test.
    * - Abort: threads, queues and windows restart, offered record kept
      - top ``abort_mid``, ``stream_abort`` (directed), ``dv/unit/tq``,
        ``dv/unit/ro``, ``dv/unit/fb``, random seeds cut by an abort
-     - directed tests and testbenches pass, 15 of the 18 abort seeds pass
+     - directed tests and testbenches pass, 17 of the 20 abort seeds pass
        (see Random seeds)
    * - A timestamp equal to the current time
      - top case ``late_now``
@@ -647,10 +647,11 @@ has spent its share misses the 48-cycle feedback target (112 cycles).
 Random seeds
 ------------
 
-``dv/tests/random_seeds.txt`` holds 102 seeds, 51 a build. Of each build's
-51, 19 are untagged (three of them cut by a reset and three by an abort), 9
-are tagged ``load``, 7 ``host``, 4 both, 6 ``overflow`` and 6 ``illegal``,
-and 5 in all are cut by a reset and 9 by an abort. The 19 untagged seeds of
+``dv/tests/random_seeds.txt`` holds 104 seeds, 52 a build. Of each build's
+52, 19 are untagged (three of them cut by a reset and three by an abort), 9
+are tagged ``load``, 7 ``host``, 4 both, 7 ``overflow`` (one cut by an
+abort) and 6 ``illegal``, and 5 in all are cut by a reset and 10 by an
+abort. The 19 untagged seeds of
 each build were the whole list on main at eb70b13, where every seed
 passed, together with the cases ``bank_swap_idle``, ``bank_swap_near`` and
 ``clear_one_fault`` that were written for what the seeds found (the 41
@@ -706,6 +707,19 @@ of which passed. The generator writes the same programs for the seeds that
 were already listed, so their comparison did not change. The runner now
 also compares ``RESULT_LEVEL`` and ``irq_o`` after the drain in every case
 and seed.
+
+The two sets were then merged, and ``large-222-overflow-abort`` and
+``small-222-overflow-abort`` were added, whose first program is cut by an
+abort and compared in full with the stream under its ``TREADY`` pattern.
+In the small one the abort falls in a stall, after the full FIFO has
+dropped 51 records, and discards the 64 records that the FIFO holds while
+the offered record is still delivered. All 104 seeds ran in the simulator,
+together with the model's checks, the 24 top-level cases and the 13
+directed tests on both builds. Every test passed except
+``small-14-abort``, ``small-405-host-abort`` and ``large-306-load-abort``,
+which fail on the abort listed in ``dv/known_failing.txt``. The generator
+writes the same programs as before the merge for every seed listed before
+it. The rest of ``make test`` was not run for this.
 
 Line and branch coverage with the random seeds counted has not been
 measured, because a seed does not finish under the coverage model.
