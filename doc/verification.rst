@@ -113,6 +113,52 @@ A program holds the following.
   after the lock, when it must still hold the first data. The tag turns off
   the bank swap, so the active bank stays as loaded.
 
+Two more tags add error cases, each with the knobs of its profile (as in
+``large-200-overflow``).
+
+* ``overflow`` gives every readout lane 12 to 16 windows, most of them on
+  all eight tones, and holds ``m_axis_tready`` low for a stall long enough
+  to fill the result FIFO. A stall starts when the FIFO is empty, holds
+  back 70 to 110 records, and ends where the FIFO can drain before the next
+  result. The host clears ``RESULT_OVERFLOW`` after about half of the
+  stalls.
+  A reader issues any window beyond the seventh on a tone after its player
+  blocks, because an eighth outstanding ``acquire`` holds the thread until a
+  result comes back.
+* ``illegal`` places an illegal bundle at a random point of most player and
+  waiter threads, of every kind that the interface manual lists for the
+  build (bad control or timed opcode, ``wide`` without ``frame`` and the
+  reverse, a lane, frame, tone mask or length out of range, a branch target
+  or ``brr`` lane outside the small build, a timed operation in a ``wait``
+  or ``brr`` bundle). Where the illegal bundle would otherwise be legal, its
+  timed operation is a play on an enabled lane far enough ahead to sound if
+  it leaked. Some threads also hold an illegal bundle on the path of a
+  ``beq r0 r0`` that is predicted not taken and taken, which the flush must
+  discard without a fault. A third of the ``play``, ``freq``, ``phase``,
+  ``vz`` and ``acquire`` bundles carry random reserved bits (bundle bits
+  [113:112] and the payload bits that their operation does not list), which
+  must be ignored.
+
+Both tags write ``IRQ_EN`` with random groups in most programs, and
+``irq_o`` is compared at the end of the run.
+
+The model takes the ``TREADY`` pattern of an ``overflow`` program as an
+input (``stream ready`` and ``stall`` lines of the program) and runs the
+FIFO and the stream cycle by cycle (``dv/model/stream.py``). It reads the
+manual's 64 records as the FIFO alone, with the offered record held outside
+them in the stream's output register, which an abort keeps, so 65 records
+wait in a stall. An abort empties the FIFO and discards the records
+finished after it, and the model follows both. The manual leaves open in
+which cycle a record enters the FIFO and in which cycle the head moves to
+the stream, so the model computes the outcome for five choices of both,
+and the runner refuses a program on which they disagree as a generator
+fault. Every delivered record is compared, and so are ``RESULT_LEVEL``,
+``RESULT_DROPS`` and ``MISC_FAULT.RESULT_OVERFLOW``, both near the end of
+each stall (read at a given cycle while the full FIFO waits) and after the
+drain, and ``irq_o`` after the drain. A result branch whose record was
+dropped by the full FIFO or discarded by an abort is checked by its reaction
+alone.
+
 .. list-table:: Generator knobs (``--knob NAME=VALUE``)
    :header-rows: 1
    :widths: 28 14 58
@@ -187,6 +233,26 @@ A program holds the following.
      - 0 (4 to 8 with ``host``), 0.4 (0.5 with ``host``)
      - groups of host memory bursts per program, and probability per group
        of one that the active bank or a weight lock refuses
+   * - ``stream_stall``, ``stalls``, ``stall_records``
+     - 0 (1 with ``overflow``), 1 to 2, 70 to 110
+     - probability of a ``TREADY`` pattern with stalls, the stalls wanted,
+       and the records that one stall holds back
+   * - ``overflow_clear``
+     - 0.5
+     - probability per stall that the host clears ``RESULT_OVERFLOW`` after it
+   * - ``all_tones``
+     - 0 (0.8 with ``overflow``)
+     - probability that a window takes all eight tones
+   * - ``irq_enable``
+     - 0 (0.7 with ``overflow`` or ``illegal``)
+     - probability that ``IRQ_EN`` is written with random groups
+   * - ``illegal``, ``illegal_shadow``
+     - 0, 0 (0.6, 0.4 with ``illegal``)
+     - probability per player or waiter thread of an illegal bundle, and of
+       one on a mispredicted path
+   * - ``reserved_bits``
+     - 0 (0.3 with ``illegal``)
+     - probability per timed operation of random reserved bits
 
 A load is placed where the model decides every outcome exactly. Its span of
 the count, from 40 cycles before the load to 40 cycles past the words that
@@ -220,9 +286,10 @@ compares the write response of every burst and the response and data of
 every read beat.
 
 A seed is named ``<build>-<number>``, followed by tags that set knobs
-(``-load``, ``-host`` or both) and then by ``-reset`` or ``-abort``. A
-program without tags is the same as before the tags existed, because the
-loads and the host bursts are drawn from random streams of their own. A
+(``-load``, ``-host``, ``-overflow``, ``-illegal``, or several of them) and
+then by ``-reset`` or ``-abort``. A program without tags is the same as
+before the tags existed, because the loads, host bursts, stalls, illegal
+bundles and reserved bits are drawn from random streams of their own. A
 seed named with ``-reset`` or ``-abort`` runs two programs. The first is
 cut by ``rst_n`` or by a ``CTRL.ABORT`` write at a random cycle in which
 the model has some lane playing, and the second starts on the block as the
@@ -232,8 +299,9 @@ bank, since the banks and registers are kept. The testbench loads a
 waveform bank that is active when loading starts (bank 0 after reset) only
 after the program's ``BANK_SEL`` write has moved its lane to the other bank
 and no swap is pending, as software must. The result stream sees random
-``TREADY`` backpressure (ready three cycles in four), and the simulator
-starts from the state drawn from the seed's number.
+``TREADY`` backpressure (ready three cycles in four), drawn by the testbench
+or, in an ``overflow`` program, from the program's pattern, and the
+simulator starts from the state drawn from the seed's number.
 
 An uncut program is compared word for word with the model (every DAC word,
 result record, result branch, fault register and thread state).
@@ -245,7 +313,8 @@ or trigger gives a result or an event. The DAC words up to H must match.
 The words of H + 1 to H + 15 are not compared, because the manual only
 bounds the cycle by which the lanes fall silent, and every word from
 H + 16 to the end of the program must be zero. The records must be exactly
-those that the model finishes before the abort, the fault registers must
+those that the model finishes before the abort, less those that the abort
+discards from the FIFO of a stalled stream, the fault registers must
 hold the faults raised before it, and every thread must read IDLE. The
 model lists for every fault, lost event and record the cycles in which the
 design can raise or write it. The drawn cut is kept when no such span comes
@@ -257,8 +326,10 @@ A program cut by a reset is compared up to the cut. Its DAC words before
 the cut must match, its records must be a prefix of the expected ones that
 holds every record finished 64 cycles before the cut, every thread must
 read IDLE after the reset and every fault register zero, and the host
-bursts that start 64 cycles or more before the cut must match. Every lane must output zero from the
-sixteenth cycle after the cut until the next program starts.
+bursts that start 64 cycles or more before the cut must match. Every lane
+must output zero from the sixteenth cycle after the cut until the next
+program starts. A program cut by a reset has no stall, because the records
+that the reset empties from the FIFO would fail the prefix check.
 
 The seeds run by ``make test`` are listed in ``dv/tests/random_seeds.txt``
 and are only ever added to. ``make build/test/random/<seed>.result`` runs
@@ -357,12 +428,16 @@ gives the outcome of the latest run of that test.
      - passes
    * - Result routing, records, FIFO overflow, stream held until ready,
        timers and triggers
-     - ``dv/unit/fb``
+     - ``dv/unit/fb``, random seeds ``*-overflow``
      - passes
+   * - Illegal bundles fault their thread and have no effect, and one on a
+       mispredicted path is discarded
+     - ``dv/unit/exec``, random seeds ``*-illegal``
+     - see Random seeds
    * - Abort: threads, queues and windows restart, offered record kept
      - top ``abort_mid``, ``stream_abort`` (directed), ``dv/unit/tq``,
        ``dv/unit/ro``, ``dv/unit/fb``, random seeds cut by an abort
-     - directed tests, testbenches and the 18 abort seeds pass
+     - directed tests and testbenches pass, abort seeds as in Random seeds
    * - A timestamp equal to the current time
      - top case ``late_now``
      - passes
@@ -463,7 +538,7 @@ zero), and the cover point is hit when the timebase reaches that cycle, and
 for a sounding feature only when the design's DAC word of that lane is not
 zero either. They are meant to be hit in ``make coverage``, but a seed in
 the testbench's plan mode does not finish under Verilator's coverage model,
-so ``make coverage`` runs no seed and leaves these 27 cover points out,
+so ``make coverage`` runs no seed and leaves these 29 cover points out,
 with that reason in ``dv/coverage_exclude.txt``. The seeds themselves run
 in ``make test``, where no cover point is counted.
 
@@ -538,6 +613,10 @@ in ``make test``, where no cover point is counted.
      - testbench ``c_random_stream_stall``, ``c_random_reset_busy``,
        ``c_random_abort_busy``
      - random seeds
+   * - A record dropped by the full result FIFO while the stream is stalled,
+       and an illegal bundle
+     - testbench ``c_random_result_overflow``, ``c_random_illegal``
+     - seeds ``*-overflow`` and ``*-illegal``
 
 Results
 =======
@@ -566,10 +645,14 @@ has spent its share misses the 48-cycle feedback target (112 cycles).
 Random seeds
 ------------
 
-``dv/tests/random_seeds.txt`` holds 38 seeds, 19 a build. Of each build's 19,
-three are cut by a reset and three by an abort. On main at eb70b13 every
-seed passed, together with the cases ``bank_swap_idle``, ``bank_swap_near``
-and ``clear_one_fault`` that were written for what the seeds found (the 41
+``dv/tests/random_seeds.txt`` holds 104 seeds, 52 a build. Of each build's
+52, 19 are untagged (three of them cut by a reset and three by an abort), 9
+are tagged ``load``, 7 ``host``, 4 both, 7 ``overflow`` (one cut by an
+abort) and 6 ``illegal``, and 5 in all are cut by a reset and 10 by an
+abort. The 19 untagged seeds of
+each build were the whole list on main at eb70b13, where every seed
+passed, together with the cases ``bank_swap_idle``, ``bank_swap_near`` and
+``clear_one_fault`` that were written for what the seeds found (the 41
 result targets of ``make test`` run with ``-j2``, 8 minutes 42 seconds on a
 shared and heavily loaded machine, about 16 seconds of processor time a
 seed). The seeds found three faults, all three fixed: the model unmuted a
@@ -579,6 +662,11 @@ before the words already computed when the request arrives (the manual was
 made exact on the second point). Runs beyond the list (seeds 20 to 49 and
 100 to 109 of both builds, the latter with denser blocks, more pairs,
 equal times, retunes and collisions) found nothing else.
+
+A full ``make test`` of the branch before that merge (on main 2eb61c4) ran
+92 tests and passed 87. The four bank-swap tests failed with the model of
+that time and passed once the model followed the swap rule, and
+``target/share`` failed as listed in ``dv/known_failing.txt`` then.
 
 The list then grew by 40 seeds, 20 a build: 9 tagged ``load`` (3 of them
 cut by an abort), 7 tagged ``host`` (2 cut by an abort and 1 by a reset)
@@ -603,10 +691,36 @@ found the two readings of a load that makes an entry late on a sounding
 lane (see Random programs). The cut of ``large-14-abort`` and
 ``large-18-abort`` moved as well, and both pass.
 
-A full ``make test`` of the branch before that merge (on main 2eb61c4) ran
-92 tests and passed 87. The four bank-swap tests failed with the model of
-that time and passed once the model followed the swap rule, and
-``target/share`` failed as listed in ``dv/known_failing.txt`` then.
+The list also grew by 24 seeds, 12 a build, 6 tagged ``overflow`` and 6
+``illegal`` (``large-200-overflow`` to ``large-205-overflow``,
+``large-210-illegal`` to ``large-215-illegal`` and the same of the small
+build). Before the merge with the load and host seeds, these 24 passed in
+the simulator, and so did seeds 206 to 209 and 216 to 219
+of both profiles and builds, both profiles at once (seed 220 of each
+build), and the ``illegal`` profile cut by an abort and by a reset (seed
+221), none of which are in the list. The overflow seeds drop 13 to 142
+records each, and the RTL holds 65 records in a stall, as the model does.
+With them ran the model's checks, seeds 1 to 5 of both builds, the six
+seeds cut by an abort and one cut by a reset of each build, the 24
+top-level cases and the directed test ``stream_abort`` on both builds, all
+of which passed. The generator writes the same programs for the seeds that
+were already listed, so their comparison did not change. The runner now
+also compares ``RESULT_LEVEL`` and ``irq_o`` after the drain in every case
+and seed.
+
+The two sets were then merged, and ``large-222-overflow-abort`` and
+``small-222-overflow-abort`` were added, whose first program is cut by an
+abort and compared in full with the stream under its ``TREADY`` pattern.
+In the small one the abort falls in a stall, after the full FIFO has
+dropped 51 records, and discards the 64 records that the FIFO holds while
+the offered record is still delivered. All 104 seeds ran in the simulator,
+together with the model's checks, the 24 top-level cases and the 13
+directed tests on both builds. Every test passed except
+``small-14-abort``, ``small-405-host-abort`` and ``large-306-load-abort``,
+which failed on the abort fault described above, whose fix was not yet in
+that tree. The generator
+writes the same programs as before the merge for every seed listed before
+it. The rest of ``make test`` was not run for this.
 
 Line and branch coverage with the random seeds counted has not been
 measured, because a seed does not finish under the coverage model.
@@ -660,8 +774,8 @@ Coverage
 
 All counted RTL reached 3524 of 3556 lines (99.1%) and 788 of 808
 branches (97.5%), and the 13 cover points of the bound checkers and unit
-tests were all hit. The 19 cover points that the random programs had then were not
-measured (see Cover points). The lowest files are
+tests were all hit. The 19 cover points that the random programs had then
+were not measured (see Cover points). The lowest files are
 ``tmg_host.sv`` (93.9% of lines and 90.9% of branches) and ``tmg_nco.sv``
 (90.9% of branches). Coverage counts the unit tests and the top-level
 tests of the large build only, since the Verilator model of the top level

@@ -30,7 +30,8 @@ MARKS = ["pair", "retune", "equal_time", "offset7", "interp16", "late", "collisi
          "adjacent_windows", "overlap_window", "brr_taken", "brr_not_taken", "wait_wake",
          "timer", "trigger", "reaction", "event_overflow",
          "load_forward", "load_backward", "load_sync", "load_cut",
-         "host_wave_done", "host_wave_refused", "host_weight_done", "host_weight_refused"]
+         "host_wave_done", "host_wave_refused", "host_weight_done", "host_weight_refused",
+         "result_overflow", "illegal"]
 LANE_MARKS = ("pair", "retune", "equal_time", "offset7", "interp16", "reaction")
 
 # records of a cut program that must have left the stream before the cut
@@ -66,6 +67,26 @@ def profile_knobs(name):
     for tag in re.findall(rf"-({TAGS})(?=-|$)", name):
         knobs.update(PROFILES[tag])
     return knobs
+
+
+def stream_marks(summary):
+    """The first record dropped by the full FIFO, and every illegal bundle."""
+    kept = []
+    dropped = summary.get("stream", {}).get("dropped", [])
+    if dropped:
+        kept.append((dropped[0]["dropped_at"] + 1, MARKS.index("result_overflow"), -1))
+    for item in summary.get("illegal", []):
+        kept.append((item["cycle"], MARKS.index("illegal"), -1))
+    return kept
+
+
+def stream_decided(summary, source):
+    """The model decides the FIFO outcome only when the cycles in which
+    records enter the FIFO and reach the stream do not change it."""
+    stream = summary.get("stream")
+    if stream and not stream["decided"]:
+        raise CaseError(f"generator fault in {source}, the result FIFO outcome depends on "
+                        f"its write and offer cycles (variants {', '.join(stream['disagree'])})")
 
 
 def read_dac(path):
@@ -107,6 +128,7 @@ def marks_of(plan, summary, expected, n_out):
             kept.append((branch["m"] // 8 + RESULT_DELAY, MARKS.index(name), -1))
     if any("EVENT_OVERFLOW" in names for names in faults["thread"].values()):
         kept.append((plan["cycles"] - 1, MARKS.index("event_overflow"), -1))
+    kept += stream_marks(summary)
     return sorted(kept)
 
 
@@ -192,6 +214,7 @@ def prepare(work, name, text, plan, build):
         case = json.load(handle)
     with open(os.path.join(expected, "expected.json")) as handle:
         summary = json.load(handle)
+    stream_decided(summary, source)
     model = tmg_model.Model(case, adc.record(case)).run()
     close = [e for e in model.entries if DELIBERATE_LATE <= e["margin"] < MARGIN]
     if close:
@@ -317,6 +340,7 @@ def abort_case(case, cut):
     cut_case["triggers"] = [t for t in case.get("triggers", []) if t["cycle"] < limit]
     cut_case["syncs"] = [c for c in case.get("syncs", []) if c < limit]
     cut_case["host"] = [a for a in case.get("host", []) if a["cycle"] < limit]
+    cut_case["reads"] = [r for r in case.get("reads", []) if r["cycle"] < limit]
     return cut_case
 
 
@@ -324,21 +348,24 @@ def prepare_abort(part, cut, build):
     folder = part["folder"]
     expected = os.path.join(folder, "expected_abort")
     case_json = os.path.join(folder, "case_abort.json")
+    case = abort_case(part["case"], cut)
     with open(case_json, "w") as handle:
-        json.dump(abort_case(part["case"], cut), handle, indent=1)
+        json.dump(case, handle, indent=1)
     if run([sys.executable, run_case.MODEL, case_json, "--out", expected],
            os.path.join(folder, "model_abort.log"), cwd=os.path.dirname(run_case.MODEL)) != 0:
         raise CaseError(f"model failed on {case_json}:\n"
                         f"{tail(os.path.join(folder, 'model_abort.log'))}")
     with open(os.path.join(expected, "expected.json")) as handle:
         summary = json.load(handle)
+    stream_decided(summary, case_json)
     check_host(summary, case_json)
     # marks past the abort are never reached
     with open(os.path.join(part["stim"], "marks.txt"), "w") as handle:
         for cycle, kind, lane in marks_of(part["plan"], summary, expected, build["n_out"]):
             if cycle <= cut:
                 handle.write(f"{cycle} {kind} {lane}\n")
-    return dict(part, expected=expected, summary=summary)
+    # the comparison takes the writes and reads that the testbench drives
+    return dict(part, case=case, expected=expected, summary=summary)
 
 
 def main(argv):
@@ -369,6 +396,10 @@ def main(argv):
             # an abort keeps the active banks, so the first program of an
             # abort seed leaves them as they were loaded
             first_knobs = dict(knobs, bank_swap=0) if cut_kind == "abort" else knobs
+            # a reset drops the records held in a stall, which the prefix
+            # check of a cut program would count as lost
+            if cut_kind == "reset":
+                first_knobs = dict(first_knobs, stream_stall=0)
             first_text, first_plan = Generator(f"{build_name}-{number}-0", build_name,
                                                first_knobs).generate()
             label = args.name

@@ -497,7 +497,7 @@ module tb
     case (stream_mode)
       1: m_axis_tready <= 1'b0;
       2: m_axis_tready <= 1'b1;
-      default: m_axis_tready <= stream_lfsr[1:0] != 2'b00;
+      default: m_axis_tready <= next_ready();
     endcase
   end
 
@@ -691,6 +691,8 @@ module tb
       $fclose(fd);
     end
 
+    load_stream_stimulus(stim);
+
     for (int k = 0; k < 2 * ADC_DEPTH; k++) adc_memory[k] = '0;
     for (int r = 0; r < N_RO; r++) begin
       string name = $sformatf("%s/adc%0d.hex", stim, r);
@@ -795,6 +797,7 @@ module tb
     fork
       drive_triggers();
       drive_syncs();
+      drive_reads(out);
     join_none
     foreach (case_writes[k])
       if (case_writes[k].when >= 0)
@@ -815,6 +818,7 @@ module tb
       $fwrite(reg_fd, "%03h %08h %0d\n", status_regs[k], value, resp);
     end
     $fclose(reg_fd);
+    write_irq(out);
     $fclose(dac_fd);
     $fclose(result_fd);
     $display("case done: %0d DAC words a lane, %0d records, %0d errors", dac_words, stream_records,
@@ -886,6 +890,9 @@ module tb
       cut_reset_now && (m_axis_tvalid || dac_data_o != '0));
   c_random_abort_busy : cover property (@(posedge clk)
       cut_abort_now && (m_axis_tvalid || dac_data_o != '0));
+  c_random_result_overflow : cover property (@(posedge clk)
+      mark_seen[MARK_RESULT_OVERFLOW] && m_axis_tvalid && !m_axis_tready);
+  c_random_illegal : cover property (@(posedge clk) mark_seen[MARK_ILLEGAL]);
 
   task automatic load_marks(string stim);
     integer fd;
@@ -915,6 +922,7 @@ module tb
       $fwrite(reg_fd, "%03h %08h %0d\n", status_regs[k], value, resp);
     end
     $fclose(reg_fd);
+    write_irq(out);
   endtask
 
   // host bursts in mid-run, one line each in host.txt: cycle, 1 for a write
@@ -1001,7 +1009,8 @@ module tb
     dac_words = 0;
 
     // an abort keeps the registers and fault bits, so the shares are cleared
-    // before the new ones, which the sum check would otherwise refuse
+    // before the new ones, which the sum check would otherwise refuse, and
+    // the interrupt enables as the next program expects them after reset
     if (index == 0) reset_block();
     if (previous_cut == CUT_ABORT) begin
       for (int t = 0; t < N_THR; t++) reg_write(reg_thread_share(t), '0);
@@ -1009,6 +1018,7 @@ module tb
       reg_write(REG_RO_FAULT, '1);
       reg_write(REG_THREAD_FAULT, '1);
       reg_write(REG_MISC_FAULT, '1);
+      reg_write(REG_IRQ_EN, '0);
     end
     dac_zero_check = 1'b1;
 
@@ -1032,6 +1042,7 @@ module tb
       drive_triggers(limit - 16);
       drive_syncs(limit - 16);
       drive_host(out, limit - 16);
+      drive_reads(out, limit - 16);
     join_none
     foreach (case_writes[k])
       if (case_writes[k].when >= 0 && case_writes[k].when < limit - 16)
@@ -1096,6 +1107,78 @@ module tb
     if (result_fd != 0) $fclose(result_fd);
     result_fd = 0;
     plan_mode = 1'b0;
+  endtask
+
+  // TREADY pattern of a case, one bit per case cycle from stim/tready.txt;
+  // cycles past the file are ready
+  logic ready_memory[ADC_DEPTH];
+  bit ready_pattern_on = 1'b0;
+
+  // TREADY for the next cycle: the case's pattern once its cycles count,
+  // else ready three cycles in four
+  function automatic logic next_ready();
+    longint value = case_cycle_now() + 1;
+    if (!ready_pattern_on || case_origin < 0) return stream_lfsr[1:0] != 2'b00;
+    if (value >= ADC_DEPTH) return 1'b1;
+    return ready_memory[int'(value)];
+  endfunction
+
+  reg_write_t case_reads[$];
+
+  task automatic load_stream_stimulus(string stim);
+    integer fd;
+    string name = {stim, "/tready.txt"};
+    reg_write_t read;
+    case_reads.delete();
+    fd = $fopen({stim, "/reads.txt"}, "r");
+    if (fd != 0) begin
+      while ($fscanf(fd, "%h %d\n", read.addr, read.when) == 2) case_reads.push_back(read);
+      $fclose(fd);
+    end
+
+    ready_pattern_on = 1'b0;
+    fd = $fopen(name, "r");
+    if (fd == 0) return;
+    $fclose(fd);
+    for (int k = 0; k < ADC_DEPTH; k++) ready_memory[k] = 1'b1;
+    $readmemb(name, ready_memory);
+    for (int k = 0; k < ADC_DEPTH; k++) if ($isunknown(ready_memory[k])) ready_memory[k] = 1'b1;
+    ready_pattern_on = 1'b1;
+  endtask
+
+  // register reads whose address handshake falls in a given case cycle; the
+  // read channel is apart from the writes, so this runs beside them
+  task automatic drive_reads(string out, longint limit = -1);
+    integer fd;
+    if (case_reads.size() == 0) return;
+    fd = $fopen({out, "/reads_seen.txt"}, "w");
+    foreach (case_reads[k]) begin
+      logic [31:0] value;
+      logic [ 1:0] resp;
+      longint handshake;
+      if (limit >= 0 && case_reads[k].when >= limit) break;
+      if (case_cycle_now() >= case_reads[k].when - 1) begin
+        fail($sformatf("timed read %03h for cycle %0d comes too late", case_reads[k].addr,
+                       case_reads[k].when));
+        continue;
+      end
+      wait_case_cycle(case_reads[k].when - 1);
+      s_axil_araddr  <= case_reads[k].addr;
+      s_axil_arvalid <= 1'b1;
+      do @(posedge clk); while (!s_axil_arready);
+      handshake = case_cycle_now();
+      s_axil_arvalid <= 1'b0;
+      while (lite_r_queue.size() == 0) @(posedge clk);
+      {resp, value} = lite_r_queue.pop_front();
+      $fwrite(fd, "%03h %08h %0d %0d\n", case_reads[k].addr, value, resp, handshake);
+    end
+    $fclose(fd);
+  endtask
+
+  task automatic write_irq(string out);
+    integer fd = $fopen({out, "/irq_seen.txt"}, "w");
+    $fwrite(fd, "irq %0d\n", irq_o);
+    $fclose(fd);
   endtask
 
   `include "tb_directed.svh"
