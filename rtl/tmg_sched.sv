@@ -60,6 +60,7 @@ module tmg_sched
   localparam int unsigned WIN_W = $clog2(WINDOW);
   localparam int unsigned DEBT_W = $clog2(WINDOW * WINDOW) + 2;
   localparam int unsigned PEND_SUM_W = EVENT_COUNT_W + 1;
+  localparam int unsigned SUM_W = SHARE_W + $clog2(N_THR + 1);
   localparam logic [WIN_W-1:0] WIN_LAST = WIN_W'(WINDOW - 1);
   localparam logic [PENDING_W-1:0] PENDING_MAX = '1;
 
@@ -91,6 +92,10 @@ module tmg_sched
   logic          [   N_THR-1:0]                            thread_live_next;
   // woken, nothing dispatched since
   logic          [   N_THR-1:0]                            wake_fresh_q;
+  // woken, split by whether the share is used up
+  logic          [   N_THR-1:0]                            woken_share_q;
+  logic          [   N_THR-1:0]                            woken_spent_q;
+  logic          [   N_THR-1:0]                            woken_next;
   logic                                                    running_q;
 
   // share window
@@ -100,9 +105,16 @@ module tmg_sched
   logic          [   N_THR-1:0][   SHARE_W-1:0]            charge_q;
   logic          [   N_THR-1:0][    DEBT_W-1:0]            debt_q;
   logic          [   N_THR-1:0]                            below_share;
+  logic          [   N_THR-1:0]                            below_share_next;
   logic          [   N_THR-1:0]                            owed;
   logic          [   N_THR-1:0][    DEBT_W-1:0]            debt_plain;
   logic          [   N_THR-1:0][    DEBT_W-1:0]            debt_charged;
+  // slots of the window that no share claims
+  logic          [ SUM_W-1:0]                              share_sum;
+  logic          [ SHARE_W-1:0]                            spare_q;
+  logic          [ SHARE_W-1:0]                            spare_next;
+  logic                                                    spare_left_q;
+  logic                                                    spare_take;
 
   // dispatch
   logic          [   N_THR-1:0]                            exec_kill;
@@ -113,9 +125,11 @@ module tmg_sched
   logic          [   N_THR-1:0]                            class_fresh;
   logic          [   N_THR-1:0]                            class_woken;
   logic          [   N_THR-1:0]                            class_owed;
+  logic          [   N_THR-1:0]                            class_spent;
   logic          [   N_THR-1:0]                            class_below;
-  logic          [   N_THR-1:0]                            class_mask;
-  logic                                                    class_rr;
+  logic          [   N_THR-1:0]                            fixed_mask;
+  logic          [   N_THR-1:0]                            rr_mask;
+  logic                                                    fixed_first;
   logic          [   N_THR-1:0]                            grant;
   logic          [THREAD_W-1:0]                            grant_thread;
   logic [THR_IDX_W-1:0] grant_index;
@@ -321,36 +335,42 @@ module tmg_sched
       eligible[t] = (state_q[t] == THR_RUNNING || state_q[t] == THR_WOKEN)
           && fetch_sched_head_i[t].valid && !head_wait[t] && !head_brr[t]
           && !start_now[t] && !exec_kill[t] && credit_ok[t] && acq_ok[t];
-      class_woken[t] = eligible[t] && state_q[t] == THR_WOKEN && below_share[t];
+      class_woken[t] = eligible[t] && woken_share_q[t];
       class_fresh[t] = class_woken[t] && wake_fresh_q[t];
       class_owed[t] = eligible[t] && owed[t];
+      class_spent[t] = eligible[t] && woken_spent_q[t];
       class_below[t] = eligible[t] && below_share[t];
     end
   end
 
   // pick
+  // the lowest-first and round-robin classes are picked side by side, so that the spent class
+  // between them adds no mux level in front of the round-robin search
   always_comb begin
-    class_rr = 1'b1;
+    fixed_first = |class_fresh || |class_woken
+        || (|class_spent && !(|class_owed) && (spare_left_q || !(|class_below)));
     if (|class_fresh) begin
-      class_mask = class_fresh;
-      class_rr   = 1'b0;
+      fixed_mask = class_fresh;
     end else if (|class_woken) begin
-      class_mask = class_woken;
-      class_rr   = 1'b0;
-    end else if (|class_owed) begin
-      class_mask = class_owed;
-    end else if (|class_below) begin
-      class_mask = class_below;
+      fixed_mask = class_woken;
     end else begin
-      class_mask = eligible;
+      fixed_mask = class_spent;
     end
-    grant = class_rr ? N_THR'(round_robin(MAX_THREADS'(class_mask), rr_q))
-        : lowest_first(class_mask);
+    if (|class_owed) begin
+      rr_mask = class_owed;
+    end else if (|class_below) begin
+      rr_mask = class_below;
+    end else begin
+      rr_mask = eligible;
+    end
+    grant = fixed_first ? lowest_first(fixed_mask)
+        : N_THR'(round_robin(MAX_THREADS'(rr_mask), rr_q));
   end
 
   assign grant_thread = index_of(MAX_THREADS'(grant));
   assign dispatch = |eligible;
   assign charge = |(grant & below_share);
+  assign spare_take = |(grant & class_spent) && |class_below;
 
   // wait and brr
   always_comb begin
@@ -426,6 +446,7 @@ module tmg_sched
       end
       thread_live_next[t] = state_next[t] == THR_RUNNING || state_next[t] == THR_WOKEN
           || state_next[t] == THR_WAITING || start_req_next[t];
+      woken_next[t] = state_next[t] == THR_WOKEN;
     end
   end
 
@@ -457,6 +478,20 @@ module tmg_sched
         wake_fresh_q[t] <= (wake_fresh_q[t] && !grant[t] && !start_pick[t])
             || (done[t] && state_q[t] == THR_WAITING);
       end
+    end
+  end
+
+  // woken threads by share left, a cycle ahead of the pick
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      woken_share_q <= '0;
+      woken_spent_q <= '0;
+    end else if (host_seq_abort_i) begin
+      woken_share_q <= '0;
+      woken_spent_q <= '0;
+    end else begin
+      woken_share_q <= woken_next & below_share_next;
+      woken_spent_q <= woken_next & ~below_share_next;
     end
   end
 
@@ -493,6 +528,36 @@ module tmg_sched
     for (int t = 0; t < N_THR; t++) begin
       debt_plain[t]   = debt_q[t] + DEBT_W'(share_q[t]);
       debt_charged[t] = debt_plain[t] - DEBT_W'(WINDOW);
+      if (host_seq_abort_i || win_last) begin
+        below_share_next[t] = host_thread_cfg_i[t].share != '0;
+      end else if (grant[t] && below_share[t]) begin
+        below_share_next[t] = charge_q[t] + SHARE_W'(1) < share_q[t];
+      end else begin
+        below_share_next[t] = below_share[t];
+      end
+    end
+  end
+
+  // spare slots, a class 4 dispatch that passes over a thread below its share uses one
+  always_comb begin
+    share_sum = '0;
+    for (int t = 0; t < N_THR; t++) begin
+      share_sum = share_sum + SUM_W'(host_thread_cfg_i[t].share);
+    end
+    if (host_seq_abort_i || win_last) begin
+      spare_next = (share_sum < SUM_W'(WINDOW)) ? SHARE_W'(SUM_W'(WINDOW) - share_sum) : '0;
+    end else begin
+      spare_next = spare_q - SHARE_W'(spare_take);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spare_q      <= SHARE_W'(WINDOW);
+      spare_left_q <= 1'b1;
+    end else begin
+      spare_q      <= spare_next;
+      spare_left_q <= spare_next != '0;
     end
   end
 
@@ -512,7 +577,6 @@ module tmg_sched
           share_q[t]     <= host_thread_cfg_i[t].share;
           charge_q[t]    <= '0;
           debt_q[t]      <= DEBT_W'(host_thread_cfg_i[t].share);
-          below_share[t] <= host_thread_cfg_i[t].share != '0;
           owed[t]        <= host_thread_cfg_i[t].share != '0;
         end
       end else begin
@@ -521,7 +585,6 @@ module tmg_sched
           if (charge && grant[t]) begin
             charge_q[t]    <= charge_q[t] + SHARE_W'(1);
             debt_q[t]      <= debt_charged[t];
-            below_share[t] <= charge_q[t] + SHARE_W'(1) < share_q[t];
             owed[t]        <= !debt_charged[t][DEBT_W-1] && debt_charged[t] != '0;
           end else begin
             debt_q[t] <= debt_plain[t];
@@ -529,6 +592,7 @@ module tmg_sched
           end
         end
       end
+      below_share <= below_share_next;
       if (dispatch && !host_seq_abort_i) begin
         rr_q <= (grant_thread == THREAD_W'(N_THR - 1)) ? '0 : grant_thread + THREAD_W'(1);
       end
