@@ -15,6 +15,13 @@ module tmg_sched_chk
     input logic          [         N_THR-1:0]                            eligible,
     input logic          [         N_THR-1:0]                            grant,
     input logic          [         N_THR-1:0]                            class_fresh,
+    input logic          [         N_THR-1:0]                            class_owed,
+    input logic          [         N_THR-1:0]                            class_below,
+    input thread_state_e [         N_THR-1:0]                            state_q,
+    input logic          [         N_THR-1:0]                            woken_share_q,
+    input logic          [         N_THR-1:0]                            woken_spent_q,
+    input logic          [       SHARE_W-1:0]                            spare_q,
+    input logic                                                          spare_left_q,
     input logic                                                          dispatch,
     input logic                                                          charge,
     input logic          [         N_THR-1:0][              SHARE_W-1:0] charge_q,
@@ -101,11 +108,36 @@ module tmg_sched_chk
     end
   end
 
+  // dispatch class order, from the thread states rather than the scheduler's own class vectors
+  logic [N_THR-1:0] woken_ref;
+  logic [N_THR-1:0] spent_ref;
+  logic [N_THR-1:0] woken_match;
+  logic             spent_grant;
+  logic             spent_order;
+
+  always_comb begin
+    for (int t = 0; t < N_THR; t++) begin
+      woken_ref[t] = eligible[t] && state_q[t] == THR_WOKEN && below_share[t];
+      spent_ref[t] = eligible[t] && state_q[t] == THR_WOKEN && !below_share[t];
+      woken_match[t] = woken_share_q[t] == (state_q[t] == THR_WOKEN && below_share[t])
+          && woken_spent_q[t] == (state_q[t] == THR_WOKEN && !below_share[t]);
+    end
+    spent_grant = |(grant & spent_ref);
+    // class 4 comes after the owed class, goes lowest first and charges nothing. it passes over
+    // a thread below its share only while a spare slot is left, and classes 5 and 6 follow it.
+    spent_order = spent_grant ?
+        woken_ref == '0 && class_owed == '0 && (spent_ref & (grant - N_THR'(1))) == '0 && !charge
+            && (spare_left_q || class_below == '0) :
+        ((grant & ~(woken_ref | class_owed)) == '0 || spent_ref == '0
+            || (!spare_left_q && class_below != '0));
+  end
+
   // window bookkeeping, these also close the induction
   logic [N_THR-1:0] debt_match;
   logic [N_THR-1:0] charge_bound;
   logic [N_THR-1:0] steady_busy;
   logic             shares_fit;
+  logic             spare_bound;
   int               charge_sum;
   int               share_sum;
 
@@ -116,13 +148,17 @@ module tmg_sched_chk
       charge_sum = charge_sum + int'(charge_q[t]);
       share_sum  = share_sum + int'(share_q[t]);
     end
-    shares_fit = share_sum <= int'(WINDOW) && charge_sum <= int'(win_q);
+    shares_fit  = share_sum <= int'(WINDOW) && charge_sum <= int'(win_q);
+    spare_bound = int'(spare_q) <= int'(WINDOW) - share_sum && spare_left_q == (spare_q != '0);
     for (int t = 0; t < N_THR; t++) begin
       debt_match[t] = int'(debt_q[t]) == ((int'(share_q[t]) * (int'(win_q) + 1)
           - int'(WINDOW) * int'(charge_q[t])) & (2 ** $bits(debt_q[t]) - 1));
       charge_bound[t] = charge_q[t] <= share_q[t] && below_share[t] == (charge_q[t] < share_q[t])
           && owed[t] == (int'(charge_q[t]) * int'(WINDOW) < int'(share_q[t]) * (int'(win_q) + 1));
-      steady_busy[t] = !steady_q[t] || charge_q[t] >= share_q[t] || charge_sum == int'(win_q);
+      // a thread eligible and below its share all along leaves no slot uncharged, except those
+      // that class 4 takes from the spare slots
+      steady_busy[t] = !steady_q[t] || charge_q[t] >= share_q[t]
+          || charge_sum + int'(WINDOW) - share_sum - int'(spare_q) == int'(win_q);
     end
   end
 
@@ -130,10 +166,13 @@ module tmg_sched_chk
   assert property (@(posedge clk) !rst_n || &charge_bound);
   assert property (@(posedge clk) !rst_n || shares_fit);
   assert property (@(posedge clk) !rst_n || &steady_busy);
+  assert property (@(posedge clk) !rst_n || spare_bound);
+  assert property (@(posedge clk) !rst_n || &woken_match);
 
   // proof properties, one expression each
   assert property (@(posedge clk) !rst_n || &share_met);
   assert property (@(posedge clk) !rst_n || &pending_match);
+  assert property (@(posedge clk) !rst_n || spent_order);
 
 `ifndef TMG_FORMAL
   // queue credit model
@@ -232,6 +271,28 @@ module tmg_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n) (grant & done) == '0);
   a_fresh_first :
   assert property (@(posedge clk) disable iff (!rst_n) |class_fresh |-> (grant & class_fresh) != '0);
+
+  // woken threads that have used their share
+  a_spent_after_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) spent_grant |-> class_owed == '0);
+  a_spent_after_woken :
+  assert property (@(posedge clk) disable iff (!rst_n) spent_grant |-> woken_ref == '0);
+  a_spent_lowest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      spent_grant |-> (spent_ref & (grant - N_THR'(1))) == '0);
+  a_spent_free :
+  assert property (@(posedge clk) disable iff (!rst_n) spent_grant |-> !charge);
+  a_spent_spare :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      spent_grant && class_below != '0 |-> spare_left_q);
+  a_spent_before_rest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (grant & ~(woken_ref | class_owed | spent_ref)) != '0 |->
+      spent_ref == '0 || (!spare_left_q && class_below != '0));
+  a_spare_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) spare_bound);
+  a_woken_split :
+  assert property (@(posedge clk) disable iff (!rst_n) &woken_match);
 
   for (genvar t = 0; t < N_THR; t++) begin : g_thread
     a_pop_is_grant_or_done :
