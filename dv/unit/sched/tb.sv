@@ -14,10 +14,18 @@ module tb;
   localparam int WATCHDOG = 200000;
   localparam int NUM_SEEDS = 5;
   localparam int unsigned SEEDS[NUM_SEEDS] = '{32'd1, 32'd7, 32'd42, 32'd1234, 32'd99991};
+  localparam int WINDOWS_PER_DIRECTED = 24;
+  localparam int NUM_DIRECTED = 4;
 
   // thread roles
   localparam int ROLE_SAT = 0;
   localparam int ROLE_WAKER = 1;
+  localparam int ROLE_SCRIPT = 2;
+
+  // steps of a scripted program, run in a loop
+  localparam int STEP_WAIT = 0;
+  localparam int STEP_ALU = 1;
+  localparam int STEP_PLAY = 2;
 
   logic                                                  clk = 1'b0;
   logic                                                  rst_n = 1'b0;
@@ -106,6 +114,11 @@ module tb;
   int halt_rate;
   int slow_lane_delay;
 
+  // directed tests: scripted programs and events at fixed window cycles
+  int script[N_THR][$];
+  int script_pos[N_THR];
+  int event_at[N_THR][$];
+
   // behavioural fetch windows
   logic [BUNDLE_W-1:0] win_bundle[N_THR][$];
   int win_pc[N_THR][$];
@@ -148,6 +161,14 @@ module tb;
   int count_overflow;
   int count_fresh_first;
   int count_multi_done;
+  int spare_model;
+  int rr_model;
+  // woken threads that have used their share
+  int count_spent_first;
+  int count_spent_behind_owed;
+  int count_spent_lowest;
+  int count_spent_no_spare;
+  int count_spent_share;
 
   // previous dispatches, for the in-flight rule
   int disp_thread_d1;
@@ -306,6 +327,19 @@ module tb;
   function automatic logic [BUNDLE_W-1:0] next_bundle(input int t);
     int pick;
     int lane;
+    if (role[t] == ROLE_SCRIPT) begin
+      pick = script[t][script_pos[t]];
+      script_pos[t] = (script_pos[t] + 1) % script[t].size();
+      case (pick)
+        STEP_WAIT: return make_bundle(CTL_WAIT, 4'd0, 32'd0, 2'b00, TOP_NOP, 4'd0, '0);
+        STEP_ALU:
+        return make_bundle(CTL_ADD, 4'(rand_range(0, 15)), $urandom, 2'b00, TOP_NOP, 4'd0, '0);
+        default:
+        return make_bundle(
+            CTL_NOP, 4'd0, 32'd0, 2'b00, TOP_PLAY, 4'(rand_range(0, 3)), 52'(rand_range(1, 100))
+        );
+      endcase
+    end
     if (role[t] == ROLE_WAKER) begin
       case (waker_step[t])
         0: begin
@@ -392,6 +426,7 @@ module tb;
     if (role[t] == ROLE_WAKER) begin
       waker_step[t] = 0;
     end
+    script_pos[t] = 0;
   endtask
 
   task automatic refill_windows();
@@ -474,6 +509,14 @@ module tb;
     win_k = 0;
   endtask
 
+  // first thread of the set at or after the round-robin pointer
+  function automatic int round_robin_pick(input bit member[N_THR]);
+    for (int i = 0; i < N_THR; i++) begin
+      if (member[(rr_model+i)%N_THR]) return (rr_model + i) % N_THR;
+    end
+    return -1;
+  endfunction
+
   // one cycle of checks and models, at the falling edge
   task automatic step();
     bit                  eligible        [   N_THR];
@@ -484,6 +527,12 @@ module tb;
     int                  woken_now;
     int                  lowest_woken;
     int                  lowest_fresh;
+    int                  lowest_spent;
+    int                  spent_count;
+    int                  expected;
+    int                  expected_class;
+    bit                  owed            [   N_THR];
+    bit                  below           [   N_THR];
     bit                  any_owed;
     bit                  any_below;
     bit                  any_eligible;
@@ -544,10 +593,14 @@ module tb;
     any_eligible = 1'b0;
     lowest_woken = -1;
     lowest_fresh = -1;
+    lowest_spent = -1;
+    spent_count = 0;
     for (int t = 0; t < N_THR; t++) begin
       bit credit;
       bit acq;
       eligible[t] = 1'b0;
+      owed[t] = 1'b0;
+      below[t] = 1'b0;
       if (win_bundle[t].size() == 0) continue;
       head = win_bundle[t][0];
       q = queue_of(head);
@@ -564,8 +617,14 @@ module tb;
           !(sched_fetch_start.valid && sched_fetch_start.thread == THREAD_W'(t)) && !host_seq_abort;
       if (!eligible[t]) continue;
       any_eligible = 1'b1;
-      if (charge_model[t] * WINDOW < share_model[t] * (win_k + 1)) any_owed = 1'b1;
-      if (charge_model[t] < share_model[t]) any_below = 1'b1;
+      owed[t] = charge_model[t] * WINDOW < share_model[t] * (win_k + 1);
+      below[t] = charge_model[t] < share_model[t];
+      if (owed[t]) any_owed = 1'b1;
+      if (below[t]) any_below = 1'b1;
+      if (sched_host_state[t] == THR_WOKEN && !below[t]) begin
+        spent_count++;
+        if (lowest_spent < 0) lowest_spent = t;
+      end
       if (lowest_woken < 0 && sched_host_state[t] == THR_WOKEN
           && charge_model[t] < share_model[t]) begin
         lowest_woken = t;
@@ -596,25 +655,49 @@ module tb;
       end
     end
 
-    // class rules
-    if (any_eligible && dispatched < 0) begin
-      fail("eligible thread but no dispatch");
+    // expected dispatch, class by class
+    expected = -1;
+    expected_class = 0;
+    if (lowest_fresh >= 0) begin
+      expected = lowest_fresh;
+      expected_class = 1;
+    end else if (lowest_woken >= 0) begin
+      expected = lowest_woken;
+      expected_class = 2;
+    end else if (any_owed) begin
+      expected = round_robin_pick(owed);
+      expected_class = 3;
+    end else if (lowest_spent >= 0 && (spare_model > 0 || !any_below)) begin
+      expected = lowest_spent;
+      expected_class = 4;
+    end else if (any_below) begin
+      expected = round_robin_pick(below);
+      expected_class = 5;
+    end else if (any_eligible) begin
+      expected = round_robin_pick(eligible);
+      expected_class = 6;
+    end
+
+    if (lowest_spent >= 0 && expected_class == 3) count_spent_behind_owed++;
+    if (lowest_spent >= 0 && expected_class == 5) count_spent_no_spare++;
+    if (expected_class == 4) begin
+      if (any_below) begin
+        count_spent_first++;
+        spare_model--;
+      end
+      if (spent_count > 1) count_spent_lowest++;
+      if (share_model[expected] > 0) count_spent_share++;
+    end
+
+    if (dispatched != expected) begin
+      fail($sformatf(
+           "thread %0d dispatched, expected %0d of class %0d", dispatched, expected, expected_class
+           ));
     end
     if (dispatched >= 0) begin
       int t;
       t = dispatched;
-      if (!eligible[t]) begin
-        fail($sformatf("thread %0d dispatched while not eligible", t));
-      end else if (lowest_fresh >= 0 && t != lowest_fresh) begin
-        fail($sformatf("newly woken thread %0d passed over for %0d", lowest_fresh, t));
-      end else if (lowest_woken >= 0 && t != lowest_woken && lowest_fresh < 0) begin
-        fail($sformatf("woken thread %0d passed over for %0d", lowest_woken, t));
-      end else if (lowest_woken < 0 && any_owed
-                   && charge_model[t] * WINDOW >= share_model[t] * (win_k + 1)) begin
-        fail($sformatf("owed thread passed over for %0d", t));
-      end else if (!any_owed && any_below && charge_model[t] >= share_model[t]) begin
-        fail($sformatf("thread below share passed over for %0d", t));
-      end
+      rr_model = (t + 1) % N_THR;
       if (charge_model[t] < share_model[t]) charge_model[t]++;
       if (wake_check[t]) woken_checked++;
       if (lowest_fresh >= 0 && lowest_woken != lowest_fresh) count_fresh_first++;
@@ -923,8 +1006,16 @@ module tb;
         next_event_time[t] = TIME_W'(cycle) * 8 + TIME_W'(rand_range(0, 7));
       end
     end
+    for (int t = 0; t < N_THR; t++) begin
+      foreach (event_at[t][i]) begin
+        if (event_at[t][i] == (win_k + 1) % WINDOW) begin
+          next_event_count[t] = EVENT_COUNT_W'(1);
+          next_event_time[t]  = TIME_W'(cycle) * 8;
+        end
+      end
+    end
     // bursts that overflow a pending count
-    if (rand_range(0, 4999) == 0) begin
+    if (event_rate > 0 && rand_range(0, 4999) == 0) begin
       next_event_count[rand_range(0, N_THR-1)] = EVENT_COUNT_W'(rand_range(10, 20));
     end
 
@@ -989,11 +1080,14 @@ module tb;
         win_k = 0;
       end
       if (win_k == 0) begin
+        spare_model = WINDOW;
         for (int t = 0; t < N_THR; t++) begin
           share_model[t] = int'(host_thread_cfg[t].share);
           charge_model[t] = 0;
           steady[t] = 1'b1;
+          spare_model -= share_model[t];
         end
+        if (spare_model < 0) spare_model = 0;
       end
     end
   end
@@ -1037,7 +1131,7 @@ module tb;
 
   // watchdog
   initial begin
-    repeat (WATCHDOG * NUM_SEEDS) @(posedge clk);
+    repeat (WATCHDOG * (NUM_SEEDS + NUM_DIRECTED)) @(posedge clk);
     $fatal(1, "watchdog expired");
   end
 
@@ -1071,8 +1165,12 @@ module tb;
     redirect_rate = rand_range(0, 300);
     halt_rate = (seed % 2 == 0) ? 1 : 0;
     slow_lane_delay = rand_range(20, 400);
+    rr_model = 0;
+    spare_model = WINDOW;
     for (int t = 0; t < N_THR; t++) begin
       role[t] = (rand_range(0, 2) == 0) ? ROLE_WAKER : ROLE_SAT;
+      script[t].delete();
+      event_at[t].delete();
       waker_step[t] = 0;
       host_thread_cfg[t].enable = 1'b1;
       host_thread_cfg[t].start_pc = PC_W'(rand_range(0, IMEM_DEPTH - 1));
@@ -1103,7 +1201,105 @@ module tb;
     @(posedge clk);
   endtask
 
+  function automatic void set_script(input int t, input int share, input int steps[$],
+                                     input int events[$]);
+    role[t] = ROLE_SCRIPT;
+    script[t] = steps;
+    event_at[t] = events;
+    cfg_share[t] = share;
+    host_thread_cfg[t].enable = 1'b1;
+  endfunction
+
+  function automatic void set_busy(input int t, input int share);
+    set_script(t, share, '{STEP_ALU}, '{});
+  endfunction
+
+  // fixed share tables, programs and wake cycles, checked by the same reference as the seeds
+  task automatic run_directed(input int test);
+    int alu_run[$];
+    void'($urandom(32'd5000 + 32'(test)));
+    active = 1'b0;
+    rst_n  = 1'b0;
+    quiet_inputs();
+    event_rate = 0;
+    redirect_rate = 0;
+    halt_rate = 0;
+    slow_lane_delay = 20;
+    rr_model = 0;
+    spare_model = WINDOW;
+    for (int t = 0; t < N_THR; t++) begin
+      role[t] = ROLE_SCRIPT;
+      script[t].delete();
+      event_at[t].delete();
+      script_pos[t] = 0;
+      cfg_share[t] = 0;
+      host_thread_cfg[t].enable = 1'b0;
+      host_thread_cfg[t].start_pc = PC_W'(64 * t);
+      host_thread_cfg[t].wake_mask = '1;
+      host_thread_cfg[t].share = '0;
+    end
+    case (test)
+      // a woken thread that has used its share takes the first slot that no owed thread needs
+      0: begin
+        set_busy(0, 36);
+        set_busy(1, 16);
+        set_busy(2, 0);
+        set_script(3, 4, '{STEP_WAIT, STEP_ALU, STEP_ALU, STEP_ALU, STEP_ALU, STEP_ALU, STEP_PLAY},
+                   '{37});
+        set_script(7, 0, '{STEP_WAIT, STEP_PLAY}, '{2, 45});
+      end
+      // with the shares summing to 64 the owed threads take every slot first
+      1: begin
+        set_busy(0, 32);
+        set_busy(1, 32);
+        set_script(7, 0, '{STEP_WAIT, STEP_PLAY}, '{10, 42});
+      end
+      // several woken threads with no share left go lowest number first
+      2: begin
+        set_busy(0, 24);
+        set_busy(1, 24);
+        for (int t = 5; t < 8; t++) begin
+          set_script(t, 0, '{STEP_WAIT, STEP_PLAY}, '{10, 40});
+        end
+      end
+      // a spent thread that stays woken uses the spare slots and no more, so a late wake
+      // in class 2 cannot push the steady thread below its share
+      default: begin
+        set_busy(0, 14);
+        alu_run = '{STEP_WAIT};
+        repeat (44) alu_run.push_back(STEP_ALU);
+        alu_run.push_back(STEP_PLAY);
+        set_script(1, 48, alu_run, '{19});
+        alu_run = '{STEP_WAIT};
+        repeat (200) alu_run.push_back(STEP_ALU);
+        set_script(7, 0, alu_run, '{0});
+      end
+    endcase
+    clear_models();
+    for (int t = 0; t < N_THR; t++) share_model[t] = 0;
+    repeat (3) @(posedge clk);
+    rst_n  <= 1'b1;
+    active <= 1'b1;
+    cycle = 0;
+    @(negedge clk);
+    shares_pending = 1'b1;
+    next_run = 1'b1;
+    for (int c = 0; c < WINDOWS_PER_DIRECTED * WINDOW; c++) begin
+      @(negedge clk);
+      next_run = 1'b0;
+    end
+    active = 1'b0;
+    @(posedge clk);
+  endtask
+
   initial begin
+    int before_errors;
+    int before_windows;
+    int before_first;
+    int before_owed;
+    int before_lowest;
+    int before_no_spare;
+    int before_share;
     errors = 0;
     checked_windows = 0;
     woken_checked = 0;
@@ -1114,7 +1310,53 @@ module tb;
     count_overflow = 0;
     count_fresh_first = 0;
     count_multi_done = 0;
+    count_spent_first = 0;
+    count_spent_behind_owed = 0;
+    count_spent_lowest = 0;
+    count_spent_no_spare = 0;
+    count_spent_share = 0;
     last_issue_killed = 1'b0;
+    for (int test = 0; test < NUM_DIRECTED; test++) begin
+      before_errors = errors;
+      before_windows = checked_windows;
+      before_first = count_spent_first;
+      before_owed = count_spent_behind_owed;
+      before_lowest = count_spent_lowest;
+      before_no_spare = count_spent_no_spare;
+      before_share = count_spent_share;
+      run_directed(test);
+      $display(
+          "directed %0d done: %0d steady windows, %0d spent dispatches over a thread below share, %0d behind an owed thread, %0d with several spent, %0d spent with a share, %0d with no spare",
+          test, checked_windows - before_windows, count_spent_first - before_first,
+          count_spent_behind_owed - before_owed, count_spent_lowest - before_lowest,
+          count_spent_share - before_share, count_spent_no_spare - before_no_spare);
+      if (checked_windows == before_windows)
+        fail($sformatf("directed %0d checked no window", test));
+      case (test)
+        0: begin
+          if (count_spent_first == before_first || count_spent_behind_owed == before_owed
+              || count_spent_share == before_share) begin
+            fail("directed 0 did not reach its cases");
+          end
+        end
+        1: begin
+          if (count_spent_behind_owed == before_owed || count_spent_first != before_first) begin
+            fail("directed 1 did not reach its cases");
+          end
+        end
+        2: begin
+          if (count_spent_lowest == before_lowest || count_spent_first == before_first) begin
+            fail("directed 2 did not reach its cases");
+          end
+        end
+        default: begin
+          if (count_spent_first == before_first || count_spent_no_spare == before_no_spare) begin
+            fail("directed 3 did not reach its cases");
+          end
+        end
+      endcase
+      if (errors != before_errors) $display("  directed %0d failed", test);
+    end
     foreach (SEEDS[i]) begin
       run_seed(SEEDS[i]);
       $display(
@@ -1123,6 +1365,8 @@ module tb;
           count_kill, count_overflow);
       $display("  %0d cycles with several completions, %0d new wakes served first",
                count_multi_done, count_fresh_first);
+      $display("  %0d spent dispatches over a thread below share, %0d behind an owed thread",
+               count_spent_first, count_spent_behind_owed);
     end
     if (errors == 0 && checked_windows > 0 && woken_checked > 0 && count_multi_done > 0
         && count_fresh_first > 0) begin
