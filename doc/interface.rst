@@ -376,19 +376,25 @@ the scheduler dispatches one bundle, from the first non-empty class below.
    they woke, lowest thread number first;
 2. the other eligible WOKEN threads with c < s, lowest thread number first;
 3. eligible owed threads, in round-robin order;
-4. eligible WOKEN threads with c = s, lowest thread number first;
+4. eligible WOKEN threads with c = s, lowest thread number first, while
+   the window has a spare slot left or no eligible thread has c < s;
 5. eligible threads with c < s, in round-robin order;
 6. any eligible thread, in round-robin order.
 
 Classes 3, 5 and 6 share one round-robin pointer, which after every dispatch
 points to the thread after the one that dispatched. Class 4 serves a woken
 thread that has used its share from the slots that no owed thread needs, so
-every share is still met and the thread's feedback does not wait for the
-threads that are merely below their share. A dispatch by a thread
-with c < s adds one to c. Because the shares sum to
-at most 64, a thread that stays eligible through a window issues at least s
-bundles in it. A bundle that holds only ``wait`` or only ``brr`` (with a
-``nop`` timed operation) completes in the scheduler without taking a
+its feedback does not wait for the threads that are merely below their
+share. A window has 64 minus the sum of its shares as spare slots, and a
+dispatch in class 4 while an eligible thread has c < s uses one of them.
+The limit is needed because classes 1 and 2 come before the owed threads.
+Without it, slots taken by class 4 early in a window can leave a thread
+below its share once woken threads take its owed slots later in the window.
+A dispatch by a thread with c < s adds one to c, and a dispatch in class 4
+adds nothing. Because the shares sum to at most 64, a thread that stays
+eligible through a window issues at least s bundles in it. A bundle that
+holds only ``wait`` or only ``brr`` (with a ``nop`` timed operation)
+completes in the scheduler without taking a
 dispatch slot. Any number of threads can complete such bundles in one
 cycle, and each of them can dispatch its next bundle in the cycle after
 its completion. A WOKEN thread returns to RUNNING when it dispatches a
@@ -1057,11 +1063,13 @@ Known limits
 
 * The feedback figure holds for a woken thread with c < s at the wake. A
   thread that has used its share in the window (c = s) dispatches in
-  class 4, behind every owed thread. When the shares sum to 64 and every
-  thread with a share is eligible, nearly every cycle has an owed thread,
-  so such a wake can wait until the window ends, up to 64 cycles. A table
-  that sums to less than 64 leaves unowed slots spread over the window,
-  and the wait is then set by their spacing.
+  class 4, behind every owed thread and behind the threads below their
+  share once the window's spare slots are used. When the shares sum to 64
+  there is no spare slot, so such a wake can wait until the window ends,
+  up to 64 cycles, while any thread below its share stays eligible. A
+  table that sums to less than 64 leaves spare slots, and the wait is then
+  set by the unowed slots and by the spare slots that lower-numbered woken
+  threads with c = s have used.
 * With one dispatch per cycle, when n threads wake in the same cycle the
   k-th of them issues k cycles after the event at best, so the 4-cycle wake
   figure does not hold for the fifth to eighth of eight simultaneous wakes.
