@@ -80,6 +80,9 @@ module tmg_sched
   // thread state
   thread_state_e [   N_THR-1:0]                            state_q;
   thread_state_e [   N_THR-1:0]                            state_next;
+  thread_state_e [   N_THR-1:0]                            state_hold;
+  logic          [   N_THR-1:0]                            state_settled;
+  logic          [   N_THR-1:0]                            grant_run;
   logic          [   N_THR-1:0][ PENDING_W-1:0]            pending_q;
   logic          [   N_THR-1:0][ PENDING_W-1:0]            pending_next;
   logic          [   N_THR-1:0]                            overflow_next;
@@ -426,27 +429,32 @@ module tmg_sched
   end
 
   // thread states
+  // the dispatch enters last: it only turns a RUNNING or WOKEN thread into RUNNING, so the
+  // live and woken flags need nothing of the pick but its final gate
   always_comb begin
     for (int t = 0; t < N_THR; t++) begin
-      state_next[t] = state_q[t];
+      state_hold[t] = state_q[t];
+      state_settled[t] = 1'b1;
       if (start_pick[t]) begin
-        state_next[t] = THR_RUNNING;
+        state_hold[t] = THR_RUNNING;
       end else if (exec_sched_illegal_i.valid && exec_sched_illegal_i.thread == THREAD_W'(t)) begin
-        state_next[t] = THR_FAULTED;
+        state_hold[t] = THR_FAULTED;
       end else if (exec_sched_halt_i.valid && exec_sched_halt_i.thread == THREAD_W'(t)) begin
-        state_next[t] = THR_HALTED;
+        state_hold[t] = THR_HALTED;
       end else if (done[t]) begin
         if (state_q[t] == THR_WAITING) begin
-          state_next[t] = THR_WOKEN;
+          state_hold[t] = THR_WOKEN;
         end
       end else if (sleep[t]) begin
-        state_next[t] = THR_WAITING;
-      end else if (grant[t] && !head_timed_nop[t]) begin
-        state_next[t] = THR_RUNNING;
+        state_hold[t] = THR_WAITING;
+      end else begin
+        state_settled[t] = 1'b0;
       end
-      thread_live_next[t] = state_next[t] == THR_RUNNING || state_next[t] == THR_WOKEN
-          || state_next[t] == THR_WAITING || start_req_next[t];
-      woken_next[t] = state_next[t] == THR_WOKEN;
+      grant_run[t] = grant[t] && !head_timed_nop[t] && !state_settled[t];
+      state_next[t] = grant_run[t] ? THR_RUNNING : state_hold[t];
+      thread_live_next[t] = state_hold[t] == THR_RUNNING || state_hold[t] == THR_WOKEN
+          || state_hold[t] == THR_WAITING || start_req_next[t];
+      woken_next[t] = state_hold[t] == THR_WOKEN && !grant_run[t];
     end
   end
 
