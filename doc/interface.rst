@@ -374,24 +374,29 @@ the scheduler dispatches one bundle, from the first non-empty class below.
 
 1. eligible WOKEN threads with c < s that have dispatched no bundle since
    they woke, lowest thread number first;
-2. the other eligible WOKEN threads with c < s, lowest thread number first;
-3. eligible owed threads, in round-robin order;
-4. eligible WOKEN threads with c = s, lowest thread number first, while
-   the window has a spare slot left or no eligible thread has c < s;
-5. eligible threads with c < s, in round-robin order;
-6. any eligible thread, in round-robin order.
+2. eligible WOKEN threads with c = s that have dispatched no bundle since
+   they woke, lowest thread number first, within the spare slots;
+3. the other eligible WOKEN threads with c < s, lowest thread number first;
+4. eligible owed threads, in round-robin order;
+5. the other eligible WOKEN threads with c = s, lowest thread number first,
+   within the spare slots;
+6. eligible threads with c < s, in round-robin order;
+7. any eligible thread, in round-robin order.
 
-Classes 3, 5 and 6 share one round-robin pointer, which after every dispatch
-points to the thread after the one that dispatched. Class 4 serves a woken
-thread that has used its share from the slots that no owed thread needs, so
-its feedback does not wait for the threads that are merely below their
-share. A window has 64 minus the sum of its shares as spare slots, and a
-dispatch in class 4 while an eligible thread has c < s uses one of them.
-The limit is needed because classes 1 and 2 come before the owed threads.
-Without it, slots taken by class 4 early in a window can leave a thread
-below its share once woken threads take its owed slots later in the window.
-A dispatch by a thread with c < s adds one to c, and a dispatch in class 4
-adds nothing. Because the shares sum to at most 64, a thread that stays
+Classes 4, 6 and 7 share one round-robin pointer, which after every dispatch
+points to the thread after the one that dispatched. Classes 2 and 5 serve
+woken threads that have used their share, so that their feedback does not
+wait for the threads that are merely below their share. A window has 64
+minus the sum of its shares as spare slots. A dispatch in class 2 or 5
+while an eligible thread has c < s uses one of them, and once none is left
+the two classes are served only while no eligible thread has c < s. Every
+cycle in which some eligible thread is below its share therefore goes to a
+charged dispatch or to a spare slot, which is what keeps the shares whole
+although classes 1 to 3 come before the owed threads. A fresh woken thread
+with c = s needs only its first dispatch for its timed operation, so class
+2 comes right after the fresh threads with share left.
+A dispatch by a thread with c < s adds one to c, and a dispatch in class 2
+or 5 adds nothing. Because the shares sum to at most 64, a thread that stays
 eligible through a window issues at least s bundles in it. A bundle that
 holds only ``wait`` or only ``brr`` (with a ``nop`` timed operation)
 completes in the scheduler without taking a
@@ -1061,15 +1066,11 @@ last of eight such wakes needs 42 cycles. Programs use M + 42 words or more.
 Known limits
 ============
 
-* The feedback figure holds for a woken thread with c < s at the wake. A
-  thread that has used its share in the window (c = s) dispatches in
-  class 4, behind every owed thread and behind the threads below their
-  share once the window's spare slots are used. When the shares sum to 64
-  there is no spare slot, so such a wake can wait until the window ends,
-  up to 64 cycles, while any thread below its share stays eligible. A
-  table that sums to less than 64 leaves spare slots, and the wait is then
-  set by the unowed slots and by the spare slots that lower-numbered woken
-  threads with c = s have used.
+* The feedback figure holds for a woken thread with c < s at the wake, and
+  for one with c = s while its window has a spare slot left. When the
+  shares sum to 64 there is no spare slot, so a woken thread with c = s
+  can wait until the window ends, up to 64 cycles, while any thread below
+  its share stays eligible.
 * With one dispatch per cycle, when n threads wake in the same cycle the
   k-th of them issues k cycles after the event at best, so the 4-cycle wake
   figure does not hold for the fifth to eighth of eight simultaneous wakes.
