@@ -129,10 +129,20 @@ module tmg_sched
   logic          [   N_THR-1:0]                            class_woken;
   logic          [   N_THR-1:0]                            class_owed;
   logic          [   N_THR-1:0]                            class_spent;
+  logic          [   N_THR-1:0]                            class_fresh_spent;
   logic          [   N_THR-1:0]                            class_below;
-  logic          [   N_THR-1:0]                            fixed_mask;
+  logic                                                    spare_open;
+  logic                                                    pick_fresh;
+  logic                                                    pick_fresh_spent;
+  logic                                                    pick_woken;
+  logic                                                    pick_spent;
+  logic                                                    pick_rr;
+  logic          [   N_THR-1:0]                            grant_fresh;
+  logic          [   N_THR-1:0]                            grant_fresh_spent;
+  logic          [   N_THR-1:0]                            grant_woken;
+  logic          [   N_THR-1:0]                            grant_spent;
+  logic          [   N_THR-1:0]                            grant_rr;
   logic          [   N_THR-1:0]                            rr_mask;
-  logic                                                    fixed_first;
   logic          [   N_THR-1:0]                            grant;
   logic          [THREAD_W-1:0]                            grant_thread;
   logic [THR_IDX_W-1:0] grant_index;
@@ -342,23 +352,26 @@ module tmg_sched
       class_fresh[t] = class_woken[t] && wake_fresh_q[t];
       class_owed[t] = eligible[t] && owed[t];
       class_spent[t] = eligible[t] && woken_spent_q[t];
+      class_fresh_spent[t] = class_spent[t] && wake_fresh_q[t];
       class_below[t] = eligible[t] && below_share[t];
     end
   end
 
   // pick
-  // the lowest-first and round-robin classes are picked side by side, so that the spent class
-  // between them adds no mux level in front of the round-robin search
+  // every class is searched on its own and the class flags select one result, so that the late
+  // spare gate and the two spent classes add no mux level in front of the searches
   always_comb begin
-    fixed_first = |class_fresh || |class_woken
-        || (|class_spent && !(|class_owed) && (spare_left_q || !(|class_below)));
-    if (|class_fresh) begin
-      fixed_mask = class_fresh;
-    end else if (|class_woken) begin
-      fixed_mask = class_woken;
-    end else begin
-      fixed_mask = class_spent;
-    end
+    spare_open = spare_left_q || !(|class_below);
+    pick_fresh = |class_fresh;
+    pick_fresh_spent = !pick_fresh && |class_fresh_spent && spare_open;
+    pick_woken = !pick_fresh && !pick_fresh_spent && |class_woken;
+    pick_spent = !pick_fresh && !pick_fresh_spent && !(|class_woken) && !(|class_owed)
+        && |class_spent && spare_open;
+
+    grant_fresh = lowest_first(class_fresh);
+    grant_fresh_spent = lowest_first(class_fresh_spent);
+    grant_woken = lowest_first(class_woken);
+    grant_spent = lowest_first(class_spent);
     if (|class_owed) begin
       rr_mask = class_owed;
     end else if (|class_below) begin
@@ -366,14 +379,18 @@ module tmg_sched
     end else begin
       rr_mask = eligible;
     end
-    grant = fixed_first ? lowest_first(fixed_mask)
-        : N_THR'(round_robin(MAX_THREADS'(rr_mask), rr_q));
+    grant_rr = N_THR'(round_robin(MAX_THREADS'(rr_mask), rr_q));
+
+    pick_rr = !pick_fresh && !pick_fresh_spent && !pick_woken && !pick_spent;
+    grant = ({N_THR{pick_fresh}} & grant_fresh) | ({N_THR{pick_fresh_spent}} & grant_fresh_spent)
+        | ({N_THR{pick_woken}} & grant_woken) | ({N_THR{pick_spent}} & grant_spent)
+        | ({N_THR{pick_rr}} & grant_rr);
   end
 
   assign grant_thread = index_of(MAX_THREADS'(grant));
   assign dispatch = |eligible;
   assign charge = |(grant & below_share);
-  assign spare_take = |(grant & class_spent) && |class_below;
+  assign spare_take = (pick_fresh_spent || pick_spent) && |class_below;
 
   // wait and brr
   always_comb begin
@@ -546,7 +563,7 @@ module tmg_sched
     end
   end
 
-  // spare slots, a class 4 dispatch that passes over a thread below its share uses one
+  // spare slots, a spent dispatch that passes over a thread below its share uses one
   always_comb begin
     share_sum = '0;
     for (int t = 0; t < N_THR; t++) begin
