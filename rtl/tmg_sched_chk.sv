@@ -20,6 +20,7 @@ module tmg_sched_chk
     input thread_state_e [         N_THR-1:0]                            state_q,
     input logic          [         N_THR-1:0]                            woken_share_q,
     input logic          [         N_THR-1:0]                            woken_spent_q,
+    input logic          [         N_THR-1:0]                            wake_fresh_q,
     input logic          [       SHARE_W-1:0]                            spare_q,
     input logic                                                          spare_left_q,
     input logic                                                          dispatch,
@@ -110,8 +111,12 @@ module tmg_sched_chk
 
   // dispatch class order, from the thread states rather than the scheduler's own class vectors
   logic [N_THR-1:0] woken_ref;
+  logic [N_THR-1:0] fresh_ref;
   logic [N_THR-1:0] spent_ref;
+  logic [N_THR-1:0] fresh_spent_ref;
+  logic [N_THR-1:0] spent_pool;
   logic [N_THR-1:0] woken_match;
+  logic             spare_ok;
   logic             spent_grant;
   logic             spent_order;
 
@@ -122,14 +127,20 @@ module tmg_sched_chk
       woken_match[t] = woken_share_q[t] == (state_q[t] == THR_WOKEN && below_share[t])
           && woken_spent_q[t] == (state_q[t] == THR_WOKEN && !below_share[t]);
     end
+    fresh_ref = woken_ref & wake_fresh_q;
+    fresh_spent_ref = spent_ref & wake_fresh_q;
+    spent_pool = (fresh_spent_ref != '0) ? fresh_spent_ref : spent_ref;
+    spare_ok = spare_left_q || class_below == '0;
     spent_grant = |(grant & spent_ref);
-    // class 4 comes after the owed class, goes lowest first and charges nothing. it passes over
-    // a thread below its share only while a spare slot is left, and classes 5 and 6 follow it.
+    // a spent grant comes from class 2 while a fresh spent thread is eligible and from class 5
+    // otherwise, lowest first, uncharged and within the spare slots. with a slot open no other
+    // class between them and the spent thread may win.
     spent_order = spent_grant ?
-        woken_ref == '0 && class_owed == '0 && (spent_ref & (grant - N_THR'(1))) == '0 && !charge
-            && (spare_left_q || class_below == '0) :
-        ((grant & ~(woken_ref | class_owed)) == '0 || spent_ref == '0
-            || (!spare_left_q && class_below != '0));
+        (grant & spent_pool) != '0 && (spent_pool & (grant - N_THR'(1))) == '0 && !charge
+            && spare_ok && fresh_ref == '0
+            && (fresh_spent_ref != '0 || (woken_ref == '0 && class_owed == '0)) :
+        (!spare_ok || ((fresh_spent_ref == '0 || (grant & fresh_ref) != '0)
+            && (spent_ref == '0 || (grant & (woken_ref | class_owed)) != '0)));
   end
 
   // window bookkeeping, these also close the induction
@@ -156,7 +167,7 @@ module tmg_sched_chk
       charge_bound[t] = charge_q[t] <= share_q[t] && below_share[t] == (charge_q[t] < share_q[t])
           && owed[t] == (int'(charge_q[t]) * int'(WINDOW) < int'(share_q[t]) * (int'(win_q) + 1));
       // a thread eligible and below its share all along leaves no slot uncharged, except those
-      // that class 4 takes from the spare slots
+      // that the spent classes take from the spare slots
       steady_busy[t] = !steady_q[t] || charge_q[t] >= share_q[t]
           || charge_sum + int'(WINDOW) - share_sum - int'(spare_q) == int'(win_q);
     end
@@ -273,22 +284,27 @@ module tmg_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n) |class_fresh |-> (grant & class_fresh) != '0);
 
   // woken threads that have used their share
+  a_spent_fresh_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      spent_grant && fresh_spent_ref != '0 |-> (grant & fresh_spent_ref) != '0);
+  a_spent_after_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) spent_grant |-> fresh_ref == '0);
   a_spent_after_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) spent_grant |-> class_owed == '0);
-  a_spent_after_woken :
-  assert property (@(posedge clk) disable iff (!rst_n) spent_grant |-> woken_ref == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      spent_grant && fresh_spent_ref == '0 |-> class_owed == '0 && woken_ref == '0);
   a_spent_lowest :
   assert property (@(posedge clk) disable iff (!rst_n)
-      spent_grant |-> (spent_ref & (grant - N_THR'(1))) == '0);
+      spent_grant |-> (spent_pool & (grant - N_THR'(1))) == '0);
   a_spent_free :
   assert property (@(posedge clk) disable iff (!rst_n) spent_grant |-> !charge);
   a_spent_spare :
+  assert property (@(posedge clk) disable iff (!rst_n) spent_grant |-> spare_ok);
+  a_fresh_spent_before_woken :
   assert property (@(posedge clk) disable iff (!rst_n)
-      spent_grant && class_below != '0 |-> spare_left_q);
+      spare_ok && fresh_spent_ref != '0 |-> (grant & (fresh_ref | fresh_spent_ref)) != '0);
   a_spent_before_rest :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (grant & ~(woken_ref | class_owed | spent_ref)) != '0 |->
-      spent_ref == '0 || (!spare_left_q && class_below != '0));
+      spare_ok && spent_ref != '0 |-> (grant & (woken_ref | class_owed | spent_ref)) != '0);
   a_spare_bound :
   assert property (@(posedge clk) disable iff (!rst_n) spare_bound);
   a_woken_split :
