@@ -15,7 +15,7 @@ module tb;
   localparam int NUM_SEEDS = 5;
   localparam int unsigned SEEDS[NUM_SEEDS] = '{32'd1, 32'd7, 32'd42, 32'd1234, 32'd99991};
   localparam int WINDOWS_PER_DIRECTED = 24;
-  localparam int NUM_DIRECTED = 4;
+  localparam int NUM_DIRECTED = 5;
 
   // thread roles
   localparam int ROLE_SAT = 0;
@@ -169,6 +169,7 @@ module tb;
   int count_spent_lowest;
   int count_spent_no_spare;
   int count_spent_share;
+  int count_fresh_spent_ahead;
 
   // previous dispatches, for the in-flight rule
   int disp_thread_d1;
@@ -528,6 +529,8 @@ module tb;
     int                  lowest_woken;
     int                  lowest_fresh;
     int                  lowest_spent;
+    int                  lowest_fresh_spent;
+    bit                  spare_open;
     int                  spent_count;
     int                  expected;
     int                  expected_class;
@@ -594,6 +597,7 @@ module tb;
     lowest_woken = -1;
     lowest_fresh = -1;
     lowest_spent = -1;
+    lowest_fresh_spent = -1;
     spent_count = 0;
     for (int t = 0; t < N_THR; t++) begin
       bit credit;
@@ -624,6 +628,7 @@ module tb;
       if (sched_host_state[t] == THR_WOKEN && !below[t]) begin
         spent_count++;
         if (lowest_spent < 0) lowest_spent = t;
+        if (lowest_fresh_spent < 0 && fresh[t]) lowest_fresh_spent = t;
       end
       if (lowest_woken < 0 && sched_host_state[t] == THR_WOKEN
           && charge_model[t] < share_model[t]) begin
@@ -658,29 +663,34 @@ module tb;
     // expected dispatch, class by class
     expected = -1;
     expected_class = 0;
+    spare_open = spare_model > 0 || !any_below;
     if (lowest_fresh >= 0) begin
       expected = lowest_fresh;
       expected_class = 1;
+    end else if (lowest_fresh_spent >= 0 && spare_open) begin
+      expected = lowest_fresh_spent;
+      expected_class = 2;
     end else if (lowest_woken >= 0) begin
       expected = lowest_woken;
-      expected_class = 2;
+      expected_class = 3;
     end else if (any_owed) begin
       expected = round_robin_pick(owed);
-      expected_class = 3;
-    end else if (lowest_spent >= 0 && (spare_model > 0 || !any_below)) begin
-      expected = lowest_spent;
       expected_class = 4;
+    end else if (lowest_spent >= 0 && spare_open) begin
+      expected = lowest_spent;
+      expected_class = 5;
     end else if (any_below) begin
       expected = round_robin_pick(below);
-      expected_class = 5;
+      expected_class = 6;
     end else if (any_eligible) begin
       expected = round_robin_pick(eligible);
-      expected_class = 6;
+      expected_class = 7;
     end
 
-    if (lowest_spent >= 0 && expected_class == 3) count_spent_behind_owed++;
-    if (lowest_spent >= 0 && expected_class == 5) count_spent_no_spare++;
-    if (expected_class == 4) begin
+    if (lowest_spent >= 0 && expected_class == 4) count_spent_behind_owed++;
+    if (lowest_spent >= 0 && expected_class == 6) count_spent_no_spare++;
+    if (expected_class == 2 && lowest_woken >= 0 && any_owed) count_fresh_spent_ahead++;
+    if (expected_class == 2 || expected_class == 5) begin
       if (any_below) begin
         count_spent_first++;
         spare_model--;
@@ -1263,8 +1273,8 @@ module tb;
         end
       end
       // a spent thread that stays woken uses the spare slots and no more, so a late wake
-      // in class 2 cannot push the steady thread below its share
-      default: begin
+      // of a thread with share left cannot push the steady thread below its share
+      3: begin
         set_busy(0, 14);
         alu_run = '{STEP_WAIT};
         repeat (44) alu_run.push_back(STEP_ALU);
@@ -1273,6 +1283,16 @@ module tb;
         alu_run = '{STEP_WAIT};
         repeat (200) alu_run.push_back(STEP_ALU);
         set_script(7, 0, alu_run, '{0});
+      end
+      // a fresh spent wake goes ahead of a woken thread still working through its share and of
+      // the owed thread that it keeps waiting
+      default: begin
+        set_busy(0, 20);
+        alu_run = '{STEP_WAIT};
+        repeat (30) alu_run.push_back(STEP_ALU);
+        alu_run.push_back(STEP_PLAY);
+        set_script(1, 20, alu_run, '{2});
+        set_script(7, 0, '{STEP_WAIT, STEP_PLAY}, '{8, 14, 40});
       end
     endcase
     clear_models();
@@ -1300,6 +1320,7 @@ module tb;
     int before_lowest;
     int before_no_spare;
     int before_share;
+    int before_ahead;
     errors = 0;
     checked_windows = 0;
     woken_checked = 0;
@@ -1315,6 +1336,7 @@ module tb;
     count_spent_lowest = 0;
     count_spent_no_spare = 0;
     count_spent_share = 0;
+    count_fresh_spent_ahead = 0;
     last_issue_killed = 1'b0;
     for (int test = 0; test < NUM_DIRECTED; test++) begin
       before_errors = errors;
@@ -1324,12 +1346,14 @@ module tb;
       before_lowest = count_spent_lowest;
       before_no_spare = count_spent_no_spare;
       before_share = count_spent_share;
+      before_ahead = count_fresh_spent_ahead;
       run_directed(test);
       $display(
-          "directed %0d done: %0d steady windows, %0d spent dispatches over a thread below share, %0d behind an owed thread, %0d with several spent, %0d spent with a share, %0d with no spare",
+          "directed %0d done: %0d steady windows, %0d spent dispatches over a thread below share, %0d behind an owed thread, %0d with several spent, %0d spent with a share, %0d with no spare, %0d fresh spent ahead of woken and owed",
           test, checked_windows - before_windows, count_spent_first - before_first,
           count_spent_behind_owed - before_owed, count_spent_lowest - before_lowest,
-          count_spent_share - before_share, count_spent_no_spare - before_no_spare);
+          count_spent_share - before_share, count_spent_no_spare - before_no_spare,
+          count_fresh_spent_ahead - before_ahead);
       if (checked_windows == before_windows)
         fail($sformatf("directed %0d checked no window", test));
       case (test)
@@ -1349,9 +1373,14 @@ module tb;
             fail("directed 2 did not reach its cases");
           end
         end
-        default: begin
+        3: begin
           if (count_spent_first == before_first || count_spent_no_spare == before_no_spare) begin
             fail("directed 3 did not reach its cases");
+          end
+        end
+        default: begin
+          if (count_fresh_spent_ahead == before_ahead) begin
+            fail("directed 4 did not reach its cases");
           end
         end
       endcase
