@@ -259,8 +259,9 @@ module tmg_sched
       && exec_sched_illegal_i.thread == d2_thread_q;
 
   // queue credits
+  // takes are one bit per thread, the grant masked by a match that does not wait for the pick
   for (genvar q = 0; q < N_QUEUES; q++) begin : g_credit
-    thread_pulse_t take;
+    logic          [N_THR-1:0] take;
     thread_pulse_t undo_first;
     thread_pulse_t undo_second;
 
@@ -270,9 +271,12 @@ module tmg_sched
       assign queue_free[q] = ro_sched_free_i[q-N_OUT];
     end
 
-    assign take.valid = dispatch && head_queue_valid[grant_thread[THR_IDX_W-1:0]]
-        && head_queue[grant_index] == QUEUE_W'(q);
-    assign take.thread = grant_thread;
+    always_comb begin
+      for (int t = 0; t < N_THR; t++) begin
+        take[t] = grant[t] && head_queue_valid[t] && head_queue[t] == QUEUE_W'(q);
+      end
+    end
+
     assign undo_first.valid = undo_d1 && d1_queue_valid_q && d1_queue_q == QUEUE_W'(q);
     assign undo_first.thread = d1_thread_q;
     assign undo_second.valid = undo_d2 && d2_queue_valid_q && d2_queue_q == QUEUE_W'(q);
@@ -294,15 +298,18 @@ module tmg_sched
 
   // outstanding acquisitions
   for (genvar r = 0; r < N_RO; r++) begin : g_acq
-    ro_drop_t      take;
-    ro_drop_t      undo_first;
-    ro_drop_t      undo_second;
-    thread_pulse_t clear;
+    logic          [N_THR-1:0][TONES-1:0] take;
+    ro_drop_t                             undo_first;
+    ro_drop_t                             undo_second;
+    thread_pulse_t                        clear;
 
-    assign take.valid = dispatch && head_acq_valid[grant_thread[THR_IDX_W-1:0]]
-        && head_acq_lane[grant_index] == RO_W'(r);
-    assign take.thread = grant_thread;
-    assign take.tones = head_acq_tones[grant_index];
+    always_comb begin
+      for (int t = 0; t < N_THR; t++) begin
+        take[t] = (grant[t] && head_acq_valid[t] && head_acq_lane[t] == RO_W'(r)) ?
+            head_acq_tones[t] : '0;
+      end
+    end
+
     assign undo_first.valid = undo_d1 && d1_acq_valid_q && d1_acq_lane_q == RO_W'(r);
     assign undo_first.thread = d1_thread_q;
     assign undo_first.tones = d1_acq_tones_q;

@@ -6,7 +6,7 @@ module tmg_sched_acq
     input  logic                                 clk,
     input  logic                                 rst_n,
     input  logic                                 host_seq_abort_i,
-    input  ro_drop_t                             sched_acq_take_i,
+    input  logic          [N_THR-1:0][TONES-1:0] sched_acq_take_i,
     input  ro_drop_t                             sched_acq_undo_d1_i,
     input  ro_drop_t                             sched_acq_undo_d2_i,
     input  thread_pulse_t                        sched_acq_clear_i,
@@ -21,6 +21,7 @@ module tmg_sched_acq
 
   logic [N_THR-1:0][TONES-1:0][OUTSTANDING_W-1:0] count_q;
   logic [N_THR-1:0][TONES-1:0][OUTSTANDING_W-1:0] count_next;
+  logic [N_THR-1:0][TONES-1:0][STEP_W-1:0] count_done;
   logic [N_THR-1:0][TONES-1:0][STEP_W-1:0] count_down;
   logic [N_THR-1:0][TONES-1:0] count_inc;
 
@@ -33,9 +34,10 @@ module tmg_sched_acq
   always_comb begin
     for (int t = 0; t < N_THR; t++) begin
       for (int k = 0; k < TONES; k++) begin
-        count_inc[t][k] = hit(sched_acq_take_i, THREAD_W'(t), TONE_W'(k));
-        count_down[t][k] = STEP_W'(fb_acq_result_i[k].valid && fb_acq_result_i[k].thread == THREAD_W'(t))
-            + STEP_W'(hit(fb_acq_drop_i, THREAD_W'(t), TONE_W'(k))) +
+        count_inc[t][k] = sched_acq_take_i[t][k];
+        count_done[t][k] = STEP_W'(fb_acq_result_i[k].valid && fb_acq_result_i[k].thread == THREAD_W'(t))
+            + STEP_W'(hit(fb_acq_drop_i, THREAD_W'(t), TONE_W'(k)));
+        count_down[t][k] = count_done[t][k] +
             STEP_W'(hit(sched_acq_undo_d1_i, THREAD_W'(t), TONE_W'(k))) +
             STEP_W'(hit(sched_acq_undo_d2_i, THREAD_W'(t), TONE_W'(k)));
         if (sched_acq_clear_i.valid && sched_acq_clear_i.thread == THREAD_W'(t)) begin
@@ -60,11 +62,16 @@ module tmg_sched_acq
     end
   end
 
+  // the clear flag leaves out this cycle's take and undone dispatches. only a quiet brr head
+  // reads it, and its thread is never granted and has nothing in flight, so neither is its own.
+  // this keeps the pick and the exec kills off the brr completion path.
   always_comb begin
     for (int t = 0; t < N_THR; t++) begin
       for (int k = 0; k < TONES; k++) begin
         acq_sched_full_o[t][k] = count_q[t][k] == OUT_MAX;
-        acq_sched_clear_next_o[t][k] = count_next[t][k] == '0;
+        acq_sched_clear_next_o[t][k] = (sched_acq_clear_i.valid
+            && sched_acq_clear_i.thread == THREAD_W'(t))
+            || STEP_W'(count_q[t][k]) <= count_done[t][k];
       end
     end
   end

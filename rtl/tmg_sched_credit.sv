@@ -6,7 +6,7 @@ module tmg_sched_credit
     input  logic                           clk,
     input  logic                           rst_n,
     input  logic                           host_seq_abort_i,
-    input  thread_pulse_t                  sched_credit_take_i,
+    input  logic          [     N_THR-1:0] sched_credit_take_i,
     input  tq_free_t      [TQ_RELEASE-1:0] queue_credit_free_i,
     input  thread_pulse_t                  sched_credit_undo_d1_i,
     input  thread_pulse_t                  sched_credit_undo_d2_i,
@@ -41,7 +41,7 @@ module tmg_sched_credit
       if (sched_credit_undo_d2_i.valid && sched_credit_undo_d2_i.thread == THREAD_W'(t)) begin
         used_base[t] = used_base[t] - COUNT_W'(1);
       end
-      take_hit[t]  = sched_credit_take_i.valid && sched_credit_take_i.thread == THREAD_W'(t);
+      take_hit[t]  = sched_credit_take_i[t];
       used_next[t] = used_base[t] + COUNT_W'(take_hit[t]);
     end
   end
