@@ -94,7 +94,7 @@ cells, is too large to lay out whole.
 |---|---|---|---|
 | feedback, eighth thread with seven busy | at most 48 cycles | 34 cycles | `make feedback` |
 | feedback, last of eight simultaneous wakes | at most 48 cycles | 41 cycles, 42 when each thread runs `wait` before its result branch | `make feedback`, cases `wake_eight` and `wake_eight_wait` |
-| feedback, woken thread with its share spent | at most 48 cycles | later than 128 cycles, every lane late (missed, see Known issues) | `make feedback-spent` |
+| feedback, woken thread with its share spent | at most 48 cycles | 44 cycles, with one spare slot in the window | `make feedback-spent` |
 | SFDR, full-scale tones across the band | at least 90 dBc | 107.8 to 118.9 dBc | `make purity` |
 | error against the double-precision model | at most 1.5 LSB rms | 0.23 to 0.31 LSB rms | `make purity` |
 | share, 100,000 saturated cycles | k issues in every window | met in every window (0 of 43,764 thread windows short) | `make share` |
@@ -110,14 +110,6 @@ breakdown are in `doc/implementation.rst`.
 
 ## Known issues
 
-- A woken thread that has already spent its share in the current window
-  dispatches in class 4, behind the owed threads and behind every
-  lower-numbered woken thread that has also spent its share. In the
-  measured case the same result wakes threads 0 to 6, which stay woken
-  through their work, so thread 7 is served last and its pulse is late at
-  every delay from M + 128 words down against the 48-cycle target (`make
-  feedback-spent`, listed in `dv/known_failing.txt`). The interface manual
-  states the feedback figure for a woken thread with share left.
 - The whole small build (about a million cells) has not been laid out to
   the end. The first attempt reached timing repair after global placement
   (1,027,688 instances, -4,101 ps before repair, 63,514 buffers added, no
