@@ -65,135 +65,135 @@ module tmg_sched
   localparam logic [PENDING_W-1:0] PENDING_MAX = '1;
 
   // head decode
-  bundle_t       [   N_THR-1:0]                            head_bundle;
-  logic          [   N_THR-1:0]                            head_timed_nop;
-  logic          [   N_THR-1:0]                            head_wait;
-  logic          [   N_THR-1:0]                            head_brr;
-  logic          [   N_THR-1:0]                            head_queue_valid;
-  logic          [   N_THR-1:0][   QUEUE_W-1:0]            head_queue;
-  logic          [   N_THR-1:0]                            head_acq_valid;
-  logic          [   N_THR-1:0][      RO_W-1:0]            head_acq_lane;
-  logic          [   N_THR-1:0][     TONES-1:0]            head_acq_tones;
-  logic          [   N_THR-1:0][      RO_W-1:0]            head_brr_lane;
-  logic          [   N_THR-1:0][    TONE_W-1:0]            head_brr_tone;
+  bundle_t       [      N_THR-1:0]                            head_bundle;
+  logic          [      N_THR-1:0]                            head_timed_nop;
+  logic          [      N_THR-1:0]                            head_wait;
+  logic          [      N_THR-1:0]                            head_brr;
+  logic          [      N_THR-1:0]                            head_queue_valid;
+  logic          [      N_THR-1:0][   QUEUE_W-1:0]            head_queue;
+  logic          [      N_THR-1:0]                            head_acq_valid;
+  logic          [      N_THR-1:0][      RO_W-1:0]            head_acq_lane;
+  logic          [      N_THR-1:0][     TONES-1:0]            head_acq_tones;
+  logic          [      N_THR-1:0][      RO_W-1:0]            head_brr_lane;
+  logic          [      N_THR-1:0][    TONE_W-1:0]            head_brr_tone;
 
   // thread state
-  thread_state_e [   N_THR-1:0]                            state_q;
-  thread_state_e [   N_THR-1:0]                            state_next;
-  thread_state_e [   N_THR-1:0]                            state_hold;
-  logic          [   N_THR-1:0]                            state_settled;
-  logic          [   N_THR-1:0]                            grant_run;
-  logic          [   N_THR-1:0][ PENDING_W-1:0]            pending_q;
-  logic          [   N_THR-1:0][ PENDING_W-1:0]            pending_next;
-  logic          [   N_THR-1:0]                            overflow_next;
-  logic          [   N_THR-1:0]                            overflow_q;
-  logic          [   N_THR-1:0]                            illegal_q;
-  logic          [   N_THR-1:0]                            start_req_q;
-  logic          [   N_THR-1:0]                            start_req_next;
-  logic          [   N_THR-1:0]                            start_pick;
-  logic          [   N_THR-1:0]                            start_now;
-  logic          [   N_THR-1:0]                            thread_live_next;
+  thread_state_e [      N_THR-1:0]                            state_q;
+  thread_state_e [      N_THR-1:0]                            state_next;
+  thread_state_e [      N_THR-1:0]                            state_hold;
+  logic          [      N_THR-1:0]                            state_settled;
+  logic          [      N_THR-1:0]                            grant_run;
+  logic          [      N_THR-1:0][ PENDING_W-1:0]            pending_q;
+  logic          [      N_THR-1:0][ PENDING_W-1:0]            pending_next;
+  logic          [      N_THR-1:0]                            overflow_next;
+  logic          [      N_THR-1:0]                            overflow_q;
+  logic          [      N_THR-1:0]                            illegal_q;
+  logic          [      N_THR-1:0]                            start_req_q;
+  logic          [      N_THR-1:0]                            start_req_next;
+  logic          [      N_THR-1:0]                            start_pick;
+  logic          [      N_THR-1:0]                            start_now;
+  logic          [      N_THR-1:0]                            thread_live_next;
   // woken, nothing dispatched since
-  logic          [   N_THR-1:0]                            wake_fresh_q;
+  logic          [      N_THR-1:0]                            wake_fresh_q;
   // woken, split by whether the share is used up
-  logic          [   N_THR-1:0]                            woken_share_q;
-  logic          [   N_THR-1:0]                            woken_spent_q;
-  logic          [   N_THR-1:0]                            woken_next;
-  logic                                                    running_q;
+  logic          [      N_THR-1:0]                            woken_share_q;
+  logic          [      N_THR-1:0]                            woken_spent_q;
+  logic          [      N_THR-1:0]                            woken_next;
+  logic                                                       running_q;
 
   // share window
-  logic          [   WIN_W-1:0]                            win_q;
-  logic                                                    win_last;
-  logic          [   N_THR-1:0][   SHARE_W-1:0]            share_q;
-  logic          [   N_THR-1:0][   SHARE_W-1:0]            charge_q;
-  logic          [   N_THR-1:0][    DEBT_W-1:0]            debt_q;
-  logic          [   N_THR-1:0]                            below_share;
-  logic          [   N_THR-1:0]                            below_share_next;
-  logic          [   N_THR-1:0]                            owed;
-  logic          [   N_THR-1:0][    DEBT_W-1:0]            debt_plain;
-  logic          [   N_THR-1:0][    DEBT_W-1:0]            debt_charged;
+  logic          [      WIN_W-1:0]                            win_q;
+  logic                                                       win_last;
+  logic          [      N_THR-1:0][   SHARE_W-1:0]            share_q;
+  logic          [      N_THR-1:0][   SHARE_W-1:0]            charge_q;
+  logic          [      N_THR-1:0][    DEBT_W-1:0]            debt_q;
+  logic          [      N_THR-1:0]                            below_share;
+  logic          [      N_THR-1:0]                            below_share_next;
+  logic          [      N_THR-1:0]                            owed;
+  logic          [      N_THR-1:0][    DEBT_W-1:0]            debt_plain;
+  logic          [      N_THR-1:0][    DEBT_W-1:0]            debt_charged;
   // slots of the window that no share claims
-  logic          [ SUM_W-1:0]                              share_sum;
-  logic          [ SHARE_W-1:0]                            spare_q;
-  logic          [ SHARE_W-1:0]                            spare_next;
-  logic                                                    spare_left_q;
-  logic                                                    spare_take;
+  logic          [      SUM_W-1:0]                            share_sum;
+  logic          [    SHARE_W-1:0]                            spare_q;
+  logic          [    SHARE_W-1:0]                            spare_next;
+  logic                                                       spare_left_q;
+  logic                                                       spare_take;
 
   // dispatch
-  logic          [   N_THR-1:0]                            exec_kill;
-  logic          [   N_THR-1:0]                            in_flight;
-  logic          [   N_THR-1:0]                            credit_ok;
-  logic          [   N_THR-1:0]                            acq_ok;
-  logic          [   N_THR-1:0]                            eligible;
-  logic          [   N_THR-1:0]                            class_fresh;
-  logic          [   N_THR-1:0]                            class_woken;
-  logic          [   N_THR-1:0]                            class_owed;
-  logic          [   N_THR-1:0]                            class_spent;
-  logic          [   N_THR-1:0]                            class_fresh_spent;
-  logic          [   N_THR-1:0]                            class_below;
-  logic                                                    spare_open;
-  logic                                                    pick_fresh;
-  logic                                                    pick_fresh_spent;
-  logic                                                    pick_woken;
-  logic                                                    pick_spent;
-  logic                                                    pick_rr;
-  logic          [   N_THR-1:0]                            grant_fresh;
-  logic          [   N_THR-1:0]                            grant_fresh_spent;
-  logic          [   N_THR-1:0]                            grant_woken;
-  logic          [   N_THR-1:0]                            grant_spent;
-  logic          [   N_THR-1:0]                            grant_rr;
-  logic          [   N_THR-1:0]                            rr_mask;
-  logic          [   N_THR-1:0]                            grant;
-  logic          [THREAD_W-1:0]                            grant_thread;
-  logic [THR_IDX_W-1:0] grant_index;
-  logic                                                    dispatch;
-  logic                                                    charge;
-  logic          [THREAD_W-1:0]                            rr_q;
+  logic          [      N_THR-1:0]                            exec_kill;
+  logic          [      N_THR-1:0]                            in_flight;
+  logic          [      N_THR-1:0]                            credit_ok;
+  logic          [      N_THR-1:0]                            acq_ok;
+  logic          [      N_THR-1:0]                            eligible;
+  logic          [      N_THR-1:0]                            class_fresh;
+  logic          [      N_THR-1:0]                            class_woken;
+  logic          [      N_THR-1:0]                            class_owed;
+  logic          [      N_THR-1:0]                            class_spent;
+  logic          [      N_THR-1:0]                            class_fresh_spent;
+  logic          [      N_THR-1:0]                            class_below;
+  logic                                                       spare_open;
+  logic                                                       pick_fresh;
+  logic                                                       pick_fresh_spent;
+  logic                                                       pick_woken;
+  logic                                                       pick_spent;
+  logic                                                       pick_rr;
+  logic          [      N_THR-1:0]                            grant_fresh;
+  logic          [      N_THR-1:0]                            grant_fresh_spent;
+  logic          [      N_THR-1:0]                            grant_woken;
+  logic          [      N_THR-1:0]                            grant_spent;
+  logic          [      N_THR-1:0]                            grant_rr;
+  logic          [      N_THR-1:0]                            rr_mask;
+  logic          [      N_THR-1:0]                            grant;
+  logic          [   THREAD_W-1:0]                            grant_thread;
+  logic          [  THR_IDX_W-1:0]                            grant_index;
+  logic                                                       dispatch;
+  logic                                                       charge;
+  logic          [   THREAD_W-1:0]                            rr_q;
 
   // dispatch records for undo
-  logic                                                    d1_valid_q;
-  logic          [THREAD_W-1:0]                            d1_thread_q;
-  logic                                                    d1_queue_valid_q;
-  logic          [ QUEUE_W-1:0]                            d1_queue_q;
-  logic                                                    d1_acq_valid_q;
-  logic          [    RO_W-1:0]                            d1_acq_lane_q;
-  logic          [   TONES-1:0]                            d1_acq_tones_q;
-  logic                                                    d2_valid_q;
-  logic          [THREAD_W-1:0]                            d2_thread_q;
-  logic                                                    d2_queue_valid_q;
-  logic          [ QUEUE_W-1:0]                            d2_queue_q;
-  logic                                                    d2_acq_valid_q;
-  logic          [    RO_W-1:0]                            d2_acq_lane_q;
-  logic          [   TONES-1:0]                            d2_acq_tones_q;
-  logic                                                    undo_d1;
-  logic                                                    undo_d2;
+  logic                                                       d1_valid_q;
+  logic          [   THREAD_W-1:0]                            d1_thread_q;
+  logic                                                       d1_queue_valid_q;
+  logic          [    QUEUE_W-1:0]                            d1_queue_q;
+  logic                                                       d1_acq_valid_q;
+  logic          [       RO_W-1:0]                            d1_acq_lane_q;
+  logic          [      TONES-1:0]                            d1_acq_tones_q;
+  logic                                                       d2_valid_q;
+  logic          [   THREAD_W-1:0]                            d2_thread_q;
+  logic                                                       d2_queue_valid_q;
+  logic          [    QUEUE_W-1:0]                            d2_queue_q;
+  logic                                                       d2_acq_valid_q;
+  logic          [       RO_W-1:0]                            d2_acq_lane_q;
+  logic          [      TONES-1:0]                            d2_acq_tones_q;
+  logic                                                       undo_d1;
+  logic                                                       undo_d2;
 
   // wait and brr completion
-  logic          [   N_THR-1:0]                            quiet;
-  logic          [   N_THR-1:0]                            wait_head;
-  logic          [   N_THR-1:0]                            wait_ready;
-  logic          [   N_THR-1:0]                            wait_done;
-  logic          [   N_THR-1:0]                            brr_head;
-  logic          [   N_THR-1:0]                            brr_ready;
-  logic          [   N_THR-1:0]                            brr_taken;
-  logic          [   N_THR-1:0]                            brr_done;
-  logic          [   N_THR-1:0]                            sleep;
-  logic          [   N_THR-1:0]                            done;
-  logic          [   N_THR-1:0][    TIME_W-1:0]            done_time;
-  logic          [   N_THR-1:0]                            mload_valid_q;
-  logic          [   N_THR-1:0][    TIME_W-1:0]            mload_time_q;
+  logic          [      N_THR-1:0]                            quiet;
+  logic          [      N_THR-1:0]                            wait_head;
+  logic          [      N_THR-1:0]                            wait_ready;
+  logic          [      N_THR-1:0]                            wait_done;
+  logic          [      N_THR-1:0]                            brr_head;
+  logic          [      N_THR-1:0]                            brr_ready;
+  logic          [      N_THR-1:0]                            brr_taken;
+  logic          [      N_THR-1:0]                            brr_done;
+  logic          [      N_THR-1:0]                            sleep;
+  logic          [      N_THR-1:0]                            done;
+  logic          [      N_THR-1:0][    TIME_W-1:0]            done_time;
+  logic          [      N_THR-1:0]                            mload_valid_q;
+  logic          [      N_THR-1:0][    TIME_W-1:0]            mload_time_q;
 
   // credits and outstanding acquisitions
-  logic          [N_QUEUES-1:0][     N_THR-1:0]            queue_ok;
-  logic          [QUEUE_SLOTS-1:0][    N_THR-1:0]            queue_ok_slot;
-  tq_free_t      [N_QUEUES-1:0][TQ_RELEASE-1:0]            queue_free;
-  logic          [    N_RO-1:0][     N_THR-1:0][TONES-1:0] acq_full;
-  logic          [RO_SLOTS-1:0][     N_THR-1:0][TONES-1:0] acq_full_slot;
-  logic          [    N_RO-1:0][     N_THR-1:0][TONES-1:0] acq_clear_next;
+  logic          [   N_QUEUES-1:0][     N_THR-1:0]            queue_ok;
+  logic          [QUEUE_SLOTS-1:0][     N_THR-1:0]            queue_ok_slot;
+  tq_free_t      [   N_QUEUES-1:0][TQ_RELEASE-1:0]            queue_free;
+  logic          [       N_RO-1:0][     N_THR-1:0][TONES-1:0] acq_full;
+  logic          [   RO_SLOTS-1:0][     N_THR-1:0][TONES-1:0] acq_full_slot;
+  logic          [       N_RO-1:0][     N_THR-1:0][TONES-1:0] acq_clear_next;
 
-  issue_t                                                  issue_q;
-  redirect_t                                               start_q;
-  thread_pulse_t                                           exec_start_q;
+  issue_t                                                     issue_q;
+  redirect_t                                                  start_q;
+  thread_pulse_t                                              exec_start_q;
 
   function automatic logic [N_THR-1:0] lowest_first(input logic [N_THR-1:0] request);
     logic [N_THR-1:0] pick;
@@ -262,8 +262,8 @@ module tmg_sched
   // takes are one bit per thread, the grant masked by a match that does not wait for the pick
   for (genvar q = 0; q < N_QUEUES; q++) begin : g_credit
     logic          [N_THR-1:0] take;
-    thread_pulse_t undo_first;
-    thread_pulse_t undo_second;
+    thread_pulse_t             undo_first;
+    thread_pulse_t             undo_second;
 
     if (q < N_OUT) begin : g_out
       assign queue_free[q] = lane_sched_free_i[q];
@@ -277,9 +277,9 @@ module tmg_sched
       end
     end
 
-    assign undo_first.valid = undo_d1 && d1_queue_valid_q && d1_queue_q == QUEUE_W'(q);
-    assign undo_first.thread = d1_thread_q;
-    assign undo_second.valid = undo_d2 && d2_queue_valid_q && d2_queue_q == QUEUE_W'(q);
+    assign undo_first.valid   = undo_d1 && d1_queue_valid_q && d1_queue_q == QUEUE_W'(q);
+    assign undo_first.thread  = d1_thread_q;
+    assign undo_second.valid  = undo_d2 && d2_queue_valid_q && d2_queue_q == QUEUE_W'(q);
     assign undo_second.thread = d2_thread_q;
 
     tmg_sched_credit #(
@@ -606,18 +606,18 @@ module tmg_sched
       if (host_seq_abort_i || win_last) begin
         win_q <= '0;
         for (int t = 0; t < N_THR; t++) begin
-          share_q[t]     <= host_thread_cfg_i[t].share;
-          charge_q[t]    <= '0;
-          debt_q[t]      <= DEBT_W'(host_thread_cfg_i[t].share);
-          owed[t]        <= host_thread_cfg_i[t].share != '0;
+          share_q[t]  <= host_thread_cfg_i[t].share;
+          charge_q[t] <= '0;
+          debt_q[t]   <= DEBT_W'(host_thread_cfg_i[t].share);
+          owed[t]     <= host_thread_cfg_i[t].share != '0;
         end
       end else begin
         win_q <= win_q + WIN_W'(1);
         for (int t = 0; t < N_THR; t++) begin
           if (charge && grant[t]) begin
-            charge_q[t]    <= charge_q[t] + SHARE_W'(1);
-            debt_q[t]      <= debt_charged[t];
-            owed[t]        <= !debt_charged[t][DEBT_W-1] && debt_charged[t] != '0;
+            charge_q[t] <= charge_q[t] + SHARE_W'(1);
+            debt_q[t]   <= debt_charged[t];
+            owed[t]     <= !debt_charged[t][DEBT_W-1] && debt_charged[t] != '0;
           end else begin
             debt_q[t] <= debt_plain[t];
             owed[t]   <= !debt_plain[t][DEBT_W-1] && debt_plain[t] != '0;
