@@ -60,113 +60,140 @@ module tmg_sched
   localparam int unsigned WIN_W = $clog2(WINDOW);
   localparam int unsigned DEBT_W = $clog2(WINDOW * WINDOW) + 2;
   localparam int unsigned PEND_SUM_W = EVENT_COUNT_W + 1;
+  localparam int unsigned SUM_W = SHARE_W + $clog2(N_THR + 1);
   localparam logic [WIN_W-1:0] WIN_LAST = WIN_W'(WINDOW - 1);
   localparam logic [PENDING_W-1:0] PENDING_MAX = '1;
 
   // head decode
-  bundle_t       [   N_THR-1:0]                            head_bundle;
-  logic          [   N_THR-1:0]                            head_timed_nop;
-  logic          [   N_THR-1:0]                            head_wait;
-  logic          [   N_THR-1:0]                            head_brr;
-  logic          [   N_THR-1:0]                            head_queue_valid;
-  logic          [   N_THR-1:0][   QUEUE_W-1:0]            head_queue;
-  logic          [   N_THR-1:0]                            head_acq_valid;
-  logic          [   N_THR-1:0][      RO_W-1:0]            head_acq_lane;
-  logic          [   N_THR-1:0][     TONES-1:0]            head_acq_tones;
-  logic          [   N_THR-1:0][      RO_W-1:0]            head_brr_lane;
-  logic          [   N_THR-1:0][    TONE_W-1:0]            head_brr_tone;
+  bundle_t       [      N_THR-1:0]                            head_bundle;
+  logic          [      N_THR-1:0]                            head_timed_nop;
+  logic          [      N_THR-1:0]                            head_wait;
+  logic          [      N_THR-1:0]                            head_brr;
+  logic          [      N_THR-1:0]                            head_queue_valid;
+  logic          [      N_THR-1:0][   QUEUE_W-1:0]            head_queue;
+  logic          [      N_THR-1:0]                            head_acq_valid;
+  logic          [      N_THR-1:0][      RO_W-1:0]            head_acq_lane;
+  logic          [      N_THR-1:0][     TONES-1:0]            head_acq_tones;
+  logic          [      N_THR-1:0][      RO_W-1:0]            head_brr_lane;
+  logic          [      N_THR-1:0][    TONE_W-1:0]            head_brr_tone;
 
   // thread state
-  thread_state_e [   N_THR-1:0]                            state_q;
-  thread_state_e [   N_THR-1:0]                            state_next;
-  logic          [   N_THR-1:0][ PENDING_W-1:0]            pending_q;
-  logic          [   N_THR-1:0][ PENDING_W-1:0]            pending_next;
-  logic          [   N_THR-1:0]                            overflow_next;
-  logic          [   N_THR-1:0]                            overflow_q;
-  logic          [   N_THR-1:0]                            illegal_q;
-  logic          [   N_THR-1:0]                            start_req_q;
-  logic          [   N_THR-1:0]                            start_req_next;
-  logic          [   N_THR-1:0]                            start_pick;
-  logic          [   N_THR-1:0]                            start_now;
-  logic          [   N_THR-1:0]                            thread_live_next;
+  thread_state_e [      N_THR-1:0]                            state_q;
+  thread_state_e [      N_THR-1:0]                            state_next;
+  thread_state_e [      N_THR-1:0]                            state_hold;
+  logic          [      N_THR-1:0]                            state_settled;
+  logic          [      N_THR-1:0]                            grant_run;
+  logic          [      N_THR-1:0][ PENDING_W-1:0]            pending_q;
+  logic          [      N_THR-1:0][ PENDING_W-1:0]            pending_next;
+  logic          [      N_THR-1:0]                            overflow_next;
+  logic          [      N_THR-1:0]                            overflow_q;
+  logic          [      N_THR-1:0]                            illegal_q;
+  logic          [      N_THR-1:0]                            start_req_q;
+  logic          [      N_THR-1:0]                            start_req_next;
+  logic          [      N_THR-1:0]                            start_pick;
+  logic          [      N_THR-1:0]                            start_now;
+  logic          [      N_THR-1:0]                            thread_live_next;
   // woken, nothing dispatched since
-  logic          [   N_THR-1:0]                            wake_fresh_q;
-  logic                                                    running_q;
+  logic          [      N_THR-1:0]                            wake_fresh_q;
+  // woken, split by whether the share is used up
+  logic          [      N_THR-1:0]                            woken_share_q;
+  logic          [      N_THR-1:0]                            woken_spent_q;
+  logic          [      N_THR-1:0]                            woken_next;
+  logic                                                       running_q;
 
   // share window
-  logic          [   WIN_W-1:0]                            win_q;
-  logic                                                    win_last;
-  logic          [   N_THR-1:0][   SHARE_W-1:0]            share_q;
-  logic          [   N_THR-1:0][   SHARE_W-1:0]            charge_q;
-  logic          [   N_THR-1:0][    DEBT_W-1:0]            debt_q;
-  logic          [   N_THR-1:0]                            below_share;
-  logic          [   N_THR-1:0]                            owed;
-  logic          [   N_THR-1:0][    DEBT_W-1:0]            debt_plain;
-  logic          [   N_THR-1:0][    DEBT_W-1:0]            debt_charged;
+  logic          [      WIN_W-1:0]                            win_q;
+  logic                                                       win_last;
+  logic          [      N_THR-1:0][   SHARE_W-1:0]            share_q;
+  logic          [      N_THR-1:0][   SHARE_W-1:0]            charge_q;
+  logic          [      N_THR-1:0][    DEBT_W-1:0]            debt_q;
+  logic          [      N_THR-1:0]                            below_share;
+  logic          [      N_THR-1:0]                            below_share_next;
+  logic          [      N_THR-1:0]                            owed;
+  logic          [      N_THR-1:0][    DEBT_W-1:0]            debt_plain;
+  logic          [      N_THR-1:0][    DEBT_W-1:0]            debt_charged;
+  // slots of the window that no share claims
+  logic          [      SUM_W-1:0]                            share_sum;
+  logic          [    SHARE_W-1:0]                            spare_q;
+  logic          [    SHARE_W-1:0]                            spare_next;
+  logic                                                       spare_left_q;
+  logic                                                       spare_take;
 
   // dispatch
-  logic          [   N_THR-1:0]                            exec_kill;
-  logic          [   N_THR-1:0]                            in_flight;
-  logic          [   N_THR-1:0]                            credit_ok;
-  logic          [   N_THR-1:0]                            acq_ok;
-  logic          [   N_THR-1:0]                            eligible;
-  logic          [   N_THR-1:0]                            class_fresh;
-  logic          [   N_THR-1:0]                            class_woken;
-  logic          [   N_THR-1:0]                            class_owed;
-  logic          [   N_THR-1:0]                            class_below;
-  logic          [   N_THR-1:0]                            class_mask;
-  logic                                                    class_rr;
-  logic          [   N_THR-1:0]                            grant;
-  logic          [THREAD_W-1:0]                            grant_thread;
-  logic [THR_IDX_W-1:0] grant_index;
-  logic                                                    dispatch;
-  logic                                                    charge;
-  logic          [THREAD_W-1:0]                            rr_q;
+  logic          [      N_THR-1:0]                            exec_kill;
+  logic          [      N_THR-1:0]                            in_flight;
+  logic          [      N_THR-1:0]                            credit_ok;
+  logic          [      N_THR-1:0]                            acq_ok;
+  logic          [      N_THR-1:0]                            eligible;
+  logic          [      N_THR-1:0]                            class_fresh;
+  logic          [      N_THR-1:0]                            class_woken;
+  logic          [      N_THR-1:0]                            class_owed;
+  logic          [      N_THR-1:0]                            class_spent;
+  logic          [      N_THR-1:0]                            class_fresh_spent;
+  logic          [      N_THR-1:0]                            class_below;
+  logic                                                       spare_open;
+  logic                                                       pick_fresh;
+  logic                                                       pick_fresh_spent;
+  logic                                                       pick_woken;
+  logic                                                       pick_spent;
+  logic                                                       pick_rr;
+  logic          [      N_THR-1:0]                            grant_fresh;
+  logic          [      N_THR-1:0]                            grant_fresh_spent;
+  logic          [      N_THR-1:0]                            grant_woken;
+  logic          [      N_THR-1:0]                            grant_spent;
+  logic          [      N_THR-1:0]                            grant_rr;
+  logic          [      N_THR-1:0]                            rr_mask;
+  logic          [      N_THR-1:0]                            grant;
+  logic          [   THREAD_W-1:0]                            grant_thread;
+  logic          [  THR_IDX_W-1:0]                            grant_index;
+  logic                                                       dispatch;
+  logic                                                       charge;
+  logic          [   THREAD_W-1:0]                            rr_q;
 
   // dispatch records for undo
-  logic                                                    d1_valid_q;
-  logic          [THREAD_W-1:0]                            d1_thread_q;
-  logic                                                    d1_queue_valid_q;
-  logic          [ QUEUE_W-1:0]                            d1_queue_q;
-  logic                                                    d1_acq_valid_q;
-  logic          [    RO_W-1:0]                            d1_acq_lane_q;
-  logic          [   TONES-1:0]                            d1_acq_tones_q;
-  logic                                                    d2_valid_q;
-  logic          [THREAD_W-1:0]                            d2_thread_q;
-  logic                                                    d2_queue_valid_q;
-  logic          [ QUEUE_W-1:0]                            d2_queue_q;
-  logic                                                    d2_acq_valid_q;
-  logic          [    RO_W-1:0]                            d2_acq_lane_q;
-  logic          [   TONES-1:0]                            d2_acq_tones_q;
-  logic                                                    undo_d1;
-  logic                                                    undo_d2;
+  logic                                                       d1_valid_q;
+  logic          [   THREAD_W-1:0]                            d1_thread_q;
+  logic                                                       d1_queue_valid_q;
+  logic          [    QUEUE_W-1:0]                            d1_queue_q;
+  logic                                                       d1_acq_valid_q;
+  logic          [       RO_W-1:0]                            d1_acq_lane_q;
+  logic          [      TONES-1:0]                            d1_acq_tones_q;
+  logic                                                       d2_valid_q;
+  logic          [   THREAD_W-1:0]                            d2_thread_q;
+  logic                                                       d2_queue_valid_q;
+  logic          [    QUEUE_W-1:0]                            d2_queue_q;
+  logic                                                       d2_acq_valid_q;
+  logic          [       RO_W-1:0]                            d2_acq_lane_q;
+  logic          [      TONES-1:0]                            d2_acq_tones_q;
+  logic                                                       undo_d1;
+  logic                                                       undo_d2;
 
   // wait and brr completion
-  logic          [   N_THR-1:0]                            quiet;
-  logic          [   N_THR-1:0]                            wait_head;
-  logic          [   N_THR-1:0]                            wait_ready;
-  logic          [   N_THR-1:0]                            wait_done;
-  logic          [   N_THR-1:0]                            brr_head;
-  logic          [   N_THR-1:0]                            brr_ready;
-  logic          [   N_THR-1:0]                            brr_taken;
-  logic          [   N_THR-1:0]                            brr_done;
-  logic          [   N_THR-1:0]                            sleep;
-  logic          [   N_THR-1:0]                            done;
-  logic          [   N_THR-1:0][    TIME_W-1:0]            done_time;
-  logic          [   N_THR-1:0]                            mload_valid_q;
-  logic          [   N_THR-1:0][    TIME_W-1:0]            mload_time_q;
+  logic          [      N_THR-1:0]                            quiet;
+  logic          [      N_THR-1:0]                            wait_head;
+  logic          [      N_THR-1:0]                            wait_ready;
+  logic          [      N_THR-1:0]                            wait_done;
+  logic          [      N_THR-1:0]                            brr_head;
+  logic          [      N_THR-1:0]                            brr_ready;
+  logic          [      N_THR-1:0]                            brr_taken;
+  logic          [      N_THR-1:0]                            brr_done;
+  logic          [      N_THR-1:0]                            sleep;
+  logic          [      N_THR-1:0]                            done;
+  logic          [      N_THR-1:0][    TIME_W-1:0]            done_time;
+  logic          [      N_THR-1:0]                            mload_valid_q;
+  logic          [      N_THR-1:0][    TIME_W-1:0]            mload_time_q;
 
   // credits and outstanding acquisitions
-  logic          [N_QUEUES-1:0][     N_THR-1:0]            queue_ok;
-  logic          [QUEUE_SLOTS-1:0][    N_THR-1:0]            queue_ok_slot;
-  tq_free_t      [N_QUEUES-1:0][TQ_RELEASE-1:0]            queue_free;
-  logic          [    N_RO-1:0][     N_THR-1:0][TONES-1:0] acq_full;
-  logic          [RO_SLOTS-1:0][     N_THR-1:0][TONES-1:0] acq_full_slot;
-  logic          [    N_RO-1:0][     N_THR-1:0][TONES-1:0] acq_clear_next;
+  logic          [   N_QUEUES-1:0][     N_THR-1:0]            queue_ok;
+  logic          [QUEUE_SLOTS-1:0][     N_THR-1:0]            queue_ok_slot;
+  tq_free_t      [   N_QUEUES-1:0][TQ_RELEASE-1:0]            queue_free;
+  logic          [       N_RO-1:0][     N_THR-1:0][TONES-1:0] acq_full;
+  logic          [   RO_SLOTS-1:0][     N_THR-1:0][TONES-1:0] acq_full_slot;
+  logic          [       N_RO-1:0][     N_THR-1:0][TONES-1:0] acq_clear_next;
 
-  issue_t                                                  issue_q;
-  redirect_t                                               start_q;
-  thread_pulse_t                                           exec_start_q;
+  issue_t                                                     issue_q;
+  redirect_t                                                  start_q;
+  thread_pulse_t                                              exec_start_q;
 
   function automatic logic [N_THR-1:0] lowest_first(input logic [N_THR-1:0] request);
     logic [N_THR-1:0] pick;
@@ -232,10 +259,11 @@ module tmg_sched
       && exec_sched_illegal_i.thread == d2_thread_q;
 
   // queue credits
+  // takes are one bit per thread, the grant masked by a match that does not wait for the pick
   for (genvar q = 0; q < N_QUEUES; q++) begin : g_credit
-    thread_pulse_t take;
-    thread_pulse_t undo_first;
-    thread_pulse_t undo_second;
+    logic          [N_THR-1:0] take;
+    thread_pulse_t             undo_first;
+    thread_pulse_t             undo_second;
 
     if (q < N_OUT) begin : g_out
       assign queue_free[q] = lane_sched_free_i[q];
@@ -243,12 +271,15 @@ module tmg_sched
       assign queue_free[q] = ro_sched_free_i[q-N_OUT];
     end
 
-    assign take.valid = dispatch && head_queue_valid[grant_thread[THR_IDX_W-1:0]]
-        && head_queue[grant_index] == QUEUE_W'(q);
-    assign take.thread = grant_thread;
-    assign undo_first.valid = undo_d1 && d1_queue_valid_q && d1_queue_q == QUEUE_W'(q);
-    assign undo_first.thread = d1_thread_q;
-    assign undo_second.valid = undo_d2 && d2_queue_valid_q && d2_queue_q == QUEUE_W'(q);
+    always_comb begin
+      for (int t = 0; t < N_THR; t++) begin
+        take[t] = grant[t] && head_queue_valid[t] && head_queue[t] == QUEUE_W'(q);
+      end
+    end
+
+    assign undo_first.valid   = undo_d1 && d1_queue_valid_q && d1_queue_q == QUEUE_W'(q);
+    assign undo_first.thread  = d1_thread_q;
+    assign undo_second.valid  = undo_d2 && d2_queue_valid_q && d2_queue_q == QUEUE_W'(q);
     assign undo_second.thread = d2_thread_q;
 
     tmg_sched_credit #(
@@ -267,15 +298,18 @@ module tmg_sched
 
   // outstanding acquisitions
   for (genvar r = 0; r < N_RO; r++) begin : g_acq
-    ro_drop_t      take;
-    ro_drop_t      undo_first;
-    ro_drop_t      undo_second;
-    thread_pulse_t clear;
+    logic          [N_THR-1:0][TONES-1:0] take;
+    ro_drop_t                             undo_first;
+    ro_drop_t                             undo_second;
+    thread_pulse_t                        clear;
 
-    assign take.valid = dispatch && head_acq_valid[grant_thread[THR_IDX_W-1:0]]
-        && head_acq_lane[grant_index] == RO_W'(r);
-    assign take.thread = grant_thread;
-    assign take.tones = head_acq_tones[grant_index];
+    always_comb begin
+      for (int t = 0; t < N_THR; t++) begin
+        take[t] = (grant[t] && head_acq_valid[t] && head_acq_lane[t] == RO_W'(r)) ?
+            head_acq_tones[t] : '0;
+      end
+    end
+
     assign undo_first.valid = undo_d1 && d1_acq_valid_q && d1_acq_lane_q == RO_W'(r);
     assign undo_first.thread = d1_thread_q;
     assign undo_first.tones = d1_acq_tones_q;
@@ -321,36 +355,49 @@ module tmg_sched
       eligible[t] = (state_q[t] == THR_RUNNING || state_q[t] == THR_WOKEN)
           && fetch_sched_head_i[t].valid && !head_wait[t] && !head_brr[t]
           && !start_now[t] && !exec_kill[t] && credit_ok[t] && acq_ok[t];
-      class_woken[t] = eligible[t] && state_q[t] == THR_WOKEN && below_share[t];
+      class_woken[t] = eligible[t] && woken_share_q[t];
       class_fresh[t] = class_woken[t] && wake_fresh_q[t];
       class_owed[t] = eligible[t] && owed[t];
+      class_spent[t] = eligible[t] && woken_spent_q[t];
+      class_fresh_spent[t] = class_spent[t] && wake_fresh_q[t];
       class_below[t] = eligible[t] && below_share[t];
     end
   end
 
   // pick
+  // every class is searched on its own and the class flags select one result, so that the late
+  // spare gate and the two spent classes add no mux level in front of the searches
   always_comb begin
-    class_rr = 1'b1;
-    if (|class_fresh) begin
-      class_mask = class_fresh;
-      class_rr   = 1'b0;
-    end else if (|class_woken) begin
-      class_mask = class_woken;
-      class_rr   = 1'b0;
-    end else if (|class_owed) begin
-      class_mask = class_owed;
+    spare_open = spare_left_q || !(|class_below);
+    pick_fresh = |class_fresh;
+    pick_fresh_spent = !pick_fresh && |class_fresh_spent && spare_open;
+    pick_woken = !pick_fresh && !pick_fresh_spent && |class_woken;
+    pick_spent = !pick_fresh && !pick_fresh_spent && !(|class_woken) && !(|class_owed)
+        && |class_spent && spare_open;
+
+    grant_fresh = lowest_first(class_fresh);
+    grant_fresh_spent = lowest_first(class_fresh_spent);
+    grant_woken = lowest_first(class_woken);
+    grant_spent = lowest_first(class_spent);
+    if (|class_owed) begin
+      rr_mask = class_owed;
     end else if (|class_below) begin
-      class_mask = class_below;
+      rr_mask = class_below;
     end else begin
-      class_mask = eligible;
+      rr_mask = eligible;
     end
-    grant = class_rr ? N_THR'(round_robin(MAX_THREADS'(class_mask), rr_q))
-        : lowest_first(class_mask);
+    grant_rr = N_THR'(round_robin(MAX_THREADS'(rr_mask), rr_q));
+
+    pick_rr = !pick_fresh && !pick_fresh_spent && !pick_woken && !pick_spent;
+    grant = ({N_THR{pick_fresh}} & grant_fresh) | ({N_THR{pick_fresh_spent}} & grant_fresh_spent)
+        | ({N_THR{pick_woken}} & grant_woken) | ({N_THR{pick_spent}} & grant_spent)
+        | ({N_THR{pick_rr}} & grant_rr);
   end
 
   assign grant_thread = index_of(MAX_THREADS'(grant));
   assign dispatch = |eligible;
   assign charge = |(grant & below_share);
+  assign spare_take = (pick_fresh_spent || pick_spent) && |class_below;
 
   // wait and brr
   always_comb begin
@@ -406,26 +453,32 @@ module tmg_sched
   end
 
   // thread states
+  // the dispatch enters last: it only turns a RUNNING or WOKEN thread into RUNNING, so the
+  // live and woken flags need nothing of the pick but its final gate
   always_comb begin
     for (int t = 0; t < N_THR; t++) begin
-      state_next[t] = state_q[t];
+      state_hold[t] = state_q[t];
+      state_settled[t] = 1'b1;
       if (start_pick[t]) begin
-        state_next[t] = THR_RUNNING;
+        state_hold[t] = THR_RUNNING;
       end else if (exec_sched_illegal_i.valid && exec_sched_illegal_i.thread == THREAD_W'(t)) begin
-        state_next[t] = THR_FAULTED;
+        state_hold[t] = THR_FAULTED;
       end else if (exec_sched_halt_i.valid && exec_sched_halt_i.thread == THREAD_W'(t)) begin
-        state_next[t] = THR_HALTED;
+        state_hold[t] = THR_HALTED;
       end else if (done[t]) begin
         if (state_q[t] == THR_WAITING) begin
-          state_next[t] = THR_WOKEN;
+          state_hold[t] = THR_WOKEN;
         end
       end else if (sleep[t]) begin
-        state_next[t] = THR_WAITING;
-      end else if (grant[t] && !head_timed_nop[t]) begin
-        state_next[t] = THR_RUNNING;
+        state_hold[t] = THR_WAITING;
+      end else begin
+        state_settled[t] = 1'b0;
       end
-      thread_live_next[t] = state_next[t] == THR_RUNNING || state_next[t] == THR_WOKEN
-          || state_next[t] == THR_WAITING || start_req_next[t];
+      grant_run[t] = grant[t] && !head_timed_nop[t] && !state_settled[t];
+      state_next[t] = grant_run[t] ? THR_RUNNING : state_hold[t];
+      thread_live_next[t] = state_hold[t] == THR_RUNNING || state_hold[t] == THR_WOKEN
+          || state_hold[t] == THR_WAITING || start_req_next[t];
+      woken_next[t] = state_hold[t] == THR_WOKEN && !grant_run[t];
     end
   end
 
@@ -457,6 +510,20 @@ module tmg_sched
         wake_fresh_q[t] <= (wake_fresh_q[t] && !grant[t] && !start_pick[t])
             || (done[t] && state_q[t] == THR_WAITING);
       end
+    end
+  end
+
+  // woken threads by share left, a cycle ahead of the pick
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      woken_share_q <= '0;
+      woken_spent_q <= '0;
+    end else if (host_seq_abort_i) begin
+      woken_share_q <= '0;
+      woken_spent_q <= '0;
+    end else begin
+      woken_share_q <= woken_next & below_share_next;
+      woken_spent_q <= woken_next & ~below_share_next;
     end
   end
 
@@ -493,6 +560,36 @@ module tmg_sched
     for (int t = 0; t < N_THR; t++) begin
       debt_plain[t]   = debt_q[t] + DEBT_W'(share_q[t]);
       debt_charged[t] = debt_plain[t] - DEBT_W'(WINDOW);
+      if (host_seq_abort_i || win_last) begin
+        below_share_next[t] = host_thread_cfg_i[t].share != '0;
+      end else if (grant[t] && below_share[t]) begin
+        below_share_next[t] = charge_q[t] + SHARE_W'(1) < share_q[t];
+      end else begin
+        below_share_next[t] = below_share[t];
+      end
+    end
+  end
+
+  // spare slots, a spent dispatch that passes over a thread below its share uses one
+  always_comb begin
+    share_sum = '0;
+    for (int t = 0; t < N_THR; t++) begin
+      share_sum = share_sum + SUM_W'(host_thread_cfg_i[t].share);
+    end
+    if (host_seq_abort_i || win_last) begin
+      spare_next = (share_sum < SUM_W'(WINDOW)) ? SHARE_W'(SUM_W'(WINDOW) - share_sum) : '0;
+    end else begin
+      spare_next = spare_q - SHARE_W'(spare_take);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spare_q      <= SHARE_W'(WINDOW);
+      spare_left_q <= 1'b1;
+    end else begin
+      spare_q      <= spare_next;
+      spare_left_q <= spare_next != '0;
     end
   end
 
@@ -509,26 +606,25 @@ module tmg_sched
       if (host_seq_abort_i || win_last) begin
         win_q <= '0;
         for (int t = 0; t < N_THR; t++) begin
-          share_q[t]     <= host_thread_cfg_i[t].share;
-          charge_q[t]    <= '0;
-          debt_q[t]      <= DEBT_W'(host_thread_cfg_i[t].share);
-          below_share[t] <= host_thread_cfg_i[t].share != '0;
-          owed[t]        <= host_thread_cfg_i[t].share != '0;
+          share_q[t]  <= host_thread_cfg_i[t].share;
+          charge_q[t] <= '0;
+          debt_q[t]   <= DEBT_W'(host_thread_cfg_i[t].share);
+          owed[t]     <= host_thread_cfg_i[t].share != '0;
         end
       end else begin
         win_q <= win_q + WIN_W'(1);
         for (int t = 0; t < N_THR; t++) begin
           if (charge && grant[t]) begin
-            charge_q[t]    <= charge_q[t] + SHARE_W'(1);
-            debt_q[t]      <= debt_charged[t];
-            below_share[t] <= charge_q[t] + SHARE_W'(1) < share_q[t];
-            owed[t]        <= !debt_charged[t][DEBT_W-1] && debt_charged[t] != '0;
+            charge_q[t] <= charge_q[t] + SHARE_W'(1);
+            debt_q[t]   <= debt_charged[t];
+            owed[t]     <= !debt_charged[t][DEBT_W-1] && debt_charged[t] != '0;
           end else begin
             debt_q[t] <= debt_plain[t];
             owed[t]   <= !debt_plain[t][DEBT_W-1] && debt_plain[t] != '0;
           end
         end
       end
+      below_share <= below_share_next;
       if (dispatch && !host_seq_abort_i) begin
         rr_q <= (grant_thread == THREAD_W'(N_THR - 1)) ? '0 : grant_thread + THREAD_W'(1);
       end
