@@ -25,6 +25,7 @@ class Scheduler:
             sorted(t for t in under if t in woken),
             [t for t in order if t in eligible
              and self.charged[t] < owed_count(self.shares[t], k)],
+            sorted(t for t in woken if t in eligible and t not in under),
             [t for t in order if t in under],
             [t for t in order if t in eligible],
         ]

@@ -248,6 +248,28 @@ def test_fresh_wake_first():
     assert scheduler.pick({0, 1}, woken={0, 1}) == 0
 
 
+def test_spent_wake_after_owed():
+    scheduler = sched.Scheduler([1, 1, 8, 32])
+    assert [scheduler.pick(eligible) for eligible in ({0, 1, 2, 3}, {1, 2, 3}, {2, 3}, {3})] \
+        == [0, 1, 2, 3]
+    assert scheduler.charged == [1, 1, 1, 1]
+
+    # k = 4, thread 3 is owed 3 and beats both spent woken threads
+    assert scheduler.pick({0, 1, 3}, woken={0, 1}) == 3
+
+    # k = 5, thread 2 is below its share but not owed
+    assert scheduler.pick({0, 2}, woken={0}) == 0
+
+    # k = 6, pointer at 1, lowest spent woken thread first
+    assert scheduler.pick({0, 1, 2}, woken={0, 1}) == 0
+    assert scheduler.pick({1, 2}) == 2
+
+    # k = 8, pointer at 3, thread 0 would win class 6
+    assert scheduler.pick({0, 1}, woken={1}) == 1
+    assert scheduler.charged == [1, 1, 2, 2]
+    assert scheduler.pointer == 2
+
+
 # threads, events and result branches
 
 WAIT_CASE = """
