@@ -42,7 +42,7 @@ UNITS := $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f))
 CASE_RUNNER := dv/run_case.py
 TOP_CASES ?= $(if $(wildcard $(CASE_RUNNER)),$(basename $(notdir $(wildcard dv/tests/cases/*.tmg))))
 DIRECTED ?= $(if $(wildcard $(CASE_RUNNER)),$(shell python3 $(CASE_RUNNER) --list))
-MEASURED := feedback feedback-spent purity share
+MEASURED := feedback feedback-spent feedback-spent-full purity share
 # a random seed is named <build>-<number>, with -reset or -abort added for a
 # seed whose program is cut by that in mid-run; dv/gen/run_seed.py runs it
 RANDOM_SEEDS := dv/tests/random_seeds.txt
@@ -341,8 +341,15 @@ mutants:
 # make test runs them too. the share run observes dispatch at the
 # scheduler's issue port by name.
 .PHONY: $(MEASURED)
-$(MEASURED):
+$(filter-out feedback-spent,$(MEASURED)):
 	@TMG_SIM="$(SIM) $(call SIM_RANDOM_START,$(TOP))" python3 scripts/measure.py $@ --out $(OUT)
+
+# both share tables of a woken thread that has used its share, each with its
+# own verdict
+feedback-spent:
+	@status=0; for target in feedback-spent feedback-spent-full; do \
+	  TMG_SIM="$(SIM) $(call SIM_RANDOM_START,$(TOP))" python3 scripts/measure.py $$target --out $(OUT) || status=1; \
+	done; exit $$status
 
 # power. the synthesized lane runs dv/power/tb.sv, one instance playing and
 # one idle, and the flops of both are counted over one window of cycles. the

@@ -150,16 +150,40 @@ def wake_case(delays, period, window=40, first=300):
     return "\n".join(text) + "\n"
 
 
-def spent_case(delays, period, window=24, first=300):
-    """Thread 7 has share 0, so it is below no share at any wake. It
-    acquires, branches on the result and plays at M + D on lanes 0 to 7 in
-    turn, while the same result wakes threads 0 to 6 (share 9 each) into
-    fourteen bundles of work."""
-    text = shot_thread(delays, period, window, first, 0)
-    for t in range(7):
-        text.append(f"thread t{t} share 9/64 wake on r0.t3 start work")
-    text += ["work:   wait", "        mov r5 6", "spin:   sub r5 r5 1",
-             "        bne r5 r0 spin", "        add r1 r1 1", "        jmp work"]
+def spent_case(share, delays, period, phases, window=24, first=300):
+    """Threads 0 to 6 (share 8 each) run ALU loops. Thread 7 acquires,
+    branches on the result and plays at M + D. With a share, it is woken by
+    its timer at the end of the window and spends the whole share on ALU
+    bundles before its branch sleeps, so the result wakes it with c = s. Each
+    delay is tried at as many phases of the share window, on lanes 0 to 7 in
+    turn."""
+    lanes = range(8)
+    shots = [delay for delay in delays for _ in range(phases)]
+    text = feedback_header(lanes, [3], window)
+    text += [f"run {first + period * len(shots) + 200}",
+             f"shot r0 at {first} state t3=1",
+             f"thread t7 share {share}/64" + (" wake on timer" if share else ""),
+             f"        tabs {first}"]
+    for k, delay in enumerate(shots):
+        text.append(f"shot{k}:  acquire r0 tones 3 weights w0 at T+0 len {window} nowake")
+        if share:
+            text += [f"        timer at T+{window}", "        wait"]
+            text += ["        add r1 r1 1"] * share
+        text += [f"        br r0.t3 == 1 -> play{k}",
+                 f"        tadd {period} || play L{k % 8}.f0 env flat amp 0.3 at M+{delay}",
+                 f"        jmp shot{k + 1}",
+                 f"play{k}:  tadd {period} || play L{k % 8}.f0 env flat amp 0.9 at M+{delay}"]
+    text.append(f"shot{len(shots)}: halt")
+
+    # thread 0 sets the frames, since thread 7 may get no slot beside them
+    text += ["thread t0 share 8/64", "        tabs 256",
+             "        frame r0.t3 freq 100 MHz phase 0 at T+0"]
+    text += [f"        frame L{k}.f0 freq 100 MHz phase 0 at T+1" for k in lanes]
+    text.append("        jmp busy")
+    for t in range(1, 7):
+        text.append(f"thread t{t} share 8/64 start busy")
+    text += ["busy:   add r1 r1 1", "        add r2 r2 r1", "        xor r3 r3 r2",
+             "        jmp busy"]
     return "\n".join(text) + "\n"
 
 
@@ -233,9 +257,25 @@ def sweep_wake8(work, delays):
     return results
 
 
+def sweep_phases(phases):
+    """A delay passes when its shots at every phase are on time, and its
+    figure is the latest of them."""
+    def sweep(work, delays):
+        shots = sweep_busy(work, [delay for delay in delays for _ in range(phases)])
+        results = []
+        for k, delay in enumerate(delays):
+            group = shots[k * phases:(k + 1) * phases]
+            passed = all(ok for _, ok, _ in group)
+            results.append((delay, passed, max(f for _, _, f in group) if passed else None))
+        return results
+    return sweep
+
+
 FEEDBACK_TITLES = {"busy": "feedback with all eight threads busy",
                    "wake8": "feedback for the last of eight simultaneous wakes",
-                   "spent": "feedback of a woken thread with no share left in its window"}
+                   "spent": "feedback of a woken thread with no share left, shares summing to 56",
+                   "spent-full": "feedback of a woken thread that has spent its share, shares "
+                                 "summing to 64"}
 
 
 def measure_feedback(out, cases):
@@ -291,13 +331,24 @@ def feedback(out):
     return ok
 
 
-def feedback_spent(out):
-    period = 200
-    delays = list(range(128, 23, -4))
-    ok, figures = measure_feedback(out, {"spent": (spent_case(delays, period), delays,
-                                                   sweep_busy)})
-    print(f"figure: {figures.get('spent', 'none')} cycles for a woken thread with no share "
-          f"left in its window (target at most {FEEDBACK_TARGET})")
+# thread 7 holds no share beside seven busy threads of 8 (56 in all), or
+# spends a share of 8 (64 in all). a period of 201 cycles moves each shot 9
+# cycles further into the share window, so eight shots meet every phase
+# modulo 8, and leaves the spending thread a whole window after its last
+# charged bundle.
+SPENT_PERIOD = 201
+SPENT_PHASES = 8
+SPENT_TABLES = {"spent": (0, list(range(112, 64, -4)) + list(range(64, 35, -1))),
+                "spent-full": (8, list(range(128, 63, -2)))}
+
+
+def feedback_spent(out, name):
+    share, delays = SPENT_TABLES[name]
+    text = spent_case(share, delays, SPENT_PERIOD, SPENT_PHASES)
+    ok, figures = measure_feedback(out, {name: (text, delays, sweep_phases(SPENT_PHASES))})
+    print(f"figure: {figures.get(name, 'none')} cycles for a woken thread with c = s and "
+          f"shares summing to {56 + share}, the latest of {SPENT_PHASES} window phases "
+          f"(target at most {FEEDBACK_TARGET})")
     return ok
 
 
@@ -514,13 +565,16 @@ def share(out):
 
 def main(argv):
     parser = argparse.ArgumentParser(description="measure a target of the requirements")
-    parser.add_argument("target", choices=("feedback", "feedback-spent", "purity", "share"))
+    parser.add_argument("target", choices=("feedback", "feedback-spent", "feedback-spent-full",
+                                           "purity", "share"))
     parser.add_argument("--out", default=os.path.join(ROOT, "build"))
     args = parser.parse_args(argv)
     out = os.path.abspath(os.path.join(args.out, args.target))
     try:
-        ok = {"feedback": feedback, "feedback-spent": feedback_spent, "purity": purity,
-              "share": share}[args.target](out)
+        ok = {"feedback": feedback,
+              "feedback-spent": lambda out: feedback_spent(out, "spent"),
+              "feedback-spent-full": lambda out: feedback_spent(out, "spent-full"),
+              "purity": purity, "share": share}[args.target](out)
     except (Unmeasured, OSError, ValueError, KeyError) as error:
         print(f"{args.target}: cannot measure: {error}: FAIL")
         print("figure: not measured")
