@@ -9,6 +9,7 @@ class Scheduler:
     def __init__(self, shares):
         self.shares = list(shares)
         self.charged = [0] * len(shares)
+        self.spare = 0
         self.pointer = 0
         self.cycle = 0
 
@@ -17,15 +18,20 @@ class Scheduler:
         k = self.cycle % WINDOW
         if k == 0:
             self.charged = [0] * len(self.shares)
+            self.spare = WINDOW - sum(self.shares)
         n = len(self.shares)
         order = [(self.pointer + j) % n for j in range(n)]
         under = [t for t in range(n) if t in eligible and self.charged[t] < self.shares[t]]
+        spent = sorted(t for t in woken if t in eligible and t not in under)
+        if self.spare <= 0 and under:
+            spent = []
         classes = [
             sorted(t for t in under if t in woken and t in fresh),
+            [t for t in spent if t in fresh],
             sorted(t for t in under if t in woken),
             [t for t in order if t in eligible
              and self.charged[t] < owed_count(self.shares[t], k)],
-            sorted(t for t in woken if t in eligible and t not in under),
+            spent,
             [t for t in order if t in under],
             [t for t in order if t in eligible],
         ]
@@ -35,6 +41,8 @@ class Scheduler:
                 chosen = members[0]
                 if self.charged[chosen] < self.shares[chosen]:
                     self.charged[chosen] += 1
+                elif chosen in spent and under:
+                    self.spare -= 1
                 self.pointer = (chosen + 1) % n
                 return chosen
         return None

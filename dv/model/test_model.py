@@ -264,10 +264,27 @@ def test_spent_wake_after_owed():
     assert scheduler.pick({0, 1, 2}, woken={0, 1}) == 0
     assert scheduler.pick({1, 2}) == 2
 
-    # k = 8, pointer at 3, thread 0 would win class 6
+    # k = 8, pointer at 3, thread 0 would win class 7
     assert scheduler.pick({0, 1}, woken={1}) == 1
     assert scheduler.charged == [1, 1, 2, 2]
     assert scheduler.pointer == 2
+
+
+def test_fresh_spent_wake_in_spare_slots():
+    scheduler = sched.Scheduler([1, 31, 30])
+    assert scheduler.pick({0, 1, 2}) == 0
+
+    # k = 1, two spare slots, a fresh spent wake beats owed and woken threads
+    assert scheduler.pick({0, 1, 2}, woken={0, 2}, fresh={0}) == 0
+    assert scheduler.pick({0, 1, 2}, woken={0, 1}, fresh={0, 1}) == 1
+    assert scheduler.pick({0, 1, 2}, woken={0}, fresh={0}) == 0
+    assert scheduler.spare == 0
+
+    # k = 4, no spare slot left while threads 1 and 2 are below their shares
+    assert scheduler.pick({0, 1, 2}, woken={0}, fresh={0}) == 1
+    assert scheduler.pick({0}, woken={0}, fresh={0}) == 0
+    assert scheduler.charged == [1, 2, 0]
+    assert scheduler.spare == 0
 
 
 # threads, events and result branches
