@@ -273,7 +273,7 @@ def sweep_phases(phases):
 
 FEEDBACK_TITLES = {"busy": "feedback with all eight threads busy",
                    "wake8": "feedback for the last of eight simultaneous wakes",
-                   "spent": "feedback of a woken thread with no share left, shares summing to 56",
+                   "spent": "feedback of a woken thread without share, shares summing to 56",
                    "spent-full": "feedback of a woken thread that has spent its share, shares "
                                  "summing to 64"}
 
@@ -313,8 +313,10 @@ def measure_feedback(out, cases):
         passed = figure <= FEEDBACK_TARGET
         ok &= passed
         figures[name] = figure
+        bound = (f"first failing M + {first_fail}" if first_fail is not None
+                 else "on time at every delay tried")
         print(f"{title}: {figure} cycles from the last ADC word to the first DAC word "
-              f"(smallest on-time delay M + {delay} words, first failing M + {first_fail}), "
+              f"(smallest on-time delay M + {delay} words, {bound}), "
               f"target at most {FEEDBACK_TARGET}: {verdict(passed)}")
     return ok, figures
 
@@ -338,7 +340,7 @@ def feedback(out):
 # charged bundle.
 SPENT_PERIOD = 201
 SPENT_PHASES = 8
-SPENT_TABLES = {"spent": (0, list(range(112, 64, -4)) + list(range(64, 35, -1))),
+SPENT_TABLES = {"spent": (0, list(range(80, 64, -4)) + list(range(64, 27, -1))),
                 "spent-full": (8, list(range(128, 63, -2)))}
 
 
