@@ -231,6 +231,13 @@ gives the outcome of the latest run of that test.
      - ``dv/unit/sched``, proofs ``sched@prove2``, ``sched@prove3``,
        ``sched@bmc``
      - testbench passes, the three proofs pass
+   * - Woken threads with c = s in classes 2 and 5, within the spare
+       slots and uncharged, after the owed threads unless fresh
+     - the model's checks ``test_spent_wake_after_owed`` and
+       ``test_fresh_spent_wake_in_spare_slots``, top case ``wake_spent``,
+       ``make feedback-spent``
+     - the checks pass, ``wake_spent`` passes with its eight pulses at
+       M + 48 words
    * - Pending-event counts, saturation at 15 and ``EVENT_OVERFLOW``, no
        event lost while its thread runs
      - ``dv/unit/sched``, proofs ``sched@*``
@@ -243,7 +250,7 @@ gives the outcome of the latest run of that test.
      - ``dv/unit/sched``, ``make share`` (test ``target/share``)
      - up to two wakes at once at most 2 cycles; eight timer wakes in one
        cycle issue 1 to 8 cycles after it; no thread window below its share
-       (0 of 43,764)
+       (0 of 43,764), the same on the seven-class scheduler
    * - Lane queue credits, two entries reserved per thread
      - ``dv/unit/sched``
      - passes
@@ -301,6 +308,14 @@ gives the outcome of the latest run of that test.
    * - Feedback within 48 cycles
      - ``make feedback``
      - 34 cycles with seven threads busy, 41 for the last of eight wakes
+   * - Feedback of a woken thread with c = s beside seven busy threads of
+       8/64, thread 7 without share (shares summing to 56) or spending its
+       share of 8 on a burst after a timer wake (summing to 64), each delay
+       at eight phases of the share window
+     - ``make feedback-spent`` (tests ``target/feedback-spent`` and
+       ``target/feedback-spent-full``)
+     - 34 cycles with shares summing to 56; 82 cycles with shares summing
+       to 64, a missed target listed in ``dv/known_failing.txt``
    * - Purity: SFDR of 90 dBc and 1.5 LSB rms
      - ``make purity``
      - 107.8 dBc or more, 0.31 LSB rms or less
@@ -467,6 +482,16 @@ tests on each build, 38 random seeds, the model's own checks and the four
 measured targets, 103 in all. 102 passed. ``target/feedback-spent``
 failed as listed in ``dv/known_failing.txt``, because a woken thread that
 has spent its share misses the 48-cycle feedback target (112 cycles).
+
+The seven-class order, in which woken threads with c = s dispatch in
+classes 2 and 5, was merged after that run, and the spent-share target was
+split into one test a share table. On the merged RTL ``make share``,
+``make feedback``, ``target/feedback-spent``, the model's checks, the
+cases ``wake_spent``, ``wake_eight``, ``wake_eight_wait``, ``wait_loop``,
+``example_shots``, ``example`` and ``chain``, and the seeds ``large-1`` to
+``large-5`` and ``small-1`` to ``small-5`` passed. ``target/feedback-spent-full``
+failed with 82 cycles, as listed in ``dv/known_failing.txt``. The other
+tests of ``make test`` were not run again.
 
 Random seeds
 ------------

@@ -94,11 +94,12 @@ cells, is too large to lay out whole.
 |---|---|---|---|
 | feedback, eighth thread with seven busy | at most 48 cycles | 34 cycles | `make feedback` |
 | feedback, last of eight simultaneous wakes | at most 48 cycles | 41 cycles, 42 when each thread runs `wait` before its result branch | `make feedback`, cases `wake_eight` and `wake_eight_wait` |
-| feedback, woken thread with its share spent | at most 48 cycles | later than 128 cycles, every lane late (missed, see Known issues) | `make feedback-spent` |
+| feedback, woken thread without share beside seven busy threads (shares summing to 56) | at most 48 cycles | 34 cycles, latest of eight window phases | `make feedback-spent` (test `target/feedback-spent`), case `wake_spent` |
+| feedback, woken thread that has spent its share (shares summing to 64) | at most 48 cycles | 82 cycles, latest of eight window phases (missed, see Known issues) | `make feedback-spent` (test `target/feedback-spent-full`) |
 | SFDR, full-scale tones across the band | at least 90 dBc | 107.8 to 118.9 dBc | `make purity` |
 | error against the double-precision model | at most 1.5 LSB rms | 0.23 to 0.31 LSB rms | `make purity` |
-| share, 100,000 saturated cycles | k issues in every window | met in every window (0 of 43,764 thread windows short) | `make share` |
-| event to first dispatch | within 4 cycles | at most 2 cycles for up to two wakes at once; 1 to 8 cycles for the first to eighth of eight at once | `make share` |
+| share, 100,000 saturated cycles | k issues in every window | met in every window (0 of 43,764 thread windows short) | `make share` (test `target/share`) |
+| event to first dispatch | within 4 cycles | at most 2 cycles for up to two wakes at once; 1 to 8 cycles for the first to eighth of eight at once | `make share` (test `target/share`) |
 | idle to playing lane, flop toggles per cycle | at most 3% | 0.150% (5.25 against 3,502.7) | `make power` |
 | report_power, playing and idle lane, typical corner | recorded | 59.85 mW and 36.75 mW with clock gates, 58.50 mW and 42.93 mW without | `make power` |
 | host memory port, 256-beat bursts | one beat per cycle | 255 cycles from first to last beat, writes and reads, both builds | directed test `mem_rate` |
@@ -110,14 +111,14 @@ breakdown are in `doc/implementation.rst`.
 
 ## Known issues
 
-- A woken thread that has already spent its share in the current window
-  dispatches in class 4, behind the owed threads and behind every
-  lower-numbered woken thread that has also spent its share. In the
-  measured case the same result wakes threads 0 to 6, which stay woken
-  through their work, so thread 7 is served last and its pulse is late at
-  every delay from M + 128 words down against the 48-cycle target (`make
-  feedback-spent`, listed in `dv/known_failing.txt`). The interface manual
-  states the feedback figure for a woken thread with share left.
+- When the shares sum to 64 a window has no spare slot, so a woken thread
+  that has already spent its share waits while any thread below its share
+  is eligible, which can last to the end of the window. Its conditional
+  pulse then comes 82 cycles after the last ADC word against the 48-cycle
+  target (`make feedback-spent`, test `target/feedback-spent-full`, listed
+  in `dv/known_failing.txt`). With shares summing to 56 the same wake takes
+  a spare slot and its pulse comes after 34 cycles (test
+  `target/feedback-spent`).
 - The whole small build (about a million cells) has not been laid out to
   the end. The first attempt reached timing repair after global placement
   (1,027,688 instances, -4,101 ps before repair, 63,514 buffers added, no
