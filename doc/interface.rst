@@ -387,11 +387,12 @@ the scheduler dispatches one bundle, from the first non-empty class below.
 6. eligible threads with c < s, in round-robin order;
 7. any eligible thread, in round-robin order.
 
-Classes 4, 6 and 7 share one round-robin pointer, which after every dispatch
-points to the thread after the one that dispatched. Classes 2 and 5 serve
-woken threads that have used their share, so that their feedback does not
-wait for the threads that are merely below their share. A window has 64
-minus the sum of its shares as spare slots. A dispatch in class 2 or 5
+Classes 4, 6 and 7 share one round-robin pointer, which after every
+dispatch, in any class, points to the thread after the one that
+dispatched. Classes 2 and 5 serve woken threads that have used their
+share, so that their feedback does not wait for the threads that are
+merely below their share. A window has 64 minus the sum of the shares in
+force as spare slots. A dispatch in class 2 or 5
 while an eligible thread has c < s uses one of them, and once none is left
 the two classes are served only while no eligible thread has c < s. Every
 cycle in which some eligible thread is below its share therefore goes to a
@@ -1099,9 +1100,12 @@ Known limits
 
 * The feedback figure holds for a woken thread with c < s at the wake, and
   for one with c = s while its window has a spare slot left. When the
-  shares sum to 64 there is no spare slot, so a woken thread with c = s
-  can wait until the window ends, up to 64 cycles, while any thread below
-  its share stays eligible.
+  shares sum to 64 there is no spare slot, and the spare slots of a window
+  can also be used up by earlier wakes or by woken threads with c = s that
+  go on running without a timed operation. A woken thread with c = s then
+  waits while any thread below its share stays eligible, up to the end of
+  the window if its share is not zero. A thread with share 0 has no such
+  bound while the other shares sum to 64 and their threads stay eligible.
 * With one dispatch per cycle, when n threads wake in the same cycle the
   k-th of them issues k cycles after the event at best, so the 4-cycle wake
   figure does not hold for the fifth to eighth of eight simultaneous wakes.
