@@ -6,7 +6,9 @@ The architecture was reviewed before design work began, by reviewers who had
 only the requirements and the plan, and a second set of cases was worked
 through the plan later. A third review took the later changes to the plan:
 modular time and the 48-bit wrap, timebase loads, clock gating of the lane
-datapaths and the memory port at one beat per cycle. Each row gives the failing case, its severity, the
+datapaths and the memory port at one beat per cycle. A fourth review took
+the dispatch of woken threads that have used their share and the clock
+gates of the memories. Each row gives the failing case, its severity, the
 change made, and the test or run that covers it.
 
 First review
@@ -212,3 +214,86 @@ Third review
      - The cut word also ends the announcement of a cut start. Swap
        decisions on the words of L to L + 8 see pulses as without the load.
      - ``dv/unit/env`` (three swaps held across loads)
+
+Fourth review
+=============
+
+The memory clock gates were worked through reads whose data is used in the
+next cycle, read-modify-write merges, host and slot accesses in one cycle,
+bank swaps, refused beats, and reset and abort in either clock phase. No
+fault was found in them beyond the reset case in the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - With the spent woken threads placed right after the owed threads and
+       no limit, shares 6, 0 and 2 in a window of 8: thread 1 takes an
+       unowed slot early, thread 2 wakes and takes the last two cycles
+       ahead of the owed class, and thread 0 ends with 5 of its 6 issues.
+     - high
+     - Spent woken threads pass over threads below their share only in the
+       window's spare slots, 64 minus the sum of the shares.
+     - ``dv/formal/sched`` tasks ``prove2`` and ``prove3``, ``dv/unit/sched``
+       directed case 3
+   * - Seven threads of share 9 and a spent thread wake on one result. The
+       seven sit in the classes of woken threads with share left for most
+       of the window, so the spent thread's pulse misses every delay tried.
+     - high
+     - A woken spent thread that has not dispatched since its wake comes
+       right after the fresh woken threads with share left (class 2).
+     - ``make feedback-spent`` (test ``target/feedback-spent``), case
+       ``wake_spent``, ``dv/unit/sched`` directed case 4
+   * - Shares 49 and seven of 1. Thread 7 spends its slot at window cycle
+       4, wakes at cycle 5 and waits behind thread 0, owed until cycle 33,
+       for a feedback of 62 cycles.
+     - high
+     - As above, class 2 comes ahead of the owed threads and takes a spare
+       slot at once.
+     - ``dv/unit/sched`` directed case 4 (a fresh spent wake ahead of an
+       owed thread)
+   * - Shares summing to 64 with every thread busy leave no spare slot, and
+       a woken thread of share 0 never dispatches.
+     - medium
+     - None in the dispatch order, because any slot given to it would be
+       owed to another thread. Stated in the Known limits of the interface
+       manual, with the wait of a thread whose share is not zero bounded by
+       its window.
+     - ``make feedback-spent`` (test ``target/feedback-spent-full``, a
+       listed miss), ``dv/model/test_model.py`` (spent wakes once the
+       spare slots are gone)
+   * - A woken thread of share 0 that runs on without a timed operation
+       takes every spare slot of each window, and a later spent wake waits
+       for the next window.
+     - medium
+     - A fresh spent wake (class 2) comes ahead of the spent threads that
+       run on (class 5), so it takes the first spare slot of the next
+       window. The wait up to the window's end is a stated known limit.
+     - ``dv/unit/sched`` exact per-cycle prediction,
+       ``dv/model/test_model.py`` (spent wakes once the spare slots are
+       gone)
+   * - Window cycle 0 and the round-robin pointer after reset and after an
+       abort are not given, although dispatch cycles show through ``tnow``
+       and through lateness.
+     - medium
+     - Both stated in Scheduling, with the spare count taken from the
+       shares in force and the pointer moved by every dispatch.
+     - ``dv/unit/sched`` exact per-cycle prediction from reset, random
+       seeds cut by an abort
+   * - An abort in the last words of a window meets a host weight write
+       whose first beat follows the abort, while aborted words could still
+       read the weights.
+     - medium
+     - The abort ends every weight read of its windows in the cycle in
+       which it acts, and the manual says so under Weight lock.
+     - directed test ``abort_weights``
+   * - ``rst_n`` falls in the access cycle of a write beat, and the gated
+       memory clock can give the addressed row a short pulse.
+     - low
+     - The manual states that such a write leaves the addressed word
+       undefined and that earlier writes are kept.
+     - directed test ``reset_burst``
