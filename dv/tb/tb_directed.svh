@@ -899,6 +899,331 @@ task automatic test_mem_read_ahead();
   reg_write(REG_BANK_SEL, 32'h0);
 endtask
 
+// memory port W handshakes and the beats standing at a fall of rst_n
+longint write_beat_cycles[$];
+int beats_at_fall = 0;
+bit beat_cut_at_fall = 1'b0;
+
+always @(posedge clk)
+  if (rst_n && s_axi_wvalid && s_axi_wready) write_beat_cycles.push_back(longint'(cycle));
+
+always @(negedge rst_n) begin
+  beats_at_fall = write_beat_cycles.size();
+  beat_cut_at_fall = beats_at_fall > 0 && write_beat_cycles[$] == longint'(cycle) - 1;
+end
+
+// write burst whose AW goes out at once and whose beats stream from the
+// cycle after the one in which timebase_o shows first_time - 8
+task automatic timed_burst(mem_burst burst, longint first_time);
+  logic [MEM_ID_W+1:0] beat;
+  mem_address(1'b1, burst);
+  wait_time(first_time - 8);
+  for (int k = 0; k < burst.beats(); k++) begin
+    s_axi_wdata  <= burst.data[k];
+    s_axi_wstrb  <= burst.strobe[k];
+    s_axi_wlast  <= (k == burst.beats() - 1);
+    s_axi_wvalid <= 1'b1;
+    do @(posedge clk); while (!s_axi_wready);
+  end
+  s_axi_wvalid <= 1'b0;
+  s_axi_wlast  <= 1'b0;
+  while (mem_b_queue.size() == 0) @(posedge clk);
+  beat = mem_b_queue.pop_front();
+  burst.resp.push_back(beat[1:0]);
+endtask
+
+function automatic logic [127:0] random_beat();
+  return {$urandom, $urandom, $urandom, $urandom};
+endfunction
+
+// NCO of the interface manual, 18-bit cosine and sine of a 40-bit phase
+function automatic longint quarter_sine(int k);
+  real value = 131071.0 * $sin(2.0 * 3.141592653589793 * (real'(k) + 0.5) / 2048.0);
+  return value >= 0.0 ? longint'($floor(value + 0.5)) : -longint'($floor(0.5 - value));
+endfunction
+
+function automatic void nco(input logic [39:0] theta, output longint cosine, output longint sine);
+  logic [15:0] distance = {~theta[28], theta[27:13]};
+  int index = int'(theta[37:29]);
+  longint e = (longint'($signed(distance)) * 51472) >>> 16;
+  longint s0 = quarter_sine(index);
+  longint c0 = quarter_sine(511 - index);
+  longint sinq = s0 + ((c0 * e + (longint'(1) << 23)) >>> 24);
+  longint cosq = c0 - ((s0 * e + (longint'(1) << 23)) >>> 24);
+  if (sinq > 131071) sinq = 131071;
+  if (sinq < -131071) sinq = -131071;
+  if (cosq > 131071) cosq = 131071;
+  if (cosq < -131071) cosq = -131071;
+  case (theta[39:38])
+    2'd0: begin
+      cosine = cosq;
+      sine   = sinq;
+    end
+    2'd1: begin
+      cosine = -sinq;
+      sine   = cosq;
+    end
+    2'd2: begin
+      cosine = -cosq;
+      sine   = -sinq;
+    end
+    default: begin
+      cosine = sinq;
+      sine   = -cosq;
+    end
+  endcase
+endfunction
+
+function automatic longint sat32(longint value);
+  if (value > 64'sh7FFF_FFFF) return 64'sh7FFF_FFFF;
+  if (value < -64'sh8000_0000) return -64'sh8000_0000;
+  return value;
+endfunction
+
+// result records of one window on readout lane 0 with every tone frame at
+// zero, from the ADC model, the weight rows given and the discriminator
+function automatic void window_records(
+    longint first_word, int length, int start_row, logic [255:0] rows[int],
+    int shift, logic [15:0] ci[8], logic [15:0] cq[8], logic [31:0] threshold[8],
+    int thread, output logic [RECORD_W-1:0] records[8]);
+  longint cosine;
+  longint sine;
+  longint result_time = first_word + 8 * (length - 1);
+  nco('0, cosine, sine);
+  for (int tone = 0; tone < 8; tone++) begin
+    longint acc_i = 0;
+    longint acc_q = 0;
+    longint value_i;
+    longint value_q;
+    longint score;
+    for (int n = 0; n < length; n++) begin
+      logic [ADC_W-1:0] word = adc_memory[int'((first_word >> 3) + n)];
+      logic [255:0] row = rows[(start_row+n)%1024];
+      longint sum_c = 0;
+      longint sum_s = 0;
+      longint d_i;
+      longint d_q;
+      longint w_i = longint'($signed(row[32*tone+:16]));
+      longint w_q = longint'($signed(row[32*tone+16+:16]));
+      for (int j = 0; j < 4; j++) begin
+        longint x = longint'($signed(word[14*j+:14]));
+        sum_c += x * cosine;
+        sum_s -= x * sine;
+      end
+      d_i = (sum_c + 32768) >>> 16;
+      d_q = (sum_s + 32768) >>> 16;
+      acc_i += d_i * w_i - d_q * w_q;
+      acc_q += d_i * w_q + d_q * w_i;
+    end
+    value_i = sat32(acc_i >>> shift);
+    value_q = sat32(acc_q >>> shift);
+    score = longint'($signed(ci[tone])) * value_i + longint'($signed(cq[tone])) * value_q;
+    records[tone] = '0;
+    records[tone][47:0] = result_time[47:0];
+    records[tone][54:52] = 3'(tone);
+    records[tone][55] = score >= (longint'($signed(threshold[tone])) <<< 16);
+    records[tone][58:56] = 3'(thread);
+    records[tone][95:64] = value_i[31:0];
+    records[tone][127:96] = value_q[31:0];
+  end
+endfunction
+
+// window of thread 0 on readout lane 0 at an absolute time
+task automatic start_window(longint first_word, int start_row, int length);
+  bundle_t bundles[$];
+  bundles = '{
+      control_op(OP_TABS, 0, 0, 1'b1, 32'(first_word)),
+      halt_op() | timed_op(TOP_ACQUIRE, 8, 1'b0, 0, acquire_payload(8'hFF, start_row, 1'b1, length))
+  };
+  load_bundles(0, bundles);
+  start_threads(32'h1);
+endtask
+
+task automatic read_rows(int first_row, int count, logic [255:0] rows[int], string what);
+  mem_burst back = new(weight_addr(0, first_row), 2 * count);
+  mem_read(back);
+  for (int k = 0; k < 2 * count; k++) begin
+    logic [127:0] want = rows[first_row+k/2][128*(k%2)+:128];
+    expect_resp($sformatf("%s, read beat %0d", what, k), back.resp[k], OKAY);
+    if (back.data[k] !== want)
+      fail($sformatf("%s, row %0d half %0d: %032h, want %032h", what, first_row + k / 2, k % 2,
+                     back.data[k], want));
+  end
+endtask
+
+// CTRL.ABORT two cycles before the last ADC word of a window, with a weight
+// burst on its lane whose first W handshake is three cycles before the abort
+// handshake to three after it
+task automatic test_abort_weights();
+  localparam int WINDOW_WORDS = 40;
+  localparam int BEATS = 8;
+  logic [255:0] rows[int];
+  logic [15:0] ci[8];
+  logic [15:0] cq[8];
+  logic [31:0] threshold[8];
+  logic [RECORD_W-1:0] want[8];
+  bit [6:0] offsets_seen = '0;
+  stream_record record;
+  longint first_word;
+  int count;
+
+  for (int k = 0; k < 2 * ADC_DEPTH; k++) adc_memory[k] = '0;
+  for (int row = 0; row < 1024; row++) rows[row] = '0;
+
+  for (int offset = -3; offset <= 3; offset++) begin
+    int base = 64 + 8 * (offset + 3);
+    mem_burst fill = new(weight_addr(0, base - 1), 12);
+    mem_burst burst = new(weight_addr(0, base), BEATS);
+    longint last_word;
+    longint abort_time;
+    longint abort_cycle;
+    longint lock_end;
+    logic [1:0] want_resp = OKAY;
+    string what = $sformatf("burst %0d cycles after the abort", offset);
+
+    // old rows, loaded while no window holds the lock
+    for (int k = 0; k < 12; k++) begin
+      fill.data[k] = random_beat();
+      rows[base-1+k/2][128*(k%2)+:128] = fill.data[k];
+    end
+    mem_write(fill);
+    expect_resp("weight fill", fill.resp[0], OKAY);
+    for (int k = 0; k < BEATS; k++) burst.data[k] = random_beat();
+
+    first_word = timebase_o + 8 * 400;
+    last_word = first_word + 8 * (WINDOW_WORDS - 1);
+    start_window(first_word, 0, WINDOW_WORDS);
+    write_beat_cycles.delete();
+    fork
+      timed_burst(burst, last_word - 16 + 8 * offset);
+      begin
+        wait_time(last_word - 24);
+        fork
+          reg_write(REG_CTRL, CTRL_ABORT);
+          begin
+            @(lite_write_handshake);
+            abort_cycle = longint'(cycle);
+            abort_time  = timebase_o;
+          end
+        join
+      end
+    join
+
+    // beats accessing the memory from the cycle after the abort acts are
+    // taken, the lock of the window holds before that until C + 11
+    lock_end = abort_cycle + longint'((last_word - abort_time) >> 3) + 11;
+    if (write_beat_cycles.size() != BEATS) fail($sformatf("%s: %0d W handshakes", what,
+                                                          write_beat_cycles.size()));
+    else begin
+      longint seen = write_beat_cycles[0] - abort_cycle;
+      if (seen >= -3 && seen <= 3) offsets_seen[seen+3] = 1'b1;
+      $display("abort handshake at cycle %0d, first beat at %0d", abort_cycle,
+               write_beat_cycles[0]);
+      for (int k = 0; k < BEATS; k++) begin
+        bit refused = write_beat_cycles[k] <= abort_cycle && write_beat_cycles[k] + 1 <= lock_end;
+        if (refused) want_resp = SLVERR;
+        else rows[base+k/2][128*(k%2)+:128] = burst.data[k];
+      end
+    end
+    expect_resp(what, burst.resp[0], want_resp);
+
+    // no record of the aborted window
+    while (timebase_o < TIMEBASE_W'(last_word + 8 * 60)) @(posedge clk);
+    count = 0;
+    while (stream_box.try_get(record)) count++;
+    if (count != 0) fail($sformatf("%s: %0d records of the aborted window", what, count));
+    expect_thread_states(ST_IDLE);
+    read_rows(base - 1, 6, rows, what);
+  end
+  if (offsets_seen != '1)
+    fail($sformatf("first beats did not cover every offset from -3 to 3: %07b", offsets_seen));
+
+  // a new window reads the rows as they now stand
+  reg_write(reg_ro_shift(0), 3);
+  for (int tone = 0; tone < 8; tone++) begin
+    ci[tone] = (tone % 2 == 0) ? 16'sd1 : -16'sd1;
+    cq[tone] = 16'($urandom_range(0, 64)) - 16'd32;
+    threshold[tone] = 32'($urandom_range(0, 2000)) - 32'd1000;
+    reg_write(reg_disc(0, tone, 0), 32'(ci[tone]));
+    reg_write(reg_disc(0, tone, 1), 32'(cq[tone]));
+    reg_write(reg_disc(0, tone, 2), threshold[tone]);
+  end
+  first_word = timebase_o + 8 * 400;
+  for (int n = 0; n < 6; n++)
+    for (int j = 0; j < 4; j++)
+      adc_memory[int'((first_word>>3)+n)][14*j+:14] = 14'($urandom_range(0, 16383));
+  start_window(first_word, 64 + 8 * 2 - 1, 6);
+  window_records(first_word, 6, 64 + 8 * 2 - 1, rows, 3, ci, cq, threshold, 0, want);
+  while (timebase_o < TIMEBASE_W'(first_word + 8 * 100)) @(posedge clk);
+  count = 0;
+  while (stream_box.try_get(record)) begin
+    if (count < 8 && record.data !== want[count])
+      fail($sformatf("window after abort, record %0d: %032h, want %032h", count, record.data,
+                     want[count]));
+    count++;
+  end
+  if (count != 8) fail($sformatf("window after abort gave %0d records, want 8", count));
+endtask
+
+// rst_n while a write burst streams, then every row read back from the
+// first cycle after the reset; the beat whose access cycle the fall cut is
+// left out
+task automatic reset_burst_case(string what, logic [31:0] base, int beats_before);
+  localparam int BEATS = 32;
+  localparam int AROUND = 4;
+  mem_burst fill = new(base - 16 * AROUND, BEATS + 2 * AROUND);
+  mem_burst burst = new(base, BEATS);
+  mem_burst back = new(base - 16 * AROUND, BEATS + 2 * AROUND);
+  logic [127:0] want[$];
+  int written;
+  int cut;
+
+  for (int k = 0; k < fill.beats(); k++) fill.data[k] = random_beat();
+  mem_write(fill);
+  expect_resp({what, " fill"}, fill.resp[0], OKAY);
+  for (int k = 0; k < BEATS; k++) burst.data[k] = random_beat();
+
+  write_beat_cycles.delete();
+  fork
+    mem_write(burst);
+  join_none
+  while (write_beat_cycles.size() < beats_before) @(posedge clk);
+  reset_block();
+  fork
+    reg_check(REG_ID, ID_VALUE);
+    mem_read(back);
+  join
+  wait fork;
+
+  written = beat_cut_at_fall ? beats_at_fall - 1 : beats_at_fall;
+  cut = beat_cut_at_fall ? beats_at_fall - 1 : -1;
+  $display("%s: %0d beats written before the reset, beat %0d cut", what, written, cut);
+  if (beats_at_fall < beats_before || beats_at_fall >= BEATS)
+    fail($sformatf("%s: reset after %0d beats, not inside the burst", what, beats_at_fall));
+  for (int k = 0; k < back.beats(); k++) begin
+    int beat = k - AROUND;
+    logic [127:0] expected = (beat >= 0 && beat < written) ? burst.data[beat] : fill.data[k];
+    expect_resp($sformatf("%s read beat %0d", what, k), back.resp[k], OKAY);
+    if (beat != cut && back.data[k] !== expected)
+      fail($sformatf("%s, beat %0d of the burst: %032h, want %s %032h", what, beat, back.data[k],
+                     (beat >= 0 && beat < written) ? "written" : "old", expected));
+  end
+
+  // the cut word takes a new write
+  if (cut >= 0) begin
+    logic [127:0] data;
+    mem_write_one(base + 32'(16 * cut), burst.data[cut], OKAY);
+    mem_read_one(base + 32'(16 * cut), data, OKAY);
+    if (data !== burst.data[cut]) fail($sformatf("%s: cut word not written again", what));
+  end
+endtask
+
+task automatic test_reset_burst();
+  reset_burst_case("waveform bank 1", wave_addr(0, 1, 72), 9);
+  reset_burst_case("weights", weight_addr(0, 100) + 32'h10, 14);
+  reset_burst_case("instruction memory", IMEM_BASE + 32'(16 * 201), 20);
+endtask
+
 task automatic run_directed(string name);
   max_cycles = 100000;
   reset_block();
@@ -918,6 +1243,8 @@ task automatic run_directed(string name);
     "imem_edges": test_imem_edges();
     "mem_read_ahead": test_mem_read_ahead();
     "share_target": test_share_target();
+    "abort_weights": test_abort_weights();
+    "reset_burst": test_reset_burst();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
