@@ -353,6 +353,12 @@ gives the outcome of the latest run of that test.
        first cycle after it
      - top ``reset_mid`` (directed), ``dv/unit/fb``
      - directed test passes (simulator), ``dv/unit/fb`` passes
+   * - Reset in the middle of a write burst to a waveform bank, the weights
+       and the stopped instruction memory, with every row read back from the
+       first cycle after it
+     - top ``reset_burst`` (directed, both builds)
+     - passes, the one beat whose access cycle the reset cuts is not
+       compared
    * - Timebase advance, ``LOAD_NOW`` and ``ARM_SYNC`` loads
      - top ``timebase_load`` (directed, both builds)
      - passes
@@ -445,6 +451,12 @@ gives the outcome of the latest run of that test.
      - top ``abort_mid``, ``stream_abort`` (directed), ``dv/unit/tq``,
        ``dv/unit/ro``, ``dv/unit/fb``, random seeds cut by an abort
      - directed tests and testbenches pass, abort seeds as in Random seeds
+   * - Weight lock ended by an abort in the last words of a window, with
+       the first beat of a weight burst from three cycles before the abort
+       handshake to three after it, no record of the aborted window, and
+       the records of the next window
+     - top ``abort_weights`` (directed, both builds)
+     - passes
    * - A timestamp equal to the current time
      - top case ``late_now``
      - passes
