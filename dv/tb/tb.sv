@@ -849,7 +849,8 @@ module tb
     if (dac_capture) begin
       while (marks.size() > 0 && marks[0].when < case_cycle_now()) void'(marks.pop_front());
       while (marks.size() > 0 && marks[0].when == case_cycle_now()) begin
-        mark_t mark = marks.pop_front();
+        // automatic, or the initializer runs once at time zero and the loop never pops
+        automatic mark_t mark = marks.pop_front();
         if (mark.lane < 0 || (mark.lane < N_OUT && dac_data_o[mark.lane] != '0))
           mark_seen[mark.feature] <= 1'b1;
       end
