@@ -17,6 +17,9 @@ while (($#)); do
 done
 
 # one model per argument set, shared by runs in parallel
+# Each generated file is compiled alone. Verilator groups them into four with
+# -j 4, and each compiler of the large top level then took about 3 GiB even
+# at -O0. The run-once code stays at -O0 to save compile time.
 key=$(printf '%s\n' "${compile[@]}" | md5sum | cut -c1-12)
 model=$work/model-$key
 mkdir -p "$work"
@@ -25,12 +28,13 @@ mkdir -p "$work"
   if [ ! -x "$model/Vtb" ]; then
     verilator --binary --timing --assert --coverage-line --coverage-user \
       -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
-      -j 4 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+      -j 4 --output-groups 0 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
       -Mdir "$model" -o Vtb "${compile[@]}" > "$model.log" 2>&1 \
       || { tail -n 30 "$model.log"; exit 1; }
   fi
 ) 9> "$model.lock"
 
+# a run past COV_TIMEOUT seconds is stopped and fails
 run=$(printf '%s\n' "${compile[@]}" "${plusargs[@]}" | md5sum | cut -c1-12)
-exec "$model/Vtb" +verilator+rand+reset+2 "+verilator+seed+${SEED:-1}" \
+exec timeout "${COV_TIMEOUT:-3600}" "$model/Vtb" +verilator+rand+reset+2 "+verilator+seed+${SEED:-1}" \
   "+verilator+coverage+file+$work/$run.dat" "${plusargs[@]}"
