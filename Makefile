@@ -270,25 +270,24 @@ $(FORMAL_DIR)/%.result: FORCE
 	@mkdir -p $(@D)
 	@scripts/formal.sh $* $(@:.result=) $(FORMAL_TIMEOUT) > $@ || true
 
-# coverage. every test of make test runs again in Verilator with line, branch
+# coverage. the tests of make test run again in Verilator with line, branch
 # and user coverage, scripts/cov_sim.sh standing in for the simulator. the
-# package and the bound checkers are not counted.
+# package and the bound checkers are not counted. the model's checks run no
+# RTL and the measured targets run in make test alone.
 COV_DIR := $(OUT)/coverage
 COV_SIM := scripts/cov_sim.sh
 COV_FILES := $(filter-out rtl/tmg_pkg.sv %_chk.sv,$(shell grep -h '^rtl/.*\.sv$$' rtl/tmg_common.f))
+COV_TESTS := $(filter-out model/% target/%,$(TESTS))
+
+# the top-level models take longest to build, so a seed of each build starts
+# ahead of the unit testbenches
+COV_FIRST := $(firstword $(filter random/large-%,$(COV_TESTS))) \
+	$(firstword $(filter random/small-%,$(COV_TESTS)))
+COV_ORDER := $(COV_FIRST) $(filter-out $(COV_FIRST),$(COV_TESTS))
 
 .PHONY: coverage
-# the top-level model is built for the large build only, so the cases,
-# directed tests and random seeds of the small build run in make test alone,
-# as do the model's checks and the measured targets
-# a random seed in the testbench's plan mode does not finish under the
-# coverage model, so coverage runs no seed and its cover points are left out
-# in dv/coverage_exclude.txt; make test runs every seed in the simulator
-SMALL_CASES := $(basename $(notdir $(shell grep -l '^build small' dv/tests/cases/*.tmg)))
-COV_TESTS := $(filter-out directed-small/% random/% model/% target/% \
-	$(addprefix case/,$(SMALL_CASES)),$(TESTS))
-
-coverage: $(COV_TESTS:%=$(COV_DIR)/%.result)
+coverage: $(COV_ORDER:%=$(COV_DIR)/%.result)
+	@test -n "$(RANDOM)" || { echo "no random seeds in $(RANDOM_SEEDS)"; exit 1; }
 	@$(call REPORT,$(COV_TESTS),$(COV_DIR),verilator,/dev/null); status=$$?; \
 	rm -f $(COV_DIR)/merged.dat; \
 	verilator_coverage --write $(COV_DIR)/merged.dat $$(find $(COV_DIR) -name '*.dat' ! -name 'V*.dat') || status=1; \
@@ -304,7 +303,8 @@ $(COV_DIR)/unit/%.result: FORCE
 	  > $(@:.result=.log) 2>&1 || status=$$?; \
 	$(JUDGE)
 
-# the top-level model is built once per build and shared by the cases
+# the top-level model is built once per build and shared by the cases,
+# directed tests and random seeds of that build
 $(COV_DIR)/case/%.result: $(COV_DIR)/top.clean FORCE
 	@mkdir -p $(@D)/$*
 	@status=0; SEED=$(SEED) TMG_SIM="$(COV_SIM) $(abspath $(COV_DIR)/top)" TMG_OUT=$(abspath $(@D)/$*) \
@@ -315,6 +315,12 @@ $(COV_DIR)/directed/%.result: $(COV_DIR)/top.clean FORCE
 	@mkdir -p $(@D)/$*
 	@status=0; SEED=$(SEED) TMG_SIM="$(COV_SIM) $(abspath $(COV_DIR)/top)" TMG_OUT=$(abspath $(@D)/$*) \
 	  python3 $(CASE_RUNNER) --directed $* > $(@:.result=.log) 2>&1 || status=$$?; \
+	$(JUDGE)
+
+$(COV_DIR)/directed-small/%.result: $(COV_DIR)/top.clean FORCE
+	@mkdir -p $(@D)/$*
+	@status=0; SEED=$(SEED) TMG_SIM="$(COV_SIM) $(abspath $(COV_DIR)/top)" TMG_OUT=$(abspath $(@D)/$*) \
+	  python3 $(CASE_RUNNER) --directed $* --build small > $(@:.result=.log) 2>&1 || status=$$?; \
 	$(JUDGE)
 
 $(COV_DIR)/random/%.result: $(COV_DIR)/top.clean FORCE
