@@ -297,7 +297,9 @@ coverage: $(COV_ORDER:%=$(COV_DIR)/%.result)
 
 $(COV_DIR)/%.result: ERROR_LINE = ^(\[[0-9]+\] )?%(Error|Fatal)|^(ERROR|FATAL)\b
 
-$(COV_DIR)/unit/%.result: FORCE
+# the unit testbenches wait for top.clean too, so that the seeds of COV_FIRST
+# take the first job slots
+$(COV_DIR)/unit/%.result: $(COV_DIR)/top.clean FORCE
 	@rm -rf $(COV_DIR)/unit/$* && mkdir -p $(@D)
 	@status=0; SEED=$(SEED) $(COV_SIM) $(COV_DIR)/unit/$* -f dv/unit/$*/tb.f --top tb \
 	  > $(@:.result=.log) 2>&1 || status=$$?; \
