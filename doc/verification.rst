@@ -35,9 +35,14 @@ proof that fails, errors or is undecided at the time-out fails the target.
 
 ``make coverage`` runs each testbench through ``scripts/cov_sim.sh``, which
 builds it in Verilator (``--coverage-line --coverage-user``, no toggle
-coverage) and starts it from random register values. The top-level cases
-reach it through ``dv/run_case.py``, which takes the script in place of the
-simulator. The data are merged by ``verilator_coverage`` and
+coverage, evaluation code at ``-O1``) and starts it from random register
+values. The top-level cases, directed tests and random seeds of both builds
+reach it through ``dv/run_case.py`` and ``dv/gen/run_seed.py``, which take
+the script in place of the simulator. The top-level model is built once per
+build and shared by its runs. Every seed of ``dv/tests/random_seeds.txt``
+runs, and a run that has not ended after an hour (``COV_TIMEOUT``) fails.
+The model's own checks and the measured targets run in ``make test`` only.
+The data are merged by ``verilator_coverage`` and
 ``scripts/coverage.py`` writes the figures per RTL file to
 ``build/coverage/report.txt``. Every file of ``rtl/tmg_common.f`` is counted
 except the package and the bound checkers. Lines left out are listed in
@@ -377,11 +382,9 @@ the testbench a mark for each feature at the cycle where the model shows it
 (a sounding feature only where the model's DAC word of its lane is not
 zero), and the cover point is hit when the timebase reaches that cycle, and
 for a sounding feature only when the design's DAC word of that lane is not
-zero either. They are meant to be hit in ``make coverage``, but a seed in
-the testbench's plan mode does not finish under Verilator's coverage model,
-so ``make coverage`` runs no seed and leaves these 19 cover points out,
-with that reason in ``dv/coverage_exclude.txt``. The seeds themselves run
-in ``make test``, where no cover point is counted.
+zero either. They are counted in ``make coverage``, which runs every seed.
+``make test`` runs the same seeds in the simulator, where no cover point is
+counted.
 
 .. list-table::
    :header-rows: 1
@@ -452,12 +455,11 @@ commit 6bcff9e, whose RTL and tests are those that land, on eight cores
 shared with two layout runs. Lint, the elaboration check, ``make test``,
 ``make formal`` and ``make mutants`` ran to the end in it. Its coverage
 step was stopped after the random seeds had run for over half an hour
-without finishing, and the coverage figures were then taken from the data
-of every other test of that run, which are the tests that ``make coverage``
-now runs (see Coverage). A second run of ``bash .ci/run`` on a clean clone
-of the final commit, with the coverage step as it now stands, passed every
-target in 33 minutes on an otherwise idle machine and gave the same
-figures.
+without finishing (the cause is given under Coverage). A second run of
+``bash .ci/run`` on a clean clone of a later commit, whose coverage step ran
+no seed, passed every target in 33 minutes on an otherwise idle machine.
+The figures under Coverage come from a later run of ``make -j8 coverage``
+alone, which runs every seed.
 
 Tests
 -----
@@ -490,8 +492,7 @@ A full ``make test`` of the branch before that merge (on main 2eb61c4) ran
 that time and passed once the model followed the swap rule, and
 ``target/share`` failed as listed in ``dv/known_failing.txt`` then.
 
-Line and branch coverage with the random seeds counted has not been
-measured, because a seed does not finish under the coverage model.
+``make coverage`` runs every seed again under Verilator (see Coverage).
 
 Formal
 ------
@@ -540,14 +541,41 @@ entry.
 Coverage
 --------
 
-All counted RTL reached 3524 of 3556 lines (99.1%) and 788 of 808
-branches (97.5%), and the 13 cover points of the bound checkers and unit
-tests were all hit. The 19 cover points of the random programs were not
-measured (see Cover points). The lowest files are
-``tmg_host.sv`` (93.9% of lines and 90.9% of branches) and ``tmg_nco.sv``
-(90.9% of branches). Coverage counts the unit tests and the top-level
-tests of the large build only, since the Verilator model of the top level
-is built once.
+A random seed used not to finish under the coverage model, and the cause
+was a loop in the testbench rather than the speed of the model. The block
+that turns due feature marks into cover hits declared the popped mark with
+an initializer inside a static ``always`` block. Such a variable is static,
+so Verilator ran its initializer once at time zero, and the loop over the
+due marks, which then never popped one, spun without advancing time at the
+first due mark. The simulator ran the initializer on every pass. Only the
+plan mode of the random seeds loads marks, so the cases and directed tests
+were not affected. Stack samples of a stalled run (gdb) all lay in that
+loop. The mark is now an automatic variable. With that change alone, seed
+``small-1`` took 7 s of processor time in a coverage model compiled at
+``-O0``, about what the simulator takes.
+
+The coverage model was also compiled differently. With ``-j 4`` Verilator
+grouped the generated C++ of the top level into four files, each compiler
+took about 3 GiB at ``-O0``, and one was killed for lack of memory on the
+shared machine. Every generated file is now compiled alone, the evaluation
+code at ``-O1`` and the run-once code at ``-O0``.
+
+``make coverage`` with every seed of both builds has not yet run to the end,
+so its line, branch and cover-point figures and its wall time are not
+measured. Its first run, on a machine loaded about six times over by other
+jobs, was still building the two top-level models at ``-O1`` after 25
+minutes.
+
+The 19 seeds of the small build were run outside make, through
+``dv/gen/run_seed.py``, under a coverage model of the small build compiled
+at ``-O0`` with the fix above. Every one passed. Together they took 197 s of processor time, at most
+14 s a seed, and reached 3461 of 3556 counted lines (97.3%), 760 of 808
+branches (94.1%) and 26 of the 32 cover points. They did not hit
+``c_random_event_overflow``, ``c_random_abort_busy`` and four checker cover
+points that the unit testbenches and cases drive. Without any seed, the unit
+testbenches and the top-level tests of the large build reached 99.1% of
+lines, 97.5% of branches and all 13 checker cover points in the earlier
+flow.
 
 Mutants
 -------

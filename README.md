@@ -102,7 +102,7 @@ cells, is too large to lay out whole.
 | idle to playing lane, flop toggles per cycle | at most 3% | 0.150% (5.25 against 3,502.7) | `make power` |
 | report_power, playing and idle lane, typical corner | recorded | 59.85 mW and 36.75 mW with clock gates, 58.50 mW and 42.93 mW without | `make power` |
 | host memory port, 256-beat bursts | one beat per cycle | 255 cycles from first to last beat, writes and reads, both builds | directed test `mem_rate` |
-| line and branch coverage | 90% | 99.1% lines, 97.5% branches, 13 of 13 checker cover points (the 19 random-program cover points not measured, see Known issues) | `make coverage` |
+| line and branch coverage | 90% | not measured with the seeds (see Known issues). Without them 99.1% lines, 97.5% branches, 13 of 13 checker cover points | `make coverage` |
 
 Both builds meet 320 MHz in the layout estimate of synthesis on the RTL as
 it lands (157 ps to spare in the large build and 9 ps in the small, by `make synth-large` and `make synth-small`). The figures, the layout status and the power
@@ -149,12 +149,11 @@ breakdown are in `doc/implementation.rst`.
 - An idle lane's queue and timebase copy still take the free clock and
   toggle about 5 flops a cycle. The queue's entries and the frame unit's
   pending buffer (about 6,500 flops a lane) are not yet behind a gate.
-- A random seed does not finish under Verilator's coverage model: in the
-  testbench's plan mode it ran for over half an hour, where the simulator
-  takes about 16 seconds, and the cause has not been found. `make
-  coverage` therefore runs no seed, and the 19 cover points of the random
-  programs are left out of it with that reason in
-  `dv/coverage_exclude.txt`. `make test` runs every seed in the simulator.
+- `make coverage` now runs every random seed of both builds, but it has not
+  yet run to the end, so its figures and wall time are not measured. A seed
+  used to loop forever under Verilator's coverage model because of a static
+  variable in the testbench, which is fixed. The 19 small seeds pass alone
+  under a coverage model of the small build (Verification, Coverage).
 - One of the 30 mutants is waived as equivalent without a proof (row 02 of
   `dv/mutants/table.csv` gives the reason).
 - Fetch weights its arbitration by share only coarsely: among threads with
