@@ -562,9 +562,11 @@ code at ``-O1`` and the run-once code at ``-O0``.
 
 ``make coverage`` with every seed of both builds has not yet run to the end,
 so its line, branch and cover-point figures and its wall time are not
-measured. Its first run, on a machine loaded about six times over by other
-jobs, was still building the two top-level models at ``-O1`` after 25
-minutes.
+measured. In its first run, on a machine loaded up to six times over by
+other jobs, the small top-level model took 37 minutes to build at ``-O1``
+and the large one had not finished after 45. All 10 unit testbenches
+passed in that run, and seed ``small-1`` passed in 2.0 s of processor time,
+against 7 to 10 s at ``-O0``.
 
 The 19 seeds of the small build were run outside make, through
 ``dv/gen/run_seed.py``, under a coverage model of the small build compiled
