@@ -16,10 +16,11 @@ while (($#)); do
   esac
 done
 
-# one model per argument set, shared by runs in parallel
-# Each generated file is compiled alone. Verilator groups them into four with
-# -j 4, and each compiler of the large top level then took about 3 GiB even
-# at -O0. The run-once code stays at -O0 to save compile time.
+# one model per argument set, shared by runs in parallel. The generated C++
+# goes into 16 files, so that each compiler of the large top level stays
+# under about a gigabyte and both builds' models can compile side by side.
+# Everything is compiled at -O0: a seed then runs about as fast as in the
+# simulator, and the build of the model is the long step.
 key=$(printf '%s\n' "${compile[@]}" | md5sum | cut -c1-12)
 model=$work/model-$key
 mkdir -p "$work"
@@ -28,7 +29,7 @@ mkdir -p "$work"
   if [ ! -x "$model/Vtb" ]; then
     verilator --binary --timing --assert --coverage-line --coverage-user \
       -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
-      -j 4 --output-groups 0 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+      -j 4 --output-groups 16 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
       -Mdir "$model" -o Vtb "${compile[@]}" > "$model.log" 2>&1 \
       || { tail -n 30 "$model.log"; exit 1; }
   fi
