@@ -1,6 +1,17 @@
-# gatesyn tools/synth.tcl TOP FILE_LIST SDC OUT_DIR [-GNAME=VALUE ..]
+# gatesyn tools/synth.tcl TOP FILE_LIST SDC OUT_DIR [-GNAME=VALUE ..] [-blackbox=MODULE ..]
 lassign $argv top file_list sdc out_dir
-set parameters [lrange $argv 4 end]
+set parameters {}
+set boxes {}
+foreach word [lrange $argv 4 end] {
+  if {[string match -G* $word]} {
+    lappend parameters [string range $word 2 end]
+  } elseif {[string match -blackbox=* $word]} {
+    lappend boxes [string range $word 10 end]
+  } else {
+    puts stderr "synth.tcl: $word is neither -GNAME=VALUE nor -blackbox=MODULE"
+    exit 1
+  }
+}
 
 if {![info exists env(FLOW_HOME)]} {
   puts stderr "synth.tcl: FLOW_HOME must name the OpenROAD flow scripts"
@@ -44,9 +55,24 @@ set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF*}
 # registers keep their polarity so that the equivalence check can pair them
 set_design_rules -same_polarity -no_loops
 
+# modules kept whole, each proved against its RTL on its own (SYNTH_KEEP_<top>
+# from tools.mk). a run of the proof itself keeps nothing.
+set kept {}
+if {[info exists env(SYNTH_KEEP_$top)] && ![info exists env(SYNTH_PROOF_RUN)]} {
+  set kept $env(SYNTH_KEEP_$top)
+}
+if {[llength $kept] > 0} {
+  set_keep_hierarchy -ports {*}$kept
+}
+
 set rtl_options [list -top $top -define TMG_SYNTH_MACROS]
 foreach parameter $parameters {
-  lappend rtl_options -parameter [string range $parameter 2 end]
+  lappend rtl_options -parameter $parameter
+}
+
+# blocks laid out on their own stay instances, here and in the reference
+foreach box $boxes {
+  lappend rtl_options -blackbox $box
 }
 read_rtl {*}$rtl_options [list_sources $file_list]
 read_sdc $sdc
@@ -66,3 +92,14 @@ report_memories
 report_estimate -path_count 4
 report_checks -path_delay max -group_path_count 20 -format end
 report_checks -path_delay max -group_path_count 5
+
+# with modules kept, the equivalence check builds each module once more on
+# its own, from what this run was given
+if {[llength $kept] > 0} {
+  set handle [open $out_dir/kept.txt w]
+  puts $handle "file_list [file normalize $file_list]"
+  puts $handle "sdc [file normalize $sdc]"
+  puts $handle "parameters $parameters"
+  puts $handle "kept $kept"
+  close $handle
+}
