@@ -196,6 +196,15 @@ pnr-%: synth-% FORCE
 
 RUN_TOP = $(if $(filter $(BUILDS),$(1)),$(TOP),$(1))
 
+# equivalence of a unit's synthesized netlist with its RTL, module by module,
+# for the units that synthesis keeps in modules (tmg_lane, tmg_ro)
+equiv-synth: $(if $(UNIT_MODULE),equiv-synth-$(UNIT_MODULE))
+	@test -n "$(UNIT)" || { echo "usage: make equiv-synth UNIT=<name>"; exit 1; }
+
+equiv-synth-%: synth-% FORCE
+	@echo "equivalence check of the synthesized $*"
+	@$(call EQUIV,$(SYNTH_DIR)/$*,-,$(call RUN_TOP,$*))
+
 # every net routed with no DRC violation left, and no negative slack
 define PNR_CHECK
 reports=$(1)/reports/asap7/$(2)/base; logs=$(1)/logs/asap7/$(2)/base; \
