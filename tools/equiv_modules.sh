@@ -8,6 +8,7 @@ set -euo pipefail
 synth_dir=$(realpath "$1")
 top=$3
 budget=${EQUIV_BUDGET_S:-3600}
+threads=${EQUIV_THREADS:-4}
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 if [ "$2" = - ]; then
   pnr_dir=
@@ -53,11 +54,11 @@ run_job() {
     cat
     echo "ignored_cells: ['TAPCELL*', 'FILLER*', 'DECAP*']"
     echo "budget_wall_s: $budget"
-    echo "threads: 4"
+    echo "threads: $threads"
     echo "report_json: report.json"
     echo "log_file: equiv.log"
   } > "$job_dir/job.yaml"
-  (cd "$job_dir" && eqcheck --config job.yaml > run.log 2>&1) || status=$?
+  (cd "$job_dir" && EQCHECK_VERBOSE=1 eqcheck --config job.yaml > run.log 2>&1) || status=$?
   printf '%-28s exit %d  %4d s\n' "$name" $status $((SECONDS - started)) | tee -a "$work/summary.txt"
   return $status
 }
@@ -119,7 +120,7 @@ while [ ${#pending[@]} -gt 0 ]; do
     given[$child]=$(parameters_of "$module" "$child" "${module_parameters[@]}")
     pending+=("$child")
   done
-  if ! (cd "$repo" && SYNTH_PROOF_RUN=1 "${command[@]}") > "$job_dir/synth/synth.log" 2>&1; then
+  if ! (cd "$repo" && SYNTH_PROOF_RUN=1 SYNTH_THREADS=$threads "${command[@]}") > "$job_dir/synth/synth.log" 2>&1; then
     echo "equivalence check of $top: the synthesis of $module alone failed, see $job_dir/synth/synth.log"
     exit 1
   fi

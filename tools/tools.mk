@@ -30,7 +30,7 @@ ELAB = $(ELAB_EXE) lint --top $(TOP) --rules chip --no-latches --portable --blac
 # proved module by module. tmg_nco and tmg_ro_tone stay flat, because alone
 # they take gated clocks at their ports, which the check of a module with
 # free registers refuses unless crossings go unchecked.
-export SYNTH_KEEP_tmg_lane := tmg_env tmg_frame tmg_mix tmg_tq tmg_nco_table
+export SYNTH_KEEP_tmg_lane := tmg_env tmg_frame tmg_mix tmg_tq tmg_nco_table tmg_ram_sp
 export SYNTH_KEEP_tmg_ro := tmg_frame tmg_tq tmg_nco_table
 
 # synthesis, $(1) top module, $(2) file list, $(3) output folder,
