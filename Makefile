@@ -196,15 +196,6 @@ pnr-%: synth-% FORCE
 
 RUN_TOP = $(if $(filter $(BUILDS),$(1)),$(TOP),$(1))
 
-# equivalence of a unit's synthesized netlist with its RTL, module by module,
-# for the units that synthesis keeps in modules (tmg_lane, tmg_ro)
-equiv-synth: $(if $(UNIT_MODULE),equiv-synth-$(UNIT_MODULE))
-	@test -n "$(UNIT)" || { echo "usage: make equiv-synth UNIT=<name>"; exit 1; }
-
-equiv-synth-%: synth-% FORCE
-	@echo "equivalence check of the synthesized $*"
-	@$(call EQUIV,$(SYNTH_DIR)/$*,-,$(call RUN_TOP,$*))
-
 # every net routed with no DRC violation left, and no negative slack
 define PNR_CHECK
 reports=$(1)/reports/asap7/$(2)/base; logs=$(1)/logs/asap7/$(2)/base; \
@@ -260,6 +251,15 @@ netlist-reset: $(NETLIST_DIR)/netlist.f
 	if grep -Eq '$(SIM_ERROR_LINE)' $(NETLIST_DIR)/reset.log; then echo "netlist-reset: errors in $(NETLIST_DIR)/reset.log"; exit 1; fi; \
 	grep -qx PASS $(NETLIST_DIR)/reset.log || { echo "netlist-reset: no PASS line in $(NETLIST_DIR)/reset.log"; exit 1; }; \
 	echo PASS
+
+# equivalence of a unit's synthesized netlist with its RTL, module by module,
+# for the units that synthesis keeps in modules (tmg_lane, tmg_ro)
+equiv-synth: $(if $(UNIT_MODULE),equiv-synth-$(UNIT_MODULE))
+	@test -n "$(UNIT)" || { echo "usage: make equiv-synth UNIT=<name>"; exit 1; }
+
+equiv-synth-%: synth-% FORCE
+	@echo "equivalence check of the synthesized $*"
+	@$(call EQUIV,$(SYNTH_DIR)/$*,-,$(call RUN_TOP,$*))
 
 # formal proofs. a proof is dv/formal/<dir>/<name>.sby, or one task of it,
 # named <dir>/<name>@<task>. one that fails, errors or runs past the time-out
