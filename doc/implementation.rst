@@ -43,6 +43,9 @@ Flow
    * - ``make power``
      - Flop toggles and ``report_power`` of an idle and a playing
        ``tmg_lane``.
+   * - ``make equiv-synth UNIT=<name>``
+     - Synthesis of ``tmg_lane`` or ``tmg_ro`` and the equivalence check of
+       its synthesized netlist, module by module.
 
 Every synthesis and layout run starts afresh. Results go to
 ``build/synth/<run>`` and ``build/pnr/<run>``. All layout runs take the same
@@ -318,6 +321,226 @@ A second attempt, ``make pnr-small`` on the RTL of commit cceb909, was
 stopped during the floorplan, to free memory for the synthesis of the RTL
 that finally landed.
 
+Equivalence
+-----------
+
+Every routed netlist is checked against its RTL. For ``tmg_fetch``,
+``tmg_sched``, ``tmg_exec``, ``tmg_host`` and ``tmg_fb``, and for the small
+build's top with its blocks as boxes, one check compares the routed netlist
+with the reference that synthesis writes from the RTL, guided by the
+intermediate netlists (stages) of the same synthesis run.
+
+``tmg_lane`` and ``tmg_ro`` are proved module by module. Their unit runs keep
+the modules below whole, with the ports of the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - unit
+     - modules kept whole
+   * - ``tmg_lane``
+     - ``tmg_env``, ``tmg_frame``, ``tmg_mix``, ``tmg_tq``,
+       ``tmg_nco_table`` (32 instances), ``tmg_ram_sp`` (4 instances in
+       ``tmg_env``)
+   * - ``tmg_ro``
+     - ``tmg_frame``, ``tmg_tq``, ``tmg_nco_table`` (64 instances)
+
+``tmg_nco`` and ``tmg_ro_tone`` stay in the unit's top, because they take
+gated clocks at their ports. A module with two clock inputs can be compared
+alone only with the crossings between them left unchecked, while in the
+top their registers sit behind the same clock gate cells as in the RTL.
+The RAM wrapper is kept in the lane because, flattened into ``tmg_env``,
+the check's guide through the stages stopped on the clock gates of the
+four envelope memories, which it could not pair one to one, and the proof
+of ``tmg_env`` went on without the guide for over 15 minutes before it was
+stopped. Kept, each memory gate is proved with its wrapper alone. The
+readout lane's weight memory is proved within its top.
+
+The check builds every kept module and the unit's top once more on its
+own, with the kept modules below it as black boxes, which gives the
+reference and the stages of that module (the netlists of these builds are
+not used). It then proves each module of the
+unit's netlist against its RTL, with the kept modules below it compared at
+their pins, and last the routed netlist against the synthesized one, gate
+for gate. Each of these proofs has an hour of its own, and the unit passes
+only when all of them pass.
+
+Keeping the modules costs little. The layout estimate of ``make synth
+UNIT=lane`` at commit 8a9c526 meets the clock with 16 ps to spare, and that
+of ``make synth UNIT=ro`` with 8 ps. Flat, on the RTL before the memory
+clock gates and the split of the frame unit, they met it with 11 ps and
+24 ps.
+
+Cause of the open points
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The clock tree did not change the gates: the routed lane and readout lane
+of the landing RTL hold as many integrated clock gate cells as their RTL
+has gates (5 and 26),
+and the flat check of the synthesized lane, which has no clock tree, did
+not reach a verdict either. That check follows the synthesis stages from
+the RTL to the netlist, and this guide alone took 5.7 GB for the flat lane
+and about 11 GB for the flat readout lane, on a machine of 24 GB shared
+by eight engineers. Where less memory was free, the check dropped the
+guide after about 5 minutes and started again without it, and one run was
+killed (signal 9) while the machine had no memory free. Without the guide
+the datapath has to be matched to the RTL unaided. With the guide, the points
+still open after its first step were the registers behind the NCO's sine
+and cosine tables, the NCO's correction products and the mixer's products.
+The open points are therefore in the datapath, and they come from the size
+of the flat unit, not from the clock gates. The largest proof of a module
+took 3.6 GB (the readout lane's top).
+
+What a pass does not claim
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The checks let the following off, and the equivalence check names each of
+them in its pass line. The settings behind them are listed in
+``tools/README.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - setting
+     - not claimed
+   * - free registers, one-way power-up
+     - Registers are not paired one to one. A pass means that every
+       power-up state of the netlist behaves as some power-up state of the
+       RTL.
+   * - word-level reference
+     - The form of the RTL's clock, enable and reset logic, such as logic
+       that cancels, is not judged.
+   * - dropped cells
+     - Tap, filler and decap cells are not compared.
+   * - boxes compared at their pins
+     - Nothing inside a box is claimed by the proof of the level above it.
+       A kept module is proved by a job of its own, so the claim for a unit
+       rests on every job passing.
+   * - clock crossings
+     - Crossings between clocks are not signed off. Every unit has one
+       clock.
+   * - no control rule (small build's top with blocks as boxes)
+     - Glitches on clocks and resets are not looked for.
+
+Results
+~~~~~~~
+
+The runs below are of the RTL of commit 8a9c526, the final RTL, by ``make
+equiv-synth UNIT=<name>`` on the netlist of ``make synth UNIT=<name>``.
+Times are wall times of each proof on the loaded machine, with 2 threads,
+and do not include the builds of the modules alone (about 2 minutes
+each). Registers are those of the synthesized module, and boxes count
+kept modules and macros.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 14 14 14 14
+
+   * - unit
+     - module
+     - registers
+     - boxes
+     - verdict
+     - time
+   * - ``tmg_ro``
+     - ``tmg_ro`` (top)
+     - 24,339
+     - 74
+     - equal
+     - 8 min 36 s
+   * - ``tmg_ro``
+     - ``tmg_frame``
+     - 20,128
+     - 0
+     - equal
+     - 3 min 55 s
+   * - ``tmg_ro``
+     - ``tmg_tq``
+     - 4,925
+     - 0
+     - equal
+     - 2 min 17 s
+   * - ``tmg_ro``
+     - ``tmg_nco_table``
+     - 0
+     - 0
+     - equal
+     - 10 s
+   * - ``tmg_lane``
+     - ``tmg_lane`` (top)
+     - 3,748
+     - 36
+     - equal
+     - 1 min 24 s
+   * - ``tmg_lane``
+     - ``tmg_frame``
+     - 7,183
+     - 0
+     - equal
+     - 2 min 26 s
+   * - ``tmg_lane``
+     - ``tmg_tq``
+     - 4,925
+     - 0
+     - equal
+     - 1 min 48 s
+   * - ``tmg_lane``
+     - ``tmg_nco_table``
+     - 0
+     - 0
+     - equal
+     - 8 s
+   * - ``tmg_lane``
+     - ``tmg_ram_sp``
+     - 1
+     - 8
+     - equal
+     - 2 s
+   * - ``tmg_lane``
+     - ``tmg_mix``
+     - 706
+     - 0
+     - undecided, stopped
+     - 14 min 9 s
+   * - ``tmg_lane``
+     - ``tmg_env``
+     - 12,281
+     - 4
+     - undecided, stopped
+     - 46 min
+
+The readout lane's synthesized netlist is proved equal to its RTL. The
+lane's is not, because two of its modules stay open:
+
+* ``tmg_env``. The guide stops at its first step, where the reference and
+  the first stage of synthesis do not agree on the state registers of the
+  envelope slots (``next_state_q``, ``fetch_limit_q``) and on ``turn_q`` and
+  ``bank_active_q``, and the proof goes on without it. The same happened
+  with the RAM wrapper flattened into ``tmg_env``.
+  Three runs were left undecided after 16, 9 and 46 minutes and
+  stopped.
+* ``tmg_mix``. The guide leads to the mixer as synthesis builds it alone,
+  which differs from the mixer built inside the lane for the lane's
+  timing, and 224 points of the guide's last step, between the two
+  builds, stayed open. The job was stopped after 14 minutes to leave the
+  threads to the proof of ``tmg_env``.
+
+The lane's jobs ran as one ``make equiv-synth UNIT=lane`` would run them,
+but with ``tmg_env`` run by itself beside the others, 2 threads each, to
+stay within 4 threads. The step from the routed to the synthesized netlist
+has run on no routed netlist yet. Tried on the readout lane's synthesized
+netlist as flattened by OpenROAD, in the way the layout flattens it, it
+passed in 42 seconds.
+
+The mixer's open step would go away if the layout took the netlist put
+together from the builds of each module alone, whose stages lead to
+exactly the netlist under proof, in place of the netlist of the unit's own
+run. That changes what the layout receives and has not been tried. It
+would not help ``tmg_env``, whose guide stops between the RTL and the first
+stage of the module's own build.
+
 Timing cases
 ============
 
@@ -592,10 +815,13 @@ Not run
        ``tmg_fetch``, ``tmg_sched``, ``tmg_exec``, ``tmg_host`` and
        ``tmg_fb`` have changed since their last layout and were not laid
        out again.
-   * - equivalence check of a netlist with clock gates
-     - Not finished. A check of the synthesized ``tmg_lane`` against its
-       reference had not ended after 25 minutes on the loaded machine and
-       was stopped.
+   * - equivalence check of the routed ``tmg_lane`` and ``tmg_ro``
+     - Not run on the final RTL. The units have not yet been laid out from
+       the netlists that keep their modules. The step that compares the
+       routed netlist with the synthesized one was tried on the readout
+       lane's synthesized netlist flattened by OpenROAD, as the layout
+       flattens it, and passed in 42 seconds, but no routed netlist has
+       been through it.
    * - hold before layout
      - Synthesis times setup only.
    * - ``report_power`` with a clock tree and wire parasitics

@@ -125,11 +125,17 @@ breakdown are in `doc/implementation.rst`.
   of the large build was laid out alone on the landing RTL and meets setup
   at the slow corner and hold at the fast corner with every net routed and
   no DRC violation (`make pnr UNIT=<name>`).
-- The equivalence check reached no verdict within its hour on the routed
-  netlists of `tmg_lane` and `tmg_ro`, the two units with clock gates, so
-  `make pnr` fails on them. The other five units are proved equal. Since
-  then `tmg_fetch` has gained clock gates on its instruction memory and has
-  not been laid out or checked again.
+- The flat equivalence check of `tmg_lane` and `tmg_ro` reached no verdict
+  within its hour, for lack of memory on a shared machine. Both units are
+  now synthesized with their large modules kept and proved module by
+  module (`make equiv-synth UNIT=<name>`). On the final RTL the readout
+  lane's synthesized netlist is proved equal to it. The lane's is not:
+  the proofs of `tmg_env` and `tmg_mix` stay open, while its top and its
+  other four modules are proved, so `make pnr UNIT=lane` fails. No routed
+  netlist of either unit built from these netlists has been checked yet.
+  The other five units were proved equal on the landing RTL.
+  Since then `tmg_fetch` has gained clock gates on its instruction memory
+  and has not been laid out or checked again.
 - The report_power figures come from the layout tool's `report_power`,
   because the stand-alone timing tool did not finish one report on the flat
   lane netlist in 40 minutes. The memories are fakeram macros. Their clock
