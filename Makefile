@@ -252,6 +252,15 @@ netlist-reset: $(NETLIST_DIR)/netlist.f
 	grep -qx PASS $(NETLIST_DIR)/reset.log || { echo "netlist-reset: no PASS line in $(NETLIST_DIR)/reset.log"; exit 1; }; \
 	echo PASS
 
+# equivalence of a unit's synthesized netlist with its RTL, module by module,
+# for the units that synthesis keeps in modules (tmg_lane, tmg_ro)
+equiv-synth: $(if $(UNIT_MODULE),equiv-synth-$(UNIT_MODULE))
+	@test -n "$(UNIT)" || { echo "usage: make equiv-synth UNIT=<name>"; exit 1; }
+
+equiv-synth-%: synth-% FORCE
+	@echo "equivalence check of the synthesized $*"
+	@$(call EQUIV,$(SYNTH_DIR)/$*,-,$(call RUN_TOP,$*))
+
 # formal proofs. a proof is dv/formal/<dir>/<name>.sby, or one task of it,
 # named <dir>/<name>@<task>. one that fails, errors or runs past the time-out
 # fails the target.
