@@ -1,6 +1,17 @@
-# gatesyn tools/synth.tcl TOP FILE_LIST SDC OUT_DIR [-GNAME=VALUE ..]
+# gatesyn tools/synth.tcl TOP FILE_LIST SDC OUT_DIR [-GNAME=VALUE ..] [-blackbox=MODULE ..]
 lassign $argv top file_list sdc out_dir
-set parameters [lrange $argv 4 end]
+set parameters {}
+set boxes {}
+foreach word [lrange $argv 4 end] {
+  if {[string match -G* $word]} {
+    lappend parameters [string range $word 2 end]
+  } elseif {[string match -blackbox=* $word]} {
+    lappend boxes [string range $word 10 end]
+  } else {
+    puts stderr "synth.tcl: $word is neither -GNAME=VALUE nor -blackbox=MODULE"
+    exit 1
+  }
+}
 
 if {![info exists env(FLOW_HOME)]} {
   puts stderr "synth.tcl: FLOW_HOME must name the OpenROAD flow scripts"
@@ -46,7 +57,12 @@ set_design_rules -same_polarity -no_loops
 
 set rtl_options [list -top $top -define TMG_SYNTH_MACROS]
 foreach parameter $parameters {
-  lappend rtl_options -parameter [string range $parameter 2 end]
+  lappend rtl_options -parameter $parameter
+}
+
+# blocks laid out on their own stay instances, here and in the reference
+foreach box $boxes {
+  lappend rtl_options -blackbox $box
 }
 read_rtl {*}$rtl_options [list_sources $file_list]
 read_sdc $sdc

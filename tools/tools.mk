@@ -27,9 +27,9 @@ ELAB_EXE := gatesyn
 ELAB = $(ELAB_EXE) lint --top $(TOP) --rules chip --no-latches --portable --blackbox tmg_clk_gate -f $(1) $(2)
 
 # synthesis, $(1) top module, $(2) file list, $(3) output folder,
-# $(4) parameters
+# $(4) parameters, $(5) modules left as black boxes
 SYNTH_EXE := gatesyn
-SYNTH = $(SYNTH_EXE) tools/synth.tcl $(1) $(2) syn/tmg.sdc $(3) $(4)
+SYNTH = $(SYNTH_EXE) tools/synth.tcl $(1) $(2) syn/tmg.sdc $(3) $(4) $(addprefix -blackbox=,$(5))
 
 # layout under the OpenROAD flow scripts, $(1) netlist, $(2) work folder,
 # $(3) top module
