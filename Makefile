@@ -159,11 +159,18 @@ FORCE:
 
 # synthesis of the full-size design and of its units, each unit at the
 # parameters of the large build, which are its defaults. UNIT=<name> runs
-# one unit alone (tmg_lane or lane).
+# one unit alone (tmg_lane or lane). small_top is the small build's top with
+# its lanes and readout lane left as boxes, for the layout of the small
+# build.
 SYNTH_DIR := $(OUT)/synth
 SYNTH_UNITS := tmg_lane tmg_ro tmg_fetch tmg_sched tmg_exec tmg_host tmg_fb
 UNIT_MODULE := $(if $(UNIT),tmg_$(patsubst tmg_%,%,$(UNIT)))
 SYNTH_RUNS := $(if $(UNIT_MODULE),$(UNIT_MODULE),large $(SYNTH_UNITS))
+BLOCKS := tmg_lane tmg_ro
+BOXES_small_top := $(BLOCKS)
+
+RUN_BUILD = $(filter $(BUILDS),$(patsubst %_top,%,$(1)))
+RUN_TOP = $(if $(call RUN_BUILD,$(1)),$(TOP),$(1))
 
 synth: $(addprefix synth-,$(SYNTH_RUNS))
 	@$(call IMPL_SUMMARY,synth,$(addprefix $(SYNTH_DIR)/,$(SYNTH_RUNS)))
@@ -171,32 +178,58 @@ synth: $(addprefix synth-,$(SYNTH_RUNS))
 synth-%: FORCE
 	@rm -rf $(SYNTH_DIR)/$* && mkdir -p $(SYNTH_DIR)/$*
 	@echo "synthesis of $* into $(SYNTH_DIR)/$*"
-	@$(call SYNTH,$(if $(filter $(BUILDS),$*),$(TOP),$*),rtl/tmg_$(if $(filter $(BUILDS),$*),$*,large).f,$(SYNTH_DIR)/$*,$(PARAMS_$*)) \
+	@$(call SYNTH,$(call RUN_TOP,$*),rtl/tmg_$(or $(call RUN_BUILD,$*),large).f,$(SYNTH_DIR)/$*,$(PARAMS_$(call RUN_BUILD,$*)),$(BOXES_$*)) \
 	  > $(SYNTH_DIR)/$*/synth.log 2>&1 || { tail -20 $(SYNTH_DIR)/$*/synth.log; exit 1; }
 
-# layout of the small build whole and of the large build unit by unit, all
-# from syn/config.mk and syn/tmg.sdc. a run passes with every net routed, no
-# router DRC violation, no setup or hold violation at either corner, and a
-# routed netlist proved equal to its RTL. UNIT=<name> lays out one unit.
+# layout of the large build unit by unit and of the small build from its
+# boxed top, all from syn/config.mk and syn/tmg.sdc. the lane and readout
+# lane are laid out first, and their abstracts and timing models are placed
+# in the small build as macros. a run passes with every net routed, no
+# router DRC violation, no setup or hold violation at either corner, no
+# slew, load or fanout violation, and a routed netlist proved equal to its
+# RTL. UNIT=<name> lays out one unit.
 PNR_DIR := $(OUT)/pnr
 PNR_UNITS := tmg_lane tmg_ro tmg_fetch tmg_sched tmg_exec tmg_host tmg_fb
-PNR_RUNS := $(if $(UNIT_MODULE),$(UNIT_MODULE),small $(PNR_UNITS))
+PNR_RUNS := $(if $(UNIT_MODULE),$(UNIT_MODULE),$(BLOCKS) small $(filter-out $(BLOCKS),$(PNR_UNITS)))
+PNR_SYNTH_small := small_top
 
 pnr: $(addprefix pnr-,$(PNR_RUNS))
 	@$(call IMPL_SUMMARY,pnr,$(addprefix $(PNR_DIR)/,$(PNR_RUNS)))
 
-pnr-%: synth-% FORCE
+# make pnr lays out the blocks before the small build. make pnr-small alone
+# takes the abstracts that earlier block runs left.
+ifneq ($(filter pnr,$(MAKECMDGOALS)),)
+pnr-small: | $(addprefix pnr-,$(BLOCKS))
+endif
+
+.SECONDEXPANSION:
+pnr-%: synth-$$(or $$(PNR_SYNTH_$$*),$$*) FORCE
 	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*
+	@$(if $(filter small,$*),$(call BLOCK_ABSTRACTS,$(PNR_DIR)/$*/blocks))
 	@echo "layout of $* in $(PNR_DIR)/$*"
-	@$(call PNR,$(SYNTH_DIR)/$*/$(call RUN_TOP,$*).v,$(PNR_DIR)/$*,$(call RUN_TOP,$*)) \
+	@$(call PNR,$(SYNTH_DIR)/$(or $(PNR_SYNTH_$*),$*)/$(call RUN_TOP,$*).v,$(PNR_DIR)/$*,$(call RUN_TOP,$*)) \
+	  $(if $(filter small,$*),BLOCK_DIR=$(abspath $(PNR_DIR)/$*/blocks)) \
+	  $(if $(filter $(BLOCKS),$*),finish generate_abstract) \
 	  > $(PNR_DIR)/$*/flow.log 2>&1 || { tail -20 $(PNR_DIR)/$*/flow.log; exit 1; }
 	@$(call PNR_CHECK,$(PNR_DIR)/$*,$(call RUN_TOP,$*))
 	@echo "equivalence check of $*"
-	@$(call EQUIV,$(SYNTH_DIR)/$*,$(PNR_DIR)/$*,$(call RUN_TOP,$*))
+	@$(call EQUIV,$(SYNTH_DIR)/$(or $(PNR_SYNTH_$*),$*),$(PNR_DIR)/$*,$(call RUN_TOP,$*))
 
-RUN_TOP = $(if $(filter $(BUILDS),$(1)),$(TOP),$(1))
+# abstract, timing models and layout of each block, from its own run
+define BLOCK_ABSTRACTS
+mkdir -p $(1); \
+for block in $(BLOCKS); do \
+  results=$(PNR_DIR)/$$block/results/asap7/$$block/base; \
+  for file in $$block.lef $${block}_WC.lib $${block}_BC.lib 6_final.gds; do \
+    test -s $$results/$$file || { echo "no $$results/$$file, run make pnr-$$block first"; exit 1; }; \
+  done; \
+  cp $$results/$$block.lef $$results/$${block}_WC.lib $$results/$${block}_BC.lib $(1)/; \
+  cp $$results/6_final.gds $(1)/$$block.gds; \
+done
+endef
 
-# every net routed with no DRC violation left, and no negative slack
+# every net routed with no DRC violation left, no negative slack, and no
+# slew, load or fanout violation in the final report
 define PNR_CHECK
 reports=$(1)/reports/asap7/$(2)/base; logs=$(1)/logs/asap7/$(2)/base; \
 test -f $$reports/6_finish.rpt || { echo "$(1): no final report"; exit 1; }; \
@@ -205,8 +238,9 @@ python3 -c 'import json, sys; r = json.load(open(sys.argv[1])); f = json.load(op
   sys.exit(r["detailedroute__route__drc_errors"] != 0 or \
     r["detailedroute__route__net"] + r["detailedroute__route__net__special"] != f["finish__design__nets"])' \
   $$logs/5_2_route.json $$logs/6_report.json || { echo "$(1): nets left unrouted or with DRC errors"; exit 1; }; \
-grep -q '^setup violation count 0$$' $$reports/6_finish.rpt || { echo "$(1): setup violations"; exit 1; }; \
-grep -q '^hold violation count 0$$' $$reports/6_finish.rpt || { echo "$(1): hold violations"; exit 1; }
+for check in setup hold 'max slew' 'max cap' 'max fanout'; do \
+  grep -q "^$$check violation count 0$$" $$reports/6_finish.rpt || { echo "$(1): $$check violations"; exit 1; }; \
+done
 endef
 
 # netlist checks, outside CI, on the small build's netlist of make

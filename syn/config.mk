@@ -35,10 +35,34 @@ ifeq ($(DESIGN_NAME),tmg_sched)
 export CORE_UTILIZATION = 30
 endif
 
-# the small build is laid out whole, at about a million cells. placement
-# skips its timing-driven passes and repair its last gasp, to shorten a run
-# of this size. repair after placement and after the clock tree still runs.
+# repair leaves room for the slew and load that routed wires add, because
+# no repair runs after detailed routing
+export SLEW_MARGIN = 20
+export CAP_MARGIN = 20
+
+# lane and readout lane as blocks of the small build. they route up to M5
+# and bring their supply out on M5, so the top's M6 straps and signal wires
+# can cross them. the four layers left route about three quarters of what
+# six do, so the blocks are placed at 30% instead of 40%.
+ifneq ($(filter tmg_lane tmg_ro,$(DESIGN_NAME)),)
+export CORE_UTILIZATION = 30
+export MAX_ROUTING_LAYER = M5
+export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+export IO_PLACER_H = M4
+export IO_PLACER_V = M5
+endif
+
+# the small build's top places two lanes and one readout lane from the
+# abstracts and timing models of their own layouts, found in BLOCK_DIR
 ifeq ($(DESIGN_NAME),tmg_top)
-export GPL_TIMING_DRIVEN = 0
-export SKIP_LAST_GASP = 1
+BLOCKS_LAID_OUT = tmg_lane tmg_ro
+ifeq ($(BLOCK_DIR),)
+$(error BLOCK_DIR must name the folder of the abstracts of $(BLOCKS_LAID_OUT))
+endif
+export ADDITIONAL_LEFS += $(foreach block,$(BLOCKS_LAID_OUT),$(BLOCK_DIR)/$(block).lef)
+export ADDITIONAL_GDS = $(foreach block,$(BLOCKS_LAID_OUT),$(BLOCK_DIR)/$(block).gds)
+export WC_LIB_FILES += $(foreach block,$(BLOCKS_LAID_OUT),$(BLOCK_DIR)/$(block)_WC.lib)
+export BC_LIB_FILES += $(foreach block,$(BLOCKS_LAID_OUT),$(BLOCK_DIR)/$(block)_BC.lib)
+export PDN_TCL = $(TMG_ROOT)/syn/pdn_top.tcl
+export MACRO_PLACE_HALO = 10 10
 endif
