@@ -38,9 +38,9 @@ PNR = $(MAKE) -j1 -C $(2) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/c
 	DESIGN_NAME=$(3) OPENROAD_EXE=$$(command -v $(PNR_EXE)) SYNTH_NETLIST_FILES=$(abspath $(1))
 
 # equivalence of a routed netlist with its RTL, $(1) synthesis folder,
-# $(2) layout folder, $(3) top module
+# $(2) layout folder, $(3) top module, $(4) modules kept as black boxes
 EQUIV_EXE := eqcheck
-EQUIV = tools/equiv.sh $(1) $(2) $(3)
+EQUIV = tools/equiv.sh $(1) $(2) $(3) $(4)
 
 # report_power of the power measurement. OpenSTA's own sta had not finished
 # the flat lane netlist after 40 minutes, the layout tool took under 10.
