@@ -65,4 +65,5 @@ export WC_LIB_FILES += $(foreach block,$(BLOCKS_LAID_OUT),$(BLOCK_DIR)/$(block)_
 export BC_LIB_FILES += $(foreach block,$(BLOCKS_LAID_OUT),$(BLOCK_DIR)/$(block)_BC.lib)
 export PDN_TCL = $(TMG_ROOT)/syn/pdn_top.tcl
 export MACRO_PLACE_HALO = 10 10
+export CORE_UTILIZATION = 55
 endif
