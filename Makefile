@@ -213,7 +213,7 @@ pnr-%: synth-$$(or $$(PNR_SYNTH_$$*),$$*) FORCE
 	  > $(PNR_DIR)/$*/flow.log 2>&1 || { tail -20 $(PNR_DIR)/$*/flow.log; exit 1; }
 	@$(call PNR_CHECK,$(PNR_DIR)/$*,$(call RUN_TOP,$*))
 	@echo "equivalence check of $*"
-	@$(call EQUIV,$(SYNTH_DIR)/$(or $(PNR_SYNTH_$*),$*),$(PNR_DIR)/$*,$(call RUN_TOP,$*))
+	@$(call EQUIV,$(SYNTH_DIR)/$(or $(PNR_SYNTH_$*),$*),$(PNR_DIR)/$*,$(call RUN_TOP,$*),$(BOXES_$(PNR_SYNTH_$*)))
 
 # abstract, timing models and layout of each block, from its own run
 define BLOCK_ABSTRACTS
