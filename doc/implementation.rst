@@ -28,15 +28,15 @@ Flow
    * - ``make synth-small``, ``make synth-large``
      - Synthesis of one build whole.
    * - ``make pnr``
-     - Layout of the small build whole (``pnr-small``), and of the large
-       build unit by unit: ``tmg_lane``, ``tmg_ro``, the sequencer core as
-       ``tmg_fetch``, ``tmg_sched`` and ``tmg_exec``, then ``tmg_host`` and
-       ``tmg_fb``. Each routed netlist is then checked for equivalence
-       against its RTL. The lanes and readout lanes of the two builds are
-       the same modules, so the large build's units also stand for the
-       small build's.
+     - Layout of ``tmg_lane`` and ``tmg_ro`` as blocks, then of the small
+       build from its top with the blocks placed as macros (``pnr-small``),
+       then of ``tmg_fetch``, ``tmg_sched``, ``tmg_exec``, ``tmg_host`` and
+       ``tmg_fb`` alone. Each routed netlist is then checked for
+       equivalence against its RTL.
    * - ``make pnr-<run>``, ``make pnr UNIT=<name>``
      - Layout and equivalence check of one run (``small`` or a unit).
+       ``make pnr-small`` takes the abstracts that the last runs of
+       ``pnr-tmg_lane`` and ``pnr-tmg_ro`` left.
    * - ``make netlist``
      - The netlist checks of the small build (``netlist-case`` and
        ``netlist-reset``), on the netlist of ``make synth-small``.
@@ -46,17 +46,57 @@ Flow
 
 Every synthesis and layout run starts afresh. Results go to
 ``build/synth/<run>`` and ``build/pnr/<run>``. All layout runs take the same
-``syn/config.mk`` and ``syn/tmg.sdc``. A layout run passes when the final
-report has no setup or hold violation at either corner, the router leaves
-no DRC violation and has taken every net of the design, and the routed
-netlist is proved equal to the RTL. An equivalence check that runs past its
-hour fails.
+``syn/config.mk`` and ``syn/tmg.sdc``, with settings per design chosen by
+``DESIGN_NAME``. A layout run passes when the final report has no setup or
+hold violation at either corner and no max slew, capacitance or fanout
+violation, the router leaves no DRC violation and has taken every net of
+the design, and the routed netlist is proved equal to the RTL. An
+equivalence check that runs past its hour fails.
 
-The small build is laid out whole at about a million cells. For that run
-alone, ``syn/config.mk`` turns off the timing-driven passes of global
-placement and the last-gasp pass of timing repair, to shorten a run of this
-size. Repair after placement, after the clock tree and after global routing
-still runs.
+Small build
+-----------
+
+The small build, about a million cells flat, is laid out hierarchically.
+``tmg_lane`` and ``tmg_ro`` have no parameters, so the blocks of the large
+build's unit runs are the blocks of the small build. Each block run ends
+with the flow's abstract step, which writes a LEF abstract of the routed
+block and a Liberty timing model for each corner (``tmg_lane_WC.lib``,
+``tmg_lane_BC.lib``). Synthesis of the small build's top (run
+``small_top``) leaves ``tmg_lane`` and ``tmg_ro`` as black boxes, in the
+netlist and in the reference of the equivalence check. The top, with
+fetch, scheduler, exec, host, feedback and their memories flat, is then
+placed and routed with two lane blocks and one readout block as macros,
+timed through the blocks' models at both corners.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - setting
+     - blocks and top
+   * - routing layers
+     - The blocks route on M2 to M5. The top routes on M2 to M7 and crosses
+       the blocks on M6 and M7.
+   * - supply
+     - The blocks have a ring and straps on M4 and M5, whose M5 straps are
+       the block's supply pins. The top's M6 straps cross the blocks and
+       connect to these pins (``syn/pdn_top.tcl``). The top's memory
+       macros connect on M4 and M5, as in the unit runs.
+   * - pins
+     - Block pins are placed on M4 and M5 at the block edge, where the top
+       reaches them on the same layers.
+   * - utilization
+     - The blocks are placed at 30%, because four routing layers carry
+       about three quarters of what six carry. The top is placed at 55%,
+       counted with its blocks.
+   * - macro placement
+     - The macro placer places the blocks and the top's memories, with a
+       halo of 10 um around each.
+
+Repair after placement, after the clock tree and after global routing
+aims 20% below the library's slew and capacitance limits
+(``SLEW_MARGIN``, ``CAP_MARGIN``), because no repair runs after detailed
+routing and routed wires add load.
 
 Constraints
 ===========
