@@ -83,11 +83,17 @@ and their versions, are listed in `tools/README.rst`. Tests that are known to
 fail are listed with their reason in `dv/known_failing.txt`, run, and
 reported without failing the target.
 
-`make pnr` lays out the small build whole and the large build unit by unit
-(`tmg_lane`, `tmg_ro`, `tmg_fetch`, `tmg_sched`, `tmg_exec`, `tmg_host`,
-`tmg_fb`), all from `syn/config.mk` and `syn/tmg.sdc`, and proves each
-routed netlist equal to its RTL. The large build, about three million
-cells, is too large to lay out whole.
+`make pnr` lays out the large build unit by unit (`tmg_lane`, `tmg_ro`,
+`tmg_fetch`, `tmg_sched`, `tmg_exec`, `tmg_host`, `tmg_fb`) and the small
+build hierarchically. The lane and readout lane are hardened as blocks by
+their own unit runs, which also write each block's abstract and timing
+model. The small build's top, with fetch, scheduler, exec, host, feedback
+and their memories flat, is synthesized with the blocks as black boxes and
+then placed and routed with two lane blocks and one readout block as
+macros. All runs take `syn/config.mk` and `syn/tmg.sdc`, and each routed
+netlist is proved equal to its RTL, the top's with the blocks compared at
+their pins. The large build, about three million cells, is too large to
+lay out whole.
 
 ## Measured results
 
