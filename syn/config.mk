@@ -47,7 +47,7 @@ export CAP_MARGIN = 20
 ifneq ($(filter tmg_lane tmg_ro,$(DESIGN_NAME)),)
 export CORE_UTILIZATION = 30
 export MAX_ROUTING_LAYER = M5
-export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+export PDN_TCL = $(TMG_ROOT)/syn/pdn_block.tcl
 export IO_PLACER_H = M4
 export IO_PLACER_V = M5
 endif
