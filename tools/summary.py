@@ -64,6 +64,9 @@ def pnr_row(run):
             f"{hold[0][0]:.1f} {hold[0][1]}" if hold else "-",
             str(route["detailedroute__route__drc_errors"]),
             str(unrouted),
+            str(final["finish__timing__drv__max_slew"]),
+            str(final["finish__timing__drv__max_cap"]),
+            str(final["finish__timing__drv__max_fanout"]),
             verdict]
 
 
@@ -72,7 +75,7 @@ HEADS = {
               "total negative ps", "layout estimate", "worst path"],
     "pnr": ["run", "std cells", "macros", "std area um2", "macro area um2",
             "setup ps (corner)", "hold ps (corner)", "DRC", "unrouted",
-            "equivalence"],
+            "slew", "cap", "fanout", "equivalence"],
 }
 
 
