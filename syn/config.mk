@@ -35,10 +35,12 @@ ifeq ($(DESIGN_NAME),tmg_sched)
 export CORE_UTILIZATION = 30
 endif
 
-# repair leaves room for the slew and load that routed wires add, because
-# no repair runs after detailed routing
-export SLEW_MARGIN = 20
+# repair leaves room for the slew, load and hold time that routed wires
+# change, because no repair runs after detailed routing. with 20% and no
+# hold margin the lane ended with 3 slew and 76 hold violations.
+export SLEW_MARGIN = 35
 export CAP_MARGIN = 20
+export HOLD_SLACK_MARGIN = 40
 
 # lane and readout lane as blocks of the small build. they route up to M5
 # and bring their supply out on M5, so the top's M6 straps and signal wires
