@@ -231,16 +231,125 @@ with the changes of the day.
 Layout
 ------
 
+The final RTL is that of commit 8a9c526, which adds clock gates on every
+memory and moves the frame unit's phase pipeline into a module of its own.
+Only ``tmg_lane`` has been laid out on it. The table gives each finished
+layout of that RTL. Slacks are the worst of the final report over both
+corners, with the corner named. The violation counts are those of the
+final report's ``report_check_types``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - target
+     - standard cells
+     - macros
+     - setup (ps)
+     - hold (ps)
+     - DRC
+     - unrouted
+     - slew
+     - capacitance
+     - fanout
+     - equivalence
+   * - ``tmg_lane``, second attempt
+     - ``make pnr-tmg_lane``
+     - 376,324
+     - 32
+     - +344.1 (WC)
+     - -26.2 (WC)
+     - 0
+     - 0
+     - 3
+     - 0
+     - 0
+     - not run
+
+The lane's runs on this RTL were these.
+
+#. The first attempt took the flow's own block supply grid, which has no
+   grid for macros. Every net was routed with no DRC violation left
+   (setup +334.6 ps and hold +0.1 ps after global routing, no slew,
+   capacitance or fanout violation), but the final report stopped at its
+   supply check, because the 32 memory macros, whose supply pins are on
+   M4, were cut off from VDD. ``syn/pdn_block.tcl`` adds a grid for them
+   that joins M4 to M5.
+#. The second attempt finished with the figures in the table. The clock
+   tree and global routing added 41,470 and 4,586 hold buffers. After
+   detailed routing 76 endpoints miss hold, by up to 26.2 ps at the slow
+   corner. The worst path runs from a memory macro behind its new clock
+   gate, whose clock arrives at 346 ps, to a slot's ``ring_q`` register,
+   whose clock arrives at 816 ps. The 3 slew violations are on buffers
+   that setup repair inserted (``rebuffer*``), at 331 to 385 ps against
+   the library's 320 ps. Repair had left them within its 20% margin
+   after global routing, and detailed routing added the rest.
+#. The third attempt keeps a 35% slew margin and 40 ps of hold in hand
+   through repair (``SLEW_MARGIN``, ``HOLD_SLACK_MARGIN``). It had not
+   finished when this was written.
+
+The earlier RTL had 27 slew violations in the lane, with no margin, and
+hold met at +18.1 ps, because the memories were not yet behind clock
+gates.
+
+``tmg_ro`` and the small build's top have not been laid out on the final
+RTL, and neither has the top from blocks on any RTL. Their synthesis ran
+(below). The synthesized netlist of the boxed top was proved equal to its
+reference, with both blocks compared at their pins, by ``tools/equiv.sh``
+run on that netlist as if it were routed. The check took about four
+minutes. It drops the control rule for runs with boxes, because the reset
+synchronizer that drives the blocks' resets otherwise stops the check
+without a verdict.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - target
+     - cells
+     - registers
+     - area (um2)
+     - worst setup (ps)
+     - layout estimate (ps)
+   * - ``tmg_lane``
+     - ``make synth-tmg_lane``
+     - 277,056
+     - 28,789
+     - 49,135
+     - -190
+     - +25
+   * - ``tmg_ro``
+     - ``make synth-tmg_ro``
+     - 376,967
+     - 48,780
+     - 63,453
+     - -211
+     - +11
+   * - small build's top with boxes
+     - ``make synth-small_top``
+     - 83,377
+     - 18,520
+     - 17,739
+     - -18
+     - +20
+
+The blocks' abstract step was tried on the placed lane of the RTL before
+8a9c526. ``write_abstract_lef`` wrote a block of 408.971 um square with
+pins on M4 and M5 and its supply pins on M5, and ``write_timing_model``
+took 21 minutes for the slow corner and 18 for the fast one on the loaded
+machine.
+
+Units of the large build on the RTL of commit ec8f408
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
 Every unit of the large build was laid out alone by ``make pnr UNIT=<name>``
-on the RTL of commit ec8f408, the RTL that lands. Each run met setup at the
-slow corner and hold at the fast corner after routing, with every net
-routed and no router DRC violation. The equivalence check proved the routed
-netlists of ``tmg_fetch``, ``tmg_sched``, ``tmg_exec``, ``tmg_host`` and
-``tmg_fb`` equal to their RTL. For ``tmg_lane`` and ``tmg_ro``, the two
-units with clock gates, it reached no verdict within its hour: 3,008
-compare points of the lane were left undecided, and for the readout lane
-no relation between the registers was found. ``make pnr`` counts both as
-failures.
+on the RTL of commit ec8f408, with the flow as it was then (no blocks, six
+routing layers, no repair margins). Each run met setup at the slow corner
+and hold at the fast corner after routing, with every net routed and no
+router DRC violation. The equivalence check proved the routed netlists of
+``tmg_fetch``, ``tmg_sched``, ``tmg_exec``, ``tmg_host`` and ``tmg_fb``
+equal to their RTL. For ``tmg_lane`` and ``tmg_ro``, the two units with
+clock gates, it reached no verdict within its hour.
 
 .. list-table::
    :header-rows: 1
@@ -310,53 +419,13 @@ failures.
      - 0
      - equal
 
-The clock trees of ``tmg_lane`` and ``tmg_ro`` are built through their
-clock gates (5 and 26 integrated clock gate cells), and both meet hold at
-the fast corner behind them. The lane's final report lists 27 slew
-violations, which the pass rule does not count. ``tmg_sched``
-needs a die wider than its cells do for its 3,482 pins, so ``syn/config.mk``
-lowers its utilization, as it does for ``tmg_host``.
+``tmg_sched`` needs a die wider than its cells do for its 3,482 pins, so
+``syn/config.mk`` lowers its utilization, as it does for ``tmg_host``.
 
-The small build whole has not been laid out to the end in two attempts. The
-first took it as far as timing repair after global placement, on the RTL
-of commit cc58531. Its figures are below.
-
-.. list-table::
-   :header-rows: 1
-
-   * - stage
-     - figures
-     - time
-   * - floorplan
-     - die 666.8 um square, core 441,700 um2, 40% utilization, 76 macros
-       (64 ``fakeram7_128x64``, 12 ``fakeram_256x128``)
-     - 2 min 47 s
-   * - macro placement
-     -
-     - 2 min 50 s
-   * - global placement
-     - 1,027,688 instances with tap cells, 1,080,753 nets, 8.19 m of
-       estimated wire, worst setup slack -4,101 ps at the slow corner
-       before repair, worst hold slack +22.4 ps
-     - 17 min 31 s
-   * - repair after placement
-     - 63,514 buffers in 32,171 nets and 23,791 cells resized, 3.0% more
-       area, no slew or capacitance violation left
-     - not written out
-
-The first run of the repair stage was killed after 8 minutes, when the
-machine, shared with other jobs, ran out of memory. The stage was
-started again from the placed database, finished its repair and was
-stopped before writing its result, to free memory for the synthesis runs
-of the RTL that lands. Clock tree synthesis, routing, the final timing
-report and the equivalence check of the whole small build have not run.
-Judged by the stages that did run, the whole run needs several hours and
-more memory than the machine had free, so a full ``make pnr`` needs a
-machine of its own.
-
-A second attempt, ``make pnr-small`` on the RTL of commit cceb909, was
-stopped during the floorplan, to free memory for the synthesis of the RTL
-that finally landed.
+Two earlier attempts laid out the small build flat, at about a million
+cells. The first reached timing repair after global placement and the
+second the floorplan, and both were stopped for lack of free memory. The
+small build is therefore laid out from its blocks.
 
 Timing cases
 ============
@@ -623,15 +692,18 @@ Not run
 
    * - step
      - reason
-   * - layout of the small build whole to the end
-     - Stopped after the repair that follows global placement, as given
-       under Layout.
-   * - layout of the units on the RTL as it stands
-     - Only ``tmg_lane`` was started and stopped, as given under Layout.
-       ``tmg_ro``,
-       ``tmg_fetch``, ``tmg_sched``, ``tmg_exec``, ``tmg_host`` and
-       ``tmg_fb`` have changed since their last layout and were not laid
-       out again.
+   * - layout of the small build from its blocks
+     - Not run. It needs the abstracts of ``tmg_lane`` and ``tmg_ro`` from
+       the final RTL, and the lane had not passed its own checks when this
+       was written.
+   * - layout of ``tmg_ro`` on the final RTL
+     - Not run. It could not share the machine with the lane's runs, which
+       came first.
+   * - layout of ``tmg_fetch``, ``tmg_sched``, ``tmg_exec``, ``tmg_host``
+       and ``tmg_fb`` on the final RTL
+     - Not run. They were last laid out on the RTL of commit ec8f408.
+   * - equivalence check of the routed lane
+     - Not run. ``make pnr-tmg_lane`` stops at the layout checks first.
    * - equivalence check of a netlist with clock gates
      - Not finished. A check of the synthesized ``tmg_lane`` against its
        reference had not ended after 25 minutes on the loaded machine and
