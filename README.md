@@ -123,14 +123,20 @@ breakdown are in `doc/implementation.rst`.
   48-cycle target (`make feedback-spent`, listed in
   `dv/known_failing.txt`). The interface manual states the feedback figure
   for a woken thread with share left.
-- The whole small build (about a million cells) has not been laid out to
-  the end. The first attempt reached timing repair after global placement
-  (1,027,688 instances, -4,101 ps before repair, 63,514 buffers added, no
-  slew or capacitance violation left) and the second was stopped in the
-  floorplan, both for lack of free memory on a shared machine. Every unit
-  of the large build was laid out alone on the landing RTL and meets setup
-  at the slow corner and hold at the fast corner with every net routed and
-  no DRC violation (`make pnr UNIT=<name>`).
+- The small build has not been laid out from its blocks. On the final RTL
+  (commit 8a9c526) only `tmg_lane` was laid out (`make pnr-tmg_lane`). Its
+  second attempt routed every net with no DRC violation and met setup by
+  344.1 ps at the slow corner, but missed hold at 76 endpoints by up to
+  26.2 ps (slow corner) behind the new memory clock gates, and left 3 slew
+  violations and no capacitance or fanout violation, so the run fails its
+  checks. A third attempt with more hold and slew margin in repair had not
+  finished. `tmg_ro` and the top were synthesized only, and the boxed
+  top's synthesized netlist was proved equal to its reference.
+  `doc/implementation.rst` gives the figures.
+- The equivalence check of the small build's top runs without its control
+  rule, because the reset synchronizer that drives the blocks' resets stops
+  it without a verdict otherwise. Glitches on clocks and resets are not
+  checked there.
 - The equivalence check reached no verdict within its hour on the routed
   netlists of `tmg_lane` and `tmg_ro`, the two units with clock gates, so
   `make pnr` fails on them. The other five units are proved equal. Since
