@@ -234,9 +234,10 @@ Layout
 The final RTL is that of commit 8a9c526, which adds clock gates on every
 memory and moves the frame unit's phase pipeline into a module of its own.
 Only ``tmg_lane`` has been laid out on it. The table gives each finished
-layout of that RTL. Slacks are the worst of the final report over both
-corners, with the corner named. The violation counts are those of the
-final report's ``report_check_types``.
+layout of that RTL. The setup slack and the hold slack at the slow corner
+are those of the final report. The hold slack at the fast corner was
+timed afterwards on the same routed database and parasitics. The
+violation counts are those of the final report's ``report_check_types``.
 
 .. list-table::
    :header-rows: 1
@@ -245,8 +246,9 @@ final report's ``report_check_types``.
      - target
      - standard cells
      - macros
-     - setup (ps)
-     - hold (ps)
+     - setup, WC (ps)
+     - hold, BC (ps)
+     - hold, WC (ps)
      - DRC
      - unrouted
      - slew
@@ -257,8 +259,9 @@ final report's ``report_check_types``.
      - ``make pnr-tmg_lane``
      - 376,324
      - 32
-     - +344.1 (WC)
-     - -26.2 (WC)
+     - +344.1
+     - +16.1
+     - -26.2
      - 0
      - 0
      - 3
@@ -277,8 +280,8 @@ The lane's runs on this RTL were these.
    that joins M4 to M5.
 #. The second attempt finished with the figures in the table. The clock
    tree and global routing added 41,470 and 4,586 hold buffers. After
-   detailed routing 76 endpoints miss hold, by up to 26.2 ps at the slow
-   corner. The worst path runs from a memory macro behind its new clock
+   detailed routing hold is met at the fast corner, but 76 endpoints miss
+   it at the slow corner, by up to 26.2 ps. The worst path runs from a memory macro behind its new clock
    gate, whose clock arrives at 346 ps, to a slot's ``ring_q`` register,
    whose clock arrives at 816 ps. The 3 slew violations are on buffers
    that setup repair inserted (``rebuffer*``), at 331 to 385 ps against

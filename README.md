@@ -125,9 +125,10 @@ breakdown are in `doc/implementation.rst`.
   for a woken thread with share left.
 - The small build has not been laid out from its blocks. On the final RTL
   (commit 8a9c526) only `tmg_lane` was laid out (`make pnr-tmg_lane`). Its
-  second attempt routed every net with no DRC violation and met setup by
-  344.1 ps at the slow corner, but missed hold at 76 endpoints by up to
-  26.2 ps (slow corner) behind the new memory clock gates, and left 3 slew
+  second attempt routed every net with no DRC violation, met setup by
+  344.1 ps at the slow corner and hold by 16.1 ps at the fast corner, but
+  missed hold at the slow corner at 76 endpoints by up to 26.2 ps behind
+  the new memory clock gates, and left 3 slew
   violations and no capacitance or fanout violation, so the run fails its
   checks. A third attempt with more hold and slew margin in repair had not
   finished. `tmg_ro` and the top were synthesized only, and the boxed
