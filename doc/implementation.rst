@@ -336,11 +336,15 @@ without a verdict.
      - -18
      - +20
 
-The blocks' abstract step was tried on the placed lane of the RTL before
-8a9c526. ``write_abstract_lef`` wrote a block of 408.971 um square with
-pins on M4 and M5 and its supply pins on M5, and ``write_timing_model``
-took 21 minutes for the slow corner and 18 for the fast one on the loaded
-machine.
+The abstract step ran on the lane's second attempt, although the run
+fails its checks, to try it on a routed block. It wrote a LEF block of
+408.955 um square with its 661 signal pins on M4 and M5, its supply pins
+on M5 and every layer up to M5 blocked over the whole block, and one
+Liberty model per corner with buses and the clock tree's latency (820 to
+955 ps at the slow corner, by input slew and load). Each model took about
+5.5 minutes. The top's clock tree is built with the insertion delays of
+the blocks' clock pins, so its registers are balanced against the
+registers inside the blocks.
 
 Units of the large build on the RTL of commit ec8f408
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
