@@ -342,9 +342,9 @@ fails its checks, to try it on a routed block. It wrote a LEF block of
 on M5 and every layer up to M5 blocked over the whole block, and one
 Liberty model per corner with buses and the clock tree's latency (820 to
 955 ps at the slow corner, by input slew and load). Each model took about
-5.5 minutes. The top's clock tree is built with the insertion delays of
-the blocks' clock pins, so its registers are balanced against the
-registers inside the blocks.
+5.5 minutes. Clock tree synthesis balances a tree with the insertion
+delays of its sinks unless told not to, so the top's tree is expected to
+balance its registers against those inside the blocks. This is untried.
 
 Units of the large build on the RTL of commit ec8f408
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
