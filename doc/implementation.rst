@@ -268,6 +268,19 @@ violation counts are those of the final report's ``report_check_types``.
      - 0
      - 0
      - not run
+   * - ``tmg_lane``, third attempt
+     - ``make pnr-tmg_lane``
+     - 387,540
+     - 32
+     - +332.9
+     - +34.7
+     - -8.5
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - not run
 
 The lane's runs on this RTL were these.
 
@@ -288,8 +301,18 @@ The lane's runs on this RTL were these.
    the library's 320 ps. Repair had left them within its 20% margin
    after global routing, and detailed routing added the rest.
 #. The third attempt keeps a 35% slew margin and 40 ps of hold in hand
-   through repair (``SLEW_MARGIN``, ``HOLD_SLACK_MARGIN``). It had not
-   finished when this was written.
+   through repair (``SLEW_MARGIN``, ``HOLD_SLACK_MARGIN``), which are now
+   the settings of every run. It ends with no slew, capacitance or fanout
+   violation and with every net routed and no DRC violation, and meets
+   setup at the slow corner and hold at the fast one. Hold after global
+   routing was +40.0 ps at both corners, yet after detailed routing 7
+   endpoints miss it at the slow corner by up to 8.5 ps (33.5 ps in all).
+   They are registers of a slot (``next_pair_q``) fed by a memory macro.
+   The macro's clock comes through its gate at 339 ps and the register's
+   through the slot's gate at 781 ps, and routing changed that skew by
+   more than the margin. So the run still fails its checks, and its
+   equivalence check did not run. A gated memory clock balanced against
+   the slot's gated clock, or a larger hold margin, is the next step.
 
 The earlier RTL had 27 slew violations in the lane, with no margin, and
 hold met at +18.1 ps, because the memories were not yet behind clock

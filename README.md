@@ -125,15 +125,15 @@ breakdown are in `doc/implementation.rst`.
   for a woken thread with share left.
 - The small build has not been laid out from its blocks. On the final RTL
   (commit 8a9c526) only `tmg_lane` was laid out (`make pnr-tmg_lane`). Its
-  second attempt routed every net with no DRC violation, met setup by
-  344.1 ps at the slow corner and hold by 16.1 ps at the fast corner, but
-  missed hold at the slow corner at 76 endpoints by up to 26.2 ps behind
-  the new memory clock gates, and left 3 slew
-  violations and no capacitance or fanout violation, so the run fails its
-  checks. A third attempt with more hold and slew margin in repair had not
-  finished. `tmg_ro` and the top were synthesized only, and the boxed
-  top's synthesized netlist was proved equal to its reference.
-  `doc/implementation.rst` gives the figures.
+  third attempt routed every net with no DRC violation, left no slew,
+  capacitance or fanout violation, met setup by 332.9 ps at the slow
+  corner and hold by 34.7 ps at the fast corner, but missed hold at the
+  slow corner at 7 endpoints by up to 8.5 ps, between a memory macro
+  behind its new clock gate and a slot's registers behind theirs, so the
+  run fails its checks and its equivalence check did not run. `tmg_ro`
+  and the top were synthesized only, and the boxed top's synthesized
+  netlist was proved equal to its reference. `doc/implementation.rst`
+  gives the figures of each attempt.
 - The equivalence check of the small build's top runs without its control
   rule, because the reset synchronizer that drives the blocks' resets stops
   it without a verdict otherwise. Glitches on clocks and resets are not
