@@ -37,7 +37,8 @@ endif
 
 # repair leaves room for the slew, load and hold time that routed wires
 # change, because no repair runs after detailed routing. with 20% and no
-# hold margin the lane ended with 3 slew and 76 hold violations.
+# hold margin the lane ended with 3 slew and 76 hold violations, with these
+# settings with none and 7.
 export SLEW_MARGIN = 35
 export CAP_MARGIN = 20
 export HOLD_SLACK_MARGIN = 40
