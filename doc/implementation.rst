@@ -28,15 +28,15 @@ Flow
    * - ``make synth-small``, ``make synth-large``
      - Synthesis of one build whole.
    * - ``make pnr``
-     - Layout of the small build whole (``pnr-small``), and of the large
-       build unit by unit: ``tmg_lane``, ``tmg_ro``, the sequencer core as
-       ``tmg_fetch``, ``tmg_sched`` and ``tmg_exec``, then ``tmg_host`` and
-       ``tmg_fb``. Each routed netlist is then checked for equivalence
-       against its RTL. The lanes and readout lanes of the two builds are
-       the same modules, so the large build's units also stand for the
-       small build's.
+     - Layout of ``tmg_lane`` and ``tmg_ro`` as blocks, then of the small
+       build from its top with the blocks placed as macros (``pnr-small``),
+       then of ``tmg_fetch``, ``tmg_sched``, ``tmg_exec``, ``tmg_host`` and
+       ``tmg_fb`` alone. Each routed netlist is then checked for
+       equivalence against its RTL.
    * - ``make pnr-<run>``, ``make pnr UNIT=<name>``
      - Layout and equivalence check of one run (``small`` or a unit).
+       ``make pnr-small`` takes the abstracts that the last runs of
+       ``pnr-tmg_lane`` and ``pnr-tmg_ro`` left.
    * - ``make netlist``
      - The netlist checks of the small build (``netlist-case`` and
        ``netlist-reset``), on the netlist of ``make synth-small``.
@@ -49,17 +49,57 @@ Flow
 
 Every synthesis and layout run starts afresh. Results go to
 ``build/synth/<run>`` and ``build/pnr/<run>``. All layout runs take the same
-``syn/config.mk`` and ``syn/tmg.sdc``. A layout run passes when the final
-report has no setup or hold violation at either corner, the router leaves
-no DRC violation and has taken every net of the design, and the routed
-netlist is proved equal to the RTL. An equivalence check that runs past its
-hour fails.
+``syn/config.mk`` and ``syn/tmg.sdc``, with settings per design chosen by
+``DESIGN_NAME``. A layout run passes when the final report has no setup or
+hold violation at either corner and no max slew, capacitance or fanout
+violation, the router leaves no DRC violation and has taken every net of
+the design, and the routed netlist is proved equal to the RTL. An
+equivalence check that runs past its hour fails.
 
-The small build is laid out whole at about a million cells. For that run
-alone, ``syn/config.mk`` turns off the timing-driven passes of global
-placement and the last-gasp pass of timing repair, to shorten a run of this
-size. Repair after placement, after the clock tree and after global routing
-still runs.
+Small build
+-----------
+
+The small build, about a million cells flat, is laid out hierarchically.
+``tmg_lane`` and ``tmg_ro`` have no parameters, so the blocks of the large
+build's unit runs are the blocks of the small build. Each block run ends
+with the flow's abstract step, which writes a LEF abstract of the routed
+block and a Liberty timing model for each corner (``tmg_lane_WC.lib``,
+``tmg_lane_BC.lib``). Synthesis of the small build's top (run
+``small_top``) leaves ``tmg_lane`` and ``tmg_ro`` as black boxes, in the
+netlist and in the reference of the equivalence check. The top, with
+fetch, scheduler, exec, host, feedback and their memories flat, is then
+placed and routed with two lane blocks and one readout block as macros,
+timed through the blocks' models at both corners.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - setting
+     - blocks and top
+   * - routing layers
+     - The blocks route on M2 to M5. The top routes on M2 to M7 and crosses
+       the blocks on M6 and M7.
+   * - supply
+     - The blocks have a ring and straps on M4 and M5, whose M5 straps are
+       the block's supply pins. The top's M6 straps cross the blocks and
+       connect to these pins (``syn/pdn_top.tcl``). The top's memory
+       macros connect on M4 and M5, as in the unit runs.
+   * - pins
+     - Block pins are placed on M4 and M5 at the block edge, where the top
+       reaches them on the same layers.
+   * - utilization
+     - The blocks are placed at 30%, because four routing layers carry
+       about three quarters of what six carry. The top is placed at 55%,
+       counted with its blocks.
+   * - macro placement
+     - The macro placer places the blocks and the top's memories, with a
+       halo of 10 um around each.
+
+Repair after placement, after the clock tree and after global routing
+aims 20% below the library's slew and capacitance limits
+(``SLEW_MARGIN``, ``CAP_MARGIN``), because no repair runs after detailed
+routing and routed wires add load.
 
 Constraints
 ===========
@@ -194,16 +234,155 @@ with the changes of the day.
 Layout
 ------
 
+The final RTL is that of commit 8a9c526, which adds clock gates on every
+memory and moves the frame unit's phase pipeline into a module of its own.
+Only ``tmg_lane`` has been laid out on it. The table gives each finished
+layout of that RTL. The setup slack and the hold slack at the slow corner
+are those of the final report. The hold slack at the fast corner was
+timed afterwards on the same routed database and parasitics. The
+violation counts are those of the final report's ``report_check_types``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - target
+     - standard cells
+     - macros
+     - setup, WC (ps)
+     - hold, BC (ps)
+     - hold, WC (ps)
+     - DRC
+     - unrouted
+     - slew
+     - capacitance
+     - fanout
+     - equivalence
+   * - ``tmg_lane``, second attempt
+     - ``make pnr-tmg_lane``
+     - 376,324
+     - 32
+     - +344.1
+     - +16.1
+     - -26.2
+     - 0
+     - 0
+     - 3
+     - 0
+     - 0
+     - not run
+   * - ``tmg_lane``, third attempt
+     - ``make pnr-tmg_lane``
+     - 387,540
+     - 32
+     - +332.9
+     - +34.7
+     - -8.5
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - not run
+
+The lane's runs on this RTL were these.
+
+#. The first attempt took the flow's own block supply grid, which has no
+   grid for macros. Every net was routed with no DRC violation left
+   (setup +334.6 ps and hold +0.1 ps after global routing, no slew,
+   capacitance or fanout violation), but the final report stopped at its
+   supply check, because the 32 memory macros, whose supply pins are on
+   M4, were cut off from VDD. ``syn/pdn_block.tcl`` adds a grid for them
+   that joins M4 to M5.
+#. The second attempt finished with the figures in the table. The clock
+   tree and global routing added 41,470 and 4,586 hold buffers. After
+   detailed routing hold is met at the fast corner, but 76 endpoints miss
+   it at the slow corner, by up to 26.2 ps. The worst path runs from a memory macro behind its new clock
+   gate, whose clock arrives at 346 ps, to a slot's ``ring_q`` register,
+   whose clock arrives at 816 ps. The 3 slew violations are on buffers
+   that setup repair inserted (``rebuffer*``), at 331 to 385 ps against
+   the library's 320 ps. Repair had left them within its 20% margin
+   after global routing, and detailed routing added the rest.
+#. The third attempt keeps a 35% slew margin and 40 ps of hold in hand
+   through repair (``SLEW_MARGIN``, ``HOLD_SLACK_MARGIN``), which are now
+   the settings of every run. It ends with no slew, capacitance or fanout
+   violation and with every net routed and no DRC violation, and meets
+   setup at the slow corner and hold at the fast one. Hold after global
+   routing was +40.0 ps at both corners, yet after detailed routing 7
+   endpoints miss it at the slow corner by up to 8.5 ps (33.5 ps in all).
+   They are registers of a slot (``next_pair_q``) fed by a memory macro.
+   The macro's clock comes through its gate at 339 ps and the register's
+   through the slot's gate at 781 ps, and routing changed that skew by
+   more than the margin. So the run still fails its checks, and its
+   equivalence check did not run. A gated memory clock balanced against
+   the slot's gated clock, or a larger hold margin, is the next step.
+
+The earlier RTL had 27 slew violations in the lane, with no margin, and
+hold met at +18.1 ps, because the memories were not yet behind clock
+gates.
+
+``tmg_ro`` and the small build's top have not been laid out on the final
+RTL, and neither has the top from blocks on any RTL. Their synthesis ran
+(below). The synthesized netlist of the boxed top was proved equal to its
+reference, with both blocks compared at their pins, by ``tools/equiv.sh``
+run on that netlist as if it were routed. The check took about four
+minutes. It drops the control rule for runs with boxes, because the reset
+synchronizer that drives the blocks' resets otherwise stops the check
+without a verdict.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - target
+     - cells
+     - registers
+     - area (um2)
+     - worst setup (ps)
+     - layout estimate (ps)
+   * - ``tmg_lane``
+     - ``make synth-tmg_lane``
+     - 277,056
+     - 28,789
+     - 49,135
+     - -190
+     - +25
+   * - ``tmg_ro``
+     - ``make synth-tmg_ro``
+     - 376,967
+     - 48,780
+     - 63,453
+     - -211
+     - +11
+   * - small build's top with boxes
+     - ``make synth-small_top``
+     - 83,377
+     - 18,520
+     - 17,739
+     - -18
+     - +20
+
+The abstract step ran on the lane's second attempt, although the run
+fails its checks, to try it on a routed block. It wrote a LEF block of
+408.955 um square with its 661 signal pins on M4 and M5, its supply pins
+on M5 and every layer up to M5 blocked over the whole block, and one
+Liberty model per corner with buses and the clock tree's latency (820 to
+955 ps at the slow corner, by input slew and load). Each model took about
+5.5 minutes. Clock tree synthesis balances a tree with the insertion
+delays of its sinks unless told not to, so the top's tree is expected to
+balance its registers against those inside the blocks. This is untried.
+
+Units of the large build on the RTL of commit ec8f408
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
 Every unit of the large build was laid out alone by ``make pnr UNIT=<name>``
-on the RTL of commit ec8f408, the RTL that lands. Each run met setup at the
-slow corner and hold at the fast corner after routing, with every net
-routed and no router DRC violation. The equivalence check proved the routed
-netlists of ``tmg_fetch``, ``tmg_sched``, ``tmg_exec``, ``tmg_host`` and
-``tmg_fb`` equal to their RTL. For ``tmg_lane`` and ``tmg_ro``, the two
-units with clock gates, it reached no verdict within its hour: 3,008
-compare points of the lane were left undecided, and for the readout lane
-no relation between the registers was found. ``make pnr`` counts both as
-failures.
+on the RTL of commit ec8f408, with the flow as it was then (no blocks, six
+routing layers, no repair margins). Each run met setup at the slow corner
+and hold at the fast corner after routing, with every net routed and no
+router DRC violation. The equivalence check proved the routed netlists of
+``tmg_fetch``, ``tmg_sched``, ``tmg_exec``, ``tmg_host`` and ``tmg_fb``
+equal to their RTL. For ``tmg_lane`` and ``tmg_ro``, the two units with
+clock gates, it reached no verdict within its hour.
 
 .. list-table::
    :header-rows: 1
@@ -273,53 +452,13 @@ failures.
      - 0
      - equal
 
-The clock trees of ``tmg_lane`` and ``tmg_ro`` are built through their
-clock gates (5 and 26 integrated clock gate cells), and both meet hold at
-the fast corner behind them. The lane's final report lists 27 slew
-violations, which the pass rule does not count. ``tmg_sched``
-needs a die wider than its cells do for its 3,482 pins, so ``syn/config.mk``
-lowers its utilization, as it does for ``tmg_host``.
+``tmg_sched`` needs a die wider than its cells do for its 3,482 pins, so
+``syn/config.mk`` lowers its utilization, as it does for ``tmg_host``.
 
-The small build whole has not been laid out to the end in two attempts. The
-first took it as far as timing repair after global placement, on the RTL
-of commit cc58531. Its figures are below.
-
-.. list-table::
-   :header-rows: 1
-
-   * - stage
-     - figures
-     - time
-   * - floorplan
-     - die 666.8 um square, core 441,700 um2, 40% utilization, 76 macros
-       (64 ``fakeram7_128x64``, 12 ``fakeram_256x128``)
-     - 2 min 47 s
-   * - macro placement
-     -
-     - 2 min 50 s
-   * - global placement
-     - 1,027,688 instances with tap cells, 1,080,753 nets, 8.19 m of
-       estimated wire, worst setup slack -4,101 ps at the slow corner
-       before repair, worst hold slack +22.4 ps
-     - 17 min 31 s
-   * - repair after placement
-     - 63,514 buffers in 32,171 nets and 23,791 cells resized, 3.0% more
-       area, no slew or capacitance violation left
-     - not written out
-
-The first run of the repair stage was killed after 8 minutes, when the
-machine, shared with other jobs, ran out of memory. The stage was
-started again from the placed database, finished its repair and was
-stopped before writing its result, to free memory for the synthesis runs
-of the RTL that lands. Clock tree synthesis, routing, the final timing
-report and the equivalence check of the whole small build have not run.
-Judged by the stages that did run, the whole run needs several hours and
-more memory than the machine had free, so a full ``make pnr`` needs a
-machine of its own.
-
-A second attempt, ``make pnr-small`` on the RTL of commit cceb909, was
-stopped during the floorplan, to free memory for the synthesis of the RTL
-that finally landed.
+Two earlier attempts laid out the small build flat, at about a million
+cells. The first reached timing repair after global placement and the
+second the floorplan, and both were stopped for lack of free memory. The
+small build is therefore laid out from its blocks.
 
 Equivalence
 -----------
@@ -806,22 +945,23 @@ Not run
 
    * - step
      - reason
-   * - layout of the small build whole to the end
-     - Stopped after the repair that follows global placement, as given
-       under Layout.
-   * - layout of the units on the RTL as it stands
-     - Only ``tmg_lane`` was started and stopped, as given under Layout.
-       ``tmg_ro``,
-       ``tmg_fetch``, ``tmg_sched``, ``tmg_exec``, ``tmg_host`` and
-       ``tmg_fb`` have changed since their last layout and were not laid
-       out again.
+   * - layout of the small build from its blocks
+     - Not run. It needs the abstracts of ``tmg_lane`` and ``tmg_ro`` from
+       the final RTL, and the lane had not passed its own checks.
+   * - layout of ``tmg_lane`` and ``tmg_ro`` on the RTL that lands
+     - Not run. The lane was laid out on the RTL of commit 8a9c526, synthesized
+       flat. The RTL that lands adds one gate to the lane's credit return at
+       an abort, and both units are now synthesized with their modules kept.
+       The readout lane could not share the machine with the lane's runs.
+   * - layout of ``tmg_fetch``, ``tmg_sched``, ``tmg_exec``, ``tmg_host``
+       and ``tmg_fb`` on the final RTL
+     - Not run. They were last laid out on the RTL of commit ec8f408.
    * - equivalence check of the routed ``tmg_lane`` and ``tmg_ro``
-     - Not run on the final RTL. The units have not yet been laid out from
-       the netlists that keep their modules. The step that compares the
-       routed netlist with the synthesized one was tried on the readout
-       lane's synthesized netlist flattened by OpenROAD, as the layout
-       flattens it, and passed in 42 seconds, but no routed netlist has
-       been through it.
+     - Not run. No routed netlist of the netlists that keep their modules
+       exists yet, and ``make pnr-tmg_lane`` stops at the layout checks
+       first. The step that compares a routed netlist with the synthesized
+       one was tried on the readout lane's synthesized netlist flattened by
+       OpenROAD, as the layout flattens it, and passed in 42 seconds.
    * - hold before layout
      - Synthesis times setup only.
    * - ``report_power`` with a clock tree and wire parasitics

@@ -34,9 +34,9 @@ export SYNTH_KEEP_tmg_lane := tmg_env tmg_frame tmg_mix tmg_tq tmg_nco_table tmg
 export SYNTH_KEEP_tmg_ro := tmg_frame tmg_tq tmg_nco_table
 
 # synthesis, $(1) top module, $(2) file list, $(3) output folder,
-# $(4) parameters
+# $(4) parameters, $(5) modules left as black boxes
 SYNTH_EXE := gatesyn
-SYNTH = $(SYNTH_EXE) tools/synth.tcl $(1) $(2) syn/tmg.sdc $(3) $(4)
+SYNTH = $(SYNTH_EXE) tools/synth.tcl $(1) $(2) syn/tmg.sdc $(3) $(4) $(addprefix -blackbox=,$(5))
 
 # layout under the OpenROAD flow scripts, $(1) netlist, $(2) work folder,
 # $(3) top module
@@ -45,9 +45,9 @@ PNR = $(MAKE) -j1 -C $(2) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/c
 	DESIGN_NAME=$(3) OPENROAD_EXE=$$(command -v $(PNR_EXE)) SYNTH_NETLIST_FILES=$(abspath $(1))
 
 # equivalence of a routed netlist with its RTL, $(1) synthesis folder,
-# $(2) layout folder, $(3) top module
+# $(2) layout folder, $(3) top module, $(4) modules kept as black boxes
 EQUIV_EXE := eqcheck
-EQUIV = tools/equiv.sh $(1) $(2) $(3)
+EQUIV = tools/equiv.sh $(1) $(2) $(3) $(4)
 
 # report_power of the power measurement. OpenSTA's own sta had not finished
 # the flat lane netlist after 40 minutes, the layout tool took under 10.

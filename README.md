@@ -83,11 +83,17 @@ and their versions, are listed in `tools/README.rst`. Tests that are known to
 fail are listed with their reason in `dv/known_failing.txt`, run, and
 reported without failing the target.
 
-`make pnr` lays out the small build whole and the large build unit by unit
-(`tmg_lane`, `tmg_ro`, `tmg_fetch`, `tmg_sched`, `tmg_exec`, `tmg_host`,
-`tmg_fb`), all from `syn/config.mk` and `syn/tmg.sdc`, and proves each
-routed netlist equal to its RTL. The large build, about three million
-cells, is too large to lay out whole.
+`make pnr` lays out the large build unit by unit (`tmg_lane`, `tmg_ro`,
+`tmg_fetch`, `tmg_sched`, `tmg_exec`, `tmg_host`, `tmg_fb`) and the small
+build hierarchically. The lane and readout lane are hardened as blocks by
+their own unit runs, which also write each block's abstract and timing
+model. The small build's top, with fetch, scheduler, exec, host, feedback
+and their memories flat, is synthesized with the blocks as black boxes and
+then placed and routed with two lane blocks and one readout block as
+macros. All runs take `syn/config.mk` and `syn/tmg.sdc`, and each routed
+netlist is proved equal to its RTL, the top's with the blocks compared at
+their pins. The large build, about three million cells, is too large to
+lay out whole.
 
 ## Measured results
 
@@ -120,25 +126,32 @@ breakdown are in `doc/implementation.rst`.
   in `dv/known_failing.txt`). With shares summing to 56 the same wake takes
   a spare slot and its pulse comes after 34 cycles (test
   `target/feedback-spent`).
-- The whole small build (about a million cells) has not been laid out to
-  the end. The first attempt reached timing repair after global placement
-  (1,027,688 instances, -4,101 ps before repair, 63,514 buffers added, no
-  slew or capacitance violation left) and the second was stopped in the
-  floorplan, both for lack of free memory on a shared machine. Every unit
-  of the large build was laid out alone on the landing RTL and meets setup
-  at the slow corner and hold at the fast corner with every net routed and
-  no DRC violation (`make pnr UNIT=<name>`).
+- `make pnr` does not pass. The small build has not been laid out from its
+  blocks: only `tmg_lane` was laid out, on the RTL of commit 8a9c526,
+  which lacks the one-gate fix of the lane's credit return at an abort
+  and was synthesized flat. Its third attempt (`make pnr-tmg_lane`) routed
+  every net with no DRC violation, left no slew, capacitance or fanout
+  violation, met setup by 332.9 ps at the slow corner and hold by 34.7 ps
+  at the fast corner, but missed hold at the slow corner at 7 endpoints by
+  up to 8.5 ps, between a memory macro behind its new clock gate and a
+  slot's registers behind theirs. `tmg_ro` and the boxed top were
+  synthesized only, and the boxed top's synthesized netlist was proved
+  equal to its reference. `tmg_fetch`, `tmg_sched`, `tmg_exec`, `tmg_host`
+  and `tmg_fb` were last laid out on the RTL of commit ec8f408.
+  `doc/implementation.rst` gives the figures of each attempt.
 - The flat equivalence check of `tmg_lane` and `tmg_ro` reached no verdict
-  within its hour, for lack of memory on a shared machine. Both units are
-  now synthesized with their large modules kept and proved module by
-  module (`make equiv-synth UNIT=<name>`). On the final RTL the readout
-  lane's synthesized netlist is proved equal to it. The lane's is not:
-  the proofs of `tmg_env` and `tmg_mix` stay open, while its top and its
-  other four modules are proved, so `make pnr UNIT=lane` fails. No routed
-  netlist of either unit built from these netlists has been checked yet.
-  The other five units were proved equal on the landing RTL.
-  Since then `tmg_fetch` has gained clock gates on its instruction memory
-  and has not been laid out or checked again.
+  within its hour, for lack of memory. Both units are now synthesized with
+  their large modules kept and proved module by module (`make equiv-synth
+  UNIT=<name>`). The readout lane's synthesized netlist is proved equal to
+  its RTL. The lane's is not: the proofs of `tmg_env` and `tmg_mix` stay
+  open, while its top and its other four modules are proved. No routed
+  netlist built from these netlists has been checked yet, and `tmg_fetch`,
+  which now has clock gates on its instruction memory, has not been
+  checked again.
+- The equivalence check of the small build's top runs without its control
+  rule, because the reset synchronizer that drives the blocks' resets stops
+  it without a verdict otherwise. Glitches on clocks and resets are not
+  checked there.
 - The report_power figures come from the layout tool's `report_power`,
   because the stand-alone timing tool did not finish one report on the flat
   lane netlist in 40 minutes. The memories are fakeram macros. Their clock
