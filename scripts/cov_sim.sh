@@ -20,14 +20,16 @@ done
 # goes into 16 files, so that each compiler of the large top level stays
 # under about a gigabyte and both builds' models can compile side by side.
 # Everything is compiled at -O0: a seed then runs about as fast as in the
-# simulator, and the build of the model is the long step.
+# simulator, and the build of the model is the long step. The build's own
+# make leaves the caller's jobserver alone, whose slots are held by the runs
+# that wait here for the model, so that it compiles four files at a time.
 key=$(printf '%s\n' "${compile[@]}" | md5sum | cut -c1-12)
 model=$work/model-$key
 mkdir -p "$work"
 (
   flock 9
   if [ ! -x "$model/Vtb" ]; then
-    verilator --binary --timing --assert --coverage-line --coverage-user \
+    env -u MAKEFLAGS -u MFLAGS verilator --binary --timing --assert --coverage-line --coverage-user \
       -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
       -j 4 --output-groups 16 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
       -Mdir "$model" -o Vtb "${compile[@]}" > "$model.log" 2>&1 \
