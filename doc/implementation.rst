@@ -142,7 +142,7 @@ Synthesis
 
 Slacks are at the slow corner with ideal clocks and unbuffered nets, which
 is pessimistic on nets of high fan-out. The layout estimate of synthesis
-(FLOW-040 in its log) adds buffers, wires and a clock tree, and is the
+(its log line is named in ``tools/README.rst``) adds buffers, wires and a clock tree, and is the
 figure that the whole builds must meet. Hold is not timed in synthesis.
 Areas include the macros.
 

@@ -21,6 +21,14 @@ latency.
  trig_i ──────────────────┘  └──> m_axis (result records)
 ```
 
+## Status
+
+This commit is not release 1.0 of tmg. Every feature of the requirements
+is built and no data corruption or hang is known, but a release also
+passes `make pnr`, and `make pnr` does not pass yet: the small build has
+not been laid out from its blocks, and the lane's layout and equivalence
+checks fail (Known issues).
+
 ## Builds
 
 | parameter | large | small |
@@ -158,7 +166,7 @@ breakdown are in `doc/implementation.rst`.
   gates leave an idle lane no memory clock, but the library's leakage of
   the 32 macros, 4.12 mW, is 45% of the idle lane's 9.21 mW, and no clock
   gate removes it. A figure per qubit needs the real memories' library.
-- The elaboration check warns (SV-258) on every clock-gate enable flop,
+- The elaboration check warns on every clock-gate enable flop,
   because the gate is a black box to it. The check still passes, and
   simulation with the gates is bit-exact.
 - Queue order is defined only for times less than 2^47 samples apart.
