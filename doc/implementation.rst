@@ -222,7 +222,10 @@ Areas include the macros.
      - -265
      - +17
 
-The RTL of commit ec8f408 is the RTL that lands. The latest path of its
+The RTL of commit ec8f408 is the last on which the whole builds were
+synthesized. The RTL that lands adds the memory clock gates, the split of
+the frame unit, the seven-class dispatch and a gate in the lane's credit
+return. The latest path of the estimate at ec8f408
 layout estimate runs in the small build from
 ``g_lane[0].u_lane.u_env.g_slot[0].u_slot.s2_entry_lo_q`` to
 ``slot_interp_diff_i_o`` of the same envelope slot (+9 ps), and in the
@@ -515,7 +518,7 @@ Cause of the open points
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The clock tree did not change the gates: the routed lane and readout lane
-of the landing RTL hold as many integrated clock gate cells as their RTL
+of commit ec8f408 hold as many integrated clock gate cells as their RTL
 has gates (5 and 26),
 and the flat check of the synthesized lane, which has no clock tree, did
 not reach a verdict either. That check follows the synthesis stages from
@@ -930,9 +933,9 @@ the fakeram macros in ``rtl/macros``.
        after reset ``dac_data_o`` is zero.
      - pass
 
-Both passed on the netlist of ``make synth-small`` at commit ec8f408, the
-RTL that lands, as they did at commits eb70b13, cceb909 and 2eb61c4, and
-before the clock gates at commit cc58531. The netlist keeps no
+Both passed on the netlist of ``make synth-small`` at commit ec8f408, as
+they did at commits eb70b13, cceb909 and 2eb61c4, and before the clock
+gates at commit cc58531. They have not been run on the RTL that lands. The netlist keeps no
 hierarchy, so the testbench's dispatch probe of the share measurement sees
 a stub that never issues. The chain case does not use it.
 
@@ -962,6 +965,10 @@ Not run
        first. The step that compares a routed netlist with the synthesized
        one was tried on the readout lane's synthesized netlist flattened by
        OpenROAD, as the layout flattens it, and passed in 42 seconds.
+   * - synthesis of the whole builds and the netlist checks on the RTL
+       that lands
+     - Not run. The last whole-build synthesis and netlist checks are of
+       commit ec8f408.
    * - hold before layout
      - Synthesis times setup only.
    * - ``report_power`` with a clock tree and wire parasitics

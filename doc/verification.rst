@@ -652,62 +652,52 @@ Results
 =======
 
 The figures below come from one run of ``bash .ci/run`` on a clean clone of
-commit 6bcff9e, whose RTL and tests are those that land, on eight cores
-shared with two layout runs. Lint, the elaboration check, ``make test``,
-``make formal`` and ``make mutants`` ran to the end in it. Its coverage
-step was stopped after the random seeds had run for over half an hour
-without finishing (the cause is given under Coverage). A second run of
-``bash .ci/run`` on a clean clone of a later commit, whose coverage step ran
-no seed, passed every target in 33 minutes on an otherwise idle machine.
-The figures under Coverage come from a later run of ``make -j8 coverage``
-alone, which runs every seed.
+commit 27e4fe8, whose RTL and tests are those that land, with an empty
+``HOME``, on eight cores shared with a layout run and an equivalence
+check. It exited 0 after 63 minutes. Later commits change the layout and
+equivalence scripts, the documents, and the coverage script's way of
+starting the model's build (its own four compiles instead of the caller's
+job slots), which was checked on a lane unit, a seed of each build and the
+lint and elaboration steps, not by a second full run.
 
 Tests
 -----
 
-``make test`` ran 10 unit testbenches, 24 top-level cases, 13 directed
-tests on each build, 38 random seeds, the model's own checks and the four
-measured targets, 103 in all. 102 passed. ``target/feedback-spent``
-failed as listed in ``dv/known_failing.txt``, because a woken thread that
-has spent its share misses the 48-cycle feedback target (112 cycles).
-
-The seven-class order, in which woken threads with c = s dispatch in
-classes 2 and 5, was merged after that run, and the spent-share target was
-split into one test a share table. On the merged RTL ``make share``,
-``make feedback``, ``target/feedback-spent``, the model's checks, the
-cases ``wake_spent``, ``wake_eight``, ``wake_eight_wait``, ``wait_loop``,
-``example_shots``, ``example`` and ``chain``, and the seeds ``large-1`` to
-``large-5`` and ``small-1`` to ``small-5`` passed. ``target/feedback-spent-full``
-failed with 82 cycles, as listed in ``dv/known_failing.txt``. The other
-tests of ``make test`` were not run again.
+``make test`` ran 175 tests: 10 unit testbenches, 25 top-level cases, 15
+directed tests on each build, 104 random seeds, the model's own checks and
+five measured targets. 174 passed. ``target/feedback-spent-full`` failed as
+listed in ``dv/known_failing.txt``: with shares summing to 64 a woken
+thread that has spent its share gets its pulse 82 cycles after the last
+ADC word, against 48. The measured figures are in the README.
 
 Random seeds
 ------------
 
 ``dv/tests/random_seeds.txt`` holds 104 seeds, 52 a build. Of each build's
-52, 19 are untagged (three of them cut by a reset and three by an abort), 9
-are tagged ``load``, 7 ``host``, 4 both, 7 ``overflow`` (one cut by an
-abort) and 6 ``illegal``, and 5 in all are cut by a reset and 10 by an
-abort. The 19 untagged seeds of
-each build were the whole list on main at eb70b13, where every seed
-passed, together with the cases ``bank_swap_idle``, ``bank_swap_near`` and
-``clear_one_fault`` that were written for what the seeds found (the 41
-result targets of ``make test`` run with ``-j2``, 8 minutes 42 seconds on a
-shared and heavily loaded machine, about 16 seconds of processor time a
-seed). The seeds found three faults, all three fixed: the model unmuted a
-lane when only one of two raised fault bits was cleared, and it placed a
-bank swap on an idle word with a pulse starting in the next two words or
-before the words already computed when the request arrives (the manual was
-made exact on the second point). Runs beyond the list (seeds 20 to 49 and
-100 to 109 of both builds, the latter with denser blocks, more pairs,
-equal times, retunes and collisions) found nothing else.
+52, 19 are untagged, 9 are tagged ``load``, 7 ``host``, 4 both, 7
+``overflow`` and 6 ``illegal``. Five a build are cut by a reset and ten by
+an abort, and every one of them is compared with the model in full, after
+the cut as well. All 104 passed.
 
-A full ``make test`` of the branch before that merge (on main 2eb61c4) ran
-92 tests and passed 87. The four bank-swap tests failed with the model of
-that time and passed once the model followed the swap rule, and
-``target/share`` failed as listed in ``dv/known_failing.txt`` then.
+The seeds have found these faults, each now fixed and covered:
 
-``make coverage`` runs every seed again under Verilator (see Coverage).
+* The model unmuted a lane when only one of two raised fault bits was
+  cleared, and placed a bank swap on an idle word with a pulse starting in
+  the next two words (the manual was made exact on the second point).
+* An abort that acts in the cycle in which an output lane's queue has an
+  entry on its release port left the scheduler's credit count of that
+  queue one too low, because the lane returned the entry's credit in the
+  next cycle. The lane now returns no credit for such an entry, and the
+  scheduler's checker flags a credit freed for an entry it did not count
+  (``a_free_counted``). Seeds ``small-14-abort``, ``small-405-host-abort``
+  and ``large-306-load-abort`` found it.
+* The first load seeds found that the manual read two ways for a forward
+  load that makes a queued entry late on a sounding lane. It now says that
+  the lane mutes as for any late entry. The generator keeps such loads off
+  sounding lanes, so the model does not check that mute.
+* The first overflow seeds found that the manual did not say whether the
+  record offered on a stalled stream is one of the FIFO's 64. It is not,
+  and the manual says so.
 
 Formal
 ------
@@ -756,43 +746,29 @@ entry.
 Coverage
 --------
 
-A random seed used not to finish under the coverage model, and the cause
-was a loop in the testbench rather than the speed of the model. The block
-that turns due feature marks into cover hits declared the popped mark with
-an initializer inside a static ``always`` block. Such a variable is static,
-so Verilator ran its initializer once at time zero, and the loop over the
-due marks, which then never popped one, spun without advancing time at the
-first due mark. The simulator ran the initializer on every pass. Only the
-plan mode of the random seeds loads marks, so the cases and directed tests
-were not affected. Stack samples of a stalled run (gdb) all lay in that
-loop. The mark is now an automatic variable. With that change alone, seed
-``small-1`` took 7 s of processor time in a coverage model compiled at
-``-O0``, about what the simulator takes.
+``make coverage`` runs every test of ``make test`` but the model's checks
+and the measured targets again under Verilator, with one model of the top
+level for each build. In the run above its 169 tests passed, and the
+counted RTL reached 3586 of 3611 lines (99.3%) and 800 of 816 branches
+(98.0%). All 42 cover points were hit: the 13 of the bound checkers and
+unit testbenches and the 29 of the random programs. No line is excluded.
+The lowest files are ``tmg_ram_sp.sv`` (3 of 4 branches) and
+``tmg_nco.sv`` (20 of 22 branches).
 
-The coverage model was also compiled differently. With ``-j 4`` Verilator
-grouped the generated C++ of the top level into four files, each compiler
-took about 3 GiB at ``-O0``, and one was killed for lack of memory on the
-shared machine. Every generated file is now compiled alone, the evaluation
-code at ``-O1`` and the run-once code at ``-O0``.
+Seeds used not to finish under the coverage model. The cause was a loop in
+the testbench. The block that turns due feature marks into cover hits
+declared the popped mark with an initializer inside a static ``always``
+block, so the variable was static, Verilator ran its initializer once, and
+the loop over the due marks spun without advancing time at the first due
+mark. Stack samples of a stalled run all lay in that loop. The mark is now
+an automatic variable, and a seed then runs about as fast as in the
+simulator at ``-O0``.
 
-``make coverage`` with every seed of both builds has not yet run to the end,
-so its line, branch and cover-point figures and its wall time are not
-measured. In its first run, on a machine loaded up to six times over by
-other jobs, the small top-level model took 37 minutes to build at ``-O1``
-and the large one had not finished after 45. All 10 unit testbenches
-passed in that run, and seed ``small-1`` passed in 2.0 s of processor time,
-against 7 to 10 s at ``-O0``.
-
-The 19 seeds of the small build were run outside make, through
-``dv/gen/run_seed.py``, under a coverage model of the small build compiled
-at ``-O0`` with the fix above. Every one passed. Together they took 197 s of processor time, at most
-14 s a seed, and reached 3461 of 3556 counted lines (97.3%), 760 of 808
-branches (94.1%) and 26 of the 32 cover points. They did not hit
-``c_random_event_overflow``, ``c_random_abort_busy`` and four checker cover
-points that the unit testbenches and cases drive. Without any seed, the unit
-testbenches and the top-level tests of the large build reached 99.1% of
-lines, 97.5% of branches and all 13 checker cover points in the earlier
-flow.
+The model is compiled at ``-O0`` in 16 files, so that each compiler stays
+under about a gigabyte and both builds' models can be built side by side.
+In the run above its build took the caller's job slots, which the waiting
+runs held, and compiled one file at a time. It now starts a build of its
+own with four compiles.
 
 Mutants
 -------

@@ -118,11 +118,15 @@ lay out whole.
 | idle to playing lane, flop toggles per cycle | at most 3% | 0.150% (5.25 against 3,502.7) | `make power` |
 | report_power, playing and idle lane, typical corner | recorded | 39.24 mW and 9.21 mW with register and memory clock gates, 59.86 mW and 36.75 mW with the register gates alone, 58.50 mW and 42.93 mW with neither | `make power` |
 | host memory port, 256-beat bursts | one beat per cycle | 255 cycles from first to last beat, writes and reads, both builds | directed test `mem_rate` |
-| line and branch coverage | 90% | not measured with the seeds (see Known issues). Without them 99.1% lines, 97.5% branches, 13 of 13 checker cover points | `make coverage` |
+| line and branch coverage | 90% | 99.3% lines, 98.0% branches, 42 of 42 cover points, every random seed counted | `make coverage` |
 
-Both builds meet 320 MHz in the layout estimate of synthesis on the RTL as
-it lands (157 ps to spare in the large build and 9 ps in the small, by `make synth-large` and `make synth-small`). The figures, the layout status and the power
-breakdown are in `doc/implementation.rst`.
+Both builds met 320 MHz in the layout estimate of synthesis on the RTL of
+commit ec8f408 (157 ps to spare in the large build and 9 ps in the small,
+by `make synth-large` and `make synth-small`). The RTL that lands adds the
+memory clock gates, the split of the frame unit, the seven-class dispatch
+and a gate in the lane's credit return, and the whole builds have not been
+synthesized again. The unit figures since then, the layout status and the
+power breakdown are in `doc/implementation.rst`.
 
 ## Known issues
 
@@ -178,11 +182,10 @@ breakdown are in `doc/implementation.rst`.
   thread released by such a drop dispatches until it is next woken. Random
   programs drop no window by a load, and the cases avoid `tnow` after such
   drops.
-- The interface manual gives two readings for a forward timebase load that
-  makes a queued entry late while its lane sounds in the words computed
-  before the load: those words are as without the load, or the lane mutes
-  once the fault reaches the output stage. The design mutes two cycles
-  after the load. Random programs keep such loads off sounding lanes.
+- Random programs keep a forward timebase load that makes a queued entry
+  late off sounding lanes, so the mute of the words computed before such a
+  load (interface manual, Timebase loads on an output lane) is not compared
+  with the model.
 - The random generator stays clear of the feedback minimum and the release
   slack, and issues no `tnow`, bank swap request during host traffic, or
   instruction memory access during a run. Its timebase loads and host
@@ -194,11 +197,6 @@ breakdown are in `doc/implementation.rst`.
 - An idle lane's queue and timebase copy still take the free clock and
   toggle about 5 flops a cycle. The queue's entries and the frame unit's
   pending buffer (about 6,500 flops a lane) are not yet behind a gate.
-- `make coverage` now runs every random seed of both builds, but it has not
-  yet run to the end, so its figures and wall time are not measured. A seed
-  used to loop forever under Verilator's coverage model because of a static
-  variable in the testbench, which is fixed. The 19 small seeds pass alone
-  under a coverage model of the small build (Verification, Coverage).
 - One of the 30 mutants is waived as equivalent without a proof (row 02 of
   `dv/mutants/table.csv` gives the reason).
 - Fetch weights its arbitration by share only coarsely: among threads with
