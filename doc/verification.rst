@@ -557,6 +557,26 @@ The rows of the design review table are checked as follows.
    * - Abort withdraws an offered record
      - ``dv/unit/fb`` (abort with a stalled record), top ``stream_abort``
      - passes
+   * - Spent woken threads without a spare-slot limit lose a share
+     - ``dv/formal/sched`` (``prove2``, ``prove3``), ``dv/unit/sched``
+     - passes
+   * - Spent woken threads behind woken threads with share left, or behind
+       an owed thread
+     - ``make feedback-spent`` (``target/feedback-spent``), case
+       ``wake_spent``, ``dv/unit/sched``
+     - passes, 34 cycles
+   * - No spare slot when the shares sum to 64
+     - ``target/feedback-spent-full``
+     - fails as a listed known limit, 82 cycles
+   * - Window cycle 0 and the pointer after reset and abort
+     - ``dv/unit/sched``, random seeds cut by an abort
+     - passes
+   * - Abort against weight reads and a weight burst
+     - directed test ``abort_weights``
+     - passes
+   * - Reset in a memory write burst
+     - directed test ``reset_burst``
+     - passes
 
 Cover points
 ============
