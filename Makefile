@@ -430,7 +430,8 @@ power: $(POWER_NETLIST)
 $(POWER_NETLIST): $(shell grep '^rtl/.*\.sv$$' rtl/tmg_common.f) rtl/tmg_large.f tools/synth.tcl syn/tmg.sdc
 	@rm -rf $(@D) && mkdir -p $(@D)
 	@echo "synthesis of tmg_lane into $(@D)"
-	@$(call SYNTH,tmg_lane,rtl/tmg_large.f,$(@D)) > $(@D)/synth.log 2>&1 || { tail -20 $(@D)/synth.log; exit 1; }
+	@# the activity is matched to the flops of a flat netlist, so no module is kept
+	@env -u SYNTH_KEEP_tmg_lane $(call SYNTH,tmg_lane,rtl/tmg_large.f,$(@D)) > $(@D)/synth.log 2>&1 || { tail -20 $(@D)/synth.log; exit 1; }
 
 clean:
 	rm -rf $(OUT)

@@ -839,9 +839,10 @@ Every memory behind the RAM wrapper now takes its clock through a clock
 gate whose enable is the memory's request, so a macro is clocked only in a
 cycle in which it is read or written. The table compares two runs of
 ``make power``. "Before" is the RTL with the register clock gates and
-without the memory gates, and "after" is the RTL with the memory gates,
-which also has the frame unit's phase pipeline moved into a module of its
-own with no change of logic. Both netlists have 28,786 flops a lane, and
+without the memory gates, and "after" is the RTL that lands, with the
+memory gates, the frame unit's phase pipeline in a module of its own and
+the lane's credit return at an abort. The lane is synthesized flat for this
+measurement. Both netlists have 28,786 flops a lane, and
 the toggle count of every register was the same in the two runs, in both
 lanes. Powers are in mW.
 
@@ -866,7 +867,7 @@ lanes. Powers are in mW.
    * - switching power
      - 10.10
      - 0.011
-     - 10.14
+     - 10.12
      - 0.011
    * - leakage power
      - 4.16
@@ -876,7 +877,7 @@ lanes. Powers are in mW.
    * - total power
      - 59.86
      - 36.75
-     - 39.24
+     - 39.22
      - 9.21
    * - of which sequential
      - 13.75

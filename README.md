@@ -115,8 +115,8 @@ lay out whole.
 | error against the double-precision model | at most 1.5 LSB rms | 0.23 to 0.31 LSB rms | `make purity` |
 | share, 100,000 saturated cycles | k issues in every window | met in every window (0 of 43,764 thread windows short) | `make share` (test `target/share`) |
 | event to first dispatch | within 4 cycles | at most 2 cycles for up to two wakes at once; 1 to 8 cycles for the first to eighth of eight at once | `make share` (test `target/share`) |
-| idle to playing lane, flop toggles per cycle | at most 3% | 0.150% (5.25 against 3,502.7) | `make power` |
-| report_power, playing and idle lane, typical corner | recorded | 39.24 mW and 9.21 mW with register and memory clock gates, 59.86 mW and 36.75 mW with the register gates alone, 58.50 mW and 42.93 mW with neither | `make power` |
+| idle to playing lane, flop toggles per cycle | at most 3% | 0.150% (5.25 against 3,502.4) | `make power` |
+| report_power, playing and idle lane, typical corner | recorded | 39.22 mW and 9.21 mW with register and memory clock gates, 59.86 mW and 36.75 mW with the register gates alone, 58.50 mW and 42.93 mW with neither | `make power` |
 | host memory port, 256-beat bursts | one beat per cycle | 255 cycles from first to last beat, writes and reads, both builds | directed test `mem_rate` |
 | line and branch coverage | 90% | 99.3% lines, 98.0% branches, 42 of 42 cover points, every random seed counted | `make coverage` |
 
