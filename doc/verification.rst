@@ -674,11 +674,14 @@ Results
 The figures below come from one run of ``bash .ci/run`` on a clean clone of
 commit 27e4fe8, whose RTL and tests are those that land, with an empty
 ``HOME``, on eight cores shared with a layout run and an equivalence
-check. It exited 0 after 63 minutes. Later commits change the layout and
-equivalence scripts, the documents, and the coverage script's way of
-starting the model's build (its own four compiles instead of the caller's
-job slots), which was checked on a lane unit, a seed of each build and the
-lint and elaboration steps, not by a second full run.
+check. It exited 0 after 63 minutes. Later commits change the layout,
+equivalence and power rules, the documents, and the coverage script's way
+of starting the model's build (its own four compiles instead of the
+caller's job slots). On a clean clone of those commits lint, the
+elaboration check, the case ``chain`` and seed ``small-1`` in the
+simulator, and the scheduler's unit testbench and seeds ``small-1`` and
+``large-1`` under coverage passed in 13 minutes. The full run was not
+repeated.
 
 Tests
 -----
