@@ -9,7 +9,7 @@ pnr_dir=$(realpath "$2")
 top=$3
 boxes=("${@:4}")
 budget=${EQUIV_BUDGET_S:-3600}
-lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
+source "$(dirname "$0")/equiv_libs.sh"
 
 # a unit synthesized with modules kept is proved module by module, and its
 # routed netlist against the synthesized one
@@ -31,20 +31,7 @@ for box in "${boxes[@]}"; do
     echo "equivalence check of $top: $box is no black box of the reference"; exit 1; }
 done
 
-libs=()
-for group in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 \
-             SEQ_RVT_SS_nldm_220123 SIMPLE_RVT_SS_nldm_211120; do
-  source_lib=$(ls "$lib_dir"/asap7sc7p5t_$group.lib*)
-  case $source_lib in
-    *.gz) gunzip -c "$source_lib" > in/lib/$group.lib ;;
-    *) cp "$source_lib" in/lib/$group.lib ;;
-  esac
-  libs+=("'in/lib/$group.lib'")
-done
-for macro in fakeram_256x128 fakeram7_128x64; do
-  cp "$lib_dir/$macro.lib" in/lib/
-  libs+=("'in/lib/$macro.lib'")
-done
+copy_libs in/lib
 
 cat > job.yaml <<EOF
 input_paths:
@@ -52,7 +39,7 @@ input_paths:
   - ['in/routed.v', 'in/reference.v.boxes']
 verilog_design1_top: '$top'
 verilog_design2_top: '$top'
-liberty_files: [$(IFS=,; echo "${libs[*]}")]
+liberty_files: [$(printf "'in/lib/%s'," "${libs[@]}" | sed 's/,$//')]
 mode: replace
 golden_x: free
 coarse_cells: true

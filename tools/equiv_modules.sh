@@ -9,7 +9,7 @@ synth_dir=$(realpath "$1")
 top=$3
 budget=${EQUIV_BUDGET_S:-3600}
 threads=${EQUIV_THREADS:-4}
-lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
+source "$(dirname "$0")/equiv_libs.sh"
 if [ "$2" = - ]; then
   pnr_dir=
   work=$synth_dir/equiv
@@ -22,20 +22,7 @@ fi
 rm -rf "$work"
 mkdir -p "$work/lib"
 
-libs=()
-for group in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 \
-             SEQ_RVT_SS_nldm_220123 SIMPLE_RVT_SS_nldm_211120; do
-  source_lib=$(ls "$lib_dir"/asap7sc7p5t_$group.lib*)
-  case $source_lib in
-    *.gz) gunzip -c "$source_lib" > "$work/lib/$group.lib" ;;
-    *) cp "$source_lib" "$work/lib/$group.lib" ;;
-  esac
-  libs+=("$group.lib")
-done
-for macro in fakeram_256x128 fakeram7_128x64; do
-  cp "$lib_dir/$macro.lib" "$work/lib/"
-  libs+=("$macro.lib")
-done
+copy_libs "$work/lib"
 
 # one module of a netlist, by name
 module_text() {
