@@ -70,3 +70,6 @@ export PDN_TCL = $(TMG_ROOT)/syn/pdn_top.tcl
 export MACRO_PLACE_HALO = 10 10
 export CORE_UTILIZATION = 55
 endif
+
+# hold, setup and limits repaired once more on the routed, extracted design
+export POST_DETAIL_ROUTE_TCL = $(TMG_ROOT)/tools/post_route.tcl
