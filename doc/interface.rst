@@ -35,8 +35,10 @@ The block has one clock, ``clk`` (320 MHz in the reference flow), and one
 active-low reset, ``rst_n``. The reset is asserted asynchronously and is
 released inside the block through a two-stage reset synchronizer. The block
 leaves reset at the second rising clock edge after ``rst_n`` rises, and its
-ready outputs can first rise after the third. All other inputs except ``trig_i`` are synchronous to
-``clk``.
+ready outputs can first rise after the third. Until then every ready and
+valid output of the block is low, so no port accepts or offers a transfer
+while the logic behind it is in reset. All other inputs except ``trig_i``
+are synchronous to ``clk``.
 
 ======================== ====== ============================ ===========================================
 port                     dir    width                        description
@@ -64,9 +66,6 @@ The AXI4-Lite port carries ``awaddr``, ``awprot``, ``awvalid``, ``awready``,
 channels with ``awid``, ``awlen``, ``awsize``, ``awburst``, ``wlast``,
 ``bid``, ``arid``, ``arlen``, ``arsize``, ``arburst``, ``rid`` and
 ``rlast`` added. Lock, cache, QoS, region and user signals are not present.
-
-Until then every ready and valid output of the block is low, so no port accepts or offers a transfer
-while the logic behind it is in reset.
 
 Time
 ====
@@ -417,10 +416,12 @@ then have no effect. Other threads are not affected.
 
 Each thread holds up to four bundles ahead in its instruction window, read
 from the instruction memory two at a time, one read per cycle for all
-threads. The clock of the instruction memory is gated as well. Both of its
-banks are clocked only in a cycle with a fetch read or a host access, and in
-synthesis only the row of macros addressed. The target of the first ``brr`` in a window is read into a target
-buffer while the ``brr`` waits, and the ``brr`` does not complete before its
+threads. The instruction memory takes its clock through a gate, so both of
+its banks are clocked only in a cycle with a fetch read or a host access,
+and in synthesis only the row of macros addressed.
+
+The target of the first ``brr`` in a window is read into a target buffer
+while the ``brr`` waits, and the ``brr`` does not complete before its
 target is there. A taken ``brr`` therefore needs no refill and dispatches
 its target in the cycle after it completes, whatever the number of threads
 that complete a ``brr`` in that cycle. A mispredicted branch of the
@@ -914,15 +915,15 @@ Host memory port
 
 The AXI4 port loads and reads the block's memories.
 
-=============================== ===================== =======================================
-address                         memory                layout
-=============================== ===================== =======================================
-0x0000_0000 + 16n               instruction memory    bundle n, n < ``IMEM_DEPTH``
-0x0010_0000 + 0x8000 L + 0x4000 b waveform bank b of    point p of the bank at + 4p
-                                output lane L
-0x0020_0000 + 0x8000 R + 32 w   weights of readout    row w, tones 0 to 3 in the first 16
-                                lane R                bytes and 4 to 7 in the second
-=============================== ===================== =======================================
+=================================== ===================== =======================================
+address                             memory                layout
+=================================== ===================== =======================================
+0x0000_0000 + 16n                   instruction memory    bundle n, n < ``IMEM_DEPTH``
+0x0010_0000 + 0x8000 L + 0x4000 b   waveform bank b of    point p of the bank at + 4p
+                                    output lane L
+0x0020_0000 + 0x8000 R + 32 w       weights of readout    row w, tones 0 to 3 in the first 16
+                                    lane R                bytes and 4 to 7 in the second
+=================================== ===================== =======================================
 
 Bursts must be INCR with ``AxSIZE`` of 4 (16 bytes) and 16-byte aligned
 addresses. The port accepts one write burst and one read burst at a time.
@@ -983,41 +984,41 @@ gets SLVERR and changes nothing. An address that is not listed, or that
 names a thread or readout lane not in the build, gets DECERR and reads
 zero. Reserved bits read zero.
 
-============ ================= ===== =====================================================
-address      name              type  fields
-============ ================= ===== =====================================================
-0x000        ``ID``            RO    0x544D_4701
-0x004        ``BUILD``         RO    [3:0] N_OUT, [7:4] N_RO, [11:8] N_THR,
-                                     [15:12] log2 IMEM_DEPTH
-0x008        ``CTRL``          WO    [0] RUN, [1] ABORT, write one to act, read zero
-0x00C        ``STATUS``        RO    [0] RUNNING, [1] SYNC_ARMED
-0x010        ``TB_LOAD_LO``    RW    timebase load value [31:0]
-0x014        ``TB_LOAD_HI``    RW    [15:0] timebase load value [47:32]
-0x018        ``TB_CTRL``       WO    [0] LOAD_NOW, [1] ARM_SYNC, [2] DISARM
-0x01C        ``TB_NOW_LO``     RO    timebase [31:0]; a read also captures [47:32]
-0x020        ``TB_NOW_HI``     RO    [15:0] timebase [47:32] captured by ``TB_NOW_LO``
-0x024        ``THREAD_EN``     RW    [N_THR-1:0] threads started by RUN
-0x028        ``LANE_EN``       RW    [N_OUT-1:0] output lane enables
-0x02C        ``BANK_SEL``      RW    [N_OUT-1:0] requested waveform bank per lane
-0x030        ``BANK_STATUS``   RO    [7:0] active bank, [15:8] swap pending
-0x034        ``THREAD_STATE``  RO    [4t+2:4t] state of thread t
-0x040        ``LANE_FAULT``    W1C   [7:0] LATE, [15:8] COLLISION; RO [23:16] MUTED
-0x044        ``RO_FAULT``      W1C   [1:0] LATE, [9:8] COLLISION
-0x048        ``THREAD_FAULT``  W1C   [7:0] ILLEGAL, [15:8] EVENT_OVERFLOW
-0x04C        ``MISC_FAULT``    W1C   [0] SHARE_REFUSED, [1] RESULT_OVERFLOW
-0x050        ``IRQ_EN``        RW    [0] lane, [1] readout, [2] thread, [3] misc
-0x054        ``RESULT_LEVEL``  RO    records in the FIFO, not counting one offered
-                                     on the stream
-0x058        ``RESULT_DROPS``  RO    records dropped, saturating
-0x05C        ``SHARE_SUM``     RO    sum of the accepted shares
-0x100 + 16t  ``THREAD_START``  RW    [11:0] start bundle address of thread t
-0x104 + 16t  ``THREAD_SHARE``  RW    [6:0] share of thread t, 0 to 64
-0x108 + 16t  ``THREAD_WAKE``   RW    [20:0] wake mask of thread t
-0x200 + 256R ``RO_SHIFT``      RW    [4:0] result shift of readout lane R
-0x210 + 256R + 16k ``DISC_CI`` RW    [15:0] CI of tone k
-0x214 + 256R + 16k ``DISC_CQ`` RW    [15:0] CQ of tone k
-0x218 + 256R + 16k ``DISC_TH`` RW    THRESH of tone k
-============ ================= ===== =====================================================
+================== ================= ===== =====================================================
+address            name              type  fields
+================== ================= ===== =====================================================
+0x000              ``ID``            RO    0x544D_4701
+0x004              ``BUILD``         RO    [3:0] N_OUT, [7:4] N_RO, [11:8] N_THR,
+                                           [15:12] log2 IMEM_DEPTH
+0x008              ``CTRL``          WO    [0] RUN, [1] ABORT, write one to act, read zero
+0x00C              ``STATUS``        RO    [0] RUNNING, [1] SYNC_ARMED
+0x010              ``TB_LOAD_LO``    RW    timebase load value [31:0]
+0x014              ``TB_LOAD_HI``    RW    [15:0] timebase load value [47:32]
+0x018              ``TB_CTRL``       WO    [0] LOAD_NOW, [1] ARM_SYNC, [2] DISARM
+0x01C              ``TB_NOW_LO``     RO    timebase [31:0]; a read also captures [47:32]
+0x020              ``TB_NOW_HI``     RO    [15:0] timebase [47:32] captured by ``TB_NOW_LO``
+0x024              ``THREAD_EN``     RW    [N_THR-1:0] threads started by RUN
+0x028              ``LANE_EN``       RW    [N_OUT-1:0] output lane enables
+0x02C              ``BANK_SEL``      RW    [N_OUT-1:0] requested waveform bank per lane
+0x030              ``BANK_STATUS``   RO    [7:0] active bank, [15:8] swap pending
+0x034              ``THREAD_STATE``  RO    [4t+2:4t] state of thread t
+0x040              ``LANE_FAULT``    W1C   [7:0] LATE, [15:8] COLLISION; RO [23:16] MUTED
+0x044              ``RO_FAULT``      W1C   [1:0] LATE, [9:8] COLLISION
+0x048              ``THREAD_FAULT``  W1C   [7:0] ILLEGAL, [15:8] EVENT_OVERFLOW
+0x04C              ``MISC_FAULT``    W1C   [0] SHARE_REFUSED, [1] RESULT_OVERFLOW
+0x050              ``IRQ_EN``        RW    [0] lane, [1] readout, [2] thread, [3] misc
+0x054              ``RESULT_LEVEL``  RO    records in the FIFO, not counting one offered
+                                           on the stream
+0x058              ``RESULT_DROPS``  RO    records dropped, saturating
+0x05C              ``SHARE_SUM``     RO    sum of the accepted shares
+0x100 + 16t        ``THREAD_START``  RW    [11:0] start bundle address of thread t
+0x104 + 16t        ``THREAD_SHARE``  RW    [6:0] share of thread t, 0 to 64
+0x108 + 16t        ``THREAD_WAKE``   RW    [20:0] wake mask of thread t
+0x200 + 256R       ``RO_SHIFT``      RW    [4:0] result shift of readout lane R
+0x210 + 256R + 16k ``DISC_CI``       RW    [15:0] CI of tone k
+0x214 + 256R + 16k ``DISC_CQ``       RW    [15:0] CQ of tone k
+0x218 + 256R + 16k ``DISC_TH``       RW    THRESH of tone k
+================== ================= ===== =====================================================
 
 All RW registers are zero after reset. ``CTRL`` and ``TB_CTRL`` act in the
 cycle after the write handshake.
