@@ -35,7 +35,7 @@ proof that fails, errors or is undecided at the time-out fails the target.
 
 ``make coverage`` runs each testbench through ``scripts/cov_sim.sh``, which
 builds it in Verilator (``--coverage-line --coverage-user``, no toggle
-coverage, evaluation code at ``-O1``) and starts it from random register
+coverage, compiled at ``-O0``) and starts it from random register
 values. The top-level cases, directed tests and random seeds of both builds
 reach it through ``dv/run_case.py`` and ``dv/gen/run_seed.py``, which take
 the script in place of the simulator. The top-level model is built once per
@@ -414,9 +414,10 @@ gives the outcome of the latest run of that test.
      - passes
    * - Woken thread issues within 4 cycles, eight simultaneous wakes
      - ``dv/unit/sched``, ``make share`` (test ``target/share``)
-     - up to two wakes at once at most 2 cycles; eight timer wakes in one
-       cycle issue 1 to 8 cycles after it; no thread window below its share
-       (0 of 43,764), the same on the seven-class scheduler
+     - At most 2 cycles for up to two wakes at once. Eight timer wakes in
+       one cycle issue 1 to 8 cycles after it. No thread window is below its
+       share (0 of 43,764). These figures were measured again on the
+       seven-class scheduler.
    * - Lane queue credits, two entries reserved per thread
      - ``dv/unit/sched``
      - passes
@@ -490,14 +491,15 @@ gives the outcome of the latest run of that test.
        at eight phases of the share window
      - ``make feedback-spent`` (tests ``target/feedback-spent`` and
        ``target/feedback-spent-full``)
-     - 34 cycles with shares summing to 56; 82 cycles with shares summing
-       to 64, a missed target listed in ``dv/known_failing.txt``
+     - 34 cycles with shares summing to 56, and 82 cycles with shares
+       summing to 64, a missed target listed in ``dv/known_failing.txt``
    * - Purity: SFDR of 90 dBc and 1.5 LSB rms
      - ``make purity``
      - 107.8 dBc or more, 0.31 LSB rms or less
    * - Power: idle lane toggles at most 3% of a playing lane
      - ``make power``
-     - 0.16%; the report_power totals were not produced
+     - 0.150%, with the ``report_power`` figures of both lanes given in
+       the implementation manual (Power)
    * - Lane unmute after a fault clear, at an idle word
      - top case ``unmute``
      - passes
@@ -689,7 +691,7 @@ Tests
 ``make test`` ran 175 tests: 10 unit testbenches, 25 top-level cases, 15
 directed tests on each build, 104 random seeds, the model's own checks and
 five measured targets. 174 passed. ``target/feedback-spent-full`` failed as
-listed in ``dv/known_failing.txt``: with shares summing to 64 a woken
+listed in ``dv/known_failing.txt``. With shares summing to 64 a woken
 thread that has spent its share gets its pulse 82 cycles after the last
 ADC word, against 48. The measured figures are in the README.
 
@@ -702,7 +704,7 @@ Random seeds
 an abort, and every one of them is compared with the model in full, after
 the cut as well. All 104 passed.
 
-The seeds have found these faults, each now fixed and covered:
+The seeds found the following faults, each of which is now fixed:
 
 * The model unmuted a lane when only one of two raised fault bits was
   cleared, and placed a bank swap on an idle word with a pulse starting in
@@ -801,13 +803,14 @@ The table holds 30 rows, 15 on control lines and 15 on datapath lines.
 reason in the table. Rows 04, 08 and 10 left the table because their lines
 were rewritten, and rows 31 to 33 were drawn in their place. Row 06, waived
 earlier as equivalent without a proof, is killed by the blocked-head case
-of ``dv/unit/tq``: it is not equivalent after a timebase load.
+of ``dv/unit/tq``, because it is not equivalent after a timebase load.
 
 Formal and elaboration
 ----------------------
 
 ``make formal`` passed all ten proofs of the table under Formal. ``make
-elab`` passed on both builds. It warns on each clock-gate enable flop that
-the gate's clock races registers of the same edge, because the check takes
-the gate wrapper as a black box and cannot see its latch. Simulation of the
-gated lanes is bit-exact against the model.
+elab`` passed on both builds. It warns, on each of the 85 flops in each
+build whose value reaches a clock-gate enable, that the flop clocks
+registers of the same edge, because the check takes the gate wrapper as a
+black box and cannot see its latch. Simulation of the gated lanes and
+memories is bit-exact against the model.
