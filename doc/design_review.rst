@@ -9,7 +9,7 @@ modular time and the 48-bit wrap, timebase loads, clock gating of the lane
 datapaths and the memory port at one beat per cycle. A fourth review took
 the dispatch of woken threads that have used their share and the clock
 gates of the memories. Each row gives the failing case, its severity, the
-change made, and the test or run that covers it.
+change made, and the test or run that checks it.
 
 First review
 ============
@@ -21,8 +21,8 @@ First review
    * - failing case
      - severity
      - fix
-     - covered by
-   * - Feedback over 48 cycles with every thread busy: the woken thread's
+     - checked by
+   * - Feedback over 48 cycles with every thread busy. The woken thread's
        branch-target bundle waited behind seven owed threads, and the insert
        fell in the release cycle.
      - high
@@ -39,11 +39,11 @@ First review
    * - Eight simultaneous wakes cannot all issue within 4 cycles.
      - high
      - Waits and result branches of every woken thread complete in the wake
-       cycle. The fifth to eighth wakes are a stated known limit, covered by
+       cycle. The fifth to eighth wakes are a stated known limit, within
        the feedback budget.
      - ``dv/unit/sched`` (simultaneous wakes), case ``wake_eight``
-   * - Four entries at one timestamp on one lane: the fourth misses its
-       release slack.
+   * - Four entries at one timestamp on one lane, of which the fourth
+       misses its release slack.
      - high
      - Two releases per cycle, two closed-form multipliers per lane with
        forwarding inside a pair, slack of 3, and the 2(n + S) burst rule.
@@ -89,7 +89,7 @@ Second review
    * - failing case
      - severity
      - fix
-     - covered by
+     - checked by
    * - A ``wait`` completed on a mispredicted path consumes an event, and the
        thread then hangs on the real ``wait``.
      - high
@@ -136,7 +136,7 @@ Third review
    * - failing case
      - severity
      - fix
-     - covered by
+     - checked by
    * - Eight threads of share 8 are woken by one result, and the one that
        used its share earlier in the window dispatches only in the next
        window, so its conditional pulse is 87 cycles late.
@@ -144,8 +144,8 @@ Third review
      - None in the scheduler. The feedback figure is stated for a woken
        thread with c < s, and the case of a spent share is a known limit.
        The requirement stays unmet for it.
-     - ``make feedback-spent`` (target ``feedback-spent``, 112 cycles,
-       listed as a known failure)
+     - ``make feedback-spent`` (test ``target/feedback-spent-full``, 82
+       cycles, listed as a known failure)
    * - A timebase load cuts released pulses and drops open windows with no
        fault, so a ``brr`` then branches on an earlier shot's bit unflagged.
      - high
@@ -164,7 +164,7 @@ Third review
        41 cycles)
    * - Two loads less than nine cycles apart compare times of two counts.
      - medium
-     - Cuts are stated in cycles: an entry released before a load plays at
+     - Cuts are stated in cycles. An entry released before a load plays at
        most through the word of cycle L + 8, whatever later loads do.
      - ``dv/unit/frame`` (loads five cycles apart), case ``load_twice``
    * - A readout window that gives no result never ends the weight lock or
@@ -192,7 +192,7 @@ Third review
        manual says so.
      - ``dv/unit/frame``, ``dv/unit/ro`` (twenty one-word windows in a row)
    * - The timer firing cycle is given two ways, and a re-arm in the firing
-       cycle is not covered.
+       cycle has no stated outcome.
      - low
      - One rule in Events, wait and result branches, with the re-arm
        outcome.
@@ -230,9 +230,9 @@ fault was found in them beyond the reset case in the table.
    * - failing case
      - severity
      - fix
-     - covered by
+     - checked by
    * - With the spent woken threads placed right after the owed threads and
-       no limit, shares 6, 0 and 2 in a window of 8: thread 1 takes an
+       no limit, take shares 6, 0 and 2 in a window of 8. Thread 1 takes an
        unowed slot early, thread 2 wakes and takes the last two cycles
        ahead of the owed class, and thread 0 ends with 5 of its 6 issues.
      - high
