@@ -25,7 +25,7 @@ latency.
 
 This commit is not release 1.0 of tmg. Every feature of the requirements
 is built and no data corruption or hang is known, but a release also
-passes `make pnr`, and `make pnr` does not pass yet: the small build has
+passes `make pnr`, and `make pnr` does not pass yet. The small build has
 not been laid out from its blocks, and the lane's layout and equivalence
 checks fail (Known issues).
 
@@ -77,7 +77,7 @@ CI runs `bash .ci/run`, which installs what it needs and runs
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers in `rtl/lint/` |
-| `make test` | unit testbenches in `dv/unit/`, top-level cases in `dv/tests/cases/`, seeded random programs of both builds (`dv/gen/`, seeds in `dv/tests/random_seeds.txt`), directed host tests on both builds, the model's own checks, and the measured targets below, each compared word for word with the reference model in `dv/model/` |
+| `make test` | unit testbenches in `dv/unit/`, top-level cases in `dv/tests/cases/`, seeded random programs of both builds (`dv/gen/`, seeds in `dv/tests/random_seeds.txt`), directed host tests on both builds, the model's own checks and the measured targets below, with every top-level run compared word for word with the reference model in `dv/model/` |
 | `make elab` | synthesis lint of both builds for latches, loops and undriven or multiply driven nets |
 | `make coverage` | line and branch coverage of the same tests under Verilator |
 | `make formal` | SymbiYosys proofs in `dv/formal/` |
@@ -86,10 +86,17 @@ CI runs `bash .ci/run`, which installs what it needs and runs
 | `make power` | flop toggles and report_power of an idle and a playing lane |
 | `make synth`, `make synth-small`, `make pnr`, `make netlist` | synthesis, layout and netlist checks, outside CI (`doc/implementation.rst`) |
 
-`make unit UNIT=<name>` runs one unit testbench. The tools that run each step,
-and their versions, are listed in `tools/README.rst`. Tests that are known to
-fail are listed with their reason in `dv/known_failing.txt`, run, and
-reported without failing the target.
+`make unit UNIT=<name>` runs one unit testbench.
+`make build/test/case/<name>.result` runs one top-level case,
+`make build/test/directed/<name>.result` one directed test (`directed-small`
+for the small build, names from `python3 dv/run_case.py --list`) and
+`make build/test/random/<seed>.result` one random seed. Each writes `pass`
+or the reason of its failure into the result file and its log beside it.
+The tools that run each step, and their versions, are listed in
+`tools/README.rst`. Tests that are known to fail are listed with their
+reason in `dv/known_failing.txt`, run, and reported without failing `make
+test`. Run alone, `make feedback-spent` still exits with an error, because
+its second figure is such a failure.
 
 `make pnr` lays out the large build unit by unit (`tmg_lane`, `tmg_ro`,
 `tmg_fetch`, `tmg_sched`, `tmg_exec`, `tmg_host`, `tmg_fb`) and the small
@@ -114,10 +121,10 @@ lay out whole.
 | SFDR, full-scale tones across the band | at least 90 dBc | 107.8 to 118.9 dBc | `make purity` |
 | error against the double-precision model | at most 1.5 LSB rms | 0.23 to 0.31 LSB rms | `make purity` |
 | share, 100,000 saturated cycles | k issues in every window | met in every window (0 of 43,764 thread windows short) | `make share` (test `target/share`) |
-| event to first dispatch | within 4 cycles | at most 2 cycles for up to two wakes at once; 1 to 8 cycles for the first to eighth of eight at once | `make share` (test `target/share`) |
+| event to first dispatch | within 4 cycles | at most 2 cycles for up to two wakes at once, and 1 to 8 cycles for the first to eighth of eight at once | `make share` (test `target/share`) |
 | idle to playing lane, flop toggles per cycle | at most 3% | 0.150% (5.25 against 3,502.4) | `make power` |
 | report_power, playing and idle lane, typical corner | recorded | 39.22 mW and 9.21 mW with register and memory clock gates, 59.86 mW and 36.75 mW with the register gates alone, 58.50 mW and 42.93 mW with neither | `make power` |
-| host memory port, 256-beat bursts | one beat per cycle | 255 cycles from first to last beat, writes and reads, both builds | directed test `mem_rate` |
+| host memory port, 256-beat bursts | one beat per cycle | 255 cycles from first to last beat, writes and reads, both builds | `make test` (tests `directed/mem_rate` and `directed-small/mem_rate`) |
 | line and branch coverage | 90% | 99.3% lines, 98.0% branches, 42 of 42 cover points, every random seed counted | `make coverage` |
 
 Both builds met 320 MHz in the layout estimate of synthesis on the RTL of
@@ -155,8 +162,8 @@ power breakdown are in `doc/implementation.rst`.
   within its hour, for lack of memory. Both units are now synthesized with
   their large modules kept and proved module by module (`make equiv-synth
   UNIT=<name>`). The readout lane's synthesized netlist is proved equal to
-  its RTL. The lane's is not: the proofs of `tmg_env` and `tmg_mix` stay
-  open, while its top and its other four modules are proved. No routed
+  its RTL. The lane's is not, because the proofs of `tmg_env` and `tmg_mix`
+  stay open, while its top and its other four modules are proved. No routed
   netlist built from these netlists has been checked yet, and `tmg_fetch`,
   which now has clock gates on its instruction memory, has not been
   checked again.
@@ -170,9 +177,9 @@ power breakdown are in `doc/implementation.rst`.
   gates leave an idle lane no memory clock, but the library's leakage of
   the 32 macros, 4.12 mW, is 45% of the idle lane's 9.21 mW, and no clock
   gate removes it. A figure per qubit needs the real memories' library.
-- The elaboration check warns on every clock-gate enable flop,
-  because the gate is a black box to it. The check still passes, and
-  simulation with the gates is bit-exact.
+- The elaboration check warns on the 85 flops in each build whose values
+  reach a clock-gate enable, because the gate is a black box to it. The
+  check still passes, and simulation with the gates is bit-exact.
 - Queue order is defined only for times less than 2^47 samples apart.
   Loads of about 2^47 samples can leave a late entry behind a head that is
   not due for hours (the interface manual's Known limits).
@@ -199,5 +206,5 @@ power breakdown are in `doc/implementation.rst`.
   pending buffer (about 6,500 flops a lane) are not yet behind a gate.
 - One of the 30 mutants is waived as equivalent without a proof (row 02 of
   `dv/mutants/table.csv` gives the reason).
-- Fetch weights its arbitration by share only coarsely: among threads with
+- Fetch weights its arbitration by share only coarsely. Among threads with
   equal window levels, those with a nonzero share go first.
