@@ -97,9 +97,12 @@ timed through the blocks' models at both corners.
        halo of 10 um around each.
 
 Repair after placement, after the clock tree and after global routing
-aims 20% below the library's slew and capacitance limits
-(``SLEW_MARGIN``, ``CAP_MARGIN``), because no repair runs after detailed
-routing and routed wires add load.
+aims below the library's slew and capacitance limits, by 35% and 20%
+(``SLEW_MARGIN``, ``CAP_MARGIN``), and keeps 40 ps of hold in hand
+(``HOLD_SLACK_MARGIN``), because routed wires add load and move hold. A
+last repair of hold, setup and these limits runs after detailed routing
+(``POST_DETAIL_ROUTE_TCL``), on the extracted parasitics that the final
+report times.
 
 Constraints
 ===========
@@ -225,8 +228,8 @@ Areas include the macros.
 The RTL of commit ec8f408 is the last on which the whole builds were
 synthesized. The RTL that lands adds the memory clock gates, the split of
 the frame unit, the seven-class dispatch and a gate in the lane's credit
-return. The latest path of the estimate at ec8f408
-layout estimate runs in the small build from
+return. The latest path of the layout estimate at ec8f408 runs in the
+small build from
 ``g_lane[0].u_lane.u_env.g_slot[0].u_slot.s2_entry_lo_q`` to
 ``slot_interp_diff_i_o`` of the same envelope slot (+9 ps), and in the
 large build from ``g_ro[1].u_ro.u_tq.tq_release_valid_q`` to
@@ -517,7 +520,7 @@ clock gates and the split of the frame unit, they met it with 11 ps and
 Cause of the open points
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The clock tree did not change the gates: the routed lane and readout lane
+The clock tree did not change the gates. The routed lane and readout lane
 of commit ec8f408 hold as many integrated clock gate cells as their RTL
 has gates (5 and 26),
 and the flat check of the synthesized lane, which has no clock tree, did
