@@ -18,9 +18,11 @@ Flow
 =============== ================================================ ====================================
 target          runs                                             passes when
 =============== ================================================ ====================================
-``test``        every unit testbench, top-level case, directed   every test prints ``PASS`` and no
-                top-level test (both builds) and random seed     error
-                in the simulator, from a random start state
+``test``        the model's own checks, the measured targets,    every test prints ``PASS`` and no
+                and every unit testbench, top-level case,        error, or is listed in
+                directed top-level test (both builds) and        ``dv/known_failing.txt``
+                random seed in the simulator, from a random
+                start state
 ``formal``      every ``dv/formal/*/*.sby``, each task a proof   every proof passes within
                                                                  ``FORMAL_TIMEOUT`` (1,200 s)
 ``coverage``    the tests of ``make test`` again in Verilator    every run passes, lines and branches
