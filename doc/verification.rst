@@ -685,7 +685,13 @@ caller's job slots). On a clean clone of those commits lint, the
 elaboration check, the case ``chain`` and seed ``small-1`` in the
 simulator, and the scheduler's unit testbench and seeds ``small-1`` and
 ``large-1`` under coverage passed in 13 minutes. The full run was not
-repeated.
+repeated. On a clean clone of commit 9fd7f02, whose RTL and tests are the
+same, lint and the elaboration check of both builds, the model's checks,
+the unit testbench ``sched``, the case ``chain``, seeds ``small-1`` and
+``small-2``, the directed test ``mem_rate`` on the small build, the proofs
+``time_order`` and ``tq@prove``, and ``make feedback``, ``make purity``,
+``make share`` and ``make feedback-spent`` gave the figures of the README.
+All passed except ``target/feedback-spent-full``, which failed as listed.
 
 Tests
 -----
