@@ -35,10 +35,10 @@ ifeq ($(DESIGN_NAME),tmg_sched)
 export CORE_UTILIZATION = 30
 endif
 
-# repair leaves room for the slew, load and hold time that routed wires
-# change, because no repair runs after detailed routing. with 20% and no
-# hold margin the lane ended with 3 slew and 76 hold violations, with these
-# settings with none and 7.
+# repair before routing leaves room for the slew, load and hold time that
+# routed wires change. with 20% and no hold margin the lane ended with 3 slew
+# and 76 hold violations, with these settings with none and 7, which the
+# repair after detailed routing below is there to clear.
 export SLEW_MARGIN = 35
 export CAP_MARGIN = 20
 export HOLD_SLACK_MARGIN = 40
