@@ -15,7 +15,7 @@ module tb;
   localparam int NUM_SEEDS = 5;
   localparam int unsigned SEEDS[NUM_SEEDS] = '{32'd1, 32'd7, 32'd42, 32'd1234, 32'd99991};
   localparam int WINDOWS_PER_DIRECTED = 24;
-  localparam int NUM_DIRECTED = 5;
+  localparam int NUM_DIRECTED = 6;
 
   // thread roles
   localparam int ROLE_SAT = 0;
@@ -26,6 +26,8 @@ module tb;
   localparam int STEP_WAIT = 0;
   localparam int STEP_ALU = 1;
   localparam int STEP_PLAY = 2;
+  localparam int STEP_PLAY_FAR = 3;
+  localparam int FAR_LANE = 4;
 
   logic                                                  clk = 1'b0;
   logic                                                  rst_n = 1'b0;
@@ -170,6 +172,8 @@ module tb;
   int count_spent_no_spare;
   int count_spent_share;
   int count_fresh_spent_ahead;
+  // dispatches into a lane whose shared part is full, on the thread's own reservation
+  int count_reserved;
 
   // previous dispatches, for the in-flight rule
   int disp_thread_d1;
@@ -335,6 +339,10 @@ module tb;
         STEP_WAIT: return make_bundle(CTL_WAIT, 4'd0, 32'd0, 2'b00, TOP_NOP, 4'd0, '0);
         STEP_ALU:
         return make_bundle(CTL_ADD, 4'(rand_range(0, 15)), $urandom, 2'b00, TOP_NOP, 4'd0, '0);
+        STEP_PLAY_FAR:
+        return make_bundle(
+            CTL_NOP, 4'd0, 32'd0, 2'b00, TOP_PLAY, 4'(FAR_LANE), 52'(rand_range(1, 100))
+        );
         default:
         return make_bundle(
             CTL_NOP, 4'd0, 32'd0, 2'b00, TOP_PLAY, 4'(rand_range(0, 3)), 52'(rand_range(1, 100))
@@ -707,6 +715,8 @@ module tb;
     if (dispatched >= 0) begin
       int t;
       t = dispatched;
+      q = queue_of(win_bundle[t][0]);
+      if (q >= 0 && shared_view[q] >= SHARED && used_view[q][t] < TQ_RESERVED) count_reserved++;
       rr_model = (t + 1) % N_THR;
       if (charge_model[t] < share_model[t]) charge_model[t]++;
       if (wake_check[t]) woken_checked++;
@@ -1286,13 +1296,21 @@ module tb;
       end
       // a fresh spent wake goes ahead of a woken thread still working through its share and of
       // the owed thread that it keeps waiting
-      default: begin
+      4: begin
         set_busy(0, 20);
         alu_run = '{STEP_WAIT};
         repeat (30) alu_run.push_back(STEP_ALU);
         alu_run.push_back(STEP_PLAY);
         set_script(1, 20, alu_run, '{2});
         set_script(7, 0, '{STEP_WAIT, STEP_PLAY}, '{8, 14, 40});
+      end
+      // thread 1 keeps a slow lane full of entries held for up to 2,000 cycles, and thread 2
+      // must still reach the lane through its own two reserved entries
+      default: begin
+        slow_lane_delay = 2000;
+        set_busy(0, 16);
+        set_script(1, 32, '{STEP_PLAY_FAR}, '{});
+        set_script(2, 16, '{STEP_ALU, STEP_ALU, STEP_ALU, STEP_PLAY_FAR}, '{});
       end
     endcase
     clear_models();
@@ -1321,6 +1339,7 @@ module tb;
     int before_no_spare;
     int before_share;
     int before_ahead;
+    int before_reserved;
     errors = 0;
     checked_windows = 0;
     woken_checked = 0;
@@ -1337,6 +1356,7 @@ module tb;
     count_spent_no_spare = 0;
     count_spent_share = 0;
     count_fresh_spent_ahead = 0;
+    count_reserved = 0;
     last_issue_killed = 1'b0;
     for (int test = 0; test < NUM_DIRECTED; test++) begin
       before_errors = errors;
@@ -1347,6 +1367,7 @@ module tb;
       before_no_spare = count_spent_no_spare;
       before_share = count_spent_share;
       before_ahead = count_fresh_spent_ahead;
+      before_reserved = count_reserved;
       run_directed(test);
       $display(
           "directed %0d done: %0d steady windows, %0d spent dispatches over a thread below share, %0d behind an owed thread, %0d with several spent, %0d spent with a share, %0d with no spare, %0d fresh spent ahead of woken and owed",
@@ -1354,6 +1375,8 @@ module tb;
           count_spent_behind_owed - before_owed, count_spent_lowest - before_lowest,
           count_spent_share - before_share, count_spent_no_spare - before_no_spare,
           count_fresh_spent_ahead - before_ahead);
+      $display("  %0d dispatches on a reservation with the shared entries full",
+               count_reserved - before_reserved);
       if (checked_windows == before_windows)
         fail($sformatf("directed %0d checked no window", test));
       case (test)
@@ -1378,9 +1401,14 @@ module tb;
             fail("directed 3 did not reach its cases");
           end
         end
-        default: begin
+        4: begin
           if (count_fresh_spent_ahead == before_ahead) begin
             fail("directed 4 did not reach its cases");
+          end
+        end
+        default: begin
+          if (count_reserved == before_reserved) begin
+            fail("directed 5 did not reach its cases");
           end
         end
       endcase
@@ -1396,6 +1424,7 @@ module tb;
                count_multi_done, count_fresh_first);
       $display("  %0d spent dispatches over a thread below share, %0d behind an owed thread",
                count_spent_first, count_spent_behind_owed);
+      $display("  %0d dispatches on a reservation with the shared entries full", count_reserved);
     end
     if (errors == 0 && checked_windows > 0 && woken_checked > 0 && count_multi_done > 0
         && count_fresh_first > 0) begin
