@@ -1224,6 +1224,70 @@ task automatic test_reset_burst();
   reset_burst_case("instruction memory", IMEM_BASE + 32'(16 * 201), 20);
 endtask
 
+// a thread of share 48 in an eight-bundle loop closed by a backward beq beside
+// a thread of share 16 in straight-line code, issues counted per aligned window
+// at the scheduler's issue port as in the share target
+localparam int unsigned LOOP_WINDOWS = 200;
+bit loop_count_on = 1'b0;
+int loop_issues[2][longint];
+
+always @(posedge clk) begin
+  if (loop_count_on && rst_n && dut.u_sched.sched_exec_issue_o.valid
+      && dut.u_sched.sched_exec_issue_o.thread < 2)
+    loop_issues[dut.u_sched.sched_exec_issue_o.thread][((timebase_o >> 3) - 1) >> 6]++;
+end
+
+task automatic test_loop_share();
+  localparam int unsigned OP_ADD = 1;
+  localparam int unsigned OP_BEQ = 16;
+  localparam int LOOP_FIRST = 3;
+  localparam int STRAIGHT_FIRST = 64;
+  localparam int STRAIGHT_LENGTH = 400;
+  int shares[2] = '{48, 16};
+  bundle_t bundles[$];
+  longint first_window;
+  int short_windows[2] = '{0, 0};
+  int fewest[2] = '{64, 64};
+
+  // loop at an odd address, so its target is the second bundle of a line
+  for (int k = 0; k < 7; k++) bundles.push_back(control_op(OP_ADD, 1 + k, 1 + k, 1'b1, 32'(k + 1)));
+  bundles.push_back(control_op(OP_BEQ, 0, 1, 1'b0, (32'(LOOP_FIRST) << 16) | 32'd1));
+  load_bundles(LOOP_FIRST, bundles);
+  bundles.delete();
+  for (int k = 0; k < STRAIGHT_LENGTH; k++)
+    bundles.push_back(control_op(OP_ADD, 1 + k % 8, 1 + (k + 3) % 8, 1'b0, 32'(1 + (k + 5) % 8)));
+  bundles.push_back(jump_to(STRAIGHT_FIRST));
+  load_bundles(STRAIGHT_FIRST, bundles);
+
+  reg_write(reg_thread_start(0), LOOP_FIRST);
+  reg_write(reg_thread_start(1), STRAIGHT_FIRST);
+  foreach (shares[t]) reg_write(reg_thread_share(t), 32'(shares[t]));
+  max_cycles = cycle + 64 * (LOOP_WINDOWS + 10) + 20_000;
+  loop_count_on = 1'b1;
+  start_threads(32'h3);
+  first_window = longint'(((timebase_o >> 3) - 1) >> 6) + 3;
+  while (longint'(((timebase_o >> 3) - 1) >> 6) < first_window + LOOP_WINDOWS) @(posedge clk);
+  loop_count_on = 1'b0;
+  reg_check(REG_THREAD_STATE, 32'h11, 32'h77);
+
+  for (longint w = first_window; w < first_window + LOOP_WINDOWS; w++) begin
+    foreach (shares[t]) begin
+      int count = loop_issues[t].exists(w) ? loop_issues[t][w] : 0;
+      if (count < fewest[t]) fewest[t] = count;
+      if (count < shares[t]) short_windows[t]++;
+    end
+  end
+  $display("loop share: thread 0 (loop) fewest %0d of share %0d, %0d of %0d windows short",
+           fewest[0], shares[0], short_windows[0], LOOP_WINDOWS);
+  $display("loop share: thread 1 (straight) fewest %0d of share %0d, %0d of %0d windows short",
+           fewest[1], shares[1], short_windows[1], LOOP_WINDOWS);
+  foreach (shares[t])
+    if (short_windows[t] != 0)
+      fail($sformatf("thread %0d issued fewer than its share of %0d in %0d windows (fewest %0d)",
+                     t, shares[t], short_windows[t], fewest[t]));
+  abort_sequencer();
+endtask
+
 task automatic run_directed(string name);
   max_cycles = 100000;
   reset_block();
@@ -1245,6 +1309,7 @@ task automatic run_directed(string name);
     "share_target": test_share_target();
     "abort_weights": test_abort_weights();
     "reset_burst": test_reset_burst();
+    "loop_share": test_loop_share();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
