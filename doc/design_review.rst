@@ -9,7 +9,7 @@ modular time and the 48-bit wrap, timebase loads, clock gating of the lane
 datapaths and the memory port at one beat per cycle. A fourth review took
 the dispatch of woken threads that have used their share and the clock
 gates of the memories. Each row gives the failing case, its severity, the
-change made, and the test or run that covers it.
+change made, and the tests or runs that check it.
 
 First review
 ============
@@ -21,7 +21,7 @@ First review
    * - failing case
      - severity
      - fix
-     - covered by
+     - checked by
    * - Feedback over 48 cycles with every thread busy: the woken thread's
        branch-target bundle waited behind seven owed threads, and the insert
        fell in the release cycle.
@@ -30,29 +30,34 @@ First review
        Wait and result branches complete in the scheduler, and the taken
        path is prefetched. One cycle is budgeted for inserting before
        release.
-     - ``make feedback``, top-level case ``wake_eight``
+     - ``make feedback`` (test ``target/feedback``, a result-branching thread
+       beside seven busy threads, 34 cycles), top-level case ``wake_eight``
    * - A woken thread that used its share early waits for the next window.
      - high
      - Owed slots are spread evenly over the window, and only owed issues
        were charged. Superseded by the second review's case 4.
-     - ``dv/unit/sched``
+     - ``dv/unit/sched`` (dispatch and charge predicted cycle by cycle,
+       directed cases 0 and 4 wake threads that have used their share)
    * - Eight simultaneous wakes cannot all issue within 4 cycles.
      - high
      - Waits and result branches of every woken thread complete in the wake
-       cycle. The fifth to eighth wakes are a stated known limit, covered by
-       the feedback budget.
-     - ``dv/unit/sched`` (simultaneous wakes), case ``wake_eight``
+       cycle. The fifth to eighth wakes are a stated known limit, and their
+       conditional pulses are held to the feedback target.
+     - ``dv/unit/sched`` (up to six wakes in one cycle), case
+       ``wake_eight``, ``make share`` (eight timer wakes in one cycle)
    * - Four entries at one timestamp on one lane: the fourth misses its
        release slack.
      - high
      - Two releases per cycle, two closed-form multipliers per lane with
        forwarding inside a pair, slack of 3, and the 2(n + S) burst rule.
      - ``dv/unit/tq`` (bursts at and past the limit), case ``equal_time``
+       (four entries in one word on each of two lanes)
    * - One thread's far-ahead entries lock another out of a lane queue.
      - high
      - Two entries reserved per thread per lane, credits counting in-flight
        inserts.
-     - ``dv/unit/sched`` (credits)
+     - ``dv/unit/sched`` directed case 5 (one thread holds every shared
+       entry of a lane), case ``queue_reserve``
    * - The example program branches on a stale result.
      - high
      - Acquisitions mark their tones outstanding, and a result branch waits
@@ -62,22 +67,29 @@ First review
      - high
      - Slots are allocated per sample, and a slot takes two changes per
        word.
-     - ``dv/unit/frame``, cases ``offset7`` and ``freq_mid``
+     - ``dv/unit/frame`` (an end and a start in one word on one slot, a
+       change in the first word of a pulse), case ``slot_same_word``
    * - Waveform reads have no margin at interpolation 1.
      - high
      - Banks split into even and odd rows, two rows per read, row-aligned
        starts and a stated spacing rule of 32 samples per slot.
-     - ``dv/unit/env`` (back-to-back pulses at the spacing)
+     - ``dv/unit/env`` (32-sample pulses back to back on both slots at
+       interpolation 1)
    * - A loop cannot reach its share because the thread stalls at each
        branch.
      - high
      - Static prediction with dispatch on the predicted path and a flush of
        only the mispredicting thread.
-     - ``dv/unit/sched``, ``dv/unit/exec``
+     - directed test ``loop_share`` (share 48 in an eight-bundle loop, both
+       builds), ``dv/unit/fetch`` (predicted path), ``dv/unit/sched``
+       (dispatch behind a branch in flight), ``dv/unit/exec`` (redirect
+       only on a misprediction)
    * - Clearing a fault unmutes in the middle of a pulse.
      - medium
      - Unmute only at the first word with both slots idle.
-     - ``dv/unit/frame`` and the unmute assertion of the lane checker
+     - case ``unmute_mid_pulse`` (clear in the middle of pulses on both
+       slots) and the unmute assertion of the lane checker, bound in every
+       top-level run
 
 Second review
 =============
@@ -89,7 +101,7 @@ Second review
    * - failing case
      - severity
      - fix
-     - covered by
+     - checked by
    * - A ``wait`` completed on a mispredicted path consumes an event, and the
        thread then hangs on the real ``wait``.
      - high
@@ -136,16 +148,19 @@ Third review
    * - failing case
      - severity
      - fix
-     - covered by
+     - checked by
    * - Eight threads of share 8 are woken by one result, and the one that
        used its share earlier in the window dispatches only in the next
        window, so its conditional pulse is 87 cycles late.
      - high
      - None in the scheduler. The feedback figure is stated for a woken
        thread with c < s, and the case of a spent share is a known limit.
-       The requirement stays unmet for it.
-     - ``make feedback-spent`` (target ``feedback-spent``, 112 cycles,
-       listed as a known failure)
+       The requirement stays unmet for it. The fourth review later placed
+       fresh spent wakes in class 2.
+     - ``make feedback-spent``: test ``target/feedback-spent-full`` (shares
+       summing to 64) misses the target at 82 cycles and is listed in
+       ``dv/known_failing.txt``, and ``target/feedback-spent`` (shares
+       summing to 56) meets it at 34 cycles
    * - A timebase load cuts released pulses and drops open windows with no
        fault, so a ``brr`` then branches on an earlier shot's bit unflagged.
      - high
@@ -160,8 +175,8 @@ Third review
      - None needed. The target of a waiting ``brr`` is read into a target
        buffer before the branch completes, and the manual states it and the
        refill after other mispredictions.
-     - ``make feedback`` (seven of eight targets outside the window,
-       41 cycles)
+     - ``make feedback`` (test ``target/feedback``, seven of eight targets
+       outside the window, 41 cycles)
    * - Two loads less than nine cycles apart compare times of two counts.
      - medium
      - Cuts are stated in cycles: an entry released before a load plays at
@@ -190,9 +205,10 @@ Third review
      - medium
      - The frame unit holds every accepted window (at most 17), and the
        manual says so.
-     - ``dv/unit/frame``, ``dv/unit/ro`` (twenty one-word windows in a row)
+     - ``dv/unit/ro`` (twenty one-word windows in a row), ``dv/unit/frame``
+       (two in a row)
    * - The timer firing cycle is given two ways, and a re-arm in the firing
-       cycle is not covered.
+       cycle has no stated outcome.
      - low
      - One rule in Events, wait and result branches, with the re-arm
        outcome.
@@ -230,7 +246,7 @@ fault was found in them beyond the reset case in the table.
    * - failing case
      - severity
      - fix
-     - covered by
+     - checked by
    * - With the spent woken threads placed right after the owed threads and
        no limit, shares 6, 0 and 2 in a window of 8: thread 1 takes an
        unowed slot early, thread 2 wakes and takes the last two cycles
@@ -246,8 +262,8 @@ fault was found in them beyond the reset case in the table.
      - high
      - A woken spent thread that has not dispatched since its wake comes
        right after the fresh woken threads with share left (class 2).
-     - ``make feedback-spent`` (test ``target/feedback-spent``), case
-       ``wake_spent``, ``dv/unit/sched`` directed case 4
+     - ``make feedback-spent`` (test ``target/feedback-spent``, 34 cycles),
+       case ``wake_spent``, ``dv/unit/sched`` directed case 4
    * - Shares 49 and seven of 1. Thread 7 spends its slot at window cycle
        4, wakes at cycle 5 and waits behind thread 0, owed until cycle 33,
        for a feedback of 62 cycles.
@@ -282,8 +298,8 @@ fault was found in them beyond the reset case in the table.
      - medium
      - Both stated in Scheduling, with the spare count taken from the
        shares in force and the pointer moved by every dispatch.
-     - ``dv/unit/sched`` exact per-cycle prediction from reset, random
-       seeds cut by an abort
+     - ``dv/unit/sched`` exact per-cycle prediction from reset and from an
+       abort in each of its five random seeds
    * - An abort in the last words of a window meets a host weight write
        whose first beat follows the abort, while aborted words could still
        read the weights.

@@ -387,7 +387,8 @@ gives the outcome of the latest run of that test.
      - ``dv/unit/exec``
      - passes
    * - Static prediction, redirect and flush of the mispredicting thread only
-     - ``dv/unit/exec``, ``dv/unit/sched``, ``dv/unit/fetch``
+     - ``dv/unit/exec``, ``dv/unit/sched``, ``dv/unit/fetch``, top
+       ``loop_share`` (directed, both builds)
      - passes
    * - Instruction window refill by level and share
      - ``dv/unit/fetch``
@@ -418,7 +419,8 @@ gives the outcome of the latest run of that test.
        cycle issue 1 to 8 cycles after it; no thread window below its share
        (0 of 43,764), the same on the seven-class scheduler
    * - Lane queue credits, two entries reserved per thread
-     - ``dv/unit/sched``
+     - ``dv/unit/sched`` (directed case 5 holds every shared entry of a
+       lane), top case ``queue_reserve``
      - passes
    * - Queue order by time, thread and insertion, nothing early or twice,
        every late entry flagged, two releases per cycle, the 2(n + 3) burst
@@ -499,7 +501,7 @@ gives the outcome of the latest run of that test.
      - ``make power``
      - 0.16%; the report_power totals were not produced
    * - Lane unmute after a fault clear, at an idle word
-     - top case ``unmute``
+     - top cases ``unmute`` and ``unmute_mid_pulse``
      - passes
 
 Design review
@@ -527,22 +529,23 @@ The rows of the design review table are checked as follows.
      - ``dv/unit/tq`` (bursts at and past the limit)
      - passes
    * - Far-ahead entries of one thread lock another out
-     - ``dv/unit/sched`` (credits)
+     - ``dv/unit/sched`` directed case 5, top case ``queue_reserve``
      - passes
    * - Branch on a stale result, outstanding marks per thread and tone
      - top case ``chain``, the model's own cases
      - passes
    * - Per-sample slot allocation
-     - ``dv/unit/frame``
+     - ``dv/unit/frame``, top case ``slot_same_word``
      - passes
    * - Waveform reads at interpolation 1
      - ``dv/unit/env`` (back-to-back pulses at the spacing)
      - passes
    * - Loop reaches its share through static prediction
-     - ``dv/unit/sched``, ``dv/unit/exec``
-     - passes
+     - top ``loop_share`` (directed, both builds), ``dv/unit/fetch``,
+       ``dv/unit/sched``, ``dv/unit/exec``
+     - passes, 48 of share 48 in each of 200 windows
    * - Fault clear unmutes mid-pulse
-     - ``dv/unit/frame``, top case ``unmute``, cover point on the lane
+     - top case ``unmute_mid_pulse``, assertion and cover point on the lane
        checker
      - passes
    * - ``wait`` on a mispredicted path
@@ -692,6 +695,12 @@ five measured targets. 174 passed. ``target/feedback-spent-full`` failed as
 listed in ``dv/known_failing.txt``: with shares summing to 64 a woken
 thread that has spent its share gets its pulse 82 cycles after the last
 ADC word, against 48. The measured figures are in the README.
+
+Five tests were added after that run from a check of the design review
+table: the top-level cases ``queue_reserve``, ``unmute_mid_pulse`` and
+``slot_same_word``, the directed test ``loop_share`` and directed case 5 of
+``dv/unit/sched``. Each passed when run alone, and ``make test`` was not run
+again.
 
 Random seeds
 ------------
