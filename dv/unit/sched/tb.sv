@@ -114,6 +114,7 @@ module tb;
   int event_rate;
   int redirect_rate;
   int halt_rate;
+  int slow_lane_min;
   int slow_lane_delay;
 
   // directed tests: scripted programs and events at fixed window cycles
@@ -903,7 +904,7 @@ module tb;
         queue_thread[prev_issue_queue].push_back(prev_issue_thread);
         queue_release[prev_issue_queue].push_back(
             cycle + ((prev_issue_queue >= 4 && prev_issue_queue < N_OUT) ? rand_range(
-            1, slow_lane_delay) : rand_range(1, 6)));
+            slow_lane_min, slow_lane_delay) : rand_range(1, 6)));
       end
       if (prev_issue_acq_lane >= 0) begin
         schedule_results(prev_issue_thread, prev_issue_acq_lane, prev_issue_tones);
@@ -1184,6 +1185,7 @@ module tb;
     event_rate = rand_range(20, 120);
     redirect_rate = rand_range(0, 300);
     halt_rate = (seed % 2 == 0) ? 1 : 0;
+    slow_lane_min = 1;
     slow_lane_delay = rand_range(20, 400);
     rr_model = 0;
     spare_model = WINDOW;
@@ -1244,6 +1246,7 @@ module tb;
     event_rate = 0;
     redirect_rate = 0;
     halt_rate = 0;
+    slow_lane_min = 1;
     slow_lane_delay = 20;
     rr_model = 0;
     spare_model = WINDOW;
@@ -1304,13 +1307,17 @@ module tb;
         set_script(1, 20, alu_run, '{2});
         set_script(7, 0, '{STEP_WAIT, STEP_PLAY}, '{8, 14, 40});
       end
-      // thread 1 keeps a slow lane full of entries held for up to 2,000 cycles, and thread 2
-      // must still reach the lane through its own two reserved entries
+      // thread 1 fills a slow lane with entries held for 1,500 cycles or more, and thread 2,
+      // which comes to the lane later, must still reach it through its own two reserved entries
       default: begin
+        slow_lane_min = 1500;
         slow_lane_delay = 2000;
         set_busy(0, 16);
         set_script(1, 32, '{STEP_PLAY_FAR}, '{});
-        set_script(2, 16, '{STEP_ALU, STEP_ALU, STEP_ALU, STEP_PLAY_FAR}, '{});
+        alu_run = '{};
+        repeat (60) alu_run.push_back(STEP_ALU);
+        alu_run.push_back(STEP_PLAY_FAR);
+        set_script(2, 16, alu_run, '{});
       end
     endcase
     clear_models();
