@@ -389,7 +389,8 @@ gives the outcome of the latest run of that test.
      - ``dv/unit/exec``
      - passes
    * - Static prediction, redirect and flush of the mispredicting thread only
-     - ``dv/unit/exec``, ``dv/unit/sched``, ``dv/unit/fetch``
+     - ``dv/unit/exec``, ``dv/unit/sched``, ``dv/unit/fetch``, top
+       ``loop_share`` (directed, both builds)
      - passes
    * - Instruction window refill by level and share
      - ``dv/unit/fetch``
@@ -421,7 +422,8 @@ gives the outcome of the latest run of that test.
        share (0 of 43,764). These figures were measured again on the
        seven-class scheduler.
    * - Lane queue credits, two entries reserved per thread
-     - ``dv/unit/sched``
+     - ``dv/unit/sched`` (directed case 5 holds every shared entry of a
+       lane), top case ``queue_reserve``
      - passes
    * - Queue order by time, thread and insertion, nothing early or twice,
        every late entry flagged, two releases per cycle, the 2(n + 3) burst
@@ -503,7 +505,7 @@ gives the outcome of the latest run of that test.
      - 0.150%, with the ``report_power`` figures of both lanes given in
        the implementation manual (Power)
    * - Lane unmute after a fault clear, at an idle word
-     - top case ``unmute``
+     - top cases ``unmute`` and ``unmute_mid_pulse``
      - passes
 
 Design review
@@ -531,22 +533,23 @@ The rows of the design review table are checked as follows.
      - ``dv/unit/tq`` (bursts at and past the limit)
      - passes
    * - Far-ahead entries of one thread lock another out
-     - ``dv/unit/sched`` (credits)
+     - ``dv/unit/sched`` directed case 5, top case ``queue_reserve``
      - passes
    * - Branch on a stale result, outstanding marks per thread and tone
      - top case ``chain``, the model's own cases
      - passes
    * - Per-sample slot allocation
-     - ``dv/unit/frame``
+     - ``dv/unit/frame``, top case ``slot_same_word``
      - passes
    * - Waveform reads at interpolation 1
      - ``dv/unit/env`` (back-to-back pulses at the spacing)
      - passes
    * - Loop reaches its share through static prediction
-     - ``dv/unit/sched``, ``dv/unit/exec``
-     - passes
+     - top ``loop_share`` (directed, both builds), ``dv/unit/fetch``,
+       ``dv/unit/sched``, ``dv/unit/exec``
+     - passes, 48 of share 48 in each of 200 windows
    * - Fault clear unmutes mid-pulse
-     - ``dv/unit/frame``, top case ``unmute``, cover point on the lane
+     - top case ``unmute_mid_pulse``, assertion and cover point on the lane
        checker
      - passes
    * - ``wait`` on a mispredicted path
@@ -702,6 +705,12 @@ five measured targets. 174 passed. ``target/feedback-spent-full`` failed as
 listed in ``dv/known_failing.txt``. With shares summing to 64 a woken
 thread that has spent its share gets its pulse 82 cycles after the last
 ADC word, against 48. The measured figures are in the README.
+
+Five tests were added after that run from a check of the design review
+table: the top-level cases ``queue_reserve``, ``unmute_mid_pulse`` and
+``slot_same_word``, the directed test ``loop_share`` and directed case 5 of
+``dv/unit/sched``. Each passed when run alone, and ``make test`` was not run
+again.
 
 Random seeds
 ------------
