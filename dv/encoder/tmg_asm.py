@@ -174,6 +174,7 @@ class Assembler:
         self.triggers = []
         self.syncs = []
         self.host = []
+        self.readback = []
         self.cycles = 4096
         self.run_cycle = 64
         self.stream = {}
@@ -354,6 +355,10 @@ class Assembler:
     # hex digits a beat
     def directive_host(self, args):
         kind, address = args[0], int(args[1], 0)
+        if kind == "readback":
+            # host readback ADDR BEATS: read after the program ends
+            self.readback.append([address, int(args[2])])
+            return
         if args[-2] != "at" or kind not in ("write", "read"):
             raise AsmError("want host write ADDR DATA,... at CYCLE or host read ADDR BEATS at CYCLE")
         access = {"kind": kind, "addr": address, "cycle": int(args[-1])}
@@ -600,7 +605,8 @@ class Assembler:
             "host": sorted(self.host, key=lambda access: access["cycle"]),
             "labels": self.labels,
         } | ({"stream": self.stream} if self.stream else {}) \
-          | ({"reads": self.reads} if self.reads else {})
+          | ({"reads": self.reads} if self.reads else {}) \
+          | ({"readback": self.readback} if self.readback else {})
 
     def beats(self, bundles, wave, weights):
         beats = [[16 * n, f"{b:032x}"] for n, b in enumerate(bundles)]

@@ -162,6 +162,8 @@ class Thread:
         self.slept = False
         self.timer_id = 0
         self.seq = 0
+        self.active_lb = 0
+        self.post_cycles = []
 
 
 class Lane:
@@ -352,6 +354,7 @@ class Model:
         return b.imm if b.imm_sel else thread.regs[b.imm & 15]
 
     def step(self, thread):
+        thread.active_lb = max(thread.active_lb, thread.clock - 1)
         if thread.pc >= len(self.imem) and thread.pc >= self.imem_depth:
             thread.state = FAULTED
             return
@@ -397,6 +400,8 @@ class Model:
         self.control(thread, b, dispatch)
 
     def finish_wait(self, thread):
+        if thread.post_cycles:
+            thread.active_lb = max(thread.active_lb, thread.post_cycles.pop(0))
         thread.pending -= 1
         thread.time_m = thread.latest_event
         self.log.append(("wait", thread.index, thread.pc, thread.time_m, thread.clock))
@@ -545,6 +550,7 @@ class Model:
                                     "lost": True})
                 continue
             thread.pending += 1
+            thread.post_cycles.append(cycle)
             posted = self.posted_this_cycle.setdefault(thread.index, [])
             posted.append(time)
             thread.latest_event = latest_time(posted)
@@ -567,6 +573,7 @@ class Model:
                              for k in thread.block[2])
             if resume:
                 rank += 1
+                thread.active_lb = max(thread.active_lb, cycle)
                 thread.block = None
                 thread.clock = max(thread.clock, cycle + rank)
                 start = getattr(thread, "drift_from", None)
@@ -765,10 +772,46 @@ class Model:
             self.unblock(cycle)
         for lane in self.out_lanes:
             self.process_output(lane)
+        self.sequencer_end()
         if self.abort is not None:
             for thread in self.threads:
                 thread.state = IDLE
         return self
+
+    def sequencer_end(self):
+        """Bounds of the cycles in which the sequencer counts as running. It
+        surely runs through sure_end, since a thread is active until its last
+        wake and its halt, whose dispatch the model knows only as a lower
+        bound. It surely stops at stop, or never when a thread sleeps for
+        good; otherwise the end is open."""
+        active = [t for t in self.threads if t.state in (RUNNING, WAITING, WOKEN)]
+        self.sure_end = max([t.active_lb for t in self.threads] + [self.run_cycle])
+        self.stop = None
+        if self.abort is not None:
+            if active:
+                self.sure_end = max(self.sure_end, self.abort)
+                self.stop = self.abort + 1
+            self.running_at_end = False
+        elif active:
+            self.sure_end = max(self.sure_end, self.cycles)
+            if all(t.block is not None for t in active):
+                self.stop = float("inf")
+            self.running_at_end = True if self.stop else None
+        else:
+            self.running_at_end = False
+
+    def imem_refused(self, cycle):
+        """True while the sequencer runs, None where its end is open. RUN
+        acts at run_cycle, and running counts from the cycle after."""
+        if cycle <= self.run_cycle:
+            return False
+        if cycle <= self.sure_end:
+            return True
+        if self.stop is not None and cycle >= self.stop:
+            return False
+        if self.abort is not None and cycle >= self.abort + 1:
+            return False
+        return None
 
     def release(self, entries):
         """Queue of one lane, cycle by cycle against the timeline. Sets each
@@ -1058,11 +1101,11 @@ class Model:
 
 
 class HostPort:
-    """Outcome of the host's memory bursts during a run. The testbench puts
-    each burst's address out in its cycle X, and its beats access the memory
-    within SPAN + 2 beats cycles of X. A burst whose outcome could change
-    within that span, or that reads memory whose content the case does not
-    set, is listed as undecided."""
+    """Outcome of the host's memory bursts, beat by beat in each beat's access
+    cycle. Without the handshake cycles seen in the simulation, a burst's
+    address goes out in its cycle X and its beats access the memory within
+    SPAN + 2 beats cycles of X, and a beat whose outcome changes in that span
+    is an edge beat, left to the run with the handshakes."""
 
     SPAN = 10
     GUARD = 4
@@ -1070,9 +1113,14 @@ class HostPort:
     def __init__(self, model):
         self.model = model
         self.undecided = []
+        self.violations = []
+        self.imem = {}
+        self.unsure = set()
 
     def decode(self, address):
         model = self.model
+        if address < 16 * model.imem_depth:
+            return ("imem", address // 16)
         if 0x0010_0000 <= address < 0x0010_0000 + 0x8000 * model.n_out:
             offset = address - 0x0010_0000
             return ("wave", offset // 0x8000, (offset >> 14) & 1, (offset & 0x3FFF) // 4)
@@ -1082,7 +1130,10 @@ class HostPort:
         return None
 
     def refused(self, target, cycle):
+        """True or False, or None where the manual leaves it open."""
         model = self.model
+        if target[0] == "imem":
+            return model.imem_refused(cycle)
         if target[0] == "wave":
             lane, bank = target[1], target[2]
             active = [b for c, b in getattr(model.out_lanes[lane], "swaps", [(None, 0)])
@@ -1095,7 +1146,9 @@ class HostPort:
         return any(first <= cycle <= last for first, last in model.locks.get(target[1], []))
 
     def words(self, target):
-        """The (kind, lane, ...) keys and 32-bit words of one beat."""
+        """The keys of one beat: a bundle, or four 32-bit words."""
+        if target[0] == "imem":
+            return [target]
         if target[0] == "wave":
             _, lane, bank, point = target
             return [("wave", lane, bank, (point + k) % 4096) for k in range(4)]
@@ -1104,6 +1157,10 @@ class HostPort:
 
     def read_word(self, key):
         model = self.model
+        if key[0] == "imem":
+            if key[1] in self.imem:
+                return self.imem[key[1]]
+            return model.imem[key[1]] if key[1] < len(model.imem) else 0
         if key[0] == "wave":
             mem = model.wave.get((key[1], key[2]))
             return 0 if mem is None else int(mem[key[3]]) & 0xFFFFFFFF
@@ -1111,12 +1168,23 @@ class HostPort:
         return 0 if mem is None else int(mem[key[2], key[3]]) & 0xFFFFFFFF
 
     def known(self, key):
+        if key in self.unsure:
+            return False
+        if key[0] == "imem":
+            return key[1] in self.imem or key[1] < len(self.model.imem)
         if key[0] == "wave":
             return key in self.model.known
         return ("weight", key[1], key[2]) in self.model.known
 
     def write_word(self, key, value, used):
         model = self.model
+        self.unsure.discard(key)
+        if key[0] == "imem":
+            if key[1] < len(model.imem) and model.imem[key[1]] != value:
+                raise ValueError(f"host write changes bundle {key[1]} of the program; "
+                                 f"not modelled")
+            self.imem[key[1]] = value
+            return
         if key[0] == "wave":
             mem = model.wave.setdefault((key[1], key[2]), np.zeros(4096, dtype=np.int64))
             index = key[3]
@@ -1124,9 +1192,22 @@ class HostPort:
         else:
             mem = model.weights.setdefault(key[1], np.zeros((1024, 8), dtype=np.int64))
             index = (key[2], key[3])
+            model.known.add(("weight", key[1], key[2]))
         if key in used and int(mem[index]) & 0xFFFFFFFF != value:
             raise ValueError(f"host write changes {key}, which the program reads; not modelled")
         mem[index] = value
+
+    def beat_value(self, keys):
+        if keys[0][0] == "imem":
+            return self.read_word(keys[0])
+        return sum(self.read_word(key) << (32 * j) for j, key in enumerate(keys))
+
+    def store(self, keys, value, used):
+        if keys[0][0] == "imem":
+            self.write_word(keys[0], value, used)
+            return
+        for j, key in enumerate(keys):
+            self.write_word(key, (value >> (32 * j)) & 0xFFFFFFFF, used)
 
     def used(self):
         """Memory words that the program's pulses and windows read."""
@@ -1144,47 +1225,122 @@ class HostPort:
                         words.add(("weight", r, (window["wrow"] + n) % 1024, k))
         return words
 
-    def run(self):
+    def beat_cycles(self, access, seen):
+        """Candidate access cycles of each beat. A write beat accesses its
+        memory in the cycle after its W handshake. Read beats follow from the
+        second cycle after the AR handshake, one a cycle, while fewer than
+        four wait for their R handshake; whether a beat whose R handshake is
+        in a cycle still waits in it is open, so both readings are kept."""
+        beats = access["beats"]
+        if seen is None:
+            first = access["cycle"]
+            span = range(first - self.GUARD, first + self.SPAN + 2 * beats + self.GUARD + 1)
+            return [list(span)] * beats
+        if access["kind"] == "write":
+            return [[cycle + 1] for cycle in seen["beats"]]
+        readings = []
+        for lag in (0, 1):
+            cycles = []
+            for k in range(beats):
+                low = seen["address"] + 2 if k == 0 else cycles[-1] + 1
+                if k >= 4:
+                    low = max(low, seen["beats"][k - 4] + lag)
+                cycles.append(low)
+            readings.append(cycles)
+        return [sorted(set(pair)) for pair in zip(*readings)]
+
+    def run(self, timing=None):
+        """Responses and read data of every burst, None for an edge beat.
+        timing maps (cycle, kind) of a burst to the handshake cycles seen:
+        address, and beats (W or R)."""
         used = self.used()
         results = []
         for access in sorted(self.model.host, key=lambda a: a["cycle"]):
             first = access["cycle"]
-            last = first + self.SPAN + 2 * access["beats"]
-            responses, data = [], []
+            seen = None
+            if timing is not None:
+                seen = timing.get((first, access["kind"]))
+                if seen is None or len(seen["beats"]) < access["beats"]:
+                    results.append({"cycle": first, "kind": access["kind"],
+                                    "addr": access["addr"], "missing": True})
+                    continue
+            cycles = self.beat_cycles(access, seen)
+            responses, data, edge = [], [], False
             for beat in range(access["beats"]):
-                target = self.decode(access["addr"] + 16 * beat)
+                address = access["addr"] + 16 * beat
+                target = self.decode(address)
                 if target is None:
                     responses.append(DECERR)
                     data.append(0)
                     continue
-                outcomes = {self.refused(target, c)
-                            for c in range(first - self.GUARD, last + self.GUARD + 1)}
-                if len(outcomes) > 1:
-                    self.undecided.append((first, access["addr"] + 16 * beat, "refusal changes"))
-                refused = outcomes.pop() if len(outcomes) == 1 else True
+                outcomes = {self.refused(target, c) for c in cycles[beat]}
+                if None in outcomes:
+                    self.undecided.append((first, address, "the end of the run is open"))
+                    outcomes.discard(None)
+                if seen is not None and access["kind"] == "read" \
+                        and seen["beats"][beat] < cycles[beat][-1] + 2:
+                    self.violations.append(
+                        f"read {access['addr']:08x} at cycle {first} beat {beat}: R handshake "
+                        f"in cycle {seen['beats'][beat]}, less than two cycles after its "
+                        f"access in cycle {cycles[beat][-1]}")
                 keys = self.words(target)
-                if refused:
+                if len(outcomes) != 1:
+                    if seen is not None and outcomes:
+                        self.undecided.append((first, address, "the read-ahead order is open"))
+                    edge = True
+                    responses.append(None)
+                    data.append(None)
+                    if access["kind"] == "write":
+                        self.unsure.update(keys)
+                    continue
+                if outcomes.pop():
                     responses.append(SLVERR)
                     data.append(0)
                 elif access["kind"] == "write":
                     value = int(access["data"][beat], 16)
-                    for j, key in enumerate(keys):
-                        self.write_word(key, (value >> (32 * j)) & 0xFFFFFFFF, used)
-                        if key[0] == "weight":
-                            self.model.known.add(("weight", key[1], key[2]))
+                    self.store(keys, value, used)
                     responses.append(OKAY)
                     data.append(value)
+                elif any(key in self.unsure for key in keys):
+                    # written by an edge beat, known once the handshakes are
+                    edge = True
+                    responses.append(OKAY)
+                    data.append(None)
                 else:
                     if not all(self.known(key) for key in keys):
-                        self.undecided.append((first, access["addr"] + 16 * beat, "content unknown"))
+                        self.undecided.append((first, address, "content unknown"))
                     responses.append(OKAY)
-                    data.append(sum(self.read_word(key) << (32 * j) for j, key in enumerate(keys)))
+                    data.append(self.beat_value(keys))
             result = {"cycle": first, "kind": access["kind"], "addr": access["addr"],
-                      "resp": responses, "data": [f"{d:032x}" for d in data]}
+                      "resp": responses, "edge": edge,
+                      "data": [None if d is None else f"{d:032x}" for d in data]}
             if access["kind"] == "write":
-                result["bresp"] = DECERR if DECERR in responses else max(responses)
+                for code in (DECERR, SLVERR, None, OKAY):
+                    if code in responses:
+                        result["bresp"] = code
+                        break
             results.append(result)
         return results
+
+    def readback(self, regions, running):
+        """Expected beats of a read after the program of each (address,
+        beats) region, with the lanes on the banks that the program loaded.
+        running is None where the manual leaves it open."""
+        beats = []
+        for address, count in regions:
+            for beat in range(count):
+                target = self.decode(address + 16 * beat)
+                keys = self.words(target)
+                if target[0] == "imem" and running is None:
+                    beats.append(None)
+                elif target[0] == "imem" and running:
+                    beats.append((SLVERR, 0))
+                elif not all(self.known(key) for key in keys):
+                    beats.append(None)
+                    self.undecided.append((None, address + 16 * beat, "content unknown"))
+                else:
+                    beats.append((OKAY, self.beat_value(keys)))
+        return beats
 
 
 def first_idle_cycle(pulses, cycle):
@@ -1301,6 +1457,8 @@ def main(argv):
             port = HostPort(model)
             summary["host"] = port.run()
             summary["host_undecided"] = port.undecided
+            summary["sequencer"] = {"sure_end": model.sure_end, "stop": model.stop,
+                                    "running_at_end": model.running_at_end}
         with open(os.path.join(args.out, "expected.json"), "w") as handle:
             json.dump(summary, handle, indent=1, default=str)
 
