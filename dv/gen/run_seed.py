@@ -31,7 +31,8 @@ MARKS = ["pair", "retune", "equal_time", "offset7", "interp16", "late", "collisi
          "timer", "trigger", "reaction", "event_overflow",
          "load_forward", "load_backward", "load_sync", "load_cut",
          "host_wave_done", "host_wave_refused", "host_weight_done", "host_weight_refused",
-         "result_overflow", "illegal"]
+         "result_overflow", "illegal",
+         "host_imem_refused", "host_run_edge", "host_abort_edge", "host_bank_sel_edge"]
 LANE_MARKS = ("pair", "retune", "equal_time", "offset7", "interp16", "reaction")
 
 # records of a cut program that must have left the stream before the cut
@@ -134,11 +135,16 @@ def marks_of(plan, summary, expected, n_out):
 
 # host bursts
 def host_mark_kept(name, cycle, summary):
-    """A host mark stands where the model gives its burst that outcome."""
-    refused = name.endswith("_refused")
+    """A host mark stands where the model gives its burst that outcome. An
+    edge burst is one whose beats the model splits only once their
+    handshake cycles are known."""
     for access in summary.get("host", []):
         if access["cycle"] == cycle:
-            return (tmg_model.SLVERR in access["resp"]) == refused
+            if name.endswith("_edge"):
+                return access.get("edge", False)
+            if name == "host_imem_refused":
+                return all(r == tmg_model.SLVERR for r in access["resp"])
+            return (tmg_model.SLVERR in access["resp"]) == name.endswith("_refused")
     return False
 
 
@@ -148,6 +154,9 @@ def write_host(case, stim):
             data = " ".join(access.get("data", []))
             handle.write(f"{access['cycle']} {int(access['kind'] == 'write')} "
                          f"{access['addr']:08x} {access['beats']} {data}\n")
+    with open(os.path.join(stim, "readback.txt"), "w") as handle:
+        for address, beats in case.get("readback", []):
+            handle.write(f"{address:08x} {beats}\n")
 
 
 def check_host(summary, source):
@@ -158,26 +167,61 @@ def check_host(summary, source):
                                     for c, a, why in undecided[:4]))
 
 
-def compare_host(summary, folder, limit=None):
-    """Every burst of the program before limit, its responses and read data."""
-    want = [a for a in summary.get("host", []) if limit is None or a["cycle"] < limit]
-    if not want:
-        return []
-    seen = {}
+def read_host_seen(folder):
+    """Responses, read data and handshake cycles of the bursts the testbench
+    drove. A T line gives the case cycle of the address handshake (index -1)
+    or of a beat's W or R handshake."""
+    seen, timing = {}, {}
     path = os.path.join(folder, "host_seen.txt")
-    if os.path.exists(path):
-        with open(path) as handle:
-            for line in handle:
-                fields = line.split()
-                if fields[0] == "W" and len(fields) == 4:
-                    seen[(int(fields[1]), "write", 0)] = (int(fields[3]), None)
-                elif fields[0] == "R" and len(fields) == 6:
-                    seen[(int(fields[1]), "read", int(fields[3]))] = (int(fields[4]), fields[5])
+    if not os.path.exists(path):
+        return seen, timing
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split()
+            if fields and fields[0] == "W" and len(fields) == 4:
+                seen[(int(fields[1]), "write", 0)] = (int(fields[3]), None)
+            elif fields and fields[0] == "R" and len(fields) == 6:
+                seen[(int(fields[1]), "read", int(fields[3]))] = (int(fields[4]), fields[5])
+            elif fields and fields[0] == "T" and len(fields) == 5:
+                kind = "write" if fields[2] == "1" else "read"
+                entry = timing.setdefault((int(fields[1]), kind), {"address": None, "beats": []})
+                if int(fields[3]) < 0:
+                    entry["address"] = int(fields[4])
                 else:
-                    raise CaseError(f"unparsed host capture line: {line.strip()}")
-    differences = []
-    for access in want:
+                    entry["beats"].append(int(fields[4]))
+            else:
+                raise CaseError(f"unparsed host capture line: {line.strip()}")
+    return seen, timing
+
+
+def compare_host(part, folder, limit=None):
+    """Every burst of the program before limit, judged beat by beat at the
+    access cycles that its handshakes give, and the read-back after the
+    program. Returns the differences and notes on the edge bursts."""
+    if not part["case"].get("host"):
+        return [], []
+    seen, timing = read_host_seen(folder)
+    port = tmg_model.HostPort(part["model"])
+    try:
+        results = port.run(timing)
+    except ValueError as error:
+        return [f"host bursts: {error}"], []
+    differences = list(port.violations)
+    differences += [f"burst at cycle {c}, address {a:08x}: outcome left open ({why})"
+                    for c, a, why in port.undecided]
+    edges = {cycle for name, cycle, _ in part["plan"]["marks"] if name.endswith("_edge")}
+    edges |= set(part.get("edges", ()))
+    notes = []
+    for access in results:
+        if limit is not None and access["cycle"] >= limit:
+            continue
         head = f"{access['kind']} {access['addr']:08x} at cycle {access['cycle']}"
+        if access.get("missing"):
+            differences.append(f"{head}: handshakes not seen")
+            continue
+        if access["cycle"] in edges:
+            taken = sum(1 for r in access["resp"] if r == tmg_model.OKAY)
+            notes.append(f"{head}: {taken} of {len(access['resp'])} beats taken")
         if access["kind"] == "write":
             got = seen.get((access["cycle"], "write", 0))
             if got is None:
@@ -192,6 +236,49 @@ def compare_host(summary, folder, limit=None):
             elif got != (resp, data):
                 differences.append(f"{head} beat {beat}: seen response {got[0]} data {got[1]}, "
                                    f"expected {resp} {data}")
+    if limit is None:
+        differences += compare_readback(part, port, folder, notes)
+    return differences, notes
+
+
+def compare_readback(part, port, folder, notes):
+    """The read-back after the program, once as the program left the block
+    and once after an abort. Instruction beats of the first are refused while
+    a thread sleeps for good."""
+    regions = part["case"].get("readback", [])
+    if not regions:
+        return []
+    seen = {}
+    path = os.path.join(folder, "back_seen.txt")
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                fields = line.split()
+                if len(fields) != 6 or fields[0] != "B":
+                    raise CaseError(f"unparsed read-back line: {line.strip()}")
+                seen[(int(fields[1]), int(fields[2], 16), int(fields[3]))] = (
+                    int(fields[4]), fields[5])
+    running = False if part["summary"].get("abort") is not None else part["model"].running_at_end
+    if running is None:
+        notes.append("read-back before the abort: instruction beats not judged, a thread "
+                     "still runs at the end of the program")
+    differences = []
+    for number, state in ((1, running), (2, False)):
+        expected = iter(port.readback(regions, state))
+        for address, count in regions:
+            for beat in range(count):
+                want = next(expected)
+                if want is None:
+                    continue
+                want = (want[0], f"{want[1]:032x}")
+                got = seen.get((number, address, beat))
+                if got != want:
+                    differences.append(
+                        f"read-back {number} of {address:08x} beat {beat}: seen "
+                        + ("nothing" if got is None else f"response {got[0]} data {got[1]}")
+                        + f", expected {want[0]} {want[1]}")
+    differences += [f"read-back of {a:08x}: content unknown to the model"
+                    for c, a, why in port.undecided if c is None]
     return differences
 
 
@@ -228,7 +315,7 @@ def prepare(work, name, text, plan, build):
         for cycle, kind, lane in marks_of(plan, summary, expected, build["n_out"]):
             handle.write(f"{cycle} {kind} {lane}\n")
     return {"folder": folder, "expected": expected, "stim": stim, "case": case,
-            "summary": summary, "plan": plan, "source": source}
+            "summary": summary, "plan": plan, "source": source, "model": model}
 
 
 def dac_seen(folder):
@@ -329,9 +416,27 @@ def place_abort(cut, candidates, span, summary):
     raise CaseError("generator fault: no cycle of the first program is clear for the abort")
 
 
-def abort_case(case, cut):
+def abort_edge(case, summary, cut, name):
+    """Where the program loads the top instruction bundles, a burst whose
+    beats straddle the abort handshake (a write of the top 16 bundles or a
+    read of the program) and a read of the top bundles after it. Only while
+    a thread surely runs at the abort, or the end of the run is open."""
+    if not case.get("readback") or summary.get("sequencer", {}).get("sure_end", 0) < cut + 24:
+        return []
+    rng = random.Random(f"{name}-abort-edge")
+    depth = case["build"]["imem_depth"]
+    if rng.random() < 0.5:
+        edge = {"kind": "write", "addr": 16 * (depth - 16), "cycle": cut - rng.randint(0, 9),
+                "beats": 16, "data": [f"{rng.getrandbits(128):032x}" for _ in range(16)]}
+    else:
+        edge = {"kind": "read", "addr": 0, "cycle": cut - rng.randint(1, 9), "beats": 16}
+    return [edge, {"kind": "read", "addr": 16 * (depth - 32), "cycle": cut + 30, "beats": 16}]
+
+
+def abort_case(case, cut, edge=()):
     """The case as the testbench runs it: stimulus from 16 cycles before the
-    abort on is not driven, and the abort handshake falls in cycle cut."""
+    abort on is not driven, except the bursts across the abort, and the abort
+    handshake falls in cycle cut."""
     limit = cut - 16
     cut_case = dict(case)
     cut_case["regs"] = [w for w in case["regs"] if w.get("cycle", -1) < limit]
@@ -339,16 +444,17 @@ def abort_case(case, cut):
                              "cycle": cut})
     cut_case["triggers"] = [t for t in case.get("triggers", []) if t["cycle"] < limit]
     cut_case["syncs"] = [c for c in case.get("syncs", []) if c < limit]
-    cut_case["host"] = [a for a in case.get("host", []) if a["cycle"] < limit]
+    cut_case["host"] = [a for a in case.get("host", []) if a["cycle"] < limit] + list(edge)
     cut_case["reads"] = [r for r in case.get("reads", []) if r["cycle"] < limit]
     return cut_case
 
 
-def prepare_abort(part, cut, build):
+def prepare_abort(part, cut, build, name):
     folder = part["folder"]
     expected = os.path.join(folder, "expected_abort")
     case_json = os.path.join(folder, "case_abort.json")
-    case = abort_case(part["case"], cut)
+    edge = abort_edge(part["case"], part["summary"], cut, name)
+    case = abort_case(part["case"], cut, edge)
     with open(case_json, "w") as handle:
         json.dump(case, handle, indent=1)
     if run([sys.executable, run_case.MODEL, case_json, "--out", expected],
@@ -359,13 +465,19 @@ def prepare_abort(part, cut, build):
         summary = json.load(handle)
     stream_decided(summary, case_json)
     check_host(summary, case_json)
+    write_host(case, part["stim"])
     # marks past the abort are never reached
+    kept = [(cycle, kind, lane) for cycle, kind, lane
+            in marks_of(part["plan"], summary, expected, build["n_out"]) if cycle <= cut]
+    if edge and host_mark_kept("host_abort_edge", edge[0]["cycle"], summary):
+        kept.append((edge[0]["cycle"], MARKS.index("host_abort_edge"), -1))
     with open(os.path.join(part["stim"], "marks.txt"), "w") as handle:
-        for cycle, kind, lane in marks_of(part["plan"], summary, expected, build["n_out"]):
-            if cycle <= cut:
-                handle.write(f"{cycle} {kind} {lane}\n")
+        for cycle, kind, lane in sorted(kept):
+            handle.write(f"{cycle} {kind} {lane}\n")
     # the comparison takes the writes and reads that the testbench drives
-    return dict(part, case=case, expected=expected, summary=summary)
+    model = tmg_model.Model(case, adc.record(case)).run()
+    return dict(part, case=case, expected=expected, summary=summary, model=model,
+                edges=[edge[0]["cycle"]] if edge else [])
 
 
 def main(argv):
@@ -395,7 +507,8 @@ def main(argv):
             knobs = dict(profile_knobs(args.name), **knobs)
             # an abort keeps the active banks, so the first program of an
             # abort seed leaves them as they were loaded
-            first_knobs = dict(knobs, bank_swap=0) if cut_kind == "abort" else knobs
+            first_knobs = dict(knobs, bank_swap=0, host_bank_sel=0) if cut_kind == "abort" \
+                else knobs
             # a reset drops the records held in a stall, which the prefix
             # check of a cut program would count as lost
             if cut_kind == "reset":
@@ -425,7 +538,7 @@ def main(argv):
             elif cut_kind == "abort":
                 cut = place_abort(cut, playing, span, parts[0]["summary"])
             if cut_kind == "abort":
-                parts[0] = prepare_abort(parts[0], cut, build)
+                parts[0] = prepare_abort(parts[0], cut, build, args.name)
             # an abort keeps the active banks, so the next program loads the other one
             bank = 0 if cut_kind == "abort" else 1
             text, plan = Generator(f"{build_name}-{number}-1", build_name, knobs,
@@ -455,7 +568,9 @@ def main(argv):
                 report("result records before the cut", records)
                 report(f"state after the {cut_kind}", state)
                 # a burst still open at the reset gets no response
-                host = compare_host(summary, part["folder"], cut - HOST_REACH)
+                host, notes = compare_host(part, part["folder"], cut - HOST_REACH)
+                for line in notes:
+                    print(f"note: {line}")
                 report("host bursts before the cut", host)
                 failed |= bool(dac or records or state or host)
             else:
@@ -471,7 +586,9 @@ def main(argv):
                 report("result records", records)
                 report("branch outcomes", branches)
                 report("fault registers", faults)
-                host = compare_host(summary, part["folder"])
+                host, notes = compare_host(part, part["folder"])
+                for line in notes:
+                    print(f"note: {line}")
                 report("host bursts", host)
                 failed |= bool(dac or records or branches or faults or host)
         if errors:

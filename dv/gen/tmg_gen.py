@@ -49,6 +49,9 @@ KNOBS = {
     "load_clear": 0.7,           # the host clears LATE after a load
     "host_bursts": (0, 0),       # host memory bursts in mid-run
     "host_refused": 0.4,         # a burst that the active bank or a weight lock refuses
+    "host_imem": 0,              # instruction memory bursts across RUN and in mid-run
+    "host_imem_bursts": (1, 3),  # refused instruction memory bursts while threads wait
+    "host_bank_sel": 0,          # BANK_SEL write while a waveform burst to its lane is open
     "stream_stall": 0,           # TREADY stalls long enough to fill the result FIFO
     "stalls": (1, 2),
     "stall_records": (70, 110),  # records that arrive in one stall
@@ -64,11 +67,13 @@ KNOBS = {
 PROFILES = {
     "load": {"loads": (1, 3), "windows": (1, 3), "timer_waiter": 0.4, "trigger_waiter": 0.4,
              "result_waiter": 0.3, "span_words": (700, 1200)},
-    "host": {"host_bursts": (4, 8), "host_refused": 0.5, "bank_swap": 0, "windows": (3, 5)},
+    "host": {"host_bursts": (4, 8), "host_refused": 0.5, "bank_swap": 0, "windows": (3, 5),
+             "host_imem": 1.0, "host_bank_sel": 0.8},
     "overflow": {"stream_stall": 1.0, "windows": (12, 16), "all_tones": 0.8, "irq_enable": 0.7},
     "illegal": {"illegal": 0.6, "illegal_shadow": 0.4, "reserved_bits": 0.3, "irq_enable": 0.7},
 }
 
+IMEM_BASE = 0x0000_0000
 WAVE_BASE = 0x0010_0000
 WEIGHT_BASE = 0x0020_0000
 # weight rows from here on are never read by a window
@@ -126,6 +131,9 @@ class Generator:
         self.loads = []           # (count cycle, words moved, on sync), relative to C0
         self.case_marks = []      # (feature, case cycle, lane)
         self.host_lines = []
+        self.readback = []        # (address, beats) read after the program
+        self.busy_until = []      # cycles through which some thread surely waits
+        self.bank_sel = None
 
     def chance(self, name):
         return self.rng.random() < self.knobs[name]
@@ -311,6 +319,7 @@ class Generator:
                 value = rng.randint(0, 1)
                 relation = rng.choice(("==", "!="))
                 label = f"t{thread}b{n}"
+                self.busy_until.append(window["m"] // 8 + 14)
                 info["post"] += [f"br r{r}.t{tone} {relation} {value} -> {label}",
                                  plays[0], f"jmp {label}x", f"{label}: {plays[1]}", f"{label}x: nop"]
                 last_m = window["m"]
@@ -394,6 +403,7 @@ class Generator:
                 found = self.reaction(thread, m)
                 if found:
                     post.append(found[3][0])
+            self.busy_until += [m // 8 + (14 if kind == "result" else 0) for m in times]
             # a last wait that no event ends
             if rng.random() < 0.2:
                 post.append("wait")
@@ -689,7 +699,7 @@ class Generator:
     # cycles in which its outcome changes
     def plan_host(self, c0):
         low, high = self.knobs["host_bursts"]
-        if high <= 0:
+        if high <= 0 and not (self.knobs["host_imem"] or self.knobs["host_bank_sel"]):
             return
         rng = random.Random(f"{self.seed}-host")
         locks = {r: [(w["w0"] // 8 - 16, w["m"] // 8 + 11) for w in self.windows[r]]
@@ -716,11 +726,10 @@ class Generator:
             return ",".join(f"{rng.getrandbits(128):032x}" for _ in range(beats))
 
         def emit(kind, address, cycle, payload, mark):
-            self.host_lines.append((cycle, f"host {kind} {address:#010x} {payload} "
-                                           f"at {c0 + self.case_cycle(cycle)}"))
-            self.case_marks.append((mark, c0 + self.case_cycle(cycle), -1))
+            self.emit_host(kind, address, c0 + self.case_cycle(cycle), payload, mark)
 
-        for _ in range(rng.randint(low, high)):
+        sel = self.plan_bank_sel(taken, last, used_rows)
+        for _ in range(rng.randint(low, high) if high > 0 else 0):
             beats = rng.randint(1, 4)
             refused = rng.random() < self.knobs["host_refused"]
             if rng.random() < 0.5 and used_rows < 255:
@@ -732,6 +741,9 @@ class Generator:
                 write = pick(lambda c: True)
                 read = write is not None and pick(lambda c: c > write + 48)
                 if write is None or not read:
+                    continue
+                # the lane of the BANK_SEL write keeps its banks to that burst
+                if sel and lane == sel["lane"] and max(write, read) > sel["cycle"] - 120:
                     continue
                 mark = "host_wave_refused" if refused else "host_wave_done"
                 emit("write", address, write, data(beats), mark)
@@ -768,6 +780,94 @@ class Generator:
                 continue
             emit("write", address, write, data(beats), "host_weight_done")
             emit("read", address, read, beats, "host_weight_done")
+        self.plan_imem(c0, taken)
+
+    def emit_host(self, kind, address, cycle, payload, mark=None):
+        """A burst whose address goes out in case cycle cycle."""
+        self.host_lines.append((cycle, f"host {kind} {address:#010x} {payload} at {cycle}"))
+        if mark:
+            self.case_marks.append((mark, cycle, -1))
+
+    @staticmethod
+    def host_data(rng, beats):
+        return ",".join(f"{rng.getrandbits(128):032x}" for _ in range(beats))
+
+    # instruction memory: the top 32 bundles loaded before RUN, a burst whose
+    # beats straddle the RUN handshake, and refused bursts over the program
+    # while a thread surely waits for an event
+    def plan_imem(self, c0, taken):
+        rng = random.Random(f"{self.seed}-imem")
+        if rng.random() >= self.knobs["host_imem"]:
+            return
+        top = IMEM_BASE + 16 * (self.imem_depth - 32)
+        handshake = self.run_cycle - 1
+        self.emit_host("write", top, 4, self.host_data(rng, 16))
+        self.emit_host("write", top + 256, 30, self.host_data(rng, 16))
+        if rng.random() < 0.5:
+            self.emit_host("write", top, handshake - rng.randint(1, 10),
+                           self.host_data(rng, 16), "host_run_edge")
+        else:
+            self.emit_host("read", IMEM_BASE, handshake - rng.randint(2, 10), 16,
+                           "host_run_edge")
+        self.readback += [(top, 16), (top + 256, 16), (IMEM_BASE, 16), (IMEM_BASE + 256, 16)]
+
+        if not self.busy_until:
+            return
+        low, high = self.run_cycle + 30 - c0, max(self.busy_until) - 60
+        for _ in range(self.between_from(rng, "host_imem_bursts")):
+            for _ in range(100 if low < high else 0):
+                cycle = rng.randint(low, high)
+                if all(cycle + 40 < a or cycle - 40 > b for a, b in taken):
+                    taken.append((cycle, cycle))
+                    break
+            else:
+                continue
+            beats = rng.randint(1, 16)
+            address = IMEM_BASE + 16 * rng.randint(0, 32 - beats)
+            at = c0 + self.case_cycle(cycle)
+            if rng.random() < 0.5:
+                self.emit_host("write", address, at, self.host_data(rng, beats),
+                               "host_imem_refused")
+            else:
+                self.emit_host("read", address, at, beats, "host_imem_refused")
+
+    # a BANK_SEL write that moves one lane to its other bank while a burst to
+    # that bank is open, so that its later beats meet the pending bank
+    def plan_bank_sel(self, taken, last, used_rows):
+        rng = random.Random(f"{self.seed}-bank-sel")
+        if rng.random() >= self.knobs["host_bank_sel"]:
+            return None
+        if self.bank != 1 or used_rows > 252 or any(a == 0x02C for _, a, _ in self.writes):
+            return None
+        lane = rng.choice(self.lane_enable)
+        for _ in range(200):
+            cycle = rng.randint(120, max(120, last))
+            if all(cycle + 40 < a or cycle - 100 > b for a, b in taken):
+                break
+        else:
+            return None
+        taken.append((cycle - 90, cycle + 30))
+        value = ((1 << self.n_out) - 1) & ~(1 << lane)
+        self.writes.append((cycle, 0x02C, value))
+        self.bank_sel = {"lane": lane, "cycle": cycle, "row": rng.randint(used_rows, 252),
+                         "value": value, "rng": rng}
+        return self.bank_sel
+
+    def bank_sel_bursts(self, handshake):
+        """The bursts around the BANK_SEL write, whose handshake is in case
+        cycle handshake: a load of the other bank well before it, then a
+        write or read of the same rows across it."""
+        plan = self.bank_sel
+        rng = plan["rng"]
+        address = WAVE_BASE + 0x8000 * plan["lane"] + 64 * plan["row"]
+        self.emit_host("write", address, handshake - 70, self.host_data(rng, 16))
+        if rng.random() < 0.5:
+            self.emit_host("write", address, handshake - rng.randint(2, 10),
+                           self.host_data(rng, 16), "host_bank_sel_edge")
+        else:
+            self.emit_host("read", address, handshake - rng.randint(2, 10), 16,
+                           "host_bank_sel_edge")
+        self.readback.append((address, 16))
 
     def case_cycle(self, cycle):
         """Case cycle, relative to C0, in which the count shows cycle."""
@@ -825,6 +925,13 @@ class Generator:
         for env in self.envelopes:
             out.append(f"env {env['name']} lane {lanes} bank {self.bank} row {env['row']} "
                        f"interp {env['interp']} len {env['length']} {env['text']}")
+        if self.bank_sel:
+            rng_sel = self.bank_sel["rng"]
+            for env in self.envelopes:
+                out.append(f"env {env['name']}b lane L{self.bank_sel['lane']} bank 0 "
+                           f"row {env['row']} interp {env['interp']} len {env['length']} "
+                           f"shape const i {round(rng_sel.uniform(-1, 1), 3)} "
+                           f"q {round(rng_sel.uniform(-1, 1), 3)}")
         # the other bank holds other shapes at the same rows, and the host
         # selects it at a random cycle, so pulses after the swap read them
         if self.bank == 1 and self.chance("bank_swap"):
@@ -859,8 +966,11 @@ class Generator:
                 cycle += 4
             used.add(cycle)
             out.append(f"write {address:#05x} {value:#x} at {cycle}")
+            if self.bank_sel and address == 0x02C and value == self.bank_sel["value"]:
+                self.bank_sel_bursts(cycle)
         out += load_lines
         out += [line for _, line in sorted(self.host_lines)]
+        out += [f"host readback {address:#010x} {beats}" for address, beats in self.readback]
         for source, cycle in self.triggers:
             out.append(f"trig {source} at {c0 + self.case_cycle(cycle)}")
         for thread, info in enumerate(self.threads):

@@ -213,14 +213,17 @@ module tb
   logic [LITE_DATA_W+1:0] lite_r_queue[$];
   logic [MEM_ID_W+1:0] mem_b_queue[$];
   logic [MEM_ID_W+MEM_DATA_W+3:0] mem_r_queue[$];
+  longint mem_r_cycle_queue[$];
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (s_axil_bvalid && s_axil_bready) lite_b_queue.push_back(s_axil_bresp);
       if (s_axil_rvalid && s_axil_rready) lite_r_queue.push_back({s_axil_rresp, s_axil_rdata});
       if (s_axi_bvalid && s_axi_bready) mem_b_queue.push_back({s_axi_bid, s_axi_bresp});
-      if (s_axi_rvalid && s_axi_rready)
+      if (s_axi_rvalid && s_axi_rready) begin
         mem_r_queue.push_back({s_axi_rid, s_axi_rlast, s_axi_rresp, s_axi_rdata});
+        mem_r_cycle_queue.push_back(case_cycle_now());
+      end
     end
   end
 
@@ -271,6 +274,7 @@ module tb
     lite_r_queue.delete();
     mem_b_queue.delete();
     mem_r_queue.delete();
+    mem_r_cycle_queue.delete();
     traffic_kill = 1'b0;
   endtask
 
@@ -375,6 +379,7 @@ module tb
         @(posedge clk);
         if (traffic_kill) return;
       end while (!s_axi_awready);
+      burst.address_cycle = case_cycle_now();
       s_axi_awvalid <= 1'b0;
     end else begin
       s_axi_arid <= burst.id;
@@ -387,6 +392,7 @@ module tb
         @(posedge clk);
         if (traffic_kill) return;
       end while (!s_axi_arready);
+      burst.address_cycle = case_cycle_now();
       s_axi_arvalid <= 1'b0;
     end
   endtask
@@ -401,6 +407,7 @@ module tb
         @(posedge clk);
         if (traffic_kill) return;
       end while (!s_axi_wready);
+      burst.beat_cycle.push_back(case_cycle_now());
       // one assignment per signal and step, so the next beat is not lost
       if (burst.gap > 0 || k == burst.beats() - 1) begin
         s_axi_wvalid <= 1'b0;
@@ -416,6 +423,7 @@ module tb
   task automatic mem_write(mem_burst burst);
     logic [MEM_ID_W+1:0] beat;
     burst.resp.delete();
+    burst.beat_cycle.delete();
     fork
       mem_address(1'b1, burst);
       mem_data(burst);
@@ -434,6 +442,7 @@ module tb
   task automatic mem_read(mem_burst burst);
     logic [MEM_ID_W+MEM_DATA_W+3:0] beat;
     burst.resp.delete();
+    burst.beat_cycle.delete();
     mem_address(1'b0, burst);
     for (int k = 0; k < burst.beats(); k++) begin
       while (mem_r_queue.size() == 0) begin
@@ -441,6 +450,7 @@ module tb
         if (traffic_kill) return;
       end
       beat = mem_r_queue.pop_front();
+      burst.beat_cycle.push_back(mem_r_cycle_queue.pop_front());
       burst.data[k] = beat[MEM_DATA_W-1:0];
       burst.resp.push_back(beat[MEM_DATA_W+1:MEM_DATA_W]);
       if (beat[MEM_DATA_W+2] !== (k == burst.beats() - 1))
@@ -894,6 +904,11 @@ module tb
   c_random_result_overflow : cover property (@(posedge clk)
       mark_seen[MARK_RESULT_OVERFLOW] && m_axis_tvalid && !m_axis_tready);
   c_random_illegal : cover property (@(posedge clk) mark_seen[MARK_ILLEGAL]);
+  c_random_host_imem_refused : cover property (@(posedge clk) mark_seen[MARK_HOST_IMEM_REFUSED]);
+  c_random_host_run_edge : cover property (@(posedge clk) mark_seen[MARK_HOST_RUN_EDGE]);
+  c_random_host_abort_edge : cover property (@(posedge clk) mark_seen[MARK_HOST_ABORT_EDGE]);
+  c_random_host_bank_sel_edge : cover property (@(posedge clk)
+      mark_seen[MARK_HOST_BANK_SEL_EDGE]);
 
   task automatic load_marks(string stim);
     integer fd;
@@ -937,11 +952,20 @@ module tb
   } host_access_t;
 
   host_access_t host_accesses[$];
+  host_access_t readback_regions[$];
   bit host_busy = 1'b0;
 
   task automatic load_host(string stim);
     integer fd;
     host_accesses.delete();
+    readback_regions.delete();
+    fd = $fopen({stim, "/readback.txt"}, "r");
+    if (fd != 0) begin
+      host_access_t region;
+      while ($fscanf(fd, "%h %d\n", region.addr, region.beats) == 2)
+        readback_regions.push_back(region);
+      $fclose(fd);
+    end
     fd = $fopen({stim, "/host.txt"}, "r");
     if (fd == 0) return;
     while (!$feof(
@@ -987,9 +1011,40 @@ module tb
           $fwrite(fd, "R %0d %08h %0d %0d %032h\n", host_accesses[k].when, burst.addr, j,
                   burst.resp[j], burst.data[j]);
       end
+      $fwrite(fd, "T %0d %0d -1 %0d\n", host_accesses[k].when, host_accesses[k].write,
+              burst.address_cycle);
+      foreach (burst.beat_cycle[j])
+        $fwrite(fd, "T %0d %0d %0d %0d\n", host_accesses[k].when, host_accesses[k].write, j,
+                burst.beat_cycle[j]);
     end
     $fclose(fd);
     host_busy = 1'b0;
+  endtask
+
+  // read-back after the program, one line a beat in back_seen.txt: pass, address,
+  // beat, response and data. Every lane is first put back on the bank it was
+  // loaded with, and the second pass follows an abort.
+  task automatic read_back(string out, logic [31:0] bank_sel);
+    integer fd;
+    logic [31:0] status;
+    if (readback_regions.size() == 0) return;
+    reg_write(REG_BANK_SEL, bank_sel);
+    do reg_read(REG_BANK_STATUS, status); while (status[15:8] != '0);
+    fd = $fopen({out, "/back_seen.txt"}, "w");
+    for (int pass = 1; pass <= 2; pass++) begin
+      if (pass == 2) begin
+        reg_write(REG_CTRL, CTRL_ABORT);
+        wait_cycles(4);
+      end
+      foreach (readback_regions[k]) begin
+        mem_burst burst = new(readback_regions[k].addr, readback_regions[k].beats);
+        mem_read(burst);
+        foreach (burst.resp[j])
+          $fwrite(fd, "B %0d %08h %0d %0d %032h\n", pass, burst.addr, j, burst.resp[j],
+                  burst.data[j]);
+      end
+    end
+    $fclose(fd);
   endtask
 
   task automatic run_segment(string stim, string out, longint cycles, int cut_kind,
@@ -997,6 +1052,7 @@ module tb
     mem_burst bursts[$];
     mem_burst late_bursts[$];
     longint limit;
+    logic [31:0] bank_sel = '0;
     load_case(stim, bursts);
     load_marks(stim);
     load_host(stim);
@@ -1025,7 +1081,10 @@ module tb
 
     load_idle_banks(bursts, late_bursts);
     foreach (case_writes[k])
-      if (case_writes[k].when < 0) reg_write(case_writes[k].addr, case_writes[k].data);
+      if (case_writes[k].when < 0) begin
+        reg_write(case_writes[k].addr, case_writes[k].data);
+        if (case_writes[k].addr == REG_BANK_SEL) bank_sel = case_writes[k].data;
+      end
 
     load_active_banks(late_bursts);
 
@@ -1042,7 +1101,8 @@ module tb
     fork
       drive_triggers(limit - 16);
       drive_syncs(limit - 16);
-      drive_host(out, limit - 16);
+      // the bursts of an aborted program go on across the abort
+      drive_host(out, cut_kind == CUT_ABORT ? cycles : limit - 16);
       drive_reads(out, limit - 16);
     join_none
     foreach (case_writes[k])
@@ -1072,6 +1132,7 @@ module tb
     drain_stream();
     if (host_busy) fail("host bursts still open at the end of the segment");
     write_status(out);
+    if (cut_kind != CUT_RESET) read_back(out, bank_sel);
     $fclose(dac_fd);
     dac_fd = 0;
     $display("segment %0d done: %0d DAC words a lane, %0d records so far, %0d errors", index,

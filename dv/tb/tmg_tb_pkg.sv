@@ -199,6 +199,10 @@ package tmg_tb_pkg;
     MARK_HOST_WEIGHT_REFUSED,
     MARK_RESULT_OVERFLOW,
     MARK_ILLEGAL,
+    MARK_HOST_IMEM_REFUSED,
+    MARK_HOST_RUN_EDGE,
+    MARK_HOST_ABORT_EDGE,
+    MARK_HOST_BANK_SEL_EDGE,
     MARK_KINDS
   } mark_kind_t;
 
@@ -212,6 +216,9 @@ package tmg_tb_pkg;
     logic [MEM_DATA_W/8-1:0] strobe[$];
     logic [1:0] resp[$];
     int gap;
+    // case cycles of the address handshake and of each W or R handshake
+    longint address_cycle;
+    longint beat_cycle[$];
 
     function new(logic [MEM_ADDR_W-1:0] addr, int beats);
       this.id   = '0;
