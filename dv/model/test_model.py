@@ -698,6 +698,90 @@ def test_host_bursts_against_locks_and_banks():
                      (200, [okay, okay], [0x11, 0x22]), (300, [tmg_model.DECERR], [0])]
 
 
+IMEM_CASE = """
+start 64
+run 400
+thread t0 share 64/64 wake on trig0
+        wait
+        halt
+host write 0xfe00 1,2,3,4,5,6,7,8 at 60
+host read 0xfe00 4 at 200
+"""
+
+
+def imem_port(text):
+    case = tmg_asm.assemble(text)
+    model = tmg_model.Model(case, adc.record(case)).run()
+    return model, tmg_model.HostPort(model)
+
+
+def test_imem_beats_across_run():
+    # RUN handshake in cycle 63: beats with their W handshake there or before are written
+    model, port = imem_port(IMEM_CASE)
+    assert model.stop == float("inf") and model.running_at_end
+    timing = {(60, "write"): {"address": 60, "beats": list(range(61, 69))},
+              (200, "read"): {"address": 200, "beats": [204, 205, 206, 207]}}
+    results = port.run(timing)
+    okay, slverr = tmg_model.OKAY, tmg_model.SLVERR
+    assert results[0]["resp"] == [okay] * 3 + [slverr] * 5 and results[0]["bresp"] == slverr
+    assert results[1]["resp"] == [slverr] * 4 and results[1]["data"] == ["0" * 32] * 4
+    assert not port.undecided and not port.violations
+    assert port.readback([(0xFE00, 4)], True) == [(slverr, 0)] * 4
+    assert port.readback([(0xFE00, 4)], False)[:3] == [(okay, 1), (okay, 2), (okay, 3)]
+    assert port.readback([(0xFE00, 4)], False)[3] is None
+
+
+def test_imem_beats_across_abort():
+    # ABORT handshake in cycle 200: beats whose W handshake follows it are written
+    text = IMEM_CASE.replace("host read 0xfe00 4 at 200", "write 0x008 0x2 at 200") \
+        .replace("at 60", "at 197")
+    model, port = imem_port(text)
+    assert model.abort == 201 and model.stop == 202
+    results = port.run({(197, "write"): {"address": 197, "beats": list(range(198, 206))}})
+    okay, slverr = tmg_model.OKAY, tmg_model.SLVERR
+    assert results[0]["resp"] == [slverr] * 3 + [okay] * 5
+    assert port.readback([(0xFE00 + 48, 1)], False) == [(okay, 4)]
+
+
+def test_imem_end_of_run_open():
+    # every thread halts, so the end of the run is known only from below
+    model, port = imem_port(IMEM_CASE.replace("wake on trig0", "").replace("wait", "nop"))
+    assert model.stop is None and model.running_at_end is False
+    assert not model.imem_refused(64) and model.imem_refused(65)
+    assert model.imem_refused(66) is None and model.imem_refused(300) is None
+    port.run({(60, "write"): {"address": 60, "beats": list(range(61, 69))},
+              (200, "read"): {"address": 200, "beats": [204, 205, 206, 207]}})
+    assert [why for _, _, why in port.undecided] == ["the end of the run is open"] * 8
+
+
+def test_read_beats_wait_for_their_r_handshake():
+    model, port = imem_port(IMEM_CASE)
+    access = {"kind": "read", "cycle": 100, "beats": 6}
+    cycles = port.beat_cycles(access, {"address": 100, "beats": [110, 111, 112, 113, 114, 115]})
+    assert cycles == [[102], [103], [104], [105], [110, 111], [111, 112]]
+
+
+def test_wave_beats_meet_the_pending_bank():
+    # BANK_SEL handshake in cycle 150: bank 0 of lane 0 is pending from cycle 151
+    text = HOST_CASE.replace("host write 0x00206400 11,22 at 40\n", "") \
+        .replace("host write 0x00206400 33,44 at 120\n", "") \
+        .replace("host read 0x00206400 2 at 126\n", "") \
+        .replace("host read 0x00206400 2 at 200\n", "") \
+        .replace("host write 0x00104040 66 at 90\n", "host write 0x00100400 1,2,3,4 at 146\n"
+                 "write 0x02c 0x0 at 150\n")
+    case = tmg_asm.assemble(text)
+    model = tmg_model.Model(case, adc.record(case)).run()
+    port = tmg_model.HostPort(model)
+    timing = {(60, "write"): {"address": 60, "beats": [61]},
+              (80, "read"): {"address": 80, "beats": [83]},
+              (110, "read"): {"address": 110, "beats": [113]},
+              (146, "write"): {"address": 146, "beats": [147, 148, 149, 150]},
+              (300, "read"): {"address": 300, "beats": [303]}}
+    results = {r["cycle"]: r for r in port.run(timing)}
+    assert results[146]["resp"] == [tmg_model.OKAY] * 3 + [tmg_model.SLVERR]
+    assert not port.undecided
+
+
 # result FIFO and stream
 
 def stream_records(cycles):
