@@ -116,7 +116,36 @@ A program holds the following.
   back outside every lock, or writes such a row before a window, writes it
   again and reads it under the window's lock (both refused) and reads it
   after the lock, when it must still hold the first data. The tag turns off
-  the bank swap, so the active bank stays as loaded.
+  the bank swap, so the active bank stays as loaded, except on the lane of
+  the ``BANK_SEL`` write below.
+* Seeds tagged ``host`` also use the instruction memory. Before ``RUN`` the
+  host loads the top 32 bundles with random data, and one 16-beat burst
+  starts 1 to 10 cycles before the ``RUN`` handshake, so that its beats
+  straddle it: a write of the top 16 bundles, or a read of the first 16
+  bundles of the program. The top bundles lie outside the program, so the
+  beats that the write takes are checked by the read-back below and never
+  run. One to three bursts of 1 to 16 beats then write or read the first
+  32 bundles while a thread surely waits for an event. Each of their beats
+  must be refused, a read beat with zero data, and the program must play
+  as if they had not been made. In a program cut by an
+  abort, a 16-beat burst straddles the abort handshake (a write of the top
+  16 bundles or a read of the program), and a read of the top bundles
+  follows 30 cycles after the handshake.
+* With ``host``, four programs in five that load bank 1 write ``BANK_SEL``
+  in mid-run to move one lane to bank 0. Rows of bank 0 that no envelope
+  uses are loaded 70 cycles earlier, and a 16-beat write or read of those
+  rows starts 2 to 10 cycles before the write's handshake, so that its later
+  beats meet the pending bank. Other shapes at the envelope rows of bank 0
+  play after the swap. The lane's other waveform bursts start at least 120
+  cycles before the write. A seed cut by an abort has no such write in its
+  first program.
+* After each program that no reset cuts, the testbench puts every lane back
+  on the bank it was loaded with, reads the instruction bundles and the
+  waveform rows of these bursts back, writes ``CTRL.ABORT`` and reads them
+  again. In the first pass the instruction beats must be refused where a
+  thread sleeps for good at the end of the program, and be done where every
+  thread has halted. The second pass must be done. Both must return the data
+  of every beat that was taken and none of the refused ones.
 
 Two more tags add error cases, each with the knobs of its profile (as in
 ``large-200-overflow``).
@@ -238,6 +267,14 @@ alone.
      - 0 (4 to 8 with ``host``), 0.4 (0.5 with ``host``)
      - groups of host memory bursts per program, and probability per group
        of one that the active bank or a weight lock refuses
+   * - ``host_imem``, ``host_imem_bursts``
+     - 0 (1 with ``host``), 1 to 3
+     - probability of instruction memory bursts across ``RUN`` and in
+       mid-run, and the mid-run bursts wanted
+   * - ``host_bank_sel``
+     - 0 (0.8 with ``host``)
+     - probability of a ``BANK_SEL`` write while a waveform burst to its
+       lane is open
    * - ``stream_stall``, ``stalls``, ``stall_records``
      - 0 (1 with ``overflow``), 1 to 2, 70 to 110
      - probability of a ``TREADY`` pattern with stalls, the stalls wanted,
@@ -271,16 +308,42 @@ tag also sets ``windows`` to 1 to 3, ``span_words`` to 700 to 1,200 and the
 three waiter probabilities to 0.4, 0.4 and 0.3, which leaves room for the
 loads.
 
-The model decides each host burst from its own weight locks (from the
-release of an on-time ``acquire`` to 11 cycles after its last ADC word, the
-release cycle and the eight after it for a refused one, and the spans of
-the manual for windows that a load cuts or drops) and from its active and
-requested bank of every lane. It takes every beat of a burst as accessing
-the memory within 10 + 2n cycles of the cycle in which the testbench puts
-the address out (n beats), and lists a burst whose outcome changes within
-that span and 4 cycles either side, or that reads memory whose content the
-case does not set, as undecided, which the runner reports as a generator
-fault. The generator starts each burst that a lock must not refuse at
+The model judges each beat of a host burst in its access cycle, from its
+own weight locks (from the release of an on-time ``acquire`` to 11 cycles
+after its last ADC word, the release cycle and the eight after it for a
+refused one, and the spans of the manual for windows that a load cuts or
+drops), its active and requested bank of every lane, and the cycles in
+which the sequencer runs. The manual does not fix when the memory port
+raises its ready outputs, so the testbench records the case cycle of every
+address, W and R handshake, and the runner judges the beats after the
+simulation. A write beat accesses the memory in the cycle after its W
+handshake. Read beats access it from the second cycle after the AR
+handshake, one a cycle while fewer than four wait for their R handshake,
+and the runner also checks that each R handshake comes at least two cycles
+after its beat's access. The manual does not say whether a beat still
+waits in the cycle of its R handshake, so the model keeps both readings
+and reports a beat on which they differ as undecided. The testbench holds
+``RREADY`` high, so four beats never wait in these runs.
+
+Before the simulation the model takes every beat as accessing the memory
+within 10 + 2n cycles of the cycle in which the testbench puts the address
+out (n beats), and 4 cycles either side. A burst whose outcome changes in
+that span is an edge burst, and the cover points of the edges count only
+such bursts. A burst that reads memory whose content the case does not set
+is undecided, which the runner reports as a generator fault.
+
+The sequencer runs from the cycle after ``CTRL.RUN`` acts until the first
+cycle in which no thread is running, waiting or woken, and after an abort
+until the second cycle after its handshake. The model knows when a thread
+halts only from below, by its dispatch bound and by the last event or
+result that it waits for. The end of a run that no abort ends is therefore
+open to it, unless a thread sleeps for good, and an instruction beat in
+that span is undecided. The generator ends the mid-run instruction bursts
+60 cycles before the last event that a thread surely waits for, and the
+runner adds the abort bursts only where the model has a thread running 24
+cycles after the abort. The read-back after a program whose threads are
+still running at its end without sleeping is not judged in its first
+pass. The generator starts each burst that a lock must not refuse at
 least 32 cycles before the lock or 16 cycles after it, a refused one from
 8 cycles after the lock begins to 28 cycles before it ends, every burst 32
 cycles from every other, and 48 cycles from the span of a load. A cut by
@@ -379,9 +442,10 @@ gives the outcome of the latest run of that test.
      - passes
    * - Memory port refusals (instruction memory while running, active or
        pending bank, weights during a window)
-     - top ``busy_refusals`` (directed), ``dv/unit/fetch``, ``dv/unit/env``,
-       ``dv/unit/ro``, random seeds tagged ``host`` (active bank and weight
-       lock, no pending bank)
+     - top ``busy_refusals``, ``imem_edges`` and ``mem_read_ahead``
+       (directed), ``dv/unit/fetch``, ``dv/unit/env``, ``dv/unit/ro``,
+       random seeds tagged ``host`` (active and pending bank, instruction
+       memory across ``RUN``, in mid-run and across an abort, weight lock)
      - all pass
    * - Bundle decoding, ALU, time operations, branches and illegal bundles
      - ``dv/unit/exec``
@@ -658,6 +722,12 @@ counted.
      - testbench ``c_random_host_wave_done``, ``c_random_host_wave_refused``,
        ``c_random_host_weight_done``, ``c_random_host_weight_refused``
      - seeds tagged ``host``
+   * - Random programs: instruction memory bursts refused in mid-run and
+       straddling the ``RUN`` and abort handshakes, and a waveform burst
+       straddling a ``BANK_SEL`` write to its lane
+     - testbench ``c_random_host_imem_refused``, ``c_random_host_run_edge``,
+       ``c_random_host_abort_edge``, ``c_random_host_bank_sel_edge``
+     - seeds tagged ``host``, the abort edge in ``*-host-abort``
    * - A record held while ``m_axis_tready`` is low in a random program, and
        a reset or abort while a lane plays or a record is offered
      - testbench ``c_random_stream_stall``, ``c_random_reset_busy``,
@@ -701,6 +771,23 @@ Random seeds
 ``overflow`` and 6 ``illegal``. Five a build are cut by a reset and ten by
 an abort, and every one of them is compared with the model in full, after
 the cut as well. All 104 passed.
+
+After that run the ``host`` tag gained the instruction memory and
+``BANK_SEL`` bursts and the read-back, and eight seeds were added, four a
+build (``407-host``, ``408-host``, ``409-host-abort`` and
+``410-host-reset``), which makes 112. These and the 22 host seeds before
+them were run with ``make build/test/random/<seed>.result``, two at a
+time, and all 30 passed. So did ``small-1``, ``small-14-abort``,
+``small-15-reset``, ``small-210-illegal``, ``small-222-overflow-abort``
+and ``large-306-load-abort``, the directed tests ``imem_edges``,
+``mem_read_ahead``, ``busy_refusals``, ``mem_mixed`` and ``reset_burst`` on
+the small build, ``mem_rate`` on the large build, and the model's checks.
+On eight cores shared with other runs, a new seed took 11 to 15 seconds on
+the small build and 20 to 28 seconds on the large build, and the older host
+seeds took 13 to 30 and 35 to 82 seconds under a heavier load. ``make
+test`` and ``make coverage`` were not run again, so the figures of this
+section and of Coverage do not count the new seeds or their four cover
+points.
 
 The seeds have found these faults, each now fixed and covered:
 

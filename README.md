@@ -187,13 +187,17 @@ power breakdown are in `doc/implementation.rst`.
   load (interface manual, Timebase loads on an output lane) is not compared
   with the model.
 - The random generator stays clear of the feedback minimum and the release
-  slack, and issues no `tnow`, bank swap request during host traffic, or
-  instruction memory access during a run. Its timebase loads and host
-  bursts keep clear of the cycles in which their outcome changes. Only the
-  seeds of the `overflow` and `illegal` profiles overflow the result FIFO
-  or issue illegal bundles, and the FIFO outcome is checked only where it
-  does not depend on the cycles in which a record enters the FIFO and
-  reaches the stream, which the interface manual leaves open.
+  slack, and issues no `tnow`. Its timebase loads keep clear of the cycles
+  in which their outcome changes. Host bursts are judged beat by beat at
+  the access cycles that their handshakes give, but the model knows when a
+  thread halts only from below, so the instruction memory bursts of the
+  `host` seeds keep clear of the end of a run that no abort ends, and the
+  read-back after a program whose threads still run at its end is judged
+  only after an abort. Only the seeds of the `overflow` and `illegal`
+  profiles overflow the result FIFO or issue illegal bundles, and the FIFO
+  outcome is checked only where it does not depend on the cycles in which
+  a record enters the FIFO and reaches the stream, which the interface
+  manual leaves open.
 - An idle lane's queue and timebase copy still take the free clock and
   toggle about 5 flops a cycle. The queue's entries and the frame unit's
   pending buffer (about 6,500 flops a lane) are not yet behind a gate.
