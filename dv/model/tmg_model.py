@@ -23,7 +23,9 @@ What it decides exactly:
     acquisitions, brr and wait outcomes, ILLEGAL and EVENT_OVERFLOW;
   * queue release with two entries per cycle and the R + 3 slack rule,
     judged in every cycle against that cycle's timebase, for entries that
-    were inserted on time;
+    were inserted on time, and the mute of such an entry when it leaves
+    late: from its word, or from the word after the cycle in which it leaves
+    when that word has passed or a forward load made it late;
   * timebase loads: entries still queued wait or turn late against the new
     timebase, timers fire on it, and pulses and windows released before
     the load cycle are cut or dropped at it, which raises the lane's LATE.
@@ -43,9 +45,8 @@ What it decides only approximately:
     less margin, until it is woken after that span;
   * tnow reads the timebase of dispatch_lb, so programs under test use tabs,
     tadd or tfromm;
-  * the cycle in which a late entry is found, hence the cycle in which LATE
-    mutes the lane (taken as the later of the cycle of the entry's word and
-    the cycle in which it is found);
+  * the cycle in which an entry inserted late is found, hence the cycle in
+    which LATE mutes the lane (its insert cycle at the dispatch bound);
   * which of several events a wait sees when events arrive close to the
     cycle in which the wait is reached (M is the latest time recorded by
     then);
@@ -92,6 +93,9 @@ INSERT_DELAY = 2
 TRIGGER_DELAY = 2
 SPACING = 32
 LOAD_DROP_SPAN = 24
+# a late entry raises LATE in the cycle in which it leaves the queue, and the
+# lane mutes from the word of the next cycle, as for the LATE of a load's cut
+LATE_MUTE_DELAY = 1
 
 (IDLE, RUNNING, WAITING, WOKEN, HALTED, FAULTED) = range(6)
 
@@ -172,6 +176,7 @@ class Lane:
         self.faults = {"LATE": False, "COLLISION": False}
         self.fault_cycles = []
         self.fault_raised = {"LATE": [], "COLLISION": []}
+        self.load_mutes = []
         self.pulses = []
 
     def apply_frame(self, entry):
@@ -841,10 +846,15 @@ class Model:
             cut = timeline.cut(seg)
             if entry["late"]:
                 lane.faults["LATE"] = True
-                found = max(cycle, word_cycle if cut is None or word < cut else cycle)
-                lane.fault_cycles.append(found)
-                lane.fault_raised["LATE"].append(found)
-                self.effect(cycle, found + 16, f"lane {lane.index} LATE")
+                muted = cycle + LATE_MUTE_DELAY
+                by_load = timeline.segment(entry["insert"]) != seg
+                if not by_load and (cut is None or word < cut):
+                    muted = max(muted, word_cycle)
+                lane.fault_cycles.append(muted)
+                lane.fault_raised["LATE"].append(muted)
+                if by_load:
+                    lane.load_mutes.append((seg, muted))
+                self.effect(cycle, muted + 16, f"lane {lane.index} LATE")
                 self.log.append(("late", lane.index, t, entry["thread"], entry["op"], cycle))
                 if entry["op"] in FRAME_OPS:
                     lane.apply_frame(entry)
@@ -952,7 +962,7 @@ class Model:
         lane.fault_raised["COLLISION"].append(cycle)
         self.log.append(("collision", lane.index, cycle, why, entry and entry["thread"]))
 
-    def lane_samples(self, lane, first_cycle, count):
+    def lane_samples(self, lane, first_cycle, count, mute=True):
         timeline = self.timeline
         total = np.zeros(8 * count, dtype=np.int64)
         for seg in range(timeline.output_segment(first_cycle),
@@ -984,7 +994,7 @@ class Model:
                 total[offset + lo - start:offset + hi - start + 1] += u_i * cos - u_q * sin
         out = mix_sum(total).reshape(count, 8)
         self.silence_after_abort(out, first_cycle)
-        for w in range(count):
+        for w in range(count if mute else 0):
             if self.muted(lane, first_cycle + w):
                 out[w] = 0
         if not (self.reg(REG_LANE_EN) >> lane.index) & 1:
@@ -1009,6 +1019,29 @@ class Model:
         if cleared_all is None:
             return False
         return first_idle_cycle(lane.pulses, cleared_all) > cycle
+
+    def load_mutes(self):
+        """Mutes by entries that a forward load made late which fall in the
+        words computed before the load, each with the first word that the
+        mute silences."""
+        found = []
+        for lane in self.out_lanes:
+            if not (self.reg(REG_LANE_EN) >> lane.index) & 1:
+                continue
+            first = {}
+            for seg, muted in lane.load_mutes:
+                first[seg] = min(muted, first.get(seg, muted))
+            for seg, muted in sorted(first.items()):
+                load = self.timeline.starts[seg]
+                last = load + LOAD_LAG - 1
+                if not load <= muted <= last or self.aborted(muted):
+                    continue
+                words = self.lane_samples(lane, muted, last - muted + 1, mute=False)
+                sounding = [muted + k for k, word in enumerate(words) if word.any()]
+                if sounding and self.muted(lane, sounding[0]):
+                    found.append({"lane": lane.index, "load": load, "muted": muted,
+                                  "silenced": sounding[0]})
+        return found
 
     def timebases(self, first_cycle=0, count=None):
         count = self.cycles - first_cycle if count is None else count
@@ -1287,7 +1320,8 @@ def main(argv):
                    "events": model.events, "faults": model.faults(),
                    "thread_states": model.thread_states(), "min_margin": model.min_margin(),
                    "abort": model.abort, "free_words": model.free_words(),
-                   "effects": sorted(model.effects), "illegal": model.illegal_bundles()}
+                   "effects": sorted(model.effects), "illegal": model.illegal_bundles(),
+                   "load_mutes": model.load_mutes()}
         if delivery is not None:
             summary["stream"] = {
                 "drops": delivery["drops"], "overflow": delivery["overflow"],
