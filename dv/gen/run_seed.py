@@ -31,7 +31,7 @@ MARKS = ["pair", "retune", "equal_time", "offset7", "interp16", "late", "collisi
          "timer", "trigger", "reaction", "event_overflow",
          "load_forward", "load_backward", "load_sync", "load_cut",
          "host_wave_done", "host_wave_refused", "host_weight_done", "host_weight_refused",
-         "result_overflow", "illegal"]
+         "result_overflow", "illegal", "load_mute"]
 LANE_MARKS = ("pair", "retune", "equal_time", "offset7", "interp16", "reaction")
 
 # records of a cut program that must have left the stream before the cut
@@ -129,6 +129,9 @@ def marks_of(plan, summary, expected, n_out):
     if any("EVENT_OVERFLOW" in names for names in faults["thread"].values()):
         kept.append((plan["cycles"] - 1, MARKS.index("event_overflow"), -1))
     kept += stream_marks(summary)
+    # the first word that a load's late entry silences on a sounding lane
+    for mute in summary.get("load_mutes", []):
+        kept.append((mute["silenced"], MARKS.index("load_mute"), mute["lane"]))
     return sorted(kept)
 
 

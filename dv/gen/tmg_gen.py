@@ -47,6 +47,7 @@ KNOBS = {
     "load_back": 0.5,            # a load that moves the timebase backwards
     "load_words": (4, 300),      # how far a load moves the timebase
     "load_clear": 0.7,           # the host clears LATE after a load
+    "load_sounding": 0,          # a forward load that makes an entry late on a sounding lane
     "host_bursts": (0, 0),       # host memory bursts in mid-run
     "host_refused": 0.4,         # a burst that the active bank or a weight lock refuses
     "stream_stall": 0,           # TREADY stalls long enough to fill the result FIFO
@@ -63,7 +64,7 @@ KNOBS = {
 # knobs that a tag in a seed's name sets, as in large-200-overflow
 PROFILES = {
     "load": {"loads": (1, 3), "windows": (1, 3), "timer_waiter": 0.4, "trigger_waiter": 0.4,
-             "result_waiter": 0.3, "span_words": (700, 1200)},
+             "result_waiter": 0.3, "span_words": (700, 1200), "load_sounding": 0.5},
     "host": {"host_bursts": (4, 8), "host_refused": 0.5, "bank_swap": 0, "windows": (3, 5)},
     "overflow": {"stream_stall": 1.0, "windows": (12, 16), "all_tones": 0.8, "irq_enable": 0.7},
     "illegal": {"illegal": 0.6, "illegal_shadow": 0.4, "reserved_bits": 0.3, "irq_enable": 0.7},
@@ -651,30 +652,36 @@ class Generator:
         ends = [b // 8 for lane in self.lanes for _, b in lane.busy]
         last = max(ends + [64])
         floor = 40
+        aim = random.Random(f"{self.seed}-sounding")
         for _ in range(rng.randint(low, high)):
             if floor > last:
                 break
-            for _ in range(60):
+            found = None
+            if self.knobs["load_sounding"] and aim.random() < self.knobs["load_sounding"]:
+                found = self.sounding_load(aim, floor, last, blocked)
+            for _ in range(0 if found else 60):
                 at = rng.randint(floor, last)
                 moved = rng.randint(*self.knobs["load_words"])
                 if rng.random() < self.knobs["load_back"]:
                     moved = -min(moved, c0 + at - 64)
                 band = (at + min(moved, 0) - 40, at + max(moved, 0) + 40)
                 if all(band[1] < a or band[0] > b for a, b in blocked) \
-                        and self.load_mute_defined(at, moved):
+                        and self.load_silent(at, moved):
+                    found = at, moved
                     break
-            else:
+            if found is None:
                 break
+            at, moved = found
+            band = (at + min(moved, 0) - 40, at + max(moved, 0) + 40)
             self.loads.append((at, moved, rng.random() < self.knobs["load_sync"]))
             blocked.append(band)
             floor = at + max(moved, 0) + 80
         self.load_rng = rng
 
-    def load_mute_defined(self, at, moved):
-        """A forward load that makes a queued entry late must not do so on a
-        lane that sounds in the words computed before the load, because the
-        manual does not fix from which of those words such a late entry
-        mutes the lane."""
+    def load_silent(self, at, moved):
+        """A forward load drawn at random keeps the entries it makes late off
+        lanes that sound in the words computed before it, so that the share
+        of loads that mute such words is set by load_sounding alone."""
         if moved <= 0:
             return True
         for lane in self.lanes:
@@ -683,6 +690,31 @@ class Generator:
             if late and sounding:
                 return False
         return True
+
+    def sounding_load(self, rng, floor, last, blocked):
+        """A forward load in a cycle in which a lane plays a pulse released
+        before it, past the word of a later entry of that lane, which then
+        leaves the queue late in the load cycle and mutes the words computed
+        before the load."""
+        low, high = self.knobs["load_words"]
+        lanes = [self.lanes[k] for k in self.lane_enable if self.lanes[k].busy]
+        for _ in range(200 if lanes else 0):
+            lane = rng.choice(lanes)
+            a, b = rng.choice(lane.busy)
+            if b // 8 - a // 8 < 2:
+                continue
+            at = rng.randint(a // 8 - 4, b // 8 - 2)
+            targets = [w for w in lane.words if at + 17 <= w <= at + high - 10]
+            if at < floor or at > last or not targets:
+                continue
+            # the entry is at least 3 cycles late in the load cycle
+            word = rng.choice(targets)
+            need = max(low, word - at - 10)
+            moved = rng.randint(need, min(high, need + 80))
+            band = (at - 40, at + moved + 40)
+            if all(band[1] < c or band[0] > d for c, d in blocked):
+                return at, moved
+        return None
 
     # host bursts to the inactive bank and the weights, and refused ones to
     # the active bank and to weights under a window's lock, each clear of the

@@ -847,7 +847,7 @@ module tb
   bit plan_mode = 1'b0;
 
   // a mark is seen in its case cycle, and a mark that names a lane only
-  // when that lane's DAC word is not zero
+  // when that lane's DAC word is not zero, or for a mute when it is zero
   always @(posedge clk) begin
     mark_seen <= '0;
     if (dac_capture) begin
@@ -855,7 +855,8 @@ module tb
       while (marks.size() > 0 && marks[0].when == case_cycle_now()) begin
         // automatic, or the initializer runs once at time zero and the loop never pops
         automatic mark_t mark = marks.pop_front();
-        if (mark.lane < 0 || (mark.lane < N_OUT && dac_data_o[mark.lane] != '0))
+        if (mark.lane < 0 || (mark.lane < N_OUT
+            && (dac_data_o[mark.lane] == '0) == (mark.feature == MARK_LOAD_MUTE)))
           mark_seen[mark.feature] <= 1'b1;
       end
     end
@@ -894,6 +895,7 @@ module tb
   c_random_result_overflow : cover property (@(posedge clk)
       mark_seen[MARK_RESULT_OVERFLOW] && m_axis_tvalid && !m_axis_tready);
   c_random_illegal : cover property (@(posedge clk) mark_seen[MARK_ILLEGAL]);
+  c_random_load_mute : cover property (@(posedge clk) mark_seen[MARK_LOAD_MUTE]);
 
   task automatic load_marks(string stim);
     integer fd;

@@ -199,6 +199,7 @@ package tmg_tb_pkg;
     MARK_HOST_WEIGHT_REFUSED,
     MARK_RESULT_OVERFLOW,
     MARK_ILLEGAL,
+    MARK_LOAD_MUTE,
     MARK_KINDS
   } mark_kind_t;
 
