@@ -331,7 +331,7 @@ COV_ORDER := $(COV_FIRST) $(filter-out $(COV_FIRST),$(COV_TESTS))
 .PHONY: coverage
 coverage: $(COV_ORDER:%=$(COV_DIR)/%.result)
 	@test -n "$(RANDOM)" || { echo "no random seeds in $(RANDOM_SEEDS)"; exit 1; }
-	@$(call REPORT,$(COV_TESTS),$(COV_DIR),verilator,/dev/null); status=$$?; \
+	@$(call REPORT,$(COV_TESTS),$(COV_DIR),verilator); status=$$?; \
 	rm -f $(COV_DIR)/merged.dat; \
 	verilator_coverage --write $(COV_DIR)/merged.dat $$(find $(COV_DIR) -name '*.dat' ! -name 'V*.dat') || status=1; \
 	python3 scripts/coverage.py $(COV_DIR)/merged.dat --files $(COV_FILES) \
