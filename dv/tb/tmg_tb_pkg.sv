@@ -203,6 +203,7 @@ package tmg_tb_pkg;
     MARK_HOST_RUN_EDGE,
     MARK_HOST_ABORT_EDGE,
     MARK_HOST_BANK_SEL_EDGE,
+    MARK_LOAD_MUTE,
     MARK_KINDS
   } mark_kind_t;
 
