@@ -239,8 +239,8 @@ Layout
 
 The final RTL is that of commit 8a9c526, which adds clock gates on every
 memory and moves the frame unit's phase pipeline into a module of its own.
-Only ``tmg_lane`` has been laid out on it. The table gives each finished
-layout of that RTL. The setup slack and the hold slack at the slow corner
+Of the two blocks, only ``tmg_lane`` has been laid out on it. The table
+gives each finished layout of that RTL. The setup slack and the hold slack at the slow corner
 are those of the final report. The hold slack at the fast corner was
 timed afterwards on the same routed database and parasitics. The
 violation counts are those of the final report's ``report_check_types``.
@@ -374,6 +374,150 @@ Liberty model per corner with buses and the clock tree's latency (820 to
 5.5 minutes. Clock tree synthesis balances a tree with the insertion
 delays of its sinks unless told not to, so the top's tree is expected to
 balance its registers against those inside the blocks. This is untried.
+
+Units of the large build on the RTL that lands
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tmg_fetch``, ``tmg_sched``, ``tmg_exec``, ``tmg_host`` and ``tmg_fb``
+were laid out on the RTL of commit 9fd7f02, which has the clock gates on
+the fetch unit's instruction memory and the scheduler's seven-class
+dispatch. The flow kept the repair margins of the lane's third attempt and
+ran the repair after detailed routing. Each unit was run by
+``NUM_CORES=2 make pnr-<unit>``, one after another, while other layouts
+shared the machine. All five passed every check at the first attempt, so
+no setting was changed for them.
+
+The setup slack at the slow corner and the hold slack at the fast corner
+are those of the final report, whose worst hold path lies at the fast
+corner in every run. The hold slack at the slow corner was timed
+afterwards on the same routed database and parasitics, one corner at a
+time. The violation counts are those of the final report's
+``report_check_types``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - target
+     - standard cells
+     - macros
+     - setup, WC (ps)
+     - hold, BC (ps)
+     - hold, WC (ps)
+     - DRC
+     - unrouted
+     - slew
+     - capacitance
+     - fanout
+     - equivalence
+   * - ``tmg_fetch``
+     - ``make pnr-tmg_fetch``
+     - 46,724
+     - 16
+     - +836.5
+     - +37.4
+     - +76.7
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - equal
+   * - ``tmg_sched``
+     - ``make pnr-tmg_sched``
+     - 24,052
+     - 0
+     - +595.6
+     - +38.3
+     - +95.0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - equal
+   * - ``tmg_exec``
+     - ``make pnr-tmg_exec``
+     - 29,398
+     - 0
+     - +584.8
+     - +38.2
+     - +89.2
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - equal
+   * - ``tmg_host``
+     - ``make pnr-tmg_host``
+     - 19,386
+     - 0
+     - +1,197.3
+     - +38.1
+     - +87.5
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - equal
+   * - ``tmg_fb``
+     - ``make pnr-tmg_fb``
+     - 79,968
+     - 0
+     - +1,146.1
+     - +39.3
+     - +93.9
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - equal
+
+The times below are wall times with two threads on the loaded machine.
+The layout runs from the synthesized netlist to the final report, and the
+whole run of ``make pnr-<unit>`` also contains synthesis and the
+equivalence check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - layout
+     - equivalence check
+     - whole run
+   * - ``tmg_fetch``
+     - 7 min 27 s
+     - 52 s
+     - 9 min 16 s
+   * - ``tmg_sched``
+     - 3 min 8 s
+     - 57 s
+     - 4 min 48 s
+   * - ``tmg_exec``
+     - 2 min 47 s
+     - 13 s
+     - 3 min 35 s
+   * - ``tmg_host``
+     - 2 min 6 s
+     - 12 s
+     - 2 min 43 s
+   * - ``tmg_fb``
+     - 6 min 0 s
+     - 52 s
+     - 7 min 58 s
+
+The repair after detailed routing changed nothing in any of the five
+units, because each already met setup, hold and the slew and load limits
+on its extracted parasitics. Hold at the fast corner ends between 37.4 and
+39.3 ps in every unit, just under the 40 ps kept in hand through the
+earlier repairs. To keep that margin, the repair after the clock tree and
+after global routing added from 318 hold buffers (``tmg_sched``) to 6,008
+(``tmg_fetch``). The routed fetch unit holds 16 integrated clock gates, one
+for each instruction memory macro, and its equivalence check compared the
+16 macros at their pins.
 
 Units of the large build on the RTL of commit ec8f408
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -957,9 +1101,6 @@ Not run
        flat. The RTL that lands adds one gate to the lane's credit return at
        an abort, and both units are now synthesized with their modules kept.
        The readout lane could not share the machine with the lane's runs.
-   * - layout of ``tmg_fetch``, ``tmg_sched``, ``tmg_exec``, ``tmg_host``
-       and ``tmg_fb`` on the final RTL
-     - Not run. They were last laid out on the RTL of commit ec8f408.
    * - equivalence check of the routed ``tmg_lane`` and ``tmg_ro``
      - Not run. No routed netlist of the netlists that keep their modules
        exists yet, and ``make pnr-tmg_lane`` stops at the layout checks
