@@ -149,7 +149,8 @@ power breakdown are in `doc/implementation.rst`.
   slot's registers behind theirs. `tmg_ro` and the boxed top were
   synthesized only, and the boxed top's synthesized netlist was proved
   equal to its reference. `tmg_fetch`, `tmg_sched`, `tmg_exec`, `tmg_host`
-  and `tmg_fb` were last laid out on the RTL of commit ec8f408.
+  and `tmg_fb` pass `make pnr-<unit>` on the RTL of commit 9fd7f02, each
+  with its routed netlist proved equal to its RTL.
   `doc/implementation.rst` gives the figures of each attempt.
 - The flat equivalence check of `tmg_lane` and `tmg_ro` reached no verdict
   within its hour, for lack of memory. Both units are now synthesized with
@@ -157,9 +158,7 @@ power breakdown are in `doc/implementation.rst`.
   UNIT=<name>`). The readout lane's synthesized netlist is proved equal to
   its RTL. The lane's is not: the proofs of `tmg_env` and `tmg_mix` stay
   open, while its top and its other four modules are proved. No routed
-  netlist built from these netlists has been checked yet, and `tmg_fetch`,
-  which now has clock gates on its instruction memory, has not been
-  checked again.
+  netlist built from these netlists has been checked yet.
 - The equivalence check of the small build's top runs without its control
   rule, because the reset synchronizer that drives the blocks' resets stops
   it without a verdict otherwise. Glitches on clocks and resets are not
