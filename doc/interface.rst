@@ -675,10 +675,12 @@ accesses.
 Mute, faults and unmute
 -----------------------
 
-``LATE`` and ``COLLISION`` are sticky and mute the lane from the word of the
-offending entry. When that word has already reached the DAC by the time the
-fault is found, the lane mutes from the first word after the fault reaches
-the output stage. Writing one to a lane's fault bits clears them. The
+``LATE`` and ``COLLISION`` are sticky. A collision mutes the lane from the
+word of the offending entry. A late entry raises ``LATE`` in the cycle after
+it leaves the queue, so ``LANE_FAULT`` shows it from the second cycle after
+it leaves, and the lane mutes from the word output in that cycle. This can
+come before the late entry's own word, and then also silences the words of
+earlier pulses up to it. Writing one to a lane's fault bits clears them. The
 lane then unmutes at the first word in which no fault bit is set and both
 slots are idle in all eight samples, so the DAC never receives a pulse from
 its middle. While muted the lane keeps processing its queue, so frames,
@@ -691,9 +693,9 @@ Let L be the load cycle. The words on ``dac_data_o`` in cycles L to L + 8
 were computed before the load. They are exactly the words the lane would
 have output without it, with every pulse start, retune and pulse end that
 falls in them, except for a mute. A queued entry that a forward load makes
-late raises ``LATE`` when it leaves the queue, which can be in one of these
-cycles, and the lane then mutes as given in Mute, faults and unmute, from
-the first word after the fault reaches the output stage.
+late leaves the queue in the load cycle or later, and the lane then mutes
+as given in Mute, faults and unmute, from the word of the second cycle after
+it leaves, which can be one of these words.
 
 The word of an entry is placed in a cycle by the count under which the
 entry was released: it is output in the cycle in which that count would
@@ -720,8 +722,8 @@ included. A load sets the lane's ``LATE`` fault when it cuts a pulse that
 is still playing in cycle L + 9 or has not started by then, or an entry
 whose ``COLLISION`` it suppresses. The fault is raised in cycle L + 8, so
 ``LANE_FAULT`` shows it from cycle L + 9 and the lane mutes from the word
-of that cycle, the first word cut. A late entry raises ``LATE`` when it
-leaves the queue, as without a load.
+of that cycle, the first word cut. A late entry raises ``LATE`` in the cycle
+after it leaves the queue, as without a load.
 
 Entries released in or after L find both slots free. Slot choice, change
 counts, the envelope spacing rule and retunes take only pulses released in

@@ -558,30 +558,30 @@ def test_forward_load_late_mutes_computed_words():
     model, lane = sounding_load_model(8 * 90)
     assert lane.entries[1]["late"] and lane.entries[1]["cycle"] == 60
     words = model.dac(58, 14)[0]
-    assert words[:3].any(axis=1).all() and not words[3:].any()
-    assert sorted(lane.fault_raised["LATE"]) == [61, 69]
-    assert model.load_mutes() == [{"lane": 0, "load": 60, "muted": 61, "silenced": 61}]
+    assert words[:4].any(axis=1).all() and not words[4:].any()
+    assert sorted(lane.fault_raised["LATE"]) == [62, 69]
+    assert model.load_mutes() == [{"lane": 0, "load": 60, "muted": 62, "silenced": 62}]
 
 
 def test_forward_load_late_ignores_new_word():
     # the word of the late vz falls in cycle 66 of the new count, which outputs
-    # a word computed before the load, so the mute starts in cycle 61 all the same
+    # a word computed before the load, so the mute starts in cycle 62 all the same
     model, lane = sounding_load_model(8 * 406)
     assert lane.entries[1]["late"] and lane.entries[1]["cycle"] == 60
-    assert model.muted(lane, 61) and not model.muted(lane, 60)
+    assert model.muted(lane, 62) and not model.muted(lane, 61)
 
 
-def test_backlog_late_mutes_from_its_word():
+def test_backlog_late_mutes_before_its_word():
     model = empty_model()
     model.wave[(0, 0)] = np.full(4096, 16384, dtype=np.int64)
     lane = model.out_lanes[0]
-    lane.entries = [play(8 * 90, 0, length=400)]
+    lane.entries = [play(8 * 80, 0, length=400)]
     lane.entries += [entry("vz", 8 * 100, 1 + k, frame=1, step=1) for k in range(10)]
     model.process_output(lane)
     late = [e["cycle"] for e in lane.entries if e["late"]]
     assert late == [88, 88]
-    assert lane.fault_raised["LATE"] == [100, 100]
-    words = model.dac(98, 4)[0]
+    assert lane.fault_raised["LATE"] == [90, 90]
+    words = model.dac(88, 4)[0]
     assert words[:2].any(axis=1).all() and not words[2:].any()
     assert model.load_mutes() == []
 

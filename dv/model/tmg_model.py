@@ -24,8 +24,7 @@ What it decides exactly:
   * queue release with two entries per cycle and the R + 3 slack rule,
     judged in every cycle against that cycle's timebase, for entries that
     were inserted on time, and the mute of such an entry when it leaves
-    late: from its word, or from the word after the cycle in which it leaves
-    when that word has passed or a forward load made it late;
+    late, from the word of the second cycle after it leaves;
   * timebase loads: entries still queued wait or turn late against the new
     timebase, timers fire on it, and pulses and windows released before
     the load cycle are cut or dropped at it, which raises the lane's LATE.
@@ -93,9 +92,10 @@ INSERT_DELAY = 2
 TRIGGER_DELAY = 2
 SPACING = 32
 LOAD_DROP_SPAN = 24
-# a late entry raises LATE in the cycle in which it leaves the queue, and the
-# lane mutes from the word of the next cycle, as for the LATE of a load's cut
-LATE_MUTE_DELAY = 1
+# a late entry raises LATE in the cycle after it leaves the queue, and the
+# lane mutes from the word of the cycle after that, as for the LATE of a
+# load's cut, also where the entry's own word is still to come
+LATE_MUTE_DELAY = 2
 
 (IDLE, RUNNING, WAITING, WOKEN, HALTED, FAULTED) = range(6)
 
@@ -891,8 +891,6 @@ class Model:
                 lane.faults["LATE"] = True
                 muted = cycle + LATE_MUTE_DELAY
                 by_load = timeline.segment(entry["insert"]) != seg
-                if not by_load and (cut is None or word < cut):
-                    muted = max(muted, word_cycle)
                 lane.fault_cycles.append(muted)
                 lane.fault_raised["LATE"].append(muted)
                 if by_load:

@@ -188,21 +188,6 @@ power breakdown are in `doc/implementation.rst`.
   thread released by such a drop dispatches until it is next woken. Random
   programs drop no window by a load, and the cases avoid `tnow` after such
   drops.
-- A forward timebase load that makes a queued entry late on a lane that
-  sounds in the words computed before the load mutes that lane one word
-  later than the model (interface manual, Timebase loads on an output lane).
-  The entry leaves the queue in the load cycle L, and the manual raises
-  LATE then, so the model mutes from the word of L + 1. The design mutes
-  from L + 2. The manual names no delay from the queue to the output stage,
-  so it or the design has to change. 14 seeds tagged `load` and the case
-  `load_late_sounding` fail on that word and are listed in
-  `dv/known_failing.txt`.
-- An entry that leaves a backed-up queue late before its word reaches the
-  DAC mutes the lane two cycles after it leaves the queue, where the
-  interface manual (Mute, faults and unmute) mutes from the entry's word.
-  In case `late_backlog` the lane goes silent 10 words early. The case is
-  listed in `dv/known_failing.txt`. Random programs never back a queue up
-  that far.
 - The random generator stays clear of the feedback minimum and the release
   slack, and issues no `tnow`. Its timebase loads keep clear of the cycles
   in which their outcome changes. Host bursts are judged beat by beat at
