@@ -70,19 +70,35 @@ def pnr_row(run):
             verdict]
 
 
+def corners_row(run):
+    logs = list(run.glob("logs/asap7/*/base/6_corners.log"))
+    if not logs:
+        return [run.name, "no report of the corners"]
+    text = logs[0].read_text()
+    row = [run.name]
+    for corner, check in (("WC", "setup"), ("WC", "hold"), ("BC", "setup"), ("BC", "hold")):
+        found = re.search(rf"^corner {corner} {check}\n.*?^-+\n\S+\s+(-?[\d.]+)$", text, re.M | re.S)
+        if not found:
+            sys.exit(f"{logs[0]}: no {check} slack at {corner}")
+        row.append(found.group(1))
+    return row
+
+
 HEADS = {
     "synth": ["run", "cells", "registers", "area um2", "worst setup ps",
               "total negative ps", "layout estimate", "worst path"],
     "pnr": ["run", "std cells", "macros", "std area um2", "macro area um2",
             "setup ps (corner)", "hold ps (corner)", "DRC", "unrouted",
             "slew", "cap", "fanout", "equivalence"],
+    "corners": ["run", "setup WC ps", "hold WC ps", "setup BC ps", "hold BC ps"],
 }
+
+ROWS = {"synth": synth_row, "pnr": pnr_row, "corners": corners_row}
 
 
 def main():
     kind, runs = sys.argv[1], [pathlib.Path(arg) for arg in sys.argv[2:]]
-    rows = [HEADS[kind]] + [(synth_row if kind == "synth" else pnr_row)(run)
-                            for run in runs]
+    rows = [HEADS[kind]] + [ROWS[kind](run) for run in runs]
     widths = [max(len(row[i]) for row in rows if i < len(row))
               for i in range(len(rows[0]))]
     for row in rows:
