@@ -207,13 +207,28 @@ pnr-%: synth-$$(or $$(PNR_SYNTH_$$*),$$*) FORCE
 	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*
 	@$(if $(filter small,$*),$(call BLOCK_ABSTRACTS,$(PNR_DIR)/$*/blocks))
 	@echo "layout of $* in $(PNR_DIR)/$*"
-	@$(call PNR,$(SYNTH_DIR)/$(or $(PNR_SYNTH_$*),$*)/$(call RUN_TOP,$*).v,$(PNR_DIR)/$*,$(call RUN_TOP,$*)) \
-	  $(if $(filter small,$*),BLOCK_DIR=$(abspath $(PNR_DIR)/$*/blocks)) \
-	  $(if $(filter $(BLOCKS),$*),finish generate_abstract) \
+	@$(call PNR_OF,$*) $(if $(filter $(BLOCKS),$*),finish generate_abstract) \
 	  > $(PNR_DIR)/$*/flow.log 2>&1 || { tail -20 $(PNR_DIR)/$*/flow.log; exit 1; }
+	@$(call PNR_CORNERS,$*)
 	@$(call PNR_CHECK,$(PNR_DIR)/$*,$(call RUN_TOP,$*))
 	@echo "equivalence check of $*"
 	@$(call EQUIV,$(SYNTH_DIR)/$(or $(PNR_SYNTH_$*),$*),$(PNR_DIR)/$*,$(call RUN_TOP,$*),$(BOXES_$(PNR_SYNTH_$*)))
+
+# the flow on run $(1), from its synthesized netlist
+PNR_OF = $(call PNR,$(SYNTH_DIR)/$(or $(PNR_SYNTH_$(1)),$(1))/$(call RUN_TOP,$(1)).v,$(PNR_DIR)/$(1),$(call RUN_TOP,$(1))) \
+	$(if $(filter small,$(1)),BLOCK_DIR=$(abspath $(PNR_DIR)/$(1)/blocks))
+
+# setup and hold at each corner of a routed run, timed on the parasitics of
+# its final report. make corners-<run> reports a run laid out before.
+corners-%: FORCE
+	@$(call PNR_CORNERS,$*)
+
+define PNR_CORNERS
+test -s $(PNR_DIR)/$(1)/results/asap7/$(call RUN_TOP,$(1))/base/6_final.spef || { echo "$(1): no routed layout in $(PNR_DIR)/$(1)"; exit 1; }; \
+$(call PNR_OF,$(1)) run RUN_SCRIPT=$(CURDIR)/syn/corners.tcl RUN_LOG_NAME_STEM=6_corners \
+  > $(PNR_DIR)/$(1)/corners.log 2>&1 || { echo "$(1): the report of the corners failed, see $(PNR_DIR)/$(1)/corners.log"; exit 1; }; \
+$(call IMPL_SUMMARY,corners,$(PNR_DIR)/$(1))
+endef
 
 # abstract, timing models and layout of each block, from its own run
 define BLOCK_ABSTRACTS
