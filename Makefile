@@ -211,8 +211,16 @@ pnr-%: synth-$$(or $$(PNR_SYNTH_$$*),$$*) FORCE
 	  > $(PNR_DIR)/$*/flow.log 2>&1 || { tail -20 $(PNR_DIR)/$*/flow.log; exit 1; }
 	@$(call PNR_CORNERS,$*)
 	@$(call PNR_CHECK,$(PNR_DIR)/$*,$(call RUN_TOP,$*))
-	@echo "equivalence check of $*"
-	@$(call EQUIV,$(SYNTH_DIR)/$(or $(PNR_SYNTH_$*),$*),$(PNR_DIR)/$*,$(call RUN_TOP,$*),$(BOXES_$(PNR_SYNTH_$*)))
+	@$(call PNR_EQUIV,$*)
+
+# the equivalence check alone, on a run laid out before
+equiv-routed-%: FORCE
+	@$(call PNR_EQUIV,$*)
+
+define PNR_EQUIV
+echo "equivalence check of $(1)"; \
+$(call EQUIV,$(SYNTH_DIR)/$(or $(PNR_SYNTH_$(1)),$(1)),$(PNR_DIR)/$(1),$(call RUN_TOP,$(1)),$(BOXES_$(PNR_SYNTH_$(1))))
+endef
 
 # the flow on run $(1), from its synthesized netlist
 PNR_OF = $(call PNR,$(SYNTH_DIR)/$(or $(PNR_SYNTH_$(1)),$(1))/$(call RUN_TOP,$(1)).v,$(PNR_DIR)/$(1),$(call RUN_TOP,$(1))) \
