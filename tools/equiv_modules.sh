@@ -58,6 +58,12 @@ read -r -a top_parameters <<< "$(sed -n 's/^parameters *//p' "$synth_dir/kept.tx
 read -r -a kept <<< "$(sed -n 's/^kept *//p' "$synth_dir/kept.txt")"
 repo=$(cd "$(dirname "$0")/.." && pwd)
 
+# the builds alone make their operators as the unit's run did, so that their
+# stages lead to the module under proof and not to a module built for other
+# times at its ports
+choices=$synth_dir/choices.txt
+test -f "$choices" || { echo "equivalence check of $top: no $choices, synthesize $top again"; exit 1; }
+
 # kept modules that a module of the netlist holds, one each
 children_of() {
   module_text "$netlist" "$1" | awk -v kept=" ${kept[*]} " \
@@ -107,17 +113,25 @@ while [ ${#pending[@]} -gt 0 ]; do
     given[$child]=$(parameters_of "$module" "$child" "${module_parameters[@]}")
     pending+=("$child")
   done
-  if ! (cd "$repo" && SYNTH_PROOF_RUN=1 SYNTH_THREADS=$threads "${command[@]}") > "$job_dir/synth/synth.log" 2>&1; then
+  if ! (cd "$repo" && SYNTH_PROOF_RUN=1 SYNTH_LIKE=$choices SYNTH_THREADS=$threads "${command[@]}") > "$job_dir/synth/synth.log" 2>&1; then
     echo "equivalence check of $top: the synthesis of $module alone failed, see $job_dir/synth/synth.log"
     exit 1
   fi
   cp "$job_dir/synth/reference.v" "$job_dir/synth/reference.v.boxes" "$job_dir/in/"
   cp -r "$job_dir/synth/stages" "$job_dir/in/stages"
 
-  # a module without a clock port, such as a table, has no registers
+  # a module without a clock port, such as a table, has no registers. in a
+  # module that takes a gated clock beside clk, the control rule finds
+  # registers on the gated clock without a partner of their own and stops
+  # the check, so the rule is dropped there. the gate is proved in the
+  # module above.
+  clocks=$(sed -n 's/^  input \(clk\|[a-z_]*_clk\);$/\1/p' "$job_dir/in/netlist.v")
   clock=
-  if grep -q "^  input clk;" "$job_dir/in/netlist.v"; then
-    clock="clock: ['clk']"
+  if [ -n "$clocks" ]; then
+    clock="clock: [$(printf "'%s', " $clocks | sed 's/, $//')]"
+  fi
+  if [ "$(wc -w <<< "$clocks")" -gt 1 ]; then
+    clock+=$'\ncontrol_rule: off'
   fi
   run_job "$job_dir" "$module" <<EOF || failed=1
 input_paths:

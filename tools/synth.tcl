@@ -77,10 +77,16 @@ foreach box $boxes {
 read_rtl {*}$rtl_options [list_sources $file_list]
 read_sdc $sdc
 
-# the stages guide the equivalence check of the routed netlist
+# the stages guide the equivalence check of the routed netlist. the proof
+# of a kept module builds it alone with the operators of the unit's run
+# (SYNTH_LIKE), so that its stages lead to the module as the unit holds it.
 file mkdir $out_dir
 file delete -force $out_dir/stages
-synthesize -stages $out_dir/stages
+set synth_options [list -stages $out_dir/stages]
+if {[info exists env(SYNTH_LIKE)]} {
+  lappend synth_options -like $env(SYNTH_LIKE)
+}
+synthesize {*}$synth_options
 write_netlist $out_dir/$top.v
 write_reference -findings $out_dir/reference.findings $out_dir/reference.v
 
@@ -96,6 +102,7 @@ report_checks -path_delay max -group_path_count 5
 # with modules kept, the equivalence check builds each module once more on
 # its own, from what this run was given
 if {[llength $kept] > 0} {
+  report_choices > $out_dir/choices.txt
   set handle [open $out_dir/kept.txt w]
   puts $handle "file_list [file normalize $file_list]"
   puts $handle "sdc [file normalize $sdc]"

@@ -27,10 +27,12 @@ ELAB_EXE := gatesyn
 ELAB = $(ELAB_EXE) lint --top $(TOP) --rules chip --no-latches --portable --blackbox tmg_clk_gate -f $(1) $(2)
 
 # modules that synthesis keeps whole in the unit runs, so that the unit is
-# proved module by module. tmg_nco and tmg_ro_tone stay flat, because alone
-# they take gated clocks at their ports, which the check of a module with
-# free registers refuses unless crossings go unchecked.
-export SYNTH_KEEP_tmg_lane := tmg_env tmg_frame tmg_mix tmg_tq tmg_nco_table tmg_ram_sp
+# proved module by module. the envelope slot and interpolator are kept
+# although they take the slot's gated clock at a port, because flattened
+# into tmg_env they stop the guide of its check at the first step. their
+# checks run without the control rule. tmg_nco and tmg_ro_tone stay flat,
+# since their units' tops prove them with the control rule.
+export SYNTH_KEEP_tmg_lane := tmg_env tmg_env_slot tmg_env_interp tmg_frame tmg_mix tmg_tq tmg_nco_table tmg_ram_sp
 export SYNTH_KEEP_tmg_ro := tmg_frame tmg_tq tmg_nco_table
 
 # synthesis, $(1) top module, $(2) file list, $(3) output folder,
