@@ -286,8 +286,9 @@ netlist-reset: $(NETLIST_DIR)/netlist.f
 	grep -qx PASS $(NETLIST_DIR)/reset.log || { echo "netlist-reset: no PASS line in $(NETLIST_DIR)/reset.log"; exit 1; }; \
 	echo PASS
 
-# equivalence of a unit's synthesized netlist with its RTL, module by module,
-# for the units that synthesis keeps in modules (tmg_lane, tmg_ro)
+# equivalence of a unit's synthesized netlist with its RTL. the units that
+# synthesis keeps in modules (tmg_lane, tmg_ro) are proved module by module,
+# the others in one check.
 equiv-synth: $(if $(UNIT_MODULE),equiv-synth-$(UNIT_MODULE))
 	@test -n "$(UNIT)" || { echo "usage: make equiv-synth UNIT=<name>"; exit 1; }
 
