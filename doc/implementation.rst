@@ -44,8 +44,8 @@ Flow
      - Flop toggles and ``report_power`` of an idle and a playing
        ``tmg_lane``.
    * - ``make equiv-synth UNIT=<name>``
-     - Synthesis of ``tmg_lane`` or ``tmg_ro`` and the equivalence check of
-       its synthesized netlist, module by module.
+     - Synthesis of one unit and the equivalence check of its synthesized
+       netlist, module by module for ``tmg_lane`` and ``tmg_ro``.
 
 Every synthesis and layout run starts afresh. Results go to
 ``build/synth/<run>`` and ``build/pnr/<run>``. All layout runs take the same
@@ -470,7 +470,9 @@ Every routed netlist is checked against its RTL. For ``tmg_fetch``,
 ``tmg_sched``, ``tmg_exec``, ``tmg_host`` and ``tmg_fb``, and for the small
 build's top with its blocks as boxes, one check compares the routed netlist
 with the reference that synthesis writes from the RTL, guided by the
-intermediate netlists (stages) of the same synthesis run.
+intermediate netlists (stages) of the same synthesis run. ``make
+equiv-synth UNIT=<name>`` runs the same check on a unit's synthesized
+netlist.
 
 ``tmg_lane`` and ``tmg_ro`` are proved module by module. Their unit runs keep
 the modules below whole, with the ports of the RTL.
@@ -482,16 +484,21 @@ the modules below whole, with the ports of the RTL.
    * - unit
      - modules kept whole
    * - ``tmg_lane``
-     - ``tmg_env``, ``tmg_frame``, ``tmg_mix``, ``tmg_tq``,
-       ``tmg_nco_table`` (32 instances), ``tmg_ram_sp`` (4 instances in
-       ``tmg_env``)
+     - ``tmg_env``, ``tmg_env_slot`` (2 instances in ``tmg_env``),
+       ``tmg_env_interp`` (2 instances in ``tmg_env``), ``tmg_frame``,
+       ``tmg_mix``, ``tmg_tq``, ``tmg_nco_table`` (32 instances),
+       ``tmg_ram_sp`` (4 instances in ``tmg_env``)
    * - ``tmg_ro``
      - ``tmg_frame``, ``tmg_tq``, ``tmg_nco_table`` (64 instances)
 
 ``tmg_nco`` and ``tmg_ro_tone`` stay in the unit's top, because they take
 gated clocks at their ports. A module with two clock inputs can be compared
-alone only with the crossings between them left unchecked, while in the
-top their registers sit behind the same clock gate cells as in the RTL.
+alone only without the control rule, while in the top their registers sit
+behind the same clock gate cells as in the RTL. The envelope slot and
+interpolator take the slot's gated clock as well, but they are kept,
+because flattened into ``tmg_env`` they stop the proof of ``tmg_env``
+(below). Their own proofs run without the control rule, and the gate and
+its enable are proved in ``tmg_env``.
 The RAM wrapper is kept in the lane because, flattened into ``tmg_env``,
 the check's guide through the stages stopped on the clock gates of the
 four envelope memories, which it could not pair one to one, and the proof
@@ -502,17 +509,21 @@ readout lane's weight memory is proved within its top.
 The check builds every kept module and the unit's top once more on its
 own, with the kept modules below it as black boxes, which gives the
 reference and the stages of that module (the netlists of these builds are
-not used). It then proves each module of the
+not used). These builds make each operator as the unit's run made it,
+from a record that the unit's run writes. It then proves each module of the
 unit's netlist against its RTL, with the kept modules below it compared at
 their pins, and last the routed netlist against the synthesized one, gate
 for gate. Each of these proofs has an hour of its own, and the unit passes
 only when all of them pass.
 
 Keeping the modules costs little. The layout estimate of ``make synth
-UNIT=lane`` at commit 8a9c526 meets the clock with 16 ps to spare, and that
-of ``make synth UNIT=ro`` with 8 ps. Flat, on the RTL before the memory
-clock gates and the split of the frame unit, they met it with 11 ps and
-24 ps.
+UNIT=lane`` on the RTL that lands met the clock with 40 ps to spare
+(280,544 cells, area 49,433 um2) with six modules kept, and with 18 ps
+(285,066 cells, area 49,614 um2) with the envelope slot and interpolator
+kept as well. The lane's layout takes this netlist. The estimate of
+``make synth UNIT=ro`` met the clock with 8 ps. Flat,
+on the RTL before the memory clock gates and the split of the frame unit,
+the lane and the readout lane met it with 11 ps and 24 ps.
 
 Cause of the open points
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -533,6 +544,35 @@ and cosine tables, the NCO's correction products and the mixer's products.
 The open points are therefore in the datapath, and they come from the size
 of the flat unit, not from the clock gates. The largest proof of a module
 took 3.6 GB (the readout lane's top).
+
+Module by module, two proofs of the lane stayed open until the envelope
+slot and interpolator were kept and the builds alone followed the unit's
+operators:
+
+* ``tmg_env``, with the slots and interpolators flattened into it. The
+  guide's first step, from the reference to the first stage of the build
+  alone, refuted the next state of both slots' ``next_state_q`` and of
+  ``turn_q`` and ``bank_active_q``. These registers form one loop through
+  the slots' read requests and ``slot_env_announced_o``. Synthesis removes
+  the low five bits of ``fetch_need_q``, which are constant from reset,
+  and then the low bits of ``fetch_limit_q``, which only the comparison
+  with them read. The guide found no partner for five bits of slot 0's
+  ``fetch_limit_q`` and one of slot 1's. The proof went on without the
+  guide and was stopped undecided after 16, 9 and 46 minutes in earlier
+  runs. A reset in the job (``rst_n`` held for two clocks) and the keys
+  for clock gates and their copies left the guide as it was. With the
+  slot and interpolator kept, the step has no such loop. ``tmg_env``
+  proves in seconds, and the slot's own guide runs through with only the
+  five bits of ``fetch_limit_q`` left to the search.
+* ``tmg_mix``. A module alone was built for the port delays of
+  ``syn/tmg.sdc``, while the unit's run builds a kept module for the times
+  of its place in the lane. The mixer's products came out as other adder
+  trees, and the guide's last step, from the build alone to the lane's
+  module, left 224 points open (the next values of ``mix_term_q1`` and
+  ``mix_lane_data_o``). Run again in this way, the job used its hour and
+  ended without a verdict, with 483 compare points open. Built alone with
+  the operators of the unit's run, the mixer still differs from the lane's
+  in its cells, but the step closes.
 
 What a pass does not claim
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -563,18 +603,23 @@ them in its pass line. The settings behind them are listed in
    * - clock crossings
      - Crossings between clocks are not signed off. Every unit has one
        clock.
-   * - no control rule (small build's top with blocks as boxes)
-     - Glitches on clocks and resets are not looked for.
+   * - no control rule (small build's top with blocks as boxes,
+       ``tmg_env_slot`` and ``tmg_env_interp``)
+     - Glitches on clocks and resets are not looked for. In the two
+       envelope modules the gated clock enters at a port, and the proof of
+       ``tmg_env`` covers the gate and its enable, but not a glitch that
+       the netlist of the slot or interpolator might put on a clock or
+       reset of its own.
 
 Results
 ~~~~~~~
 
-The runs below are of the RTL of commit 8a9c526, the final RTL, by ``make
-equiv-synth UNIT=<name>`` on the netlist of ``make synth UNIT=<name>``.
-Times are wall times of each proof on the loaded machine, with 2 threads,
-and do not include the builds of the modules alone (about 2 minutes
-each). Registers are those of the synthesized module, and boxes count
-kept modules and macros.
+The runs below are of the RTL that lands (last changed in commit
+2102017), by ``make equiv-synth UNIT=<name>`` on the netlist of ``make
+synth UNIT=<name>``, with 2 threads on the loaded machine. Times
+are wall times of each proof and do not include the builds of the modules
+alone (about 2 minutes each). Registers count the flip-flops and clock
+gates of the synthesized module, and boxes count kept modules and macros.
 
 .. list-table::
    :header-rows: 1
@@ -586,102 +631,94 @@ kept modules and macros.
      - boxes
      - verdict
      - time
-   * - ``tmg_ro``
-     - ``tmg_ro`` (top)
-     - 24,339
-     - 74
-     - equal
-     - 8 min 36 s
-   * - ``tmg_ro``
-     - ``tmg_frame``
-     - 20,128
-     - 0
-     - equal
-     - 3 min 55 s
-   * - ``tmg_ro``
-     - ``tmg_tq``
-     - 4,925
-     - 0
-     - equal
-     - 2 min 17 s
-   * - ``tmg_ro``
-     - ``tmg_nco_table``
-     - 0
-     - 0
-     - equal
-     - 10 s
    * - ``tmg_lane``
      - ``tmg_lane`` (top)
      - 3,748
      - 36
      - equal
-     - 1 min 24 s
-   * - ``tmg_lane``
-     - ``tmg_frame``
-     - 7,183
-     - 0
-     - equal
-     - 2 min 26 s
+     - 1 min 4 s
    * - ``tmg_lane``
      - ``tmg_tq``
      - 4,925
      - 0
      - equal
-     - 1 min 48 s
+     - 1 min 45 s
+   * - ``tmg_lane``
+     - ``tmg_env``
+     - 15
+     - 8
+     - equal
+     - 3 s
+   * - ``tmg_lane``
+     - ``tmg_env_slot``
+     - 5,169
+     - 0
+     - equal
+     - 3 min 15 s
+   * - ``tmg_lane``
+     - ``tmg_env_interp``
+     - 936
+     - 0
+     - equal
+     - 29 s
+   * - ``tmg_lane``
+     - ``tmg_frame``
+     - 7,183
+     - 0
+     - equal
+     - 2 min 9 s
+   * - ``tmg_lane``
+     - ``tmg_mix``
+     - 706
+     - 0
+     - equal
+     - 1 min 37 s
    * - ``tmg_lane``
      - ``tmg_nco_table``
      - 0
      - 0
      - equal
-     - 8 s
+     - 19 s
    * - ``tmg_lane``
      - ``tmg_ram_sp``
      - 1
      - 8
      - equal
      - 2 s
-   * - ``tmg_lane``
-     - ``tmg_mix``
-     - 706
+   * - ``tmg_ro``
+     - ``tmg_ro`` (top)
+     - 24,339
+     - 74
+     - equal
+     - 10 min 10 s
+   * - ``tmg_ro``
+     - ``tmg_tq``
+     - 4,925
      - 0
-     - undecided, stopped
-     - 14 min 9 s
-   * - ``tmg_lane``
-     - ``tmg_env``
-     - 12,281
-     - 4
-     - undecided, stopped
-     - 46 min
+     - equal
+     - 4 min 37 s
+   * - ``tmg_ro``
+     - ``tmg_frame``
+     - 20,128
+     - 0
+     - equal
+     - 3 min 35 s
+   * - ``tmg_ro``
+     - ``tmg_nco_table``
+     - 0
+     - 0
+     - equal
+     - 6 s
 
-The readout lane's synthesized netlist is proved equal to its RTL. The
-lane's is not, because two of its modules stay open:
+Both synthesized netlists are proved equal to their RTL, module by
+module. The synthesized netlist of ``tmg_fetch``, which has clock gates on
+its instruction memory, is proved equal to its RTL in one check of 36 s by
+``make equiv-synth UNIT=fetch``, with its 16 memory macros compared at
+their pins.
 
-* ``tmg_env``. The guide stops at its first step, where the reference and
-  the first stage of synthesis do not agree on the state registers of the
-  envelope slots (``next_state_q``, ``fetch_limit_q``) and on ``turn_q`` and
-  ``bank_active_q``, and the proof goes on without it. The same happened
-  with the RAM wrapper flattened into ``tmg_env``.
-  Three runs were left undecided after 16, 9 and 46 minutes and
-  stopped.
-* ``tmg_mix``. The guide leads to the mixer as synthesis builds it alone,
-  which differs from the mixer built inside the lane for the lane's
-  timing, and 224 points of the guide's last step, between the two
-  builds, stayed open. The job was stopped after 14 minutes to leave the
-  threads to the proof of ``tmg_env``.
-
-The lane's jobs ran as one ``make equiv-synth UNIT=lane`` would run them,
-but with ``tmg_env`` run by itself beside the others, 2 threads each, to
-stay within 4 threads. The step from the routed to the synthesized netlist
-has run on no routed netlist yet. Tried on the readout lane's synthesized
-netlist as flattened by OpenROAD, in the way the layout flattens it, it
-passed in 42 seconds.
-
-The mixer's open step would go away if the layout took the netlist put
-together from the builds of each module alone, whose stages lead to
-exactly the netlist under proof, in place of the netlist of the unit's own
-run. That changes what the layout receives and has not been tried. It
-would not help ``tmg_env``, whose guide stops between the RTL and the first
-stage of the module's own build.
+The step from the routed to the synthesized netlist has run on no routed
+netlist yet. Tried on the readout lane's synthesized netlist as flattened
+by OpenROAD, in the way the layout flattens it, it passed in 42 seconds.
 
 Timing cases
 ============
@@ -956,6 +993,8 @@ Not run
      - Not run. The lane was laid out on the RTL of commit 8a9c526, synthesized
        flat. The RTL that lands adds one gate to the lane's credit return at
        an abort, and both units are now synthesized with their modules kept.
+       The lane's netlist also keeps the envelope slot and interpolator now,
+       which moves the layout estimate from 40 ps to 18 ps of spare time.
        The readout lane could not share the machine with the lane's runs.
    * - layout of ``tmg_fetch``, ``tmg_sched``, ``tmg_exec``, ``tmg_host``
        and ``tmg_fb`` on the final RTL

@@ -26,8 +26,8 @@ latency.
 This commit is not release 1.0 of tmg. Every feature of the requirements
 is built and no data corruption or hang is known, but a release also
 passes `make pnr`, and `make pnr` does not pass yet: the small build has
-not been laid out from its blocks, and the lane's layout and equivalence
-checks fail (Known issues).
+not been laid out from its blocks, and the lane's layout fails its checks,
+so no routed lane has been proved equal to its RTL (Known issues).
 
 ## Builds
 
@@ -154,12 +154,13 @@ power breakdown are in `doc/implementation.rst`.
 - The flat equivalence check of `tmg_lane` and `tmg_ro` reached no verdict
   within its hour, for lack of memory. Both units are now synthesized with
   their large modules kept and proved module by module (`make equiv-synth
-  UNIT=<name>`). The readout lane's synthesized netlist is proved equal to
-  its RTL. The lane's is not: the proofs of `tmg_env` and `tmg_mix` stay
-  open, while its top and its other four modules are proved. No routed
-  netlist built from these netlists has been checked yet, and `tmg_fetch`,
-  which now has clock gates on its instruction memory, has not been
-  checked again.
+  UNIT=<name>`), and both synthesized netlists are proved equal to their
+  RTL. The lane's envelope slot and interpolator take a gated clock at a
+  port and are proved without the control rule, so glitches on their
+  clocks and resets are not looked for. No routed netlist built from these
+  netlists has been checked yet. The synthesized netlist of `tmg_fetch`,
+  with clock gates on its instruction memory, is proved equal to its RTL
+  (`make equiv-synth UNIT=fetch`).
 - The equivalence check of the small build's top runs without its control
   rule, because the reset synchronizer that drives the blocks' resets stops
   it without a verdict otherwise. Glitches on clocks and resets are not
