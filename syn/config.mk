@@ -67,6 +67,7 @@ export ADDITIONAL_GDS = $(foreach block,$(BLOCKS_LAID_OUT),$(BLOCK_DIR)/$(block)
 export WC_LIB_FILES += $(foreach block,$(BLOCKS_LAID_OUT),$(BLOCK_DIR)/$(block)_WC.lib)
 export BC_LIB_FILES += $(foreach block,$(BLOCKS_LAID_OUT),$(BLOCK_DIR)/$(block)_BC.lib)
 export PDN_TCL = $(TMG_ROOT)/syn/pdn_top.tcl
+export POST_PDN_TCL = $(TMG_ROOT)/syn/top_obstructions.tcl
 export MACRO_PLACE_HALO = 10 10
 export CORE_UTILIZATION = 55
 endif
