@@ -37,6 +37,11 @@ Flow
      - Layout and equivalence check of one run (``small`` or a unit).
        ``make pnr-small`` takes the abstracts that the last runs of
        ``pnr-tmg_lane`` and ``pnr-tmg_ro`` left.
+   * - ``make corners-<run>``
+     - Setup and hold at each corner of a finished layout run, timed on
+       the parasitics of its final report. Every layout run calls it.
+   * - ``make equiv-routed-<run>``
+     - The equivalence check of a finished layout run alone.
    * - ``make netlist``
      - The netlist checks of the small build (``netlist-case`` and
        ``netlist-reset``), on the netlist of ``make synth-small``.
@@ -78,8 +83,10 @@ timed through the blocks' models at both corners.
    * - setting
      - blocks and top
    * - routing layers
-     - The blocks route on M2 to M5. The top routes on M2 to M7 and crosses
-       the blocks on M6 and M7.
+     - The blocks route on M2 to M5. The top routes on M2 to M7, but no
+       signal wire of the top crosses a block, because M6 and M7 are
+       blocked over the blocks (``syn/top_obstructions.tcl``). Only the
+       supply straps cross them.
    * - supply
      - The blocks have a ring and straps on M4 and M5, whose M5 straps are
        the block's supply pins. The top's M6 straps cross the blocks and
@@ -95,6 +102,10 @@ timed through the blocks' models at both corners.
    * - macro placement
      - The macro placer places the blocks and the top's memories, with a
        halo of 10 um around each.
+   * - clock tree
+     - The top's tree is balanced on its own registers and the block pins,
+       without the clock latency inside the blocks that their timing
+       models carry (the tools' setting ``PNR_TOP_CTS_ARGS``).
 
 Repair after placement, after the clock tree and after global routing
 aims below the library's slew and capacitance limits, by 35% and 20%
@@ -145,16 +156,18 @@ Synthesis
 
 Slacks are at the slow corner with ideal clocks and unbuffered nets, which
 is pessimistic on nets of high fan-out. The layout estimate of synthesis
-(its log line is named in ``tools/README.rst``) adds buffers, wires and a clock tree, and is the
-figure that the whole builds must meet. Hold is not timed in synthesis.
-Areas include the macros.
+(its log line is named in ``tools/README.rst``) adds buffers, wires and a
+clock tree, and is the figure that the whole builds must meet. Hold is not
+timed in synthesis. Areas include the macros. Every row is of the RTL that
+lands (last changed in commit 2102017), from ``make synth`` (the large
+build and the units), ``make synth-small`` and ``make synth-small_top``.
+The lane and readout lane keep the modules listed under Equivalence.
 
 .. list-table::
    :header-rows: 1
 
    * - run
      - target
-     - RTL
      - cells
      - registers
      - area (um2)
@@ -162,91 +175,95 @@ Areas include the macros.
      - layout estimate (ps)
    * - large build
      - ``make synth-large``
-     - ec8f408
-     - 3,118,192
-     - 356,084
-     - 564,210
-     - -166
-     - +157
+     - 3,113,201
+     - 356,108
+     - 563,725
+     - -684.8
+     - +110
    * - small build
      - ``make synth-small``
-     - ec8f408
-     - 1,013,621
-     - 124,623
-     - 179,573
-     - -311
-     - +9
-   * - large build
-     - ``make synth-large``
-     - eb70b13
-     - 3,111,402
-     - 355,994
-     - 563,495
-     - -255
-     - +89
-   * - large build
-     - ``make synth-large``
-     - cceb909
-     - 3,114,149
-     - 355,994
-     - 563,660
-     - -329
-     - +154
-   * - small build
-     - ``make synth-small``
-     - eb70b13
-     - 1,012,617
-     - 124,596
-     - 179,311
-     - -388
-     - +14
-   * - small build
-     - ``make synth-small``
-     - cceb909
-     - 1,012,017
-     - 124,596
-     - 179,258
-     - -314
-     - +7
-   * - small build
-     - ``make synth-small``
-     - 2eb61c4
-     - 1,015,924
-     - 124,194
-     - 179,536
-     - -314
-     - +29
+     - 1,015,761
+     - 124,639
+     - 179,606
+     - -315.9
+     - +8
+   * - small build's top with boxes
+     - ``make synth-small_top``
+     - 83,359
+     - 18,536
+     - 17,743
+     - -115.3
+     - +35
    * - ``tmg_lane``
-     - ``make pnr-tmg_lane``
-     - 2eb61c4
-     - 277,517
-     - 28,780
-     - 49,189
-     - -265
-     - +17
+     - ``make synth-tmg_lane``
+     - 285,066
+     - 28,782
+     - 49,614
+     - -495.6
+     - +18
+   * - ``tmg_ro``
+     - ``make synth-tmg_ro``
+     - 388,058
+     - 49,362
+     - 64,036
+     - -732.0
+     - +8
+   * - ``tmg_fetch``
+     - ``make synth-tmg_fetch``
+     - 29,021
+     - 6,954
+     - 26,287
+     - -100.2
+     - +27
+   * - ``tmg_sched``
+     - ``make synth-tmg_sched``
+     - 18,204
+     - 1,836
+     - 2,470
+     - +315.7
+     - +169
+   * - ``tmg_exec``
+     - ``make synth-tmg_exec``
+     - 21,174
+     - 5,245
+     - 3,133
+     - +39.1
+     - +131
+   * - ``tmg_host``
+     - ``make synth-tmg_host``
+     - 11,632
+     - 2,371
+     - 1,690
+     - +495.6
+     - +542
+   * - ``tmg_fb``
+     - ``make synth-tmg_fb``
+     - 62,077
+     - 12,170
+     - 8,981
+     - +597.5
+     - +396
 
-The RTL of commit ec8f408 is the last on which the whole builds were
-synthesized. The RTL that lands adds the memory clock gates, the split of
-the frame unit, the seven-class dispatch and a gate in the lane's credit
-return. The latest path of the layout estimate at ec8f408 runs in the
-small build from
-``g_lane[0].u_lane.u_env.g_slot[0].u_slot.s2_entry_lo_q`` to
-``slot_interp_diff_i_o`` of the same envelope slot (+9 ps), and in the
-large build from ``g_ro[1].u_ro.u_tq.tq_release_valid_q`` to
-``g_ro[1].u_ro.u_frame.g_tone.u_tone.tone_delta_q1`` (+157 ps). Both builds
-meet the clock in the estimate. The earlier rows show how the margin moved
-with the changes of the day.
+The latest path of the layout estimate runs in the large build within the
+phase pipeline of a lane's frame unit, from
+``g_lane[5].u_lane.u_frame.u_phase.side_q3`` to ``sum_y_q4`` (+110 ps), and
+in the small build within an envelope slot of a lane (+8 ps). Both builds
+meet the clock in the estimate. Synthesis is repeatable: the netlists of
+``tmg_lane`` and ``tmg_ro`` written by ``make synth`` are byte for byte
+those that the layouts below were made from. ``make netlist`` passed on the
+netlist of ``make synth-small`` (the chain case against the model, and
+reset from unknown flops).
 
 Layout
 ------
 
-The final RTL is that of commit 8a9c526, which adds clock gates on every
-memory and moves the frame unit's phase pipeline into a module of its own.
-Of the two blocks, only ``tmg_lane`` has been laid out on it. The table
-gives each finished layout of that RTL. The setup slack and the hold slack at the slow corner
-are those of the final report. The hold slack at the fast corner was
-timed afterwards on the same routed database and parasitics. The
+The RTL that lands was laid out by the runs of ``make pnr``, one at a time.
+The setup and hold slacks at each corner are those of ``make
+corners-<run>``, which every layout run calls after its final report and
+which times the routed design on the parasitics of that report. The
 violation counts are those of the final report's ``report_check_types``.
+The equivalence check is the last step of the run, or ``make
+equiv-routed-<run>`` on a finished run.
 
 .. list-table::
    :header-rows: 1
@@ -256,127 +273,160 @@ violation counts are those of the final report's ``report_check_types``.
      - standard cells
      - macros
      - setup, WC (ps)
-     - hold, BC (ps)
      - hold, WC (ps)
+     - setup, BC (ps)
+     - hold, BC (ps)
      - DRC
      - unrouted
      - slew
      - capacitance
      - fanout
      - equivalence
-   * - ``tmg_lane``, second attempt
-     - ``make pnr-tmg_lane``
-     - 376,324
-     - 32
-     - +344.1
-     - +16.1
-     - -26.2
-     - 0
-     - 0
-     - 3
-     - 0
-     - 0
-     - not run
-   * - ``tmg_lane``, third attempt
-     - ``make pnr-tmg_lane``
-     - 387,540
-     - 32
-     - +332.9
-     - +34.7
-     - -8.5
-     - 0
-     - 0
-     - 0
-     - 0
-     - 0
-     - not run
-
-The lane's runs on this RTL were these.
-
-#. The first attempt took the flow's own block supply grid, which has no
-   grid for macros. Every net was routed with no DRC violation left
-   (setup +334.6 ps and hold +0.1 ps after global routing, no slew,
-   capacitance or fanout violation), but the final report stopped at its
-   supply check, because the 32 memory macros, whose supply pins are on
-   M4, were cut off from VDD. ``syn/pdn_block.tcl`` adds a grid for them
-   that joins M4 to M5.
-#. The second attempt finished with the figures in the table. The clock
-   tree and global routing added 41,470 and 4,586 hold buffers. After
-   detailed routing hold is met at the fast corner, but 76 endpoints miss
-   it at the slow corner, by up to 26.2 ps. The worst path runs from a memory macro behind its new clock
-   gate, whose clock arrives at 346 ps, to a slot's ``ring_q`` register,
-   whose clock arrives at 816 ps. The 3 slew violations are on buffers
-   that setup repair inserted (``rebuffer*``), at 331 to 385 ps against
-   the library's 320 ps. Repair had left them within its 20% margin
-   after global routing, and detailed routing added the rest.
-#. The third attempt keeps a 35% slew margin and 40 ps of hold in hand
-   through repair (``SLEW_MARGIN``, ``HOLD_SLACK_MARGIN``), which are now
-   the settings of every run. It ends with no slew, capacitance or fanout
-   violation and with every net routed and no DRC violation, and meets
-   setup at the slow corner and hold at the fast one. Hold after global
-   routing was +40.0 ps at both corners, yet after detailed routing 7
-   endpoints miss it at the slow corner by up to 8.5 ps (33.5 ps in all).
-   They are registers of a slot (``next_pair_q``) fed by a memory macro.
-   The macro's clock comes through its gate at 339 ps and the register's
-   through the slot's gate at 781 ps, and routing changed that skew by
-   more than the margin. So the run still fails its checks, and its
-   equivalence check did not run. A gated memory clock balanced against
-   the slot's gated clock, or a larger hold margin, is the next step.
-
-The earlier RTL had 27 slew violations in the lane, with no margin, and
-hold met at +18.1 ps, because the memories were not yet behind clock
-gates.
-
-``tmg_ro`` and the small build's top have not been laid out on the final
-RTL, and neither has the top from blocks on any RTL. Their synthesis ran
-(below). The synthesized netlist of the boxed top was proved equal to its
-reference, with both blocks compared at their pins, by ``tools/equiv.sh``
-run on that netlist as if it were routed. The check took about four
-minutes. It drops the control rule for runs with boxes, because the reset
-synchronizer that drives the blocks' resets otherwise stops the check
-without a verdict.
-
-.. list-table::
-   :header-rows: 1
-
-   * - run
-     - target
-     - cells
-     - registers
-     - area (um2)
-     - worst setup (ps)
-     - layout estimate (ps)
    * - ``tmg_lane``
-     - ``make synth-tmg_lane``
-     - 277,056
-     - 28,789
-     - 49,135
-     - -190
-     - +25
+     - ``make pnr-tmg_lane``
+     - 404,243
+     - 32
+     - +355.4
+     - +41.7
+     - +1,191.1
+     - +36.3
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - equal
    * - ``tmg_ro``
-     - ``make synth-tmg_ro``
-     - 376,967
-     - 48,780
-     - 63,453
-     - -211
-     - +11
-   * - small build's top with boxes
-     - ``make synth-small_top``
-     - 83,377
-     - 18,520
-     - 17,739
-     - -18
-     - +20
+     - ``make pnr-tmg_ro``
+     - 529,383
+     - 8
+     - +224.3
+     - +59.8
+     - +1,465.4
+     - +33.2
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - equal
+   * - small build, first attempt
+     - ``make pnr-small``
+     - 194,082
+     - 7
+     - -848.4
+     - met
+     - met
+     - met
+     - 0
+     - 0
+     - 53
+     - 0
+     - 0
+     - not run
+   * - small build, second attempt
+     - ``make pnr-small``
+     - 178,654
+     - 7
+     - +4.8
+     - +93.8
+     - +1,298.4
+     - +31.3
+     - 0
+     - 0
+     - 59
+     - 0
+     - 0
+     - equal
+   * - small build, third attempt
+     - ``make pnr-small``
+     - 179,682
+     - 7
+     - +3.2
+     - +89.0
+     - +1,324.4
+     - +29.5
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - equal
 
-The abstract step ran on the lane's second attempt, although the run
-fails its checks, to try it on a routed block. It wrote a LEF block of
-408.955 um square with its 661 signal pins on M4 and M5, its supply pins
-on M5 and every layer up to M5 blocked over the whole block, and one
-Liberty model per corner with buses and the clock tree's latency (820 to
-955 ps at the slow corner, by input slew and load). Each model took about
-5.5 minutes. Clock tree synthesis balances a tree with the insertion
-delays of its sinks unless told not to, so the top's tree is expected to
-balance its registers against those inside the blocks. This is untried.
+The small build's macros are its two lane blocks, its readout block and
+the four macros of its instruction memory. For the first attempt only the
+final report was kept, which met hold at both corners and missed setup at
+1,180 endpoints (total -442,884 ps).
+
+Blocks
+~~~~~~
+
+Both blocks pass every check of their runs. The lane took 19 minutes
+from netlist to final report and the readout lane 44 minutes, on eight
+cores shared with other runs, and the abstract and the two timing models
+took another 9 minutes each. The layout tool peaked at 6.5 GB (lane) and
+7.9 GB (readout lane). The repair after detailed routing found the lane
+with hold met by 14 ps and six pins at their slew or load limit, and ended
+one round later with no pin over a limit and 36 ps of hold, at 1,648 hold
+buffers.
+
+The lane was laid out twice on this RTL. The first run, from the netlist
+that kept six modules, also passed every layout check (setup +274.4 ps
+and hold +42.8 ps at WC, hold +36.3 ps at BC), but its equivalence check
+could not prove the envelope, which is why the lane now also keeps the
+envelope slot and interpolator (see Equivalence). The run in the table is
+of that netlist.
+
+The blocks hold many hold buffers: 65,551 in the lane and 88,982 in the
+readout lane, about 16% and 17% of their cells. Two causes were found. The
+clock trees are unbalanced across the clock gates (skew 439 ps in the lane
+and 355 ps in the readout lane after clock tree synthesis, latency 503 to
+942 ps), and the input ports are timed against an ideal clock edge while
+the registers behind them take the clock 500 to 940 ps later, so a 300 ps
+minimum input delay leaves each input path several hundred picoseconds
+short of hold. The path from the lane's ``host_tb_value_i[30]`` runs
+through 46 hold buffers. A run of ``tmg_fetch`` with a skew limit of 60 ps
+on its tree (``CTS_ARGS``) ended with a skew of 41 ps and 5,126 hold
+buffers instead of 6,008. Neither change has been made in the blocks.
+
+Small build
+~~~~~~~~~~~
+
+The first attempt balanced the top's clock tree against the clock latency
+that the blocks' timing models carry. That put the top's registers 601 to
+1,503 ps behind the clock port (skew 902 ps). Input ports, timed against
+the ideal edge, then needed chains of hold buffers of about 1,600 ps, and paths
+into the blocks missed setup, because the blocks' models ask for their
+inputs up to 2,098 ps before the clock edge at the block pin (the hold
+buffers on the blocks' own input paths, above). The worst path ran from
+``u_host.tb_load_q[30]`` through 24 buffers across the die into
+``g_lane[1].u_lane/host_tb_value_i[30]`` (-848.4 ps).
+
+The second attempt builds the top's tree on its own registers, without the
+blocks' insertion delays (the tools' setting ``PNR_TOP_CTS_ARGS``). The
+tree then reaches the registers and block pins in 832 to 932 ps (skew
+101 ps), the repairs add 22,000 hold buffers instead of 37,100, and the run
+meets setup and hold at both corners. The routed netlist is proved equal
+to the reference of the boxed top in 62 s, with the three blocks and four
+memories compared at their pins, by ``make equiv-routed-small``. It fails
+its checks on 59 pins over the slew limit, the worst at 537 ps against
+320 ps. Each is the input of a buffer at the end of a net of about 420 to
+480 um that runs straight across a block, where no buffer can be placed,
+from a cell in the strip between a block and the edge of the core.
+
+The third attempt keeps the second's clock tree and blocks layers M6 and
+M7 over the three blocks after the supply grid is built
+(``syn/top_obstructions.tcl``), so that no signal wire crosses a block and
+long nets go round the blocks through the channels, where repair can buffer
+them. After detailed routing setup missed by 67 ps, and the repair after
+routing closed it in one round. The run passes every check: setup and hold
+at both corners, no slew, capacitance or fanout violation, every net
+routed with no DRC violation, and the routed netlist proved equal to the
+reference of the boxed top. The first run of this attempt met the same
+checks but stopped while writing its GDS, when the disk filled, and was
+made again whole; the table gives the second run, which gave the same
+figures. It took 8 minutes from netlist to final report, 6 minutes for
+the GDS merge with the blocks, and 48 s for the equivalence check.
 
 Units of the large build on the RTL that lands
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -863,9 +913,17 @@ its instruction memory, is proved equal to its RTL in one check of 36 s by
 ``make equiv-synth UNIT=fetch``, with its 16 memory macros compared at
 their pins.
 
-The step from the routed to the synthesized netlist has run on no routed
-netlist yet. Tried on the readout lane's synthesized netlist as flattened
-by OpenROAD, in the way the layout flattens it, it passed in 42 seconds.
+The step from the routed to the synthesized netlist, gate for gate, passed
+on both blocks as the last step of their layout runs: in 31 s for the
+routed lane and 39 s for the routed readout lane (``make pnr-tmg_lane``,
+``make pnr-tmg_ro``). Every module proof of these runs passed as well, so
+both routed blocks are proved equal to their RTL. The readout lane's run
+began before the builds of its modules took the operator choices of the
+unit's run, and its synthesis folder got the choices file of a second
+synthesis of the same RTL, whose netlist was byte for byte the same. The
+routed netlist of the small build's top is proved equal to the reference
+of the boxed top, with the blocks and memories as boxes compared at their
+pins (see Layout).
 
 Timing cases
 ============
@@ -1118,9 +1176,9 @@ the fakeram macros in ``rtl/macros``.
        after reset ``dac_data_o`` is zero.
      - pass
 
-Both passed on the netlist of ``make synth-small`` at commit ec8f408, as
-they did at commits eb70b13, cceb909 and 2eb61c4, and before the clock
-gates at commit cc58531. They have not been run on the RTL that lands. The netlist keeps no
+Both passed on the netlist of ``make synth-small`` of the RTL that lands,
+as they did at commits ec8f408, eb70b13, cceb909 and 2eb61c4, and before
+the clock gates at commit cc58531. The netlist keeps no
 hierarchy, so the testbench's dispatch probe of the share measurement sees
 a stub that never issues. The chain case does not use it.
 
@@ -1133,26 +1191,17 @@ Not run
 
    * - step
      - reason
-   * - layout of the small build from its blocks
-     - Not run. It needs the abstracts of ``tmg_lane`` and ``tmg_ro`` from
-       the final RTL, and the lane had not passed its own checks.
-   * - layout of ``tmg_lane`` and ``tmg_ro`` on the RTL that lands
-     - Not run. The lane was laid out on the RTL of commit 8a9c526, synthesized
-       flat. The RTL that lands adds one gate to the lane's credit return at
-       an abort, and both units are now synthesized with their modules kept.
-       The lane's netlist also keeps the envelope slot and interpolator now,
-       which moves the layout estimate from 40 ps to 18 ps of spare time.
-       The readout lane could not share the machine with the lane's runs.
-   * - equivalence check of the routed ``tmg_lane`` and ``tmg_ro``
-     - Not run. No routed netlist of the netlists that keep their modules
-       exists yet, and ``make pnr-tmg_lane`` stops at the layout checks
-       first. The step that compares a routed netlist with the synthesized
-       one was tried on the readout lane's synthesized netlist flattened by
-       OpenROAD, as the layout flattens it, and passed in 42 seconds.
-   * - synthesis of the whole builds and the netlist checks on the RTL
-       that lands
-     - Not run. The last whole-build synthesis and netlist checks are of
-       commit ec8f408.
+   * - ``make pnr`` as one command
+     - Not run. Each of its runs passed alone by ``make pnr-<run>`` on the
+       RTL that lands: the blocks and the small build in the table under
+       Layout, the five other units under Units of the large build on the
+       RTL that lands. One after another they take about two hours.
+   * - blocks with their ports timed against the latency of the tree
+     - Not run. The block runs time their ports against the ideal clock
+       edge, which pads every input path for hold (see Blocks).
+   * - routed netlist simulation
+     - Not run. ``make netlist`` runs on the synthesized netlist of the
+       small build.
    * - hold before layout
      - Synthesis times setup only.
    * - ``report_power`` with a clock tree and wire parasitics

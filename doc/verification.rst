@@ -768,47 +768,35 @@ Results
 =======
 
 The figures below come from one run of ``bash .ci/run`` on a clean clone of
-commit 27e4fe8, whose RTL and tests are those that land, with an empty
-``HOME``, on eight cores shared with a layout run and an equivalence
-check. It exited 0 after 63 minutes. Later commits change the layout,
-equivalence and power rules, the documents, and the coverage script's way
-of starting the model's build (its own four compiles instead of the
-caller's job slots). On a clean clone of those commits lint, the
-elaboration check, the case ``chain`` and seed ``small-1`` in the
-simulator, and the scheduler's unit testbench and seeds ``small-1`` and
-``large-1`` under coverage passed in 13 minutes. The full run was not
-repeated. On a clean clone of commit 9fd7f02, whose RTL and tests are the
-same, lint and the elaboration check of both builds, the model's checks,
-the unit testbench ``sched``, the case ``chain``, seeds ``small-1`` and
-``small-2``, the directed test ``mem_rate`` on the small build, the proofs
-``time_order`` and ``tq@prove``, and ``make feedback``, ``make purity``,
-``make share`` and ``make feedback-spent`` gave the figures of the README.
-All passed except ``target/feedback-spent-full``, which failed as listed.
+commit 3c99da8, whose RTL and tests are those that land, with an empty
+``HOME``, on eight cores shared with layout runs, an equivalence check and
+synthesis. It exited 0 after 81 minutes. Later commits change the layout
+settings and scripts, the synthesis keep list and the documents, none of
+which a test reads.
 
 Tests
 -----
 
-``make test`` ran 175 tests: 10 unit testbenches, 25 top-level cases, 15
-directed tests on each build, 104 random seeds, the model's own checks and
-five measured targets. 174 passed. ``target/feedback-spent-full`` failed as
+``make test`` ran 198 tests: 10 unit testbenches, 30 top-level cases, 16
+directed tests on each build, 120 random seeds, the model's own checks and
+five measured targets. 197 passed. ``target/feedback-spent-full`` failed as
 listed in ``dv/known_failing.txt``. With shares summing to 64 a woken
 thread that has spent its share gets its pulse 82 cycles after the last
 ADC word, against 48. The measured figures are in the README.
 
-Five tests were added after that run from a check of the design review
-table: the top-level cases ``queue_reserve``, ``unmute_mid_pulse`` and
+Five of these tests come from a check of the design review table: the
+top-level cases ``queue_reserve``, ``unmute_mid_pulse`` and
 ``slot_same_word``, the directed test ``loop_share`` and directed case 5 of
-``dv/unit/sched``. Each passed when run alone, and ``make test`` was not run
-again.
+``dv/unit/sched``.
 
 Random seeds
 ------------
 
-``dv/tests/random_seeds.txt`` holds 104 seeds, 52 a build. Of each build's
-52, 19 are untagged, 9 are tagged ``load``, 7 ``host``, 4 both, 7
-``overflow`` and 6 ``illegal``. Five a build are cut by a reset and ten by
-an abort, and every one of them is compared with the model in full, after
-the cut as well. All 104 passed.
+``dv/tests/random_seeds.txt`` holds 120 seeds, 60 a build. Of each build's
+60, 19 are untagged, 13 are tagged ``load``, 11 ``host``, 4 both, 7
+``overflow`` and 6 ``illegal``. Six a build are cut by a reset and eleven
+by an abort, and every one of them is compared with the model in full,
+after the cut as well. All 120 passed in the run above.
 
 After that run the ``host`` tag gained the instruction memory and
 ``BANK_SEL`` bursts and the read-back, and eight seeds were added, four a
@@ -878,13 +866,8 @@ this timing and the model follows it (``LATE_MUTE_DELAY`` of 2). The 14
 seeds, the four other new seeds and both cases were then run again and all
 passed, and the model's checks passed (63).
 
-The full ``make test`` and ``make coverage`` were not run after this change.
-The untagged, ``host``, ``overflow`` and ``illegal`` seeds and the other cases
-were not run again: their programs are unchanged, and the new model gives
-them the same DAC words and faults as the old one. The cover point
-``c_random_load_mute`` has not been counted in a full coverage run. Seed
-``small-313-load`` alone under coverage (``make
-build/coverage/random/small-313-load.result``) passed and hit it once.
+The run of ``.ci/run`` above came after this change and ran every seed and
+case, and its coverage run hit ``c_random_load_mute``.
 
 Formal
 ------
@@ -935,10 +918,10 @@ Coverage
 
 ``make coverage`` runs every test of ``make test`` but the model's checks
 and the measured targets again under Verilator, with one model of the top
-level for each build. In the run above its 169 tests passed, and the
+level for each build. In the run above its 192 tests passed, and the
 counted RTL reached 3586 of 3611 lines (99.3%) and 800 of 816 branches
-(98.0%). All 42 cover points were hit: the 13 of the bound checkers and
-unit testbenches and the 29 of the random programs. No line is excluded.
+(98.0%). All 47 cover points were hit: the 13 of the bound checkers and
+unit testbenches and the 34 of the random programs. No line is excluded.
 The lowest files are ``tmg_ram_sp.sv`` (3 of 4 branches) and
 ``tmg_nco.sv`` (20 of 22 branches).
 

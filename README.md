@@ -24,10 +24,11 @@ latency.
 ## Status
 
 This commit is not release 1.0 of tmg. Every feature of the requirements
-is built and no data corruption or hang is known, but a release also
-passes `make pnr`, and `make pnr` does not pass yet. The small build has
-not been laid out from its blocks, and the lane's layout fails its checks,
-so no routed lane has been proved equal to its RTL (Known issues).
+is built and no data corruption or hang is known. Every run of `make pnr`
+passes alone on the RTL that lands (`make pnr-<run>`), but `make pnr` has
+not been run as one command, and `make power` was last run on the same RTL
+before the layout changes of this commit, so the release run of all of
+them on one commit is still to be made (Known issues).
 
 ## Builds
 
@@ -125,15 +126,14 @@ lay out whole.
 | idle to playing lane, flop toggles per cycle | at most 3% | 0.150% (5.25 against 3,502.4) | `make power` |
 | report_power, playing and idle lane, typical corner | recorded | 39.22 mW and 9.21 mW with register and memory clock gates, 59.86 mW and 36.75 mW with the register gates alone, 58.50 mW and 42.93 mW with neither | `make power` |
 | host memory port, 256-beat bursts | one beat per cycle | 255 cycles from first to last beat, writes and reads, both builds | `make test` (tests `directed/mem_rate` and `directed-small/mem_rate`) |
-| line and branch coverage | 90% | 99.3% lines, 98.0% branches, 42 of 42 cover points, every random seed counted | `make coverage` |
+| line and branch coverage | 90% | 99.3% lines, 98.0% branches, 47 of 47 cover points, every random seed counted | `make coverage` |
 
-Both builds met 320 MHz in the layout estimate of synthesis on the RTL of
-commit ec8f408 (157 ps to spare in the large build and 9 ps in the small,
-by `make synth-large` and `make synth-small`). The RTL that lands adds the
-memory clock gates, the split of the frame unit, the seven-class dispatch
-and a gate in the lane's credit return, and the whole builds have not been
-synthesized again. The unit figures since then, the layout status and the
-power breakdown are in `doc/implementation.rst`.
+Both builds meet 320 MHz in the layout estimate of synthesis on the RTL
+that lands (110 ps to spare in the large build and 8 ps in the small, by
+`make synth-large` and `make synth-small`). The small build, laid out from
+its blocks, meets 320 MHz with 3.2 ps to spare at the slow corner
+(`make pnr-small`). The unit figures, the layout of each run and the power
+breakdown are in `doc/implementation.rst`.
 
 ## Known issues
 
@@ -145,34 +145,27 @@ power breakdown are in `doc/implementation.rst`.
   in `dv/known_failing.txt`). With shares summing to 56 the same wake takes
   a spare slot and its pulse comes after 34 cycles (test
   `target/feedback-spent`).
-- `make pnr` does not pass. The small build has not been laid out from its
-  blocks: only `tmg_lane` was laid out, on the RTL of commit 8a9c526,
-  which lacks the one-gate fix of the lane's credit return at an abort
-  and was synthesized flat. Its third attempt (`make pnr-tmg_lane`) routed
-  every net with no DRC violation, left no slew, capacitance or fanout
-  violation, met setup by 332.9 ps at the slow corner and hold by 34.7 ps
-  at the fast corner, but missed hold at the slow corner at 7 endpoints by
-  up to 8.5 ps, between a memory macro behind its new clock gate and a
-  slot's registers behind theirs. `tmg_ro` and the boxed top were
-  synthesized only, and the boxed top's synthesized netlist was proved
-  equal to its reference. `tmg_fetch`, `tmg_sched`, `tmg_exec`, `tmg_host`
-  and `tmg_fb` pass `make pnr-<unit>` on the RTL of commit 9fd7f02, each
-  with its routed netlist proved equal to its RTL.
-  `doc/implementation.rst` gives the figures of each attempt.
-- The flat equivalence check of `tmg_lane` and `tmg_ro` reached no verdict
-  within its hour, for lack of memory. Both units are now synthesized with
-  their large modules kept and proved module by module (`make equiv-synth
-  UNIT=<name>`), and both synthesized netlists are proved equal to their
-  RTL. The lane's envelope slot and interpolator take a gated clock at a
-  port and are proved without the control rule, so glitches on their
-  clocks and resets are not looked for. No routed netlist built from these
-  netlists has been checked yet. The synthesized netlist of `tmg_fetch`,
-  with clock gates on its instruction memory, is proved equal to its RTL
-  (`make equiv-synth UNIT=fetch`).
-- The equivalence check of the small build's top runs without its control
-  rule, because the reset synchronizer that drives the blocks' resets stops
-  it without a verdict otherwise. Glitches on clocks and resets are not
-  checked there.
+- `make pnr` has not been run as one command. Each of its runs passed
+  alone on the RTL that lands, with every check met and its routed netlist
+  proved equal to its RTL: `make pnr-tmg_lane`, `make pnr-tmg_ro`, `make
+  pnr-small` (the small build from its blocks, at its third attempt) and
+  `make pnr-<unit>` for the five other units. Run one after another they
+  take about two hours. `doc/implementation.rst` gives the figures.
+- The blocks' layouts hold many hold buffers, 65,551 in the lane and
+  88,982 in the readout lane (about 16% of their cells). Their clock trees
+  are unbalanced across the clock gates (skew 439 ps and 355 ps), and their
+  input ports are timed against the ideal clock edge while the registers
+  behind them take the clock 500 to 940 ps later, so every input path is
+  padded for hold. The same budget makes the blocks' timing models ask for
+  their inputs up to 2,098 ps before the clock edge at the block pin, which
+  the small build's top meets only because its tree is balanced on its own
+  registers. Timing the block ports against the latency of the tree, and a
+  skew limit on the blocks' trees, are the next steps.
+- The equivalence checks of the small build's top and of the lane's
+  envelope slot and interpolator run without their control rule, because
+  the reset synchronizer that drives the blocks' resets, and the slot's
+  gated clock at the two modules' ports, stop them without a verdict
+  otherwise. Glitches on clocks and resets are not checked there.
 - The report_power figures come from the layout tool's `report_power`,
   because the stand-alone timing tool did not finish one report on the flat
   lane netlist in 40 minutes. The memories are fakeram macros. Their clock
