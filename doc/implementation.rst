@@ -432,10 +432,10 @@ Units of the large build on the RTL that lands
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``tmg_fetch``, ``tmg_sched``, ``tmg_exec``, ``tmg_host`` and ``tmg_fb``
-were laid out on the RTL of commit 9fd7f02, which has the clock gates on
-the fetch unit's instruction memory and the scheduler's seven-class
-dispatch. The flow kept the repair margins of the lane's third attempt and
-ran the repair after detailed routing. Each unit was run by
+were laid out on the RTL that lands, at commit 9fd7f02, which has the
+clock gates on the fetch unit's instruction memory and the scheduler's
+seven-class dispatch. The flow had the repair margins of ``syn/config.mk``
+and ran the repair after detailed routing. Each unit was run by
 ``NUM_CORES=2 make pnr-<unit>``, one after another, while other layouts
 shared the machine. All five passed every check at the first attempt, so
 no setting was changed for them.
