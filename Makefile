@@ -43,8 +43,9 @@ CASE_RUNNER := dv/run_case.py
 TOP_CASES ?= $(if $(wildcard $(CASE_RUNNER)),$(basename $(notdir $(wildcard dv/tests/cases/*.tmg))))
 DIRECTED ?= $(if $(wildcard $(CASE_RUNNER)),$(shell python3 $(CASE_RUNNER) --list))
 MEASURED := feedback feedback-spent feedback-spent-full purity share
-# a random seed is named <build>-<number>, with -reset or -abort added for a
-# seed whose program is cut by that in mid-run; dv/gen/run_seed.py runs it
+# a random seed is named <build>-<number>, with its profile tags and -reset
+# or -abort added for a seed whose program is cut by that in mid-run.
+# dv/gen/run_seed.py runs it
 RANDOM_SEEDS := dv/tests/random_seeds.txt
 RANDOM_RUNNER := dv/gen/run_seed.py
 RANDOM ?= $(shell sed 's/#.*//' $(RANDOM_SEEDS) 2> /dev/null)
