@@ -74,12 +74,13 @@ def corners_row(run):
     logs = list(run.glob("logs/asap7/*/base/6_corners.log"))
     if not logs:
         return [run.name, "no report of the corners"]
-    text = logs[0].read_text()
+    sections = re.split(r"^corner (\S+ \S+)\n", logs[0].read_text(), flags=re.M)
+    bodies = dict(zip(sections[1::2], sections[2::2]))
     row = [run.name]
-    for corner, check in (("WC", "setup"), ("WC", "hold"), ("BC", "setup"), ("BC", "hold")):
-        found = re.search(rf"^corner {corner} {check}\n.*?^-+\n\S+\s+(-?[\d.]+)$", text, re.M | re.S)
+    for section in ("WC setup", "WC hold", "BC setup", "BC hold"):
+        found = re.search(r"^-+\n\S+\s+(-?[\d.]+)$", bodies.get(section, ""), re.M)
         if not found:
-            sys.exit(f"{logs[0]}: no {check} slack at {corner}")
+            sys.exit(f"{logs[0]}: no slack of {section}")
         row.append(found.group(1))
     return row
 

@@ -55,7 +55,8 @@ EQUIV = tools/equiv.sh $(1) $(2) $(3) $(4)
 # the flat lane netlist after 40 minutes, the layout tool took under 10.
 POWER_STA := laypnr -exit -no_init -no_splash -threads 2
 
-# figures of synthesis and layout runs, $(1) synth or pnr, $(2) run folders
+# figures of synthesis and layout runs, $(1) synth, pnr or corners, $(2) run
+# folders
 IMPL_SUMMARY = python3 tools/summary.py $(1) $(2)
 
 # clock tree of the small build's top. the blocks' timing models carry the
