@@ -3,7 +3,9 @@ module tmg_tq
 #(
     parameter int unsigned DEPTH   = TQ_DEPTH,
     // the queue orders and judges times on their low STAMP_W bits, modulo 2^STAMP_W
-    parameter int unsigned STAMP_W = TIME_W
+    parameter int unsigned STAMP_W = TIME_W,
+    // entries behind one clock gate
+    parameter int unsigned GATE_ENTRIES = 8
 ) (
     input  logic                         clk,
     input  logic                         rst_n,
@@ -19,6 +21,7 @@ module tmg_tq
   localparam int unsigned WORD_W = STAMP_W - WORD_SHIFT;
   localparam int unsigned MERGED = DEPTH + TQ_RELEASE;
   localparam int unsigned COUNT_W = $clog2(TQ_RELEASE + 1);
+  localparam int unsigned GROUPS = (DEPTH + GATE_ENTRIES - 1) / GATE_ENTRIES;
 
   typedef logic [WORD_W-1:0] word_t;
 
@@ -111,6 +114,8 @@ module tmg_tq
 
   // queue array, sorted, valid entries first
   logic [DEPTH-1:0] tq_valid_q;
+  logic [GROUPS-1:0] tq_group_clk_en;
+  logic [GROUPS-1:0] tq_group_clk;
   logic [DEPTH-1:0] tq_late_q;
   tq_entry_t [DEPTH-1:0] tq_entry_q;
 
@@ -199,6 +204,9 @@ module tmg_tq
 
   for (genvar index = 0; index < DEPTH; index++) begin : g_entry
     slot_t tq_next;
+    logic valid_q;
+    logic late_q;
+    tq_entry_t entry_q;
 
     always_comb begin
       tq_next = tq_merged[index].slot;
@@ -207,24 +215,58 @@ module tmg_tq
       end
     end
 
-    assign tq_entry_enable[index] = (tq_release_count != '0) || tq_shift[index];
+    // Only the valid entries and the first free one load, so that the empty groups keep their
+    // clock stopped. The places above them would load an empty slot over an empty slot.
+    if (index == 0) begin : g_first
+      assign tq_entry_enable[index] = (tq_release_count != '0) || tq_shift[index];
+    end else begin : g_next
+      assign tq_entry_enable[index] = ((tq_release_count != '0) && tq_valid_q[index]) ||
+          (tq_shift[index] && tq_valid_q[index-1]);
+    end
 
-    always_ff @(posedge clk or negedge rst_n) begin
+    always_ff @(posedge tq_group_clk[index/GATE_ENTRIES] or negedge rst_n) begin
       if (!rst_n) begin
-        tq_valid_q[index] <= 1'b0;
+        valid_q <= 1'b0;
       end else if (host_seq_abort_i) begin
-        tq_valid_q[index] <= 1'b0;
+        valid_q <= 1'b0;
       end else if (tq_entry_enable[index]) begin
-        tq_valid_q[index] <= tq_next.valid;
+        valid_q <= tq_next.valid;
       end
     end
 
-    always_ff @(posedge clk) begin
+    always_ff @(posedge tq_group_clk[index/GATE_ENTRIES]) begin
       if (tq_entry_enable[index] && tq_next.valid) begin
-        tq_late_q[index]  <= tq_next.late;
-        tq_entry_q[index] <= tq_next.entry;
+        late_q  <= tq_next.late;
+        entry_q <= tq_next.entry;
       end
     end
+
+    assign tq_valid_q[index] = valid_q;
+    assign tq_late_q[index]  = late_q;
+    assign tq_entry_q[index] = entry_q;
+  end
+
+  // A group takes the clock while it holds an entry, while an insert can reach it, in an abort
+  // and in reset. The release register loads only from the first group, so it shares that gate.
+  // The valid bits clear asynchronously all the same; the reset term only lets the simulation
+  // clear them at a clock edge when it missed the falling edge of rst_n.
+  for (genvar group = 0; group < GROUPS; group++) begin : g_gate
+    localparam int unsigned FIRST = group * GATE_ENTRIES;
+
+    if (group == 0) begin : g_head
+      assign tq_group_clk_en[group] = !rst_n || host_seq_abort_i || lane_tq_insert_i ||
+          tq_valid_q[FIRST];
+    end else begin : g_tail
+      assign tq_group_clk_en[group] = !rst_n || host_seq_abort_i || tq_valid_q[FIRST] ||
+          (lane_tq_insert_i && tq_valid_q[FIRST-1]);
+    end
+
+    tmg_clk_gate u_gate_group (
+        .clk    (clk),
+        .en     (tq_group_clk_en[group]),
+        .test_en(1'b0),
+        .gclk   (tq_group_clk[group])
+    );
   end
 
   // release register
@@ -241,7 +283,7 @@ module tmg_tq
   end
 
   for (genvar index = 0; index < TQ_RELEASE; index++) begin : g_release
-    always_ff @(posedge clk) begin
+    always_ff @(posedge tq_group_clk[0]) begin
       if (tq_release[index]) begin
         tq_release_late_q[index]  <= tq_merged[index].slot.late || tq_merged[index].overdue;
         tq_release_entry_q[index] <= tq_merged[index].slot.entry;

@@ -1,8 +1,10 @@
 module tmg_tq_chk
   import tmg_pkg::*;
 #(
-    parameter int unsigned DEPTH   = TQ_DEPTH,
-    parameter int unsigned STAMP_W = TIME_W
+    parameter  int unsigned DEPTH        = TQ_DEPTH,
+    parameter  int unsigned STAMP_W      = TIME_W,
+    parameter  int unsigned GATE_ENTRIES = 8,
+    localparam int unsigned GROUPS       = (DEPTH + GATE_ENTRIES - 1) / GATE_ENTRIES
 ) (
     input logic                         clk,
     input logic                         rst_n,
@@ -15,7 +17,9 @@ module tmg_tq_chk
     input logic        [     DEPTH-1:0] tq_valid_q,
     input logic        [     DEPTH-1:0] tq_late_q,
     input tq_entry_t   [     DEPTH-1:0] tq_entry_q,
-    input logic        [TQ_RELEASE-1:0] tq_release
+    input logic        [TQ_RELEASE-1:0] tq_release,
+    input logic        [     DEPTH-1:0] tq_entry_enable,
+    input logic        [    GROUPS-1:0] tq_group_clk_en
 );
 
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
@@ -234,6 +238,51 @@ module tmg_tq_chk
         tq_valid_q[slot] |-> in_order(tq_entry_q[slot-1], tq_entry_q[slot]));
   end
 
+  // Each group takes every write while its gate is open, and holds while it is closed. The
+  // release register sits behind the gate of the first group.
+  for (genvar group = 0; group < GROUPS; group++) begin : g_gate
+    localparam int unsigned FIRST = group * GATE_ENTRIES;
+    localparam int unsigned LAST = (FIRST + GATE_ENTRIES < DEPTH) ? FIRST + GATE_ENTRIES - 1 :
+        DEPTH - 1;
+
+    logic group_write;
+
+    assign group_write = host_seq_abort_i || (tq_entry_enable[LAST:FIRST] != '0) ||
+        (group == 0 && tq_release != '0);
+
+    a_gate_write :
+    assert property (@(posedge clk) disable iff (!rst_n) group_write |-> tq_group_clk_en[group]);
+
+    a_gate_hold :
+    assert property (@(posedge clk) disable iff (!rst_n) !tq_group_clk_en[group] |=>
+        $stable(tq_valid_q[LAST:FIRST]) && $stable(tq_late_q[LAST:FIRST]) &&
+        $stable(tq_entry_q[LAST:FIRST]) && (group != 0 || ($stable(tq_frame_release_o[0].late) &&
+        $stable(tq_frame_release_o[0].entry) && $stable(tq_frame_release_o[1].late) &&
+        $stable(tq_frame_release_o[1].entry))));
+
+    if (group > 0) begin : g_wake
+      c_group_wake :
+      cover property (@(posedge clk) disable iff (!rst_n) inserting && !tq_valid_q[FIRST] &&
+          tq_valid_q[FIRST-1]);
+    end
+  end
+
+  // The reset clears the valid bits asynchronously, before any gated edge can: the values
+  // sampled at the first edge after rst_n falls are already clear.
+  a_reset_async :
+  assert property (@(posedge clk) $fell(rst_n) |-> tq_valid_q == '0);
+
+  a_reset_clear :
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> tq_valid_q == '0);
+
+  // an insert into an empty queue, the release of the last entry, and the queue at rest
+  c_insert_empty :
+  cover property (@(posedge clk) disable iff (!rst_n) inserting && !tq_valid_q[0]);
+
+  c_last_release :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      !inserting && tq_release[0] && !tq_valid_q[TQ_RELEASE-1] ##1 tq_group_clk_en == '0);
+
   // cover points
   logic late_out;
   logic equal_pair;
@@ -264,8 +313,9 @@ module tmg_tq_chk
 endmodule
 
 bind tmg_tq tmg_tq_chk #(
-    .DEPTH  (DEPTH),
-    .STAMP_W(STAMP_W)
+    .DEPTH       (DEPTH),
+    .STAMP_W     (STAMP_W),
+    .GATE_ENTRIES(GATE_ENTRIES)
 ) u_tmg_tq_chk (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -278,5 +328,7 @@ bind tmg_tq tmg_tq_chk #(
     .tq_valid_q        (tq_valid_q),
     .tq_late_q         (tq_late_q),
     .tq_entry_q        (tq_entry_q),
-    .tq_release        (tq_release)
+    .tq_release        (tq_release),
+    .tq_entry_enable   (tq_entry_enable),
+    .tq_group_clk_en   (tq_group_clk_en)
 );
