@@ -227,7 +227,21 @@ module tmg_frame
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  // Frame state and front registers load only from a released entry, and the state clears in
+  // an abort, so they take the clock only then.
+  logic front_clk_en;
+  logic front_clk;
+
+  assign front_clk_en = !rst_n || host_seq_abort_i || (front_valid_d != '0);
+
+  tmg_clk_gate u_gate_front (
+      .clk    (clk),
+      .en     (front_clk_en),
+      .test_en(1'b0),
+      .gclk   (front_clk)
+  );
+
+  always_ff @(posedge front_clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_freq_q <= '0;
       frame_tref_q <= '0;
@@ -305,7 +319,7 @@ module tmg_frame
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge front_clk) begin
     for (int unsigned k = 0; k < PAIR; k++) begin
       if (front_valid_d[k]) begin
         front_q1[k] <= front_d[k];
@@ -499,6 +513,7 @@ module tmg_frame
     logic [PAIR-1:0][FREQ_W-1:0] front_freq_new;
     logic [PAIR-1:0][PHASE_W-1:0] front_tref_new;
     logic [PAIR-1:0] alloc_acquire;
+    logic [PAIR-1:0] alloc_candidate;
     logic [PAIR-1:0][THREAD_W-1:0] alloc_thread;
     tq_acq_t [PAIR-1:0] alloc_acq;
     logic [PAIR-1:0][TIME_W-1:0] alloc_time;
@@ -512,6 +527,7 @@ module tmg_frame
       assign front_freq_new[k] = front_d[k].freq_new;
       assign front_tref_new[k] = front_d[k].tref_new;
       assign alloc_acquire[k] = phase_accept_d2[k] && front_q1[k].is_acquire;
+      assign alloc_candidate[k] = front_valid_q1[k] && front_q1[k].is_acquire;
       assign alloc_thread[k] = front_q1[k].thread;
       assign alloc_acq[k] = front_q1[k].acq;
       assign alloc_time[k] = front_q1[k].time_stamp;
@@ -536,6 +552,7 @@ module tmg_frame
         .front_freq_new_i       (front_freq_new),
         .front_tref_new_i       (front_tref_new),
         .alloc_acquire_i        (alloc_acquire),
+        .alloc_candidate_i      (alloc_candidate),
         .alloc_thread_i         (alloc_thread),
         .alloc_acq_i            (alloc_acq),
         .alloc_time_i           (alloc_time),

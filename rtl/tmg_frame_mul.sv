@@ -53,7 +53,20 @@ module tmg_frame_mul #(
     end
   end
 
-  always_ff @(posedge clk) begin
+  // the product registers take the clock in the two cycles of an operand pair
+  logic data_clk_en;
+  logic data_clk;
+
+  assign data_clk_en = frame_mul_valid_i || valid_q1;
+
+  tmg_clk_gate u_gate_data (
+      .clk    (clk),
+      .en     (data_clk_en),
+      .test_en(1'b0),
+      .gclk   (data_clk)
+  );
+
+  always_ff @(posedge data_clk) begin
     if (frame_mul_valid_i) begin
       partial_q1 <= partial_d1;
     end
@@ -67,7 +80,7 @@ module tmg_frame_mul #(
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge data_clk) begin
     if (valid_q1) begin
       product_q2 <= product_d2;
     end

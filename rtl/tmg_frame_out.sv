@@ -29,9 +29,7 @@ module tmg_frame_out
   localparam int unsigned CHANGES = 2;
 
   // changes waiting for their word, per channel
-  slot_change_t [CHANNELS-1:0][DEPTH-1:0][CHANGES-1:0] pending_q;
   logic [CHANNELS-1:0][DEPTH-1:0][CHANGES-1:0] pending_valid_q;
-  logic [CHANNELS-1:0][TIME_W-1:0] busy_until_q;
   logic [CHANNELS-1:0] busy_q;
 
   logic [DEPTH-1:0] collision_pending_q;
@@ -89,7 +87,14 @@ module tmg_frame_out
   end
 
   for (genvar c = 0; c < CHANNELS; c++) begin : g_channel
+    slot_change_t [DEPTH-1:0][CHANGES-1:0] pending_q;
+    logic [TIME_W-1:0] busy_until_q;
+    slot_word_t word_q;
     slot_word_t word_d;
+    logic pending_clk_en;
+    logic pending_clk;
+    logic word_clk_en;
+    logic word_clk;
     logic [TIME_W-1:0] stop_d;
     logic later;
     logic start_spans;
@@ -116,13 +121,13 @@ module tmg_frame_out
         if (write_enable[out_index_i][p]) begin
           word_d.change[p] = write_change[out_index_i][p];
         end else if (pending_valid_q[c][out_index_i][p]) begin
-          word_d.change[p] = pending_q[c][out_index_i][p];
+          word_d.change[p] = pending_q[out_index_i][p];
         end
       end
 
       start_seen = 1'b0;
       start_spans = 1'b0;
-      stop_d = busy_until_q[c];
+      stop_d = busy_until_q;
       for (int unsigned p = 0; p < CHANGES; p++) begin
         if (word_d.change[p].valid && word_d.change[p].start) begin
           start_seen = 1'b1;
@@ -139,15 +144,15 @@ module tmg_frame_out
         end
       end
       word_d.cut = load_cut_i;
-      word_d.active = start_seen || (busy_q[c] && !time_before(busy_until_q[c], out_word_i));
+      word_d.active = start_seen || (busy_q[c] && !time_before(busy_until_q, out_word_i));
 
       // the pulse goes on past this word, judged without the full-width end
-      later = start_seen ? start_spans : word_d.active && (word_of(busy_until_q[c]) != out_word_i);
+      later = start_seen ? start_spans : word_d.active && (word_of(busy_until_q) != out_word_i);
       for (int unsigned i = 0; i < DEPTH; i++) begin
         for (int unsigned p = 0; p < CHANGES; p++) begin
           if (BUF_INDEX_W'(i) != out_index_i &&
               ((write_enable[i][p] && write_change[i][p].start) ||
-               (pending_valid_q[c][i][p] && pending_q[c][i][p].start))) begin
+               (pending_valid_q[c][i][p] && pending_q[i][p].start))) begin
             later = 1'b1;
           end
         end
@@ -156,15 +161,51 @@ module tmg_frame_out
 
     assign channel_later[c] = later;
 
+    // The buffer takes the clock only with a commit to this channel. The word register takes it
+    // while a change waits, a pulse runs, a word or cut is on the port, and in a cut or abort.
+    always_comb begin
+      pending_clk_en = 1'b0;
+      for (int unsigned k = 0; k < PAIR; k++) begin
+        pending_clk_en = pending_clk_en || (commit_valid_i[k] && commit_write_i[k][c]);
+      end
+    end
+
+    assign word_clk_en = !rst_n || host_seq_abort_i || load_cut_i || pending_clk_en || busy_q[c] ||
+        (pending_valid_q[c] != '0) || word_q.active || word_q.cut;
+
+    tmg_clk_gate u_gate_pending (
+        .clk    (clk),
+        .en     (pending_clk_en),
+        .test_en(1'b0),
+        .gclk   (pending_clk)
+    );
+
+    tmg_clk_gate u_gate_word (
+        .clk    (clk),
+        .en     (word_clk_en),
+        .test_en(1'b0),
+        .gclk   (word_clk)
+    );
+
+    always_ff @(posedge word_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        word_q <= '0;
+      end else if (host_seq_abort_i) begin
+        word_q <= '0;
+      end else if (word_d.active || word_d.cut || word_q.active || word_q.cut) begin
+        word_q <= word_d;
+      end
+    end
+
+    assign frame_word_o[c] = word_q;
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         pending_valid_q[c] <= '0;
         busy_q[c] <= 1'b0;
-        frame_word_o[c] <= '0;
       end else if (host_seq_abort_i) begin
         pending_valid_q[c] <= '0;
         busy_q[c] <= 1'b0;
-        frame_word_o[c] <= '0;
       end else begin
         // a load drops every change and pulse that the old count still had to send
         for (int unsigned i = 0; i < DEPTH; i++) begin
@@ -183,22 +224,22 @@ module tmg_frame_out
         end else if (busy_q[c] && !word_d.active) begin
           busy_q[c] <= 1'b0;
         end
-        if (word_d.active || word_d.cut || frame_word_o[c].active || frame_word_o[c].cut) begin
-          frame_word_o[c] <= word_d;
+      end
+    end
+
+    always_ff @(posedge pending_clk) begin
+      for (int unsigned i = 0; i < DEPTH; i++) begin
+        for (int unsigned p = 0; p < CHANGES; p++) begin
+          if (write_enable[i][p] && BUF_INDEX_W'(i) != out_index_i) begin
+            pending_q[i][p] <= write_change[i][p];
+          end
         end
       end
     end
 
-    always_ff @(posedge clk) begin
-      for (int unsigned i = 0; i < DEPTH; i++) begin
-        for (int unsigned p = 0; p < CHANGES; p++) begin
-          if (write_enable[i][p] && BUF_INDEX_W'(i) != out_index_i) begin
-            pending_q[c][i][p] <= write_change[i][p];
-          end
-        end
-      end
+    always_ff @(posedge word_clk) begin
       if (start_seen) begin
-        busy_until_q[c] <= stop_d;
+        busy_until_q <= stop_d;
       end
     end
   end

@@ -165,28 +165,55 @@ module tmg_frame_phase
     end
   end
 
-  always_ff @(posedge clk) begin
+  // each stage takes the clock in the cycles in which an entry or a collision enters it
+  logic [4:2] stage_clk_en;
+  logic [4:2] stage_clk;
+
+  assign stage_clk_en[2] = front_valid_i != '0;
+  assign stage_clk_en[3] = (side_valid_q2 != '0) || (collision_q2 != '0);
+  assign stage_clk_en[4] = (side_valid_q3 != '0) || (collision_q3 != '0);
+
+  for (genvar stage = 2; stage <= 4; stage++) begin : g_stage_gate
+    tmg_clk_gate u_gate_stage (
+        .clk    (clk),
+        .en     (stage_clk_en[stage]),
+        .test_en(1'b0),
+        .gclk   (stage_clk[stage])
+    );
+  end
+
+  always_ff @(posedge stage_clk[2]) begin
     for (int unsigned k = 0; k < PAIR; k++) begin
       if (front_valid_i[k] && alloc_collision_i[k]) begin
         collision_index_q2[k] <= front_index_i[k];
-      end
-      if (collision_q2[k]) begin
-        collision_index_q3[k] <= collision_index_q2[k];
-      end
-      if (collision_q3[k]) begin
-        collision_index_q4[k] <= collision_index_q3[k];
       end
       if (side_valid_d2[k]) begin
         side_q2[k]  <= side_d2[k];
         small_q2[k] <= small_d2[k];
       end
-      // a load drops the slot writes of entries released before it, not their frame updates
+    end
+  end
+
+  // a load drops the slot writes of entries released before it, not their frame updates
+  always_ff @(posedge stage_clk[3]) begin
+    for (int unsigned k = 0; k < PAIR; k++) begin
+      if (collision_q2[k]) begin
+        collision_index_q3[k] <= collision_index_q2[k];
+      end
       if (side_valid_q2[k]) begin
         side_q3[k]  <= side_q2[k];
         small_q3[k] <= small_q2[k];
         if (lane_frame_tb_load_i) begin
           side_q3[k].write <= '0;
         end
+      end
+    end
+  end
+
+  always_ff @(posedge stage_clk[4]) begin
+    for (int unsigned k = 0; k < PAIR; k++) begin
+      if (collision_q3[k]) begin
+        collision_index_q4[k] <= collision_index_q3[k];
       end
       if (side_valid_q3[k]) begin
         side_q4[k] <= side_q3[k];
@@ -272,7 +299,25 @@ module tmg_frame_phase
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  // phase state loads with a frame operation at commit and clears in an abort
+  logic state_clk_en;
+  logic state_clk;
+
+  always_comb begin
+    state_clk_en = !rst_n || host_seq_abort_i;
+    for (int unsigned k = 0; k < PAIR; k++) begin
+      state_clk_en = state_clk_en || (side_valid_q4[k] && side_q4[k].is_frame_op);
+    end
+  end
+
+  tmg_clk_gate u_gate_state (
+      .clk    (clk),
+      .en     (state_clk_en),
+      .test_en(1'b0),
+      .gclk   (state_clk)
+  );
+
+  always_ff @(posedge state_clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_phase_q <= '0;
     end else if (host_seq_abort_i) begin

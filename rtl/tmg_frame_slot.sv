@@ -187,6 +187,10 @@ module tmg_frame_slot
   logic [TIME_W-1:0] prefetch_due_word;
   logic [SLOTS-1:0] prefetch_due;
 
+  // clock of the slot times, relations and prefetch words
+  logic data_clk_en;
+  logic data_clk;
+
   // relations computed a stage early
   relation_t [PAIR-1:0][CANDIDATES-1:0] relation_d;
   relation_t [PAIR-1:0][CANDIDATES-1:0] relation_q1;
@@ -238,7 +242,7 @@ module tmg_frame_slot
     pair_d.same_word = word_of(release_time_i[1]) == word_of(release_time_i[0]);
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge data_clk) begin
     for (int unsigned k = 0; k < PAIR; k++) begin
       if (release_valid_i[k]) begin
         relation_q1[k] <= relation_d[k];
@@ -364,27 +368,67 @@ module tmg_frame_slot
     assign slot_retire[s] = slot_q[s].used && time_before(slot_q[s].stop, lane_frame_timebase_i);
   end
 
+  // Times, frame and change word are read only while the slot is used or counts changes, so
+  // they load with an allocation alone, behind a gate that opens with a release or an entry in
+  // the front stage. A clear or retire resets the flags.
+  assign data_clk_en = (release_valid_i != '0) || (front_valid_i != '0);
+
+  tmg_clk_gate u_gate_data (
+      .clk    (clk),
+      .en     (data_clk_en),
+      .test_en(1'b0),
+      .gclk   (data_clk)
+  );
+
   for (genvar s = 0; s < SLOTS; s++) begin : g_state
+    logic used_q;
+    logic [COUNT_W-1:0] change_count_q;
+    logic [FRAME_W-1:0] frame_q;
+    logic [TIME_W-1:0] start_q;
+    logic [TIME_W-1:0] stop_q;
+    logic [TIME_W-1:0] change_word_q;
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        slot_q[s] <= '0;
+        used_q <= 1'b0;
+        change_count_q <= '0;
         pulse_source_q[s] <= KEPT;
         change_source_q[s] <= KEPT;
       end else if (slot_clear[s]) begin
-        slot_q[s] <= '0;
+        used_q <= 1'b0;
+        change_count_q <= '0;
         pulse_source_q[s] <= KEPT;
         change_source_q[s] <= KEPT;
       end else begin
         pulse_source_q[s]  <= pulse_source_d[s];
         change_source_q[s] <= change_source_d[s];
         if (slot_enable[s]) begin
-          slot_q[s] <= slot_d[s];
+          used_q <= slot_d[s].used;
+          change_count_q <= slot_d[s].change_count;
         end else if (slot_retire[s]) begin
-          slot_q[s].used <= 1'b0;
-          slot_q[s].change_count <= '0;
+          used_q <= 1'b0;
+          change_count_q <= '0;
         end
       end
     end
+
+    always_ff @(posedge data_clk) begin
+      if (slot_enable[s] && !slot_clear[s]) begin
+        frame_q <= slot_d[s].frame;
+        start_q <= slot_d[s].start;
+        stop_q <= slot_d[s].stop;
+        change_word_q <= slot_d[s].change_word;
+      end
+    end
+
+    assign slot_q[s] = '{
+            used: used_q,
+            frame: frame_q,
+            start: start_q,
+            stop: stop_q,
+            change_word: change_word_q,
+            change_count: change_count_q
+        };
   end
 
   // envelope prefetch at a fixed lead, one pending start per slot
@@ -416,7 +460,7 @@ module tmg_frame_slot
       end
     end
 
-    always_ff @(posedge clk) begin
+    always_ff @(posedge data_clk) begin
       if (prefetch_set[s]) begin
         prefetch_word_q[s] <= prefetch_word_d[s];
         prefetch_row_q[s]  <= prefetch_row_d[s];

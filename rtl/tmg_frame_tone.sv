@@ -20,6 +20,9 @@ module tmg_frame_tone
     input  logic         [ TQ_RELEASE-1:0][  FREQ_W-1:0] front_freq_new_i,
     input  logic         [ TQ_RELEASE-1:0][ PHASE_W-1:0] front_tref_new_i,
     input  logic         [ TQ_RELEASE-1:0]               alloc_acquire_i,
+    // acquires in the front stage, which the allocator may accept; their registered flags alone
+    // open the clock gate of the second stage
+    input  logic         [ TQ_RELEASE-1:0]               alloc_candidate_i,
     input  logic         [ TQ_RELEASE-1:0][THREAD_W-1:0] alloc_thread_i,
     input  tq_acq_t      [ TQ_RELEASE-1:0]               alloc_acq_i,
     input  logic         [ TQ_RELEASE-1:0][  TIME_W-1:0] alloc_time_i,
@@ -112,7 +115,25 @@ module tmg_frame_tone
     end
   end
 
-  always_ff @(posedge clk) begin
+  // each stage takes the clock in the cycles in which an acquire enters it
+  logic [4:1] stage_clk_en;
+  logic [4:1] stage_clk;
+
+  assign stage_clk_en[1] = front_acquire_i != '0;
+  assign stage_clk_en[2] = alloc_candidate_i != '0;
+  assign stage_clk_en[3] = acquire_q2 != '0;
+  assign stage_clk_en[4] = acquire_q3 != '0;
+
+  for (genvar stage = 1; stage <= 4; stage++) begin : g_stage_gate
+    tmg_clk_gate u_gate_stage (
+        .clk    (clk),
+        .en     (stage_clk_en[stage]),
+        .test_en(1'b0),
+        .gclk   (stage_clk[stage])
+    );
+  end
+
+  always_ff @(posedge stage_clk[1]) begin
     for (int unsigned k = 0; k < PAIR; k++) begin
       for (int unsigned j = 0; j < TONES; j++) begin
         if (tone_mul_valid_d[k][j]) begin
@@ -120,18 +141,33 @@ module tmg_frame_tone
           tone_delta_q1[k][j] <= tone_delta_d[k][j];
         end
       end
+    end
+  end
+
+  always_ff @(posedge stage_clk[2]) begin
+    for (int unsigned k = 0; k < PAIR; k++) begin
       if (alloc_acquire_i[k]) begin
         tone_freq_q2[k] <= tone_freq_q1[k];
         thread_q2[k] <= alloc_thread_i[k];
         acq_q2[k] <= alloc_acq_i[k];
         word_q2[k] <= word_of(alloc_time_i[k]);
       end
+    end
+  end
+
+  always_ff @(posedge stage_clk[3]) begin
+    for (int unsigned k = 0; k < PAIR; k++) begin
       if (acquire_q2[k]) begin
         tone_freq_q3[k] <= tone_freq_q2[k];
         thread_q3[k] <= thread_q2[k];
         acq_q3[k] <= acq_q2[k];
         word_q3[k] <= word_q2[k];
       end
+    end
+  end
+
+  always_ff @(posedge stage_clk[4]) begin
+    for (int unsigned k = 0; k < PAIR; k++) begin
       if (acquire_q3[k]) begin
         tone_freq_q4[k] <= tone_freq_q3[k];
         thread_q4[k] <= thread_q3[k];
@@ -266,7 +302,22 @@ module tmg_frame_tone
     end
   end
 
-  always_ff @(posedge clk) begin
+  // notices, the walk and the window port take the clock while a notice is committed or waits,
+  // while a window is on the port, and in an abort
+  logic notice_clk_en;
+  logic notice_clk;
+
+  assign notice_clk_en = host_seq_abort_i || (acquire_q4 != '0) || (notice_valid_q != '0) ||
+      frame_ro_window_o.valid;
+
+  tmg_clk_gate u_gate_notice (
+      .clk    (clk),
+      .en     (notice_clk_en),
+      .test_en(1'b0),
+      .gclk   (notice_clk)
+  );
+
+  always_ff @(posedge notice_clk) begin
     for (int unsigned k = 0; k < PAIR; k++) begin
       if (commit_window[k].valid &&
           commit_window[k].start_word[WORD_SHIFT+:BUF_INDEX_W] != out_index_i) begin

@@ -133,30 +133,68 @@ module tmg_frame_window
   // the window is forgotten once the timebase is past it, like a slot's pulse
   assign window_retire = window_q.used && time_before(window_q.stop, lane_frame_timebase_i);
 
+  // Tones, times and change words are read only while the window is used or a tone counts
+  // changes, so they load with an allocation alone, behind a gate that opens with an entry in
+  // the front stage. A clear or retire resets the flags.
+  logic window_used_q;
+  logic [TONES-1:0] window_tones_q;
+  logic [TIME_W-1:0] window_start_q;
+  logic [TIME_W-1:0] window_stop_q;
+  logic data_clk_en;
+  logic data_clk;
+  logic window_clear;
+
+  assign window_clear = host_seq_abort_i || lane_frame_tb_load_i;
+  assign data_clk_en = front_valid_i != '0;
+
+  tmg_clk_gate u_gate_data (
+      .clk    (clk),
+      .en     (data_clk_en),
+      .test_en(1'b0),
+      .gclk   (data_clk)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      window_q <= '0;
-      change_word_q <= '0;
+      window_used_q  <= 1'b0;
       change_count_q <= '0;
-    end else if (host_seq_abort_i || lane_frame_tb_load_i) begin
-      window_q <= '0;
-      change_word_q <= '0;
+    end else if (window_clear) begin
+      window_used_q  <= 1'b0;
       change_count_q <= '0;
     end else begin
       if (window_enable) begin
-        window_q <= window_d;
+        window_used_q <= window_d.used;
       end else if (window_retire) begin
-        window_q.used  <= 1'b0;
+        window_used_q  <= 1'b0;
         change_count_q <= '0;
       end
       for (int unsigned j = 0; j < TONES; j++) begin
         if (change_enable[j]) begin
-          change_word_q[j]  <= change_word_d[j];
           change_count_q[j] <= change_count_d[j];
         end
       end
     end
   end
+
+  always_ff @(posedge data_clk) begin
+    if (window_enable && !window_clear) begin
+      window_tones_q <= window_d.tones;
+      window_start_q <= window_d.start;
+      window_stop_q  <= window_d.stop;
+    end
+    for (int unsigned j = 0; j < TONES; j++) begin
+      if (change_enable[j] && !window_clear) begin
+        change_word_q[j] <= change_word_d[j];
+      end
+    end
+  end
+
+  assign window_q = '{
+          used: window_used_q,
+          tones: window_tones_q,
+          start: window_start_q,
+          stop: window_stop_q
+      };
 
   // Drops are registered before they are packed, to keep the window compare, the notice
   // buffer and the packing out of one cycle.
@@ -204,7 +242,25 @@ module tmg_frame_window
     end
   end
 
-  always_ff @(posedge clk) begin
+  // the FIFO array takes the clock only in cycles with a drop to store
+  logic fifo_clk_en;
+  logic fifo_clk;
+
+  always_comb begin
+    fifo_clk_en = 1'b0;
+    for (int unsigned i = 0; i < DROP_INPUTS; i++) begin
+      fifo_clk_en = fifo_clk_en || drop_in[i].valid;
+    end
+  end
+
+  tmg_clk_gate u_gate_fifo (
+      .clk    (clk),
+      .en     (fifo_clk_en),
+      .test_en(1'b0),
+      .gclk   (fifo_clk)
+  );
+
+  always_ff @(posedge fifo_clk) begin
     for (int unsigned i = 0; i < DROP_INPUTS; i++) begin
       if (drop_in[i].valid) begin
         drop_fifo_q[drop_slot[i]] <= drop_in[i];

@@ -1,4 +1,5 @@
 rtl/tmg_pkg.sv
+rtl/tmg_clk_gate.sv
 rtl/tmg_frame_mul.sv
 rtl/tmg_frame_slot.sv
 rtl/tmg_frame_window.sv
