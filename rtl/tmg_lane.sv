@@ -231,16 +231,33 @@ module tmg_lane
       late_q <= 1'b0;
       collision_q <= 1'b0;
       muted_q <= 1'b0;
-      lane_dac_data_o <= '0;
     end else begin
       late_q <= late_d;
       collision_q <= collision_d;
       muted_q <= muted_d;
-      if (host_seq_abort_i) begin
-        lane_dac_data_o <= '0;
-      end else if (dac_enable) begin
-        lane_dac_data_o <= dac_d;
-      end
+    end
+  end
+
+  // the output register takes the clock while a word is on its way to the port, and in an abort
+  logic dac_clk_en;
+  logic dac_clk;
+
+  assign dac_clk_en = !rst_n || host_seq_abort_i || dac_enable;
+
+  tmg_clk_gate u_gate_dac (
+      .clk    (clk),
+      .en     (dac_clk_en),
+      .test_en(1'b0),
+      .gclk   (dac_clk)
+  );
+
+  always_ff @(posedge dac_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_dac_data_o <= '0;
+    end else if (host_seq_abort_i) begin
+      lane_dac_data_o <= '0;
+    end else if (dac_enable) begin
+      lane_dac_data_o <= dac_d;
     end
   end
 

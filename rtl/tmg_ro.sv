@@ -178,7 +178,24 @@ module tmg_ro
     end
   end
 
-  always_ff @(posedge clk) begin
+  // The window registers and the word control pipeline take the clock from a window notice
+  // until the last word has left the pipeline, and in an abort.
+  word_ctrl_t [CTRL_STAGES:0] ctrl;
+  logic [CTRL_STAGES:0] ctrl_valid;
+  logic ctrl_clk_en;
+  logic ctrl_clk;
+
+  assign ctrl_clk_en = !rst_n || host_seq_abort_i || frame_ro_window.valid || window_active_q ||
+      (ctrl_valid[CTRL_STAGES:1] != '0);
+
+  tmg_clk_gate u_gate_ctrl (
+      .clk    (clk),
+      .en     (ctrl_clk_en),
+      .test_en(1'b0),
+      .gclk   (ctrl_clk)
+  );
+
+  always_ff @(posedge ctrl_clk) begin
     if (frame_ro_window.valid) begin
       window_row_q     <= frame_ro_window.weight_row + WEIGHT_ROW_W'(1);
       window_tones_q   <= frame_ro_window.tones;
@@ -191,15 +208,12 @@ module tmg_ro
   end
 
   // word control pipeline, stage n holds the word of cycle n - CMD_LEAD
-  word_ctrl_t [CTRL_STAGES:0] ctrl;
-  logic [CTRL_STAGES:0] ctrl_valid;
-
   assign ctrl[0] = cmd_ctrl;
 
   for (genvar n = 1; n <= CTRL_STAGES; n++) begin : g_ctrl
     word_ctrl_t ctrl_q;
 
-    always_ff @(posedge clk or negedge rst_n) begin
+    always_ff @(posedge ctrl_clk or negedge rst_n) begin
       if (!rst_n) begin
         ctrl_q <= '0;
       end else if (host_seq_abort_i) begin
@@ -242,7 +256,7 @@ module tmg_ro
       .gclk   (end_clk)
   );
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge ctrl_clk) begin
     if (last_valid[0]) begin
       end_time_q[1] <= cmd_end;
     end
