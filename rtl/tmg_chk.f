@@ -3,6 +3,7 @@ rtl/tmg_exec_chk.sv
 rtl/tmg_fb_chk.sv
 rtl/tmg_fetch_chk.sv
 rtl/tmg_frame_chk.sv
+rtl/tmg_gate_chk.sv
 rtl/tmg_host_chk.sv
 rtl/tmg_host_mem_chk.sv
 rtl/tmg_lane_chk.sv
