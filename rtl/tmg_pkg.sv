@@ -413,6 +413,34 @@ package tmg_pkg;
   localparam int unsigned ENV_LAT = 5;
   localparam int unsigned MIX_LAT = 2;
 
+  // predistortion
+  localparam int unsigned PD_TAPS = 16;
+  localparam int unsigned PD_PRECURSOR = 4;
+  localparam int unsigned PD_SOURCES = 2;
+  localparam int unsigned PD_SOURCE_TAPS = 4;
+  localparam int unsigned PD_SOURCE_PRECURSOR = 1;
+  localparam int unsigned PD_COEF_W = 16;
+  localparam int unsigned PD_FRAC_W = 14;
+  localparam int unsigned PD_LATENCY = 5;
+  localparam int unsigned PD_LANE_W = 4;
+
+  typedef struct packed {
+    logic                 enable;
+    logic [PD_LANE_W-1:0] lane;
+  } pd_select_t;
+
+  // tap[k] is g_k, k = 0 the pre-cursor tap
+  typedef struct packed {
+    pd_select_t                               select;
+    logic [PD_SOURCE_TAPS-1:0][PD_COEF_W-1:0] tap;
+  } pd_source_t;
+
+  // tap[k] is h_k, h4 the main tap; source[0] is source 1
+  typedef struct packed {
+    pd_source_t [PD_SOURCES-1:0]       source;
+    logic [PD_TAPS-1:0][PD_COEF_W-1:0] tap;
+  } pd_set_t;
+
   // thread picks: the first request at or after start, wrapping, as one-hot
   function automatic logic [MAX_THREADS-1:0] round_robin(input logic [MAX_THREADS-1:0] request,
                                                          input logic [THREAD_W-1:0] start);
