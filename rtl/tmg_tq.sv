@@ -1,7 +1,7 @@
 module tmg_tq
   import tmg_pkg::*;
 #(
-    parameter int unsigned DEPTH   = TQ_DEPTH,
+    parameter int unsigned DEPTH = TQ_DEPTH,
     // the queue orders and judges times on their low STAMP_W bits, modulo 2^STAMP_W
     parameter int unsigned STAMP_W = TIME_W,
     // entries behind one clock gate
@@ -114,10 +114,12 @@ module tmg_tq
 
   // queue array, sorted, valid entries first
   logic [DEPTH-1:0] tq_valid_q;
-  logic [GROUPS-1:0] tq_group_clk_en;
-  logic [GROUPS-1:0] tq_group_clk;
   logic [DEPTH-1:0] tq_late_q;
   tq_entry_t [DEPTH-1:0] tq_entry_q;
+
+  // clocks of the entry groups
+  logic [GROUPS-1:0] tq_group_clk_en;
+  logic [GROUPS-1:0] tq_group_clk;
 
   logic tq_insert;
   logic tq_insert_late;
@@ -129,6 +131,7 @@ module tmg_tq
   head_t [MERGED-1:0] tq_merged;
   logic [TQ_RELEASE-1:0] tq_release;
   logic [COUNT_W-1:0] tq_release_count;
+  logic [DEPTH-1:0] tq_ahead_valid;
   logic [DEPTH-1:0] tq_entry_enable;
 
   assign tq_insert = lane_tq_insert_i && !host_seq_abort_i;
@@ -202,6 +205,13 @@ module tmg_tq
     end
   end
 
+  // A release loads the valid entries and a shift the places behind a valid one, so that an
+  // empty group keeps its clock stopped. The places left out would load an empty slot over an
+  // empty one.
+  assign tq_ahead_valid = {tq_valid_q[DEPTH-2:0], 1'b1};
+  assign tq_entry_enable = ((tq_release_count != '0) ? tq_valid_q : '0) |
+      (tq_shift & tq_ahead_valid);
+
   for (genvar index = 0; index < DEPTH; index++) begin : g_entry
     slot_t tq_next;
     logic valid_q;
@@ -213,15 +223,6 @@ module tmg_tq
       for (int unsigned shift = 1; shift <= TQ_RELEASE; shift++) begin
         if (32'(tq_release_count) == shift) tq_next = tq_merged[index+shift].slot;
       end
-    end
-
-    // Only the valid entries and the first free one load, so that the empty groups keep their
-    // clock stopped. The places above them would load an empty slot over an empty slot.
-    if (index == 0) begin : g_first
-      assign tq_entry_enable[index] = (tq_release_count != '0) || tq_shift[index];
-    end else begin : g_next
-      assign tq_entry_enable[index] = ((tq_release_count != '0) && tq_valid_q[index]) ||
-          (tq_shift[index] && tq_valid_q[index-1]);
     end
 
     always_ff @(posedge tq_group_clk[index/GATE_ENTRIES] or negedge rst_n) begin
@@ -246,20 +247,15 @@ module tmg_tq
     assign tq_entry_q[index] = entry_q;
   end
 
-  // A group takes the clock while it holds an entry, while an insert can reach it, in an abort
-  // and in reset. The release register loads only from the first group, so it shares that gate.
-  // The valid bits clear asynchronously all the same; the reset term only lets the simulation
-  // clear them at a clock edge when it missed the falling edge of rst_n.
+  // A group takes the clock while it holds an entry, while an insert can reach its first place,
+  // in an abort and in reset. The release register loads only from the head places and the
+  // insert, so it shares the gate of the first group. The valid bits clear asynchronously, and
+  // the reset term is there for a simulation that starts with rst_n low and sees no fall of it.
   for (genvar group = 0; group < GROUPS; group++) begin : g_gate
     localparam int unsigned FIRST = group * GATE_ENTRIES;
 
-    if (group == 0) begin : g_head
-      assign tq_group_clk_en[group] = !rst_n || host_seq_abort_i || lane_tq_insert_i ||
-          tq_valid_q[FIRST];
-    end else begin : g_tail
-      assign tq_group_clk_en[group] = !rst_n || host_seq_abort_i || tq_valid_q[FIRST] ||
-          (lane_tq_insert_i && tq_valid_q[FIRST-1]);
-    end
+    assign tq_group_clk_en[group] = !rst_n || host_seq_abort_i || tq_valid_q[FIRST] ||
+        (lane_tq_insert_i && tq_ahead_valid[FIRST]);
 
     tmg_clk_gate u_gate_group (
         .clk    (clk),
