@@ -238,8 +238,21 @@ module tmg_tq_chk
         tq_valid_q[slot] |-> in_order(tq_entry_q[slot-1], tq_entry_q[slot]));
   end
 
-  // Each group takes every write while its gate is open, and holds while it is closed. The
-  // release register sits behind the gate of the first group.
+  // release register behind the gate of the first group
+  logic [TQ_RELEASE-1:0] release_late;
+  tq_entry_t [TQ_RELEASE-1:0] release_entry;
+  logic [TQ_RELEASE-1:0] release_valid;
+
+  for (genvar index = 0; index < TQ_RELEASE; index++) begin : g_release
+    assign release_late[index]  = tq_frame_release_o[index].late;
+    assign release_entry[index] = tq_frame_release_o[index].entry;
+    assign release_valid[index] = tq_frame_release_o[index].valid;
+  end
+
+  // Every write of a group falls in a cycle with its gate open, and a closed group holds. An
+  // abort writes the valid bits of every group.
+  logic [GROUPS-1:0] group_opening;
+
   for (genvar group = 0; group < GROUPS; group++) begin : g_gate
     localparam int unsigned FIRST = group * GATE_ENTRIES;
     localparam int unsigned LAST = (FIRST + GATE_ENTRIES < DEPTH) ? FIRST + GATE_ENTRIES - 1 :
@@ -256,32 +269,47 @@ module tmg_tq_chk
     a_gate_hold :
     assert property (@(posedge clk) disable iff (!rst_n) !tq_group_clk_en[group] |=>
         $stable(tq_valid_q[LAST:FIRST]) && $stable(tq_late_q[LAST:FIRST]) &&
-        $stable(tq_entry_q[LAST:FIRST]) && (group != 0 || ($stable(tq_frame_release_o[0].late) &&
-        $stable(tq_frame_release_o[0].entry) && $stable(tq_frame_release_o[1].late) &&
-        $stable(tq_frame_release_o[1].entry))));
+        $stable(tq_entry_q[LAST:FIRST]) &&
+        (group != 0 || ($stable(release_late) && $stable(release_entry))));
 
-    if (group > 0) begin : g_wake
-      c_group_wake :
-      cover property (@(posedge clk) disable iff (!rst_n) inserting && !tq_valid_q[FIRST] &&
-          tq_valid_q[FIRST-1]);
+    // an insert with every place ahead of the group full
+    if (group == 0) begin : g_head
+      assign group_opening[group] = inserting && !tq_valid_q[0];
+    end else begin : g_tail
+      assign group_opening[group] = inserting && !tq_valid_q[FIRST] && tq_valid_q[FIRST-1];
     end
   end
 
-  // The reset clears the valid bits asynchronously, before any gated edge can: the values
-  // sampled at the first edge after rst_n falls are already clear.
+  // The valid bits clear asynchronously, so the first edge after rst_n falls already samples
+  // them clear. A simulation that starts in reset clears them at the first gated edge instead.
   a_reset_async :
-  assert property (@(posedge clk) $fell(rst_n) |-> tq_valid_q == '0);
+  assert property (@(posedge clk) $fell(rst_n) |-> tq_valid_q == '0 && release_valid == '0);
 
   a_reset_clear :
-  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> tq_valid_q == '0);
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> tq_valid_q == '0 && release_valid == '0);
 
-  // an insert into an empty queue, the release of the last entry, and the queue at rest
+  // gates opening and closing
   c_insert_empty :
-  cover property (@(posedge clk) disable iff (!rst_n) inserting && !tq_valid_q[0]);
+  cover property (@(posedge clk) disable iff (!rst_n) group_opening[0]);
+
+  if (GROUPS > 1) begin : g_open_1
+    c_open_group_1 :
+    cover property (@(posedge clk) disable iff (!rst_n) group_opening[1]);
+  end
+
+  if (GROUPS > 2) begin : g_open_2
+    c_open_group_2 :
+    cover property (@(posedge clk) disable iff (!rst_n) group_opening[2]);
+  end
+
+  if (GROUPS > 3) begin : g_open_3
+    c_open_group_3 :
+    cover property (@(posedge clk) disable iff (!rst_n) group_opening[3]);
+  end
 
   c_last_release :
   cover property (@(posedge clk) disable iff (!rst_n)
-      !inserting && tq_release[0] && !tq_valid_q[TQ_RELEASE-1] ##1 tq_group_clk_en == '0);
+      !inserting && released != '0 && released == held ##1 tq_group_clk_en == '0);
 
   // cover points
   logic late_out;
