@@ -4,6 +4,8 @@ module tb;
   localparam int unsigned WATCHDOG_CYCLES = 200000;
   localparam int unsigned LEAD = LOOKAHEAD_CYCLES * DAC_SAMPLES;
   localparam int unsigned SLACK = RELEASE_SLACK * DAC_SAMPLES;
+  localparam int unsigned GATE_ENTRIES = 8;
+  localparam int unsigned GROUPS = TQ_DEPTH / GATE_ENTRIES;
 
   typedef logic [TIME_W-1:0] stamp_t;
 
@@ -25,7 +27,9 @@ module tb;
   tq_entry_t entry;
   tq_release_t [TQ_RELEASE-1:0] release_port;
 
-  tmg_tq u_dut (
+  tmg_tq #(
+      .GATE_ENTRIES(GATE_ENTRIES)
+  ) u_dut (
       .clk               (clk),
       .rst_n             (rst_n),
       .host_seq_abort_i  (abort),
@@ -65,6 +69,12 @@ module tb;
   int unsigned wrap_release_count;
   int unsigned blocked_count;
   int unsigned abort_release_count;
+  bit reset_ending;
+  int unsigned empty_due_count;
+  int unsigned boundary_count;
+  int unsigned refill_count;
+  int unsigned reset_full_count;
+  int unsigned abort_full_count;
 
   initial begin
     clk = 1'b0;
@@ -215,6 +225,8 @@ module tb;
   task automatic step(bit do_abort, bit do_insert, model_entry_t item);
     @(negedge clk);
     check_release();
+    if (reset_ending) rst_n = 1'b1;
+    reset_ending = 1'b0;
     loaded_last_cycle = load;
     previous_timebase = timebase;
     if (model_queue.size() >= TQ_DEPTH) full_cycles++;
@@ -404,6 +416,132 @@ module tb;
     end
   endtask
 
+  // heads of the model that leave in a cycle, given the timebase of the cycle after it
+  function automatic int unsigned due_heads(stamp_t next_timebase);
+    int unsigned count = 0;
+    while (count < TQ_RELEASE && count < model_queue.size() &&
+           is_due(model_queue[count].time_stamp, next_timebase)) begin
+      count++;
+    end
+    return count;
+  endfunction
+
+  task automatic drain();
+    idle(LOOKAHEAD_CYCLES + 40);
+    if (model_queue.size() != 0) report("queue not empty after the drain");
+  endtask
+
+  // Inserts into an empty queue that the queue releases at once, one on time and one late. A
+  // step drives its insert in the cycle after the one in which it is called.
+  task automatic insert_empty_due();
+    for (int unsigned late = 0; late <= 1; late++) begin
+      stamp_t drive_at;
+      model_entry_t item;
+      drain();
+      drive_at = timebase + DAC_SAMPLES;
+      item = make_entry(word_of_time(drive_at) + LEAD + DAC_SAMPLES * (1 - late) +
+                        $urandom_range(7, 0), $urandom_range(7, 0));
+      if (model_queue.size() == 0 && is_due(item.time_stamp, drive_at + DAC_SAMPLES)) begin
+        empty_due_count++;
+      end
+      step(1'b0, 1'b1, item);
+      idle(4);
+      if (model_queue.size() != 0) report("an entry due at once stayed queued");
+    end
+  endtask
+
+  // An insert with exactly held entries in the queue and none leaving, so that the next group
+  // opens. The new entry sorts to the tail or to the head.
+  task automatic insert_at_boundary(int unsigned held, bit to_head);
+    stamp_t base;
+    model_entry_t item;
+    drain();
+    base = word_of_time(timebase) + DAC_SAMPLES * (LOOKAHEAD_CYCLES + held + 20);
+    repeat (held) begin
+      step(1'b0, 1'b1, make_entry(base + DAC_SAMPLES * $urandom_range(12, 2) +
+                                  $urandom_range(7, 0), $urandom_range(7, 0)));
+    end
+    item = make_entry(to_head ? base + $urandom_range(7, 0) : base + DAC_SAMPLES * 20,
+                      $urandom_range(7, 0));
+    if (model_queue.size() == held && due_heads(timebase + 2 * DAC_SAMPLES) == 0 &&
+        (to_head ? key_less(item, model_queue[0]) : key_less(model_queue[held-1], item))) begin
+      boundary_count++;
+    end
+    step(1'b0, 1'b1, item);
+    drain();
+  endtask
+
+  // The heads leave in the cycle in which an insert to the tail lands in the first place of a
+  // group: the last entries of group 0 are released, or those of a higher group move down.
+  task automatic release_into_first_place(int unsigned group, int unsigned leaving);
+    int unsigned held = group * GATE_ENTRIES + leaving;
+    stamp_t head;
+    model_entry_t item;
+    drain();
+    head = word_of_time(timebase) + DAC_SAMPLES * (LOOKAHEAD_CYCLES + held + 10);
+    for (int unsigned index = 0; index < held; index++) begin
+      stamp_t time_stamp = index < leaving ? head + $urandom_range(7, 0) :
+          head + DAC_SAMPLES * $urandom_range(15, 5) + $urandom_range(7, 0);
+      step(1'b0, 1'b1, make_entry(time_stamp, $urandom_range(7, 0)));
+    end
+    while (timebase + 2 * DAC_SAMPLES != release_cycle(head)) idle(1);
+    item = make_entry(head + DAC_SAMPLES * 20, $urandom_range(7, 0));
+    if (model_queue.size() == held && due_heads(timebase + 2 * DAC_SAMPLES) == leaving &&
+        key_less(model_queue[held-1], item)) begin
+      refill_count++;
+    end
+    step(1'b0, 1'b1, item);
+    drain();
+  endtask
+
+  // Entries in every group and a pair on the release port when rst_n falls between two edges.
+  // The insert in the first cycle after the reset is due at once.
+  task automatic reset_full_queue();
+    int unsigned held = TQ_DEPTH - 4;
+    stamp_t head;
+    model_entry_t item;
+    drain();
+    head = word_of_time(timebase) + DAC_SAMPLES * (LOOKAHEAD_CYCLES + held + 10);
+    for (int unsigned index = 0; index < held; index++) begin
+      stamp_t time_stamp = index < 4 ? head + DAC_SAMPLES * (index / 2) :
+          head + DAC_SAMPLES * $urandom_range(30, 10);
+      step(1'b0, 1'b1, make_entry(time_stamp + $urandom_range(7, 0), $urandom_range(7, 0)));
+    end
+    while (timebase != release_cycle(head)) idle(1);
+    if (model_queue.size() == held - TQ_RELEASE) reset_full_count++;
+    #2 rst_n = 1'b0;
+    foreach (model_queue[index]) live_tags.delete(model_queue[index].tag);
+    model_queue.delete();
+    have_last_key = 1'b0;
+    idle(3);
+    reset_ending = 1'b1;
+    item = make_entry(word_of_time(timebase) + LEAD + 2 * DAC_SAMPLES + $urandom_range(7, 0),
+                      $urandom_range(7, 0));
+    step(1'b0, 1'b1, item);
+    random_traffic(200, 70, 0, 30, 8);
+    drain();
+  endtask
+
+  // An abort with entries in every group and a pair on the release port, an insert in the
+  // abort cycle, which is dropped, and one in the next cycle
+  task automatic abort_full_queue();
+    int unsigned held = TQ_DEPTH - 2;
+    stamp_t head;
+    drain();
+    head = word_of_time(timebase) + DAC_SAMPLES * (LOOKAHEAD_CYCLES + held + 10);
+    for (int unsigned index = 0; index < held; index++) begin
+      stamp_t time_stamp = index < 4 ? head + DAC_SAMPLES * (index / 2) :
+          head + DAC_SAMPLES * $urandom_range(30, 10);
+      step(1'b0, 1'b1, make_entry(time_stamp + $urandom_range(7, 0), $urandom_range(7, 0)));
+    end
+    while (timebase != release_cycle(head)) idle(1);
+    if (model_queue.size() == held - TQ_RELEASE) abort_full_count++;
+    step(1'b1, 1'b1, make_entry(head, 0));
+    step(1'b0, 1'b1, make_entry(word_of_time(timebase) + LEAD + 2 * DAC_SAMPLES, 1));
+    random_traffic(200, 70, 0, 30, 8);
+    drain();
+  endtask
+
   task automatic reset_dut();
     rst_n  = 1'b0;
     abort  = 1'b0;
@@ -424,6 +562,7 @@ module tb;
     cycle = 0;
     next_tag = 1;
     entry = '0;
+    reset_ending = 1'b0;
     reset_dut();
 
     // mixed traffic
@@ -471,12 +610,36 @@ module tb;
     idle(60);
     equal_across_wrap();
 
+    // edges of the entry groups' clock gates
+    insert_empty_due();
+    for (int unsigned held = GATE_ENTRIES; held < TQ_DEPTH; held += GATE_ENTRIES) begin
+      insert_at_boundary(held, 1'b0);
+      insert_at_boundary(held, 1'b1);
+    end
+    for (int unsigned group = 0; group < GROUPS; group++) begin
+      release_into_first_place(group, 1);
+      release_into_first_place(group, 2);
+    end
+    reset_full_queue();
+    abort_full_queue();
+
     if (model_queue.size() != 0) report("entries left in the model");
     if (live_tags.num() != 0) report("entries never released");
     if (late_insert_count == 0 || late_count == 0 || full_cycles == 0 || same_cycle_count == 0 ||
         load_release_count == 0 || held_back_count == 0 || pulled_in_count == 0 ||
         wrap_release_count == 0 || blocked_count == 0 || abort_release_count == 0)
       report("a scenario was not reached");
+    if (empty_due_count != 2 || boundary_count != 2 * (GROUPS - 1) ||
+        refill_count != 2 * GROUPS || reset_full_count != 1 || abort_full_count != 1) begin
+      report($sformatf(
+             "gate edges reached: empty %0d, boundaries %0d, refills %0d, reset %0d, abort %0d",
+             empty_due_count,
+             boundary_count,
+             refill_count,
+             reset_full_count,
+             abort_full_count
+             ));
+    end
     $display("released %0d, late %0d, late inserts %0d, full cycles %0d, busy inserts %0d",
              released_count, late_count, late_insert_count, full_cycles, same_cycle_count);
     $display("loads %0d, releases in a load cycle %0d, heads held back %0d, pulled in %0d",
@@ -484,6 +647,8 @@ module tb;
     $display("releases past the wrap %0d, cycles with a blocked head %0d", wrap_release_count,
              blocked_count);
     $display("aborts with an entry on the release port %0d", abort_release_count);
+    $display("gate edges: empty %0d, boundaries %0d, refills %0d, reset %0d, abort %0d",
+             empty_due_count, boundary_count, refill_count, reset_full_count, abort_full_count);
     if (errors == 0) $display("PASS");
     $finish;
   end
