@@ -1,10 +1,11 @@
 module tmg_tq_formal
   import tmg_pkg::*;
 #(
-    parameter int unsigned DEPTH   = 4,
-    parameter int unsigned STAMP_W = 10,
+    parameter int unsigned DEPTH        = 4,
+    parameter int unsigned STAMP_W      = 10,
+    parameter int unsigned GATE_ENTRIES = 2,
     // inserts stay close to the queued times, which the order properties need
-    parameter bit          CLOSE   = 1'b1
+    parameter bit          CLOSE        = 1'b1
 ) (
     input logic                clk,
     input logic                host_seq_abort_i,
@@ -94,8 +95,9 @@ module tmg_tq_formal
   end
 
   tmg_tq #(
-      .DEPTH  (DEPTH),
-      .STAMP_W(STAMP_W)
+      .DEPTH       (DEPTH),
+      .STAMP_W     (STAMP_W),
+      .GATE_ENTRIES(GATE_ENTRIES)
   ) u_tq (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -254,6 +256,60 @@ module tmg_tq_formal
         assert (u_tq.tq_step_limits_q1.due == word_t'((now >> WORD_SHIFT) + LOOKAHEAD_CYCLES + 1));
         assert (u_tq.tq_step_limits_q1.overdue ==
                 word_t'((now >> WORD_SHIFT) + LOOKAHEAD_CYCLES - RELEASE_SLACK));
+      end
+    end
+  end
+
+  // The gate model passes every edge. Every load of a group falls in a cycle with its enable
+  // high, and a group whose enable was low holds, so the gate removes only edges in which
+  // nothing changes and the properties above carry over to the gated queue.
+  localparam int unsigned GROUPS = (DEPTH + GATE_ENTRIES - 1) / GATE_ENTRIES;
+
+  logic checked_q = 1'b0;
+  logic [GROUPS-1:0] group_enable_q;
+  logic [DEPTH-1:0] valid_q;
+  logic [DEPTH-1:0] late_q;
+  tq_entry_t [DEPTH-1:0] entries_q;
+  tq_release_t [TQ_RELEASE-1:0] release_port_q;
+
+  always_ff @(posedge clk) begin
+    checked_q <= rst_n;
+    group_enable_q <= u_tq.tq_group_clk_en;
+    valid_q <= valid;
+    late_q <= u_tq.tq_late_q;
+    entries_q <= entries;
+    release_port_q <= release_port;
+  end
+
+  // every load implies the enable of its group
+  always_comb begin
+    if (rst_n) begin
+      for (int unsigned index = 0; index < DEPTH; index++) begin
+        if (host_seq_abort_i || u_tq.tq_entry_enable[index]) begin
+          assert (u_tq.tq_group_clk_en[index/GATE_ENTRIES]);
+        end
+      end
+      for (int unsigned port = 0; port < TQ_RELEASE; port++) begin
+        if (u_tq.tq_release[port]) assert (u_tq.tq_group_clk_en[0]);
+      end
+    end
+  end
+
+  // a group with its enable low holds, and so does the release register of the first group
+  always_comb begin
+    if (rst_n && checked_q) begin
+      for (int unsigned index = 0; index < DEPTH; index++) begin
+        if (!group_enable_q[index/GATE_ENTRIES]) begin
+          assert (valid[index] == valid_q[index]);
+          assert (u_tq.tq_late_q[index] == late_q[index]);
+          assert (entries[index] == entries_q[index]);
+        end
+      end
+      for (int unsigned port = 0; port < TQ_RELEASE; port++) begin
+        if (!group_enable_q[0]) begin
+          assert (release_port[port].late == release_port_q[port].late);
+          assert (release_port[port].entry == release_port_q[port].entry);
+        end
       end
     end
   end
