@@ -5,8 +5,8 @@ module tmg_clk_gate (
     output logic gclk
 );
 
-  // proofs run on one clock, so the gate passes every edge. the checker
-  // properties show that no flop behind it loads while its enable is low
+  // Proofs run on one clock, so the gate passes every edge. A harness that uses
+  // it must show that no flop behind a gate changes while its enable is low.
   assign gclk = clk;
 
 endmodule
