@@ -935,6 +935,48 @@ library charges the same energy at every clock edge of a macro whether or
 not it is enabled, so the idle lane paid 27.5 mW of internal power for
 memories it never read.
 
+Timestamp queue
+~~~~~~~~~~~~~~~
+
+The entries of each queue (``tmg_tq``) are clocked through four gates, one
+for each group of eight places. A group's valid bits, late flags and
+entries are written together and share one gate. The late flags and
+entries of the release register load only from the two head places or from
+the insert of the same cycle, so they take the gate of group 0. A release
+loads only the places that hold an entry, and an insert loads its own
+place, the entries behind it and the first free place. An empty group is
+therefore written only by an abort or a reset, and its gate stays closed
+in every other cycle in which no insert can reach it. The valid bits keep
+their asynchronous reset, which clears them with the gate closed. The
+reset term of each enable keeps the gated clock running in reset, because
+a simulation that starts with ``rst_n`` already low sees no falling edge
+and clears the valid bits only at a clock edge. The group size is the
+parameter ``GATE_ENTRIES`` (8), which the formal proofs set to 2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 38 12 36
+
+   * - gate
+     - registers
+     - flops
+     - enable
+   * - group 0
+     - places 0 to 7 (valid bit, late flag, entry), late flags and entries
+       of the release register
+     - 1,408
+     - ``!rst_n || host_seq_abort_i || lane_tq_insert_i || tq_valid_q[0]``
+   * - group g (1 to 3)
+     - places 8g to 8g + 7 (valid bit, late flag, entry)
+     - 1,128 each
+     - ``!rst_n || host_seq_abort_i || tq_valid_q[8g] ||
+       (lane_tq_insert_i && tq_valid_q[8g - 1])``
+
+Of the queue's 4,929 flops, 4,792 are behind the gates. The valid bits of
+the release register and the three word limits (137 flops) stay on the
+free clock, and an idle lane's queue clocks only these. ``make power`` and
+the synthesis runs have not been made on this change.
+
 Memory clock gates
 ------------------
 

@@ -508,6 +508,27 @@ gives the outcome of the latest run of that test.
      - ``dv/unit/tq``, proofs ``tq@prove``, ``tq@far``, ``tq@prove6``
        (unbounded) and ``tq@bmc`` (bounded, depth 14)
      - testbench passes, the four proofs pass
+   * - Queue clock gates: every load of an entry group, and of the release
+       register for group 0, in a cycle with the group's enable high, a
+       group with its enable low unchanged in the next cycle, the valid bits
+       and release port cleared by reset with the gates closed
+     - ``tmg_tq_chk`` (``a_gate_write``, ``a_gate_hold``,
+       ``a_reset_async``, ``a_reset_clear``) in ``dv/unit/tq``, proofs
+       ``tq@*`` with two entries a group, and these directed sequences of
+       ``dv/unit/tq``:
+
+       * an insert into an empty queue released at once, on time and late
+       * inserts with exactly 8, 16 and 24 entries held, sorting to the
+         tail and to the head
+       * one or two heads leaving in the cycle in which an insert lands in
+         the first place of each group
+       * a reset between two clock edges with entries in all four groups
+         and a pair on the release port, and an insert due at once in the
+         first cycle after it
+       * an abort with entries in all four groups, an insert in the abort
+         cycle and one in the next cycle
+     - testbench passes (seeds 1 to 7) and the four proofs pass, not yet
+       run at the top level
    * - Frame state, closed-form phase, ``freq``, ``phase`` and ``vz``
      - ``dv/unit/frame``, proofs ``frame@prove``, ``frame@bmc``
      - testbench passes, both proofs pass
@@ -633,6 +654,12 @@ counted.
      - case ``wake_eight_wait``
    * - A queue full, and a late entry
      - ``tmg_tq_chk`` ``c_queue_full``, ``c_late_entry``
+     - ``dv/unit/tq``
+   * - An insert into an empty queue, an insert that opens each entry group
+       of a queue, and the release of the last entries followed by every
+       group's gate closed
+     - ``tmg_tq_chk`` ``c_insert_empty``, ``c_open_group_1``,
+       ``c_open_group_2``, ``c_open_group_3``, ``c_last_release``
      - ``dv/unit/tq``
    * - A frame collision
      - ``tmg_frame_chk``
@@ -828,6 +855,18 @@ with the one ahead of it, stored late flags, and the limit registers
 against the timebase. With them the properties are inductive at depth 4.
 The smtbmc engine with Bitwuzla runs the unbounded proofs and ABC's
 ``bmc3`` the bounded one.
+
+The proofs run the queue with two entries a gate (``GATE_ENTRIES``), so
+that 4, 6 and 8 entries make 2, 3 and 4 groups and every group boundary is
+in a proof. The formal model of the gate passes every clock edge. For
+every group the harness asserts that each load of a place, an abort and,
+for group 0, each load of the release register fall in a cycle with the
+group's enable high, and that a group whose enable was low keeps its valid
+bits, late flags and entries, and group 0 also the late flags and entries
+of the release register. The gate can then remove only edges in which
+nothing changes, so the properties above hold for the gated queue. With
+these assertions the four tasks passed with the depths of the table
+(about 9 s, 4 s, 57 s and 92 s).
 
 The order properties need every inserted time to lie within a quarter of
 the range of every queued time, since the rule orders times further apart
