@@ -163,6 +163,8 @@ class Assembler:
         self.build = dict(BUILDS["large"])
         self.labels = {}
         self.program = []
+        self.addresses = []
+        self.address = 0
         self.threads = {}
         self.envelopes = {}
         self.weights = {}
@@ -199,11 +201,20 @@ class Assembler:
             return
         match = re.match(r"(\w+):\s*(.*)", line)
         if match:
-            self.labels[match.group(1)] = len(self.program)
+            self.labels[match.group(1)] = self.address
             line = match.group(2)
             if not line:
                 return
+        if self.address in self.addresses:
+            raise AsmError(f"bundle {self.address} is placed twice")
         self.program.append([part.strip() for part in line.split("||")])
+        self.addresses.append(self.address)
+        self.address += 1
+
+    # org N: the following bundles from bundle N on. Bundles that no line
+    # places are not loaded.
+    def directive_org(self, args):
+        self.address = int(args[0], 0)
 
     def directive_build(self, args):
         self.build = dict(BUILDS[args[0]])
@@ -216,7 +227,7 @@ class Assembler:
 
     def directive_thread(self, args):
         index = int(args[0].lstrip("t"))
-        info = {"start": len(self.program), "share": 0, "wake": 0}
+        info = {"start": self.address, "share": 0, "wake": 0}
         rest = " ".join(args[1:])
         share = re.search(r"share (\d+)(?:/64)?", rest)
         if share:
@@ -336,8 +347,10 @@ class Assembler:
         value = int(args[0], 0) & TIME_MASK
         if params.get("on") == "sync":
             arm = int(params["arm"])
-            if arm + 2 > load:
-                raise AsmError("sync load must come after its arm")
+            # ARM_SYNC acts in arm + 1 and arms from arm + 2, where sync_i can
+            # first load, so the load cycle is arm + 3 at the earliest
+            if load < arm + 3:
+                raise AsmError("a sync load comes three cycles or more after its arm")
             first = arm
             self.syncs.append(load - 1)
             control = (arm, TB_ARM_SYNC)
@@ -370,6 +383,10 @@ class Assembler:
         if address % 16 or not 1 <= access["beats"] <= 16:
             raise AsmError("a host burst is 16-byte aligned and 1 to 16 beats long")
         self.host.append(access)
+
+    # sync at CYCLE: sync_i high in CYCLE, with no register write
+    def directive_sync(self, args):
+        self.syncs.append(int(args[-1]))
 
     def directive_trig(self, args):
         self.triggers.append({"input": int(args[0]), "cycle": int(args[-1])})
@@ -405,11 +422,16 @@ class Assembler:
                                           "tones": [], "shots": []})
 
     def encode(self):
-        bundles = []
-        for address, parts in enumerate(self.program):
+        """Bundles by address, None where no line places one."""
+        depth = self.build["imem_depth"]
+        for address in self.addresses:
+            if address >= depth:
+                raise AsmError(f"bundle {address} lies past the last bundle of the build")
+        bundles = [None] * (max(self.addresses) + 1 if self.addresses else 0)
+        for address, parts in zip(self.addresses, self.program):
             raw = raw_bundle(parts)
             if raw is not None:
-                bundles.append(raw)
+                bundles[address] = raw
                 continue
             control = (0, 0, 0, 0, 0)
             timed = 0
@@ -433,7 +455,7 @@ class Assembler:
                 op, rd, rs1, imm_sel, imm = control
                 word = (op << 123) | (rd << 119) | (rs1 << 115) | (imm_sel << 114) \
                     | ((imm & 0xFFFFFFFF) << 80)
-            bundles.append(word | timed | extra)
+            bundles[address] = word | timed | extra
         return bundles
 
     def target(self, name):
@@ -594,7 +616,7 @@ class Assembler:
             "build": self.build,
             "run_cycle": self.run_cycle,
             "cycles": self.cycles,
-            "imem": [f"{b:032x}" for b in bundles],
+            "imem": [None if b is None else f"{b:032x}" for b in bundles],
             "wave": wave,
             "weights": weights,
             "regs": writes,
@@ -609,7 +631,7 @@ class Assembler:
           | ({"readback": self.readback} if self.readback else {})
 
     def beats(self, bundles, wave, weights):
-        beats = [[16 * n, f"{b:032x}"] for n, b in enumerate(bundles)]
+        beats = [[16 * n, f"{b:032x}"] for n, b in enumerate(bundles) if b is not None]
         for block in wave:
             words = list(block["points"])
             words += [0] * (-len(words) % 16)

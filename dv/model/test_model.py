@@ -420,6 +420,84 @@ thread t1 share 8/64 wake on timer
     assert model.events[0]["cycle"] == 150 and thread.state == tmg_model.HALTED
 
 
+TIMER_PAST = """
+start 16
+run 300
+thread t1 share 8/64 wake on timer
+        timer at T+0
+        wait
+        halt
+"""
+
+
+def test_timer_fires_three_cycles_after_arm():
+    # dispatch 17 and arm 19; word 0 is long reached, so the timer fires in 22
+    model = run_text(TIMER_PAST)
+    assert [e["cycle"] for e in model.events] == [22]
+    assert model.threads[1].time_m == 0 and model.threads[1].state == tmg_model.HALTED
+
+
+def test_timer_replaced_before_it_fires():
+    # the second arm in 20 comes before the first could fire in 22
+    model = run_text(TIMER_PAST.replace("        wait\n", "        timer at T+100\n        wait\n"))
+    assert [(e["cycle"], e["time"]) for e in model.events] == [(100, 800)]
+
+    # arms in 19 and 23, so the first fires in 22 and the second in 100
+    text = TIMER_PAST.replace("        wait\n", "        nop\n" * 3
+                              + "        timer at T+100\n        wait\n")
+    model = run_text(text)
+    assert [(e["cycle"], e["time"]) for e in model.events] == [(22, 0), (100, 800)]
+    assert model.threads[1].time_m == 0 and model.threads[1].pending == 1
+
+
+WRAP_PROGRAM = """
+build small
+start 16
+run 200
+thread t0 share 64/64 start top
+        mov r1, 5
+        halt
+org 1022
+top:    mov r2, 7
+        add r3, r2, 1
+"""
+
+
+def test_run_past_last_bundle():
+    case = tmg_asm.assemble(WRAP_PROGRAM)
+    assert len(case["imem"]) == 1024 and case["imem"][2:1022] == [None] * 1020
+    assert [address for address, _ in case["mem_writes"]] == [0, 16, 16 * 1022, 16 * 1023]
+    model = tmg_model.Model(case).run()
+    thread = model.threads[0]
+    assert thread.regs[1:4] == [5, 7, 8]
+    assert thread.state == tmg_model.HALTED and thread.pc == 2
+    assert model.faults()["thread"] == {}
+
+
+def test_unloaded_bundle_stops_model():
+    for text in (WRAP_PROGRAM.replace("        halt\n", ""),
+                 WRAP_PROGRAM.replace("        add r3, r2, 1\n", "        jmp -> hole\norg 600\nhole:\n")):
+        try:
+            tmg_model.Model(tmg_asm.assemble(text)).run()
+        except ValueError as error:
+            assert "undefined" in str(error)
+            continue
+        raise AssertionError("the model ran a bundle that was never loaded")
+
+
+def test_encoder_sync_load_after_arm():
+    try:
+        tmg_asm.assemble("load 0x800 on sync at 102 arm 100\n")
+    except tmg_asm.AsmError:
+        pass
+    else:
+        raise AssertionError("a sync_i in the cycle in which ARM_SYNC acts was taken as a load")
+    case = tmg_asm.assemble("load 0x800 on sync at 103 arm 100\nsync at 140\n")
+    assert case["syncs"] == [102, 140]
+    line = timeline.Timeline.from_case(case["regs"], case["syncs"])
+    assert line.timebase(103) == 0x800 and line.timebase(141) == 0x800 + 8 * 38
+
+
 def test_purity_case():
     path = os.path.join(HERE, "..", "tests", "cases", "purity.tmg")
     with open(path) as handle:
@@ -490,6 +568,65 @@ def test_timeline_loads():
     assert line.reach(0x1000 + 80, 90) == 110
     assert line.output_segment(108) == 1 and line.output_segment(109) == 2
     assert line.cut(1) == line.unwrapped(99) + 8 * 10
+
+
+def tb_write(addr, value, cycle):
+    return {"addr": addr, "value": value, "cycle": cycle}
+
+
+def loads_of(writes, syncs):
+    line = timeline.Timeline.from_case(writes, syncs)
+    return list(zip(line.starts[1:], line.values[1:]))
+
+
+def test_sync_in_arm_cycle():
+    # ARM_SYNC handshake in 20 acts in 21 and arms from 22
+    writes = [tb_write(0x010, 0x1000, 10), tb_write(0x018, 2, 20)]
+    assert loads_of(writes, [21]) == []
+    assert loads_of(writes, [21, 40]) == [(41, 0x1000)]
+
+    # already armed from 22, so a sync_i in 81 loads, and the arm acting
+    # in 81 keeps the block armed for the sync_i in 100
+    writes.append(tb_write(0x018, 2, 80))
+    assert loads_of(writes, [81, 100]) == [(82, 0x1000), (101, 0x1000)]
+    assert loads_of(writes, [81, 82]) == [(82, 0x1000), (83, 0x1000)]
+
+
+def test_sync_arm_and_disarm_in_one_write():
+    writes = [tb_write(0x010, 0x1000, 10), tb_write(0x018, 6, 20)]
+    assert loads_of(writes, [21, 22]) == [(23, 0x1000)]
+    assert loads_of(writes + [tb_write(0x018, 4, 30)], [40]) == []
+
+
+def test_sync_in_disarm_cycle():
+    # DISARM handshake in 40 acts in 41 and disarms from 42
+    writes = [tb_write(0x010, 0x1000, 10), tb_write(0x018, 2, 20), tb_write(0x018, 4, 40)]
+    assert loads_of(writes, [41, 60]) == [(42, 0x1000)]
+    assert loads_of(writes, [40, 41]) == [(41, 0x1000)]
+    assert loads_of(writes, [42]) == []
+
+
+def test_sync_takes_tb_load_of_its_cycle():
+    # a TB_LOAD write after the arm changes the value that loads
+    writes = [tb_write(0x010, 0x1000, 10), tb_write(0x018, 2, 20), tb_write(0x010, 0x3000, 30)]
+    assert loads_of(writes, [50]) == [(51, 0x3000)]
+    assert loads_of(writes, [30]) == [(31, 0x1000)]
+    assert loads_of(writes, [31]) == [(32, 0x3000)]
+
+    # a high half written while armed
+    writes.append(tb_write(0x014, 0x12, 40))
+    assert loads_of(writes, [50]) == [(51, (0x12 << 32) | 0x3000)]
+
+
+def test_load_now_with_arm_and_sync():
+    writes = [tb_write(0x010, 0x1000, 10), tb_write(0x018, 2, 20), tb_write(0x018, 1, 40)]
+    # LOAD_NOW acting in an armed sync_i cycle loads once and disarms
+    assert loads_of(writes, [41, 60]) == [(42, 0x1000)]
+    # LOAD_NOW while armed keeps the arm
+    assert loads_of(writes, [60]) == [(42, 0x1000), (61, 0x1000)]
+    # LOAD_NOW and ARM_SYNC in one write
+    writes = [tb_write(0x010, 0x1000, 10), tb_write(0x018, 3, 20)]
+    assert loads_of(writes, [21, 40]) == [(22, 0x1000), (41, 0x1000)]
 
 
 def load_model(loads, entries):

@@ -10,7 +10,6 @@ REG_TB_CTRL = 0x018
 LOAD_NOW = 1
 ARM_SYNC = 2
 DISARM = 4
-LOAD_NOW_DELAY = 2
 # words already computed when a load takes effect, played on the old count
 LOAD_LAG = 9
 
@@ -48,30 +47,41 @@ class Timeline:
     @classmethod
     def from_case(cls, writes, syncs=()):
         """Loads from the case's timed register writes (handshake cycles) and
-        its sync_i pulses (cycles in which sync_i is high)."""
-        events = sorted([(w["cycle"], 0, w) for w in writes if "cycle" in w]
-                        + [(cycle, 1, None) for cycle in syncs], key=lambda e: (e[0], e[1]))
-        load = 0
-        armed_from = None
-        armed_value = 0
-        loads = []
-        for cycle, kind, write in events:
-            if kind == 1:
-                if armed_from is not None and cycle >= armed_from:
-                    loads.append((cycle + 1, armed_value))
-                    armed_from = None
+        its sync_i pulses (cycles in which sync_i is high). A TB_CTRL write
+        acts in the cycle after its handshake, a TB_LOAD write stands from
+        the cycle after its handshake, and a load takes the value that stands
+        at the start of the cycle in which LOAD_NOW acts or sync_i is seen."""
+        acts = {}
+        stores = {}
+        for write in writes:
+            if "cycle" not in write:
                 continue
-            if write["addr"] == REG_TB_LOAD_LO:
-                load = (load & ~0xFFFFFFFF) | (write["value"] & 0xFFFFFFFF)
-            elif write["addr"] == REG_TB_LOAD_HI:
-                load = (load & 0xFFFFFFFF) | ((write["value"] & 0xFFFF) << 32)
-            elif write["addr"] == REG_TB_CTRL:
-                if write["value"] & LOAD_NOW:
-                    loads.append((cycle + LOAD_NOW_DELAY, load))
-                if write["value"] & ARM_SYNC:
-                    armed_from, armed_value = cycle + 1, load
-                if write["value"] & DISARM:
-                    armed_from = None
+            if write["addr"] == REG_TB_CTRL:
+                cycle = write["cycle"] + 1
+                acts[cycle] = acts.get(cycle, 0) | write["value"]
+            elif write["addr"] in (REG_TB_LOAD_LO, REG_TB_LOAD_HI):
+                stores.setdefault(write["cycle"], []).append(write)
+        syncs = set(syncs)
+        value = 0
+        armed = False
+        loads = []
+        for cycle in sorted(set(acts) | set(stores) | syncs):
+            control = acts.get(cycle, 0)
+            seen = cycle in syncs and armed
+            if control & LOAD_NOW or seen:
+                loads.append((cycle + 1, value))
+
+            # ARM_SYNC wins over DISARM and over the disarm of a sync load
+            if control & ARM_SYNC:
+                armed = True
+            elif control & DISARM or seen:
+                armed = False
+
+            for write in stores.get(cycle, []):
+                if write["addr"] == REG_TB_LOAD_LO:
+                    value = (value & ~0xFFFFFFFF) | (write["value"] & 0xFFFFFFFF)
+                else:
+                    value = (value & 0xFFFFFFFF) | ((write["value"] & 0xFFFF) << 32)
         return cls(loads)
 
     def segment(self, cycle):

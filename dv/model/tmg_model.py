@@ -1,6 +1,6 @@
 """Transaction-level reference model of tmg.
 
-The model follows doc/interface.rst. Operations take effect at their
+The model follows the interface manual. Operations take effect at their
 timestamps. Pipeline cycles are not modelled, so the model keeps for every
 thread a lower bound of the cycle in which it can dispatch its next bundle
 (dispatch_lb) and decides only from that bound.
@@ -20,14 +20,18 @@ What it decides exactly:
   * readout windows, demodulation, weighting, shift, discriminator,
     result records and their order, overlapping acquisitions;
   * thread control flow, registers, T, M, pending counts, outstanding
-    acquisitions, brr and wait outcomes, ILLEGAL and EVENT_OVERFLOW;
+    acquisitions, brr and wait outcomes, ILLEGAL and EVENT_OVERFLOW, and
+    execution past the last bundle, which goes on at bundle 0;
   * queue release with two entries per cycle and the R + 3 slack rule,
     judged in every cycle against that cycle's timebase, for entries that
     were inserted on time, and the mute of such an entry when it leaves
     late, from the word of the second cycle after it leaves;
   * timebase loads: entries still queued wait or turn late against the new
     timebase, timers fire on it, and pulses and windows released before
-    the load cycle are cut or dropped at it, which raises the lane's LATE.
+    the load cycle are cut or dropped at it, which raises the lane's LATE;
+  * the load cycle and value of every LOAD_NOW and sync_i load, with the
+    arm state from the cycle after ARM_SYNC or DISARM acts and the
+    TB_LOAD value that stands at the start of the cycle of the load.
 
 What it decides only approximately:
   * the dispatch cycle of a bundle. A thread starts at run_cycle + 1,
@@ -50,7 +54,9 @@ What it decides only approximately:
     cycle in which the wait is reached (M is the latest time recorded by
     then);
   * trigger events, taken as seen 2 cycles after the edge;
-  * the timer, armed two cycles after dispatch;
+  * the timer, armed two cycles after dispatch and fired no earlier than
+    three cycles after its arm, and whether a new arm drops the previous
+    time, which the model judges at these bounds;
   * readout queues, whose entries are taken at their own release cycles
     without the limit of two a cycle.
 
@@ -71,7 +77,9 @@ gives its TREADY pattern, and otherwise the stream is taken as always ready.
 
 What it does not model: the AXI ports and their responses, and share
 scheduling inside the thread model (see Scheduler for the share rule on its
-own).
+own). Instruction memory that the case does not load has no content that
+the manual gives, so a thread that reaches such a bundle stops the model
+with an error.
 """
 
 import heapq
@@ -90,6 +98,9 @@ RELEASE_LEAD = 16
 SLACK = 3
 INSERT_DELAY = 2
 TRIGGER_DELAY = 2
+TIMER_DELAY = 2
+# a timer fires no earlier than three cycles after its arm
+TIMER_FIRST = 3
 SPACING = 32
 LOAD_DROP_SPAN = 24
 # a late entry raises LATE in the cycle after it leaves the queue, and the
@@ -165,6 +176,8 @@ class Thread:
         self.block = None
         self.slept = False
         self.timer_id = 0
+        self.timer = None
+        self.timers_dropped = set()
         self.seq = 0
         self.active_lb = 0
         self.post_cycles = []
@@ -231,7 +244,7 @@ class Model:
         self.imem_depth = build.get("imem_depth", 4096)
         self.cycles = case["cycles"]
         self.run_cycle = case.get("run_cycle", 0)
-        self.imem = [int(h, 16) for h in case["imem"]]
+        self.imem = [None if h is None else int(h, 16) for h in case["imem"]]
         self.wave = {}
         for block in case.get("wave", []):
             key = (block["lane"], block["bank"])
@@ -358,13 +371,22 @@ class Model:
     def src2(self, thread, b):
         return b.imm if b.imm_sel else thread.regs[b.imm & 15]
 
+    def fetch(self, thread):
+        """The bundle at the thread's program counter. Instruction memory that
+        the case never loads holds no value that the manual gives, so the
+        model stops there rather than guess one."""
+        pc = thread.pc
+        if pc >= len(self.imem) or self.imem[pc] is None:
+            raise ValueError(f"thread {thread.index} reaches bundle {pc}, which the program "
+                             f"load of the case leaves unwritten; its content is undefined")
+        return Bundle(self.imem[pc])
+
+    def advance(self, thread):
+        thread.pc = (thread.pc + 1) % self.imem_depth
+
     def step(self, thread):
         thread.active_lb = max(thread.active_lb, thread.clock - 1)
-        if thread.pc >= len(self.imem) and thread.pc >= self.imem_depth:
-            thread.state = FAULTED
-            return
-        word = self.imem[thread.pc] if thread.pc < len(self.imem) else 0
-        b = Bundle(word)
+        b = self.fetch(thread)
         if not self.legal(b):
             thread.state = FAULTED
             self.fault_thread(thread, "ILLEGAL", thread.clock)
@@ -377,7 +399,7 @@ class Model:
                 thread.state = WAITING
                 return
             self.finish_wait(thread)
-            thread.pc += 1
+            self.advance(thread)
             return
         if b.cname == "brr":
             key = (b.rs1 >> 3, b.rs1 & 7)
@@ -421,7 +443,10 @@ class Model:
         self.branches.append({"thread": thread.index, "pc": thread.pc, "op": "brr",
                               "lane": key[0], "tone": key[1], "bit": bit, "m": time,
                               "taken": taken, "cycle_lb": thread.clock})
-        thread.pc = field(b.imm, 27, 16) if taken else thread.pc + 1
+        if taken:
+            thread.pc = field(b.imm, 27, 16)
+        else:
+            self.advance(thread)
         if thread.slept:
             thread.state = WOKEN
             thread.slept = False
@@ -441,7 +466,7 @@ class Model:
         }
         if name in alu:
             regs[b.rd] = alu[name]() & mask32
-            thread.pc += 1
+            self.advance(thread)
         elif 16 <= b.cop <= 22:
             if b.imm_sel:
                 right = signed(b.imm & 0xFFFF, 16) & mask32
@@ -452,7 +477,10 @@ class Model:
                      "bltu": a < right, "bgeu": a >= right, "jmp": True}[name]
             self.branches.append({"thread": thread.index, "pc": thread.pc, "op": name,
                                   "taken": taken, "cycle_lb": dispatch})
-            thread.pc = field(b.imm, 27, 16) if taken else thread.pc + 1
+            if taken:
+                thread.pc = field(b.imm, 27, 16)
+            else:
+                self.advance(thread)
         elif name in ("tnow", "tadd", "tfromm", "tabs"):
             offset = signed(src, 32)
             if name == "tnow":
@@ -464,12 +492,12 @@ class Model:
                 thread.time_t = (thread.time_m + offset) & TIME_MASK
             else:
                 thread.time_t = src & 0xFFFFFFFF
-            thread.pc += 1
+            self.advance(thread)
         elif name == "halt":
             thread.state = HALTED
-            thread.pc += 1
+            self.advance(thread)
         else:
-            thread.pc += 1
+            self.advance(thread)
 
     def issue(self, thread, b, dispatch):
         base = thread.time_m if b.base_m else thread.time_t
@@ -489,10 +517,15 @@ class Model:
         on_time = entry["margin"] >= 0
         entry["margin"] -= self.drift(thread, dispatch)
         if name == "timer":
-            fire = self.timeline.reach(word_of(t), insert + 1)
+            armed = dispatch + TIMER_DELAY
+            fire = self.timeline.reach(word_of(t), armed + TIMER_FIRST)
+            if thread.timer is not None and thread.timer[1] > armed:
+                self.log.append(("timer_replaced", thread.index, thread.timer[2], armed))
+                thread.timers_dropped.add(thread.timer[0])
             thread.timer_id += 1
+            thread.timer = (thread.timer_id, fire, t)
             self.push(fire, "timer", (thread.index, thread.timer_id, t))
-            self.log.append(("timer_armed", thread.index, t, fire))
+            self.log.append(("timer_armed", thread.index, t, armed, fire))
             return
         if name == "play":
             amplitude = field(p, 47, 32)
@@ -583,10 +616,10 @@ class Model:
                 thread.clock = max(thread.clock, cycle + rank)
                 start = getattr(thread, "drift_from", None)
                 thread.woken_after_drift = start is not None and cycle > start + LOAD_DROP_SPAN
-                b = Bundle(self.imem[thread.pc])
+                b = self.fetch(thread)
                 if kind == "wait":
                     self.finish_wait(thread)
-                    thread.pc += 1
+                    self.advance(thread)
                 elif kind == "brr":
                     self.finish_brr(thread, b, (b.rs1 >> 3, b.rs1 & 7))
 
@@ -767,7 +800,7 @@ class Model:
                     self.result(cycle, data)
                 elif kind == "timer":
                     index, ident, t = data
-                    if self.threads[index].timer_id == ident:
+                    if ident not in self.threads[index].timers_dropped:
                         self.post(cycle, 20, t, only=index)
                 elif kind == "trigger":
                     seen = self.timeline.timebase(cycle - TRIGGER_DELAY)
@@ -1191,7 +1224,9 @@ class HostPort:
         if key[0] == "imem":
             if key[1] in self.imem:
                 return self.imem[key[1]]
-            return model.imem[key[1]] if key[1] < len(model.imem) else 0
+            if key[1] < len(model.imem) and model.imem[key[1]] is not None:
+                return model.imem[key[1]]
+            return 0
         if key[0] == "wave":
             mem = model.wave.get((key[1], key[2]))
             return 0 if mem is None else int(mem[key[3]]) & 0xFFFFFFFF
@@ -1202,7 +1237,8 @@ class HostPort:
         if key in self.unsure:
             return False
         if key[0] == "imem":
-            return key[1] in self.imem or key[1] < len(self.model.imem)
+            loaded = key[1] < len(self.model.imem) and self.model.imem[key[1]] is not None
+            return key[1] in self.imem or loaded
         if key[0] == "wave":
             return key in self.model.known
         return ("weight", key[1], key[2]) in self.model.known
@@ -1211,7 +1247,7 @@ class HostPort:
         model = self.model
         self.unsure.discard(key)
         if key[0] == "imem":
-            if key[1] < len(model.imem) and model.imem[key[1]] != value:
+            if key[1] < len(model.imem) and model.imem[key[1]] not in (None, value):
                 raise ValueError(f"host write changes bundle {key[1]} of the program; "
                                  f"not modelled")
             self.imem[key[1]] = value
