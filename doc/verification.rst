@@ -447,6 +447,14 @@ gives the outcome of the latest run of that test.
    * - Timebase advance, ``LOAD_NOW`` and ``ARM_SYNC`` loads
      - top ``timebase_load`` (directed, both builds)
      - passes
+   * - ``sync_i`` in the cycle in which ``ARM_SYNC`` or ``DISARM`` acts,
+       both bits in one write, and a ``TB_LOAD`` write while armed or in
+       the cycle of the load
+     - top ``tb_requests`` (directed, both builds), top cases
+       ``sync_arm_acts``, ``sync_arm_disarm``, ``sync_disarm_acts`` and
+       ``sync_load_write``, the model's checks ``test_sync_*`` and
+       ``test_load_now_with_arm_and_sync``
+     - passes
    * - Entries, pulses, windows and timers across a timebase load and the
        2^48 wrap
      - top cases ``wrap``, ``wrap_queue``, ``wrap_pulse``, ``wrap_window``,
@@ -465,6 +473,15 @@ gives the outcome of the latest run of that test.
      - all pass
    * - Bundle decoding, ALU, time operations, branches and illegal bundles
      - ``dv/unit/exec``
+     - passes
+   * - Execution past the last bundle goes on at bundle 0
+     - top case ``imem_wrap`` (small build), the model's check
+       ``test_run_past_last_bundle``
+     - passes
+   * - Instruction memory that the case never loads has no content that
+       the manual gives, so a thread that reaches it stops the model with
+       an error
+     - the model's check ``test_unloaded_bundle_stops_model``
      - passes
    * - Static prediction, redirect and flush of the mispredicting thread only
      - ``dv/unit/exec``, ``dv/unit/sched``, ``dv/unit/fetch``, top
@@ -530,6 +547,13 @@ gives the outcome of the latest run of that test.
        timers and triggers
      - ``dv/unit/fb``, random seeds ``*-overflow``
      - passes
+   * - A timer fires no earlier than three cycles after its arm, and a new
+       arm drops only a time that has not fired by then
+     - the model's checks ``test_timer_fires_three_cycles_after_arm`` and
+       ``test_timer_replaced_before_it_fires``, top case
+       ``timer_first_fire``
+     - passes, the case only as far as the model's dispatch bound goes
+       (see Timer and timebase requests)
    * - Illegal bundles fault their thread and have no effect, and one on a
        mispredicted path is discarded
      - ``dv/unit/exec``, random seeds ``*-illegal``
@@ -585,6 +609,27 @@ gives the outcome of the latest run of that test.
    * - Lane unmute after a fault clear, at an idle word
      - top cases ``unmute`` and ``unmute_mid_pulse``
      - passes
+
+Timer and timebase requests
+---------------------------
+
+The four ``sync_*`` cases compare ``timebase_o`` in every cycle with the
+model's timeline, and each ends with a play that sounds only in the count
+of its last load. The model takes a ``sync_i`` load from the arm state of
+its own cycle, which ``ARM_SYNC`` and ``DISARM`` set from the cycle after
+they act, and from the ``TB_LOAD`` value that stands at the start of that
+cycle. The manual does not say from which cycle the load of a ``sync_i``
+pulse disarms the block. The model disarms it from the load cycle, so
+``sync_i`` held high for two cycles loads once, and no case holds it high
+for two cycles.
+
+The model places a timer's event no earlier than three cycles after its
+arm, at its lower bound of the dispatch cycle. Case ``timer_first_fire``
+arms a timer for a time long past and plays after the wake at a time that
+is on time if the event comes in the cycle after the arm, and late if it
+comes three cycles after it. The design drops the play as late. Because
+the design can dispatch later than the model's bound, the case shows that
+the play is late, not the cycle in which the timer fired.
 
 Design review
 =============
@@ -701,8 +746,10 @@ Results
 The figures below come from one run of ``bash .ci/run`` on a clean clone of
 commit 9f55fb3, the input commit of release 1.0, with an empty ``HOME``, on
 eight cores shared with a layout run and other simulations. It exited 0
-after 33 minutes. Later commits change only the documents, the README and
-a comment of the register header.
+after 33 minutes. Later commits change the documents, the README and a
+comment of the register header, add the predistortion widths to the
+package, and correct the reference model and the encoder to the interface
+manual, with six new top-level cases (see Tests).
 Lint passed on both builds.
 
 Tests
@@ -721,6 +768,24 @@ Five of these tests come from a check of the design review table: the
 top-level cases ``queue_reserve``, ``unmute_mid_pulse`` and
 ``slot_same_word``, the directed test ``loop_share`` and directed case 5 of
 ``dv/unit/sched``.
+
+The model and the encoder were later corrected to the manual on loads on
+``sync_i``, the first cycle of a timer, execution past the last bundle and
+instruction memory that was never loaded, and six top-level cases were
+added for them (``sync_arm_acts``, ``sync_arm_disarm``,
+``sync_disarm_acts``, ``sync_load_write``, ``timer_first_fire`` and
+``imem_wrap``). After this change the model's checks passed (73), and
+all 36 top-level cases, the 16 directed tests on each build and ten random
+seeds (``large-301-load``, ``large-307-load-abort``,
+``large-500-load-host``, ``small-302-load``, ``small-312-load``,
+``large-2``, ``large-16-abort``, ``small-14-abort``, ``large-210-illegal``
+and ``small-201-overflow``) passed in the simulator, 78 runs in one make
+call. The encoded cases and the model's
+expected values of the 30 older cases, of the first program of all 120
+seeds and of the four feedback programs of the measured targets were the
+same before and after the change. The other 110 seeds, the unit
+testbenches, the measured targets, coverage, formal and mutants were not
+run again.
 
 Random seeds
 ------------

@@ -32,8 +32,10 @@ power`. The measured results below are of that commit. Missed targets and
 other limits are listed under Known issues, each with its figure. A thread
 with share 0 that waits while the other shares sum to 64 is not counted as
 a hang, because it follows from the share table that software writes and
-ends when the other threads leave it a slot. Later commits change only the
-documents, the README and a comment of the register header.
+ends when the other threads leave it a slot. Later commits change the
+documents, the README and a comment of the register header, add the
+predistortion widths to the package, and correct the reference model and
+the encoder to the interface manual, with six new top-level cases.
 
 ## Builds
 
@@ -224,17 +226,15 @@ Power.
   outcome is checked only where it does not depend on the cycles in which a
   record enters the FIFO and reaches the stream, which the model does not
   follow cycle by cycle.
-- The model differs from the interface manual, and from the design, in cases
-  that no random program or case reaches. Its timebase load on `sync_i`
-  differs in four cases: a `sync_i` in the cycle in which `ARM_SYNC` acts,
-  `ARM_SYNC` and `DISARM` in one write, a `sync_i` in the cycle in which
-  `DISARM` acts, and a `TB_LOAD` write between arming and `sync_i`. It may
-  fire a timer from the cycle after arming. It faults a thread that runs
-  past the last bundle, where the design goes on at bundle 0, and it reads
-  instruction memory that was never loaded as zero. The encoder accepts a
-  `sync_i` in the cycle in which `ARM_SYNC` acts. The directed test
-  `tb_requests` checks the design's timebase loads against the manual's
-  rules.
+- The model stops with an error where a thread reaches a bundle that the
+  case does not load, because the interface manual gives instruction memory
+  that was never written no content. The manual does not say from which
+  cycle the load of a `sync_i` pulse disarms the block. The model disarms it
+  from the load cycle, and no case holds `sync_i` high for two cycles. The
+  model places a timer's event no earlier than three cycles after its arm at
+  its lower bound of the dispatch cycle, so case `timer_first_fire` shows
+  that the play after such a wake is late, not the cycle in which the design
+  fired the timer.
 - The register port's checker asserts nothing of the AXI4-Lite handshakes,
   and the memory port's checker does not assert that `rlast` falls on the
   last beat, that `bid` and `rid` return the accepted IDs or that every
