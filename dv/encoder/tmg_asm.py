@@ -211,8 +211,8 @@ class Assembler:
         self.addresses.append(self.address)
         self.address += 1
 
-    # org N: the following bundles from bundle N on. Bundles that no line
-    # places are not loaded.
+    # org N places the lines that follow from bundle N on. A bundle that no
+    # line places is not loaded.
     def directive_org(self, args):
         self.address = int(args[0], 0)
 
