@@ -1,0 +1,290 @@
+module tmg_pd
+  import tmg_pkg::*;
+#(
+    // the lane's place in the build is read by the bound checker alone
+    /* verilator lint_off UNUSEDPARAM */
+    parameter int unsigned N_OUT = 8,
+    parameter int unsigned LANE  = 0
+    /* verilator lint_on UNUSEDPARAM */
+) (
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic                                        host_seq_abort_i,
+    input  logic       [DAC_WORD_W-1:0]                 mix_pd_word_i,
+    input  logic                                        mix_pd_zero_i,
+    input  pd_set_t                                     host_pd_set_i,
+    input  logic                                        host_pd_commit_i,
+    output pd_select_t [PD_SOURCES-1:0]                 pd_xt_select_o,
+    output pd_select_t [PD_SOURCES-1:0]                 pd_xt_source_o,
+    input  logic       [PD_SOURCES-1:0][DAC_WORD_W-1:0] xt_pd_word_i,
+    input  logic       [PD_SOURCES-1:0]                 xt_pd_nonzero_i,
+    input  logic       [PD_SOURCES-1:0][  SAMPLE_W-1:0] xt_pd_precursor_i,
+    output logic       [DAC_WORD_W-1:0]                 pd_dac_data_o,
+    output logic                                        pd_clip_o
+);
+
+  // sample windows of the product stage, oldest sample first
+  localparam int unsigned OWN_WINDOW = PD_TAPS - 1 + DAC_SAMPLES;
+  localparam int unsigned OWN_TAIL = PD_TAPS - 1 - PD_PRECURSOR - DAC_SAMPLES;
+  localparam int unsigned OWN_WORDS = 3;
+  localparam int unsigned XT_WINDOW = PD_SOURCE_TAPS - 1 + DAC_SAMPLES;
+  localparam int unsigned XT_TAIL = PD_SOURCE_TAPS - 1 - PD_SOURCE_PRECURSOR;
+
+  // products in pairs, the pre-cursor crosstalk products as the last pair
+  localparam int unsigned PRODUCTS = PD_TAPS + PD_SOURCES * PD_SOURCE_TAPS;
+  localparam int unsigned TERMS = PRODUCTS / 2;
+  localparam int unsigned GROUP_TERMS = 4;
+  localparam int unsigned GROUPS = TERMS / GROUP_TERMS;
+  localparam int unsigned LAST_SAMPLE = DAC_SAMPLES - 1;
+
+  localparam int unsigned PRODUCT_W = 2 * PD_COEF_W;
+  localparam int unsigned TERM_W = PRODUCT_W + 1;
+  localparam int unsigned GROUP_W = TERM_W + 2;
+  localparam int unsigned SUM_W = GROUP_W + 1;
+  localparam logic signed [SUM_W-1:0] SUM_ROUND = SUM_W'(1) <<< (PD_FRAC_W - 1);
+  localparam logic signed [SUM_W-1:0] SAMPLE_MAX = SUM_W'((1 << (SAMPLE_W - 1)) - 1);
+  localparam logic signed [SUM_W-1:0] SAMPLE_MIN = -SAMPLE_MAX - 1;
+
+  // a word stays in the three history words, the tail and the three sum stages
+  localparam int unsigned SUM_STAGES = 3;
+  localparam int unsigned FLUSH_DEPTH = OWN_WORDS + 1 + SUM_STAGES;
+  localparam int unsigned FLUSH_W = $clog2(FLUSH_DEPTH + 1);
+
+  function automatic pd_set_t identity_set();
+    pd_set_t set;
+    set = '0;
+    set.tap[PD_PRECURSOR] = PD_COEF_W'(1) << PD_FRAC_W;
+    return set;
+  endfunction
+
+  function automatic int unsigned xt_product(int unsigned source, int unsigned tap);
+    if (tap == 0) return PRODUCTS - PD_SOURCES + source;
+    return PD_TAPS + source * (PD_SOURCE_TAPS - 1) + tap - 1;
+  endfunction
+
+  pd_set_t active_set_q;
+  logic [PD_SOURCES-1:0] source_changed;
+
+  logic zero_q1;
+  logic zero_q2;
+  logic zero_q3;
+  logic zero_q4;
+  logic own_nonzero;
+  logic xt_nonzero;
+  logic flush_reload;
+  logic [FLUSH_W-1:0] flush_count_q;
+  logic pd_clk_en;
+  logic pd_clk;
+
+  logic [OWN_WORDS-1:0][DAC_WORD_W-1:0] own_word_q;
+  logic [OWN_TAIL-1:0][SAMPLE_W-1:0] own_tail_q;
+  logic [PD_SOURCES-1:0][DAC_WORD_W-1:0] xt_word_q;
+  logic [PD_SOURCES-1:0][XT_TAIL-1:0][SAMPLE_W-1:0] xt_tail_q;
+  logic [PD_SOURCES-1:0][SAMPLE_W-1:0] xt_precursor;
+  logic [OWN_WINDOW-1:0][SAMPLE_W-1:0] own_window;
+  logic [PD_SOURCES-1:0][XT_WINDOW-1:0][SAMPLE_W-1:0] xt_window;
+
+  logic [DAC_SAMPLES-1:0][TERMS-1:0][TERM_W-1:0] sum_term_q3;
+  logic [PRODUCT_W-1:0] sum_precursor_q3;
+  logic [DAC_SAMPLES-1:0][GROUPS-1:0][GROUP_W-1:0] sum_group_q4;
+  logic [PRODUCT_W-1:0] sum_precursor_q4;
+  logic [DAC_SAMPLES-1:0][SAMPLE_W-1:0] sum_sample;
+  logic [DAC_SAMPLES-1:0] sum_clip;
+
+  // coefficient sets
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_set_q <= identity_set();
+    end else if (host_pd_commit_i) begin
+      active_set_q <= host_pd_set_i;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned source = 0; source < PD_SOURCES; source++) begin
+      source_changed[source] = host_pd_commit_i &&
+          (host_pd_set_i.source[source].select != active_set_q.source[source].select);
+      pd_xt_select_o[source] = host_pd_commit_i ? host_pd_set_i.source[source].select :
+          active_set_q.source[source].select;
+      pd_xt_source_o[source] = active_set_q.source[source].select;
+    end
+  end
+
+  // zero flags of the words in flight. they leave reset set, so that sums of the unreset
+  // stages never reach the port
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zero_q1 <= 1'b1;
+      zero_q2 <= 1'b1;
+      zero_q3 <= 1'b1;
+      zero_q4 <= 1'b1;
+    end else begin
+      zero_q1 <= mix_pd_zero_i;
+      zero_q2 <= zero_q1;
+      zero_q3 <= zero_q2;
+      zero_q4 <= zero_q3;
+    end
+  end
+
+  // clock gate
+  always_comb begin
+    for (int unsigned source = 0; source < PD_SOURCES; source++) begin
+      xt_precursor[source] = zero_q1 ? '0 : xt_pd_precursor_i[source];
+    end
+    own_nonzero = !mix_pd_zero_i && (mix_pd_word_i != '0);
+    xt_nonzero = !zero_q1 && ((xt_pd_nonzero_i != '0) || (xt_precursor != '0));
+    flush_reload = own_nonzero || xt_nonzero || host_seq_abort_i;
+    pd_clk_en = own_nonzero || xt_nonzero || (flush_count_q != '0);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_count_q <= FLUSH_W'(FLUSH_DEPTH);
+    end else if (flush_reload) begin
+      flush_count_q <= FLUSH_W'(FLUSH_DEPTH);
+    end else if (flush_count_q != '0) begin
+      flush_count_q <= flush_count_q - 1'b1;
+    end
+  end
+
+  tmg_clk_gate u_gate_pd (
+      .clk    (clk),
+      .en     (pd_clk_en),
+      .test_en(1'b0),
+      .gclk   (pd_clk)
+  );
+
+  // sample history, cleared by reset because samples before it count as zero
+  always_ff @(posedge pd_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_word_q <= '0;
+      own_tail_q <= '0;
+      xt_word_q  <= '0;
+      xt_tail_q  <= '0;
+    end else begin
+      own_word_q[0] <= mix_pd_zero_i ? '0 : mix_pd_word_i;
+      for (int unsigned word = 1; word < OWN_WORDS; word++) begin
+        own_word_q[word] <= own_word_q[word-1];
+      end
+      own_tail_q <= own_word_q[OWN_WORDS-1][DAC_WORD_W-1-:OWN_TAIL*SAMPLE_W];
+      for (int unsigned source = 0; source < PD_SOURCES; source++) begin
+        xt_word_q[source] <= zero_q1 ? '0 : xt_pd_word_i[source];
+        if (source_changed[source]) begin
+          xt_tail_q[source] <= '0;
+        end else begin
+          xt_tail_q[source] <= xt_word_q[source][DAC_WORD_W-1-:XT_TAIL*SAMPLE_W];
+        end
+      end
+    end
+  end
+
+  assign own_window = {
+    own_word_q[0][PD_PRECURSOR*SAMPLE_W-1:0], own_word_q[1], own_word_q[2], own_tail_q
+  };
+
+  for (genvar source = 0; source < PD_SOURCES; source++) begin : g_window
+    assign xt_window[source] = {xt_precursor[source], xt_word_q[source], xt_tail_q[source]};
+  end
+
+  // products, sums, round and saturate, per output sample
+  for (genvar sample = 0; sample < DAC_SAMPLES; sample ++) begin : g_sample
+    logic [PRODUCTS-1:0][PD_COEF_W-1:0] coef;
+    logic [PRODUCTS-1:0][SAMPLE_W-1:0] operand;
+    logic [PRODUCTS-1:0][PRODUCT_W-1:0] product;
+    logic [TERMS-1:0][TERM_W-1:0] term;
+    logic [GROUPS-1:0][GROUP_W-1:0] group;
+    logic signed [SUM_W-1:0] sum;
+    logic signed [SUM_W-1:0] scaled;
+
+    always_comb begin
+      for (int unsigned tap = 0; tap < PD_TAPS; tap++) begin
+        coef[tap] = active_set_q.tap[tap];
+        operand[tap] = own_window[sample+PD_TAPS-1-tap];
+      end
+      for (int unsigned source = 0; source < PD_SOURCES; source++) begin
+        for (int unsigned tap = 0; tap < PD_SOURCE_TAPS; tap++) begin
+          coef[xt_product(source, tap)] = active_set_q.source[source].tap[tap];
+          operand[xt_product(source, tap)] = xt_window[source][sample+PD_SOURCE_TAPS-1-tap];
+        end
+      end
+    end
+
+    for (genvar index = 0; index < PRODUCTS; index++) begin : g_product
+      logic signed [PRODUCT_W-1:0] signed_product;
+
+      assign signed_product =
+          PRODUCT_W'(signed'(coef[index])) * PRODUCT_W'(signed'(operand[index]));
+      assign product[index] = unsigned'(signed_product);
+    end
+
+    // the pre-cursor crosstalk operand of the last sample comes straight from the crossbar, so
+    // its two products go to the next stage without an add
+    always_comb begin
+      for (int unsigned index = 0; index < TERMS; index++) begin
+        term[index] = unsigned'(TERM_W'(signed'(product[2*index])) +
+                                TERM_W'(signed'(product[2*index+1])));
+      end
+      if (sample == LAST_SAMPLE) begin
+        term[TERMS-1] = unsigned'(TERM_W'(signed'(product[PRODUCTS-2])));
+      end
+    end
+
+    always_ff @(posedge pd_clk) begin
+      sum_term_q3[sample] <= term;
+    end
+
+    always_comb begin
+      for (int unsigned index = 0; index < GROUPS; index++) begin
+        group[index] = '0;
+        for (int unsigned part = 0; part < GROUP_TERMS; part++) begin
+          group[index] = unsigned'(signed'(group[index]) +
+                                   GROUP_W'(signed'(sum_term_q3[sample][GROUP_TERMS*index+part])));
+        end
+      end
+    end
+
+    always_ff @(posedge pd_clk) begin
+      sum_group_q4[sample] <= group;
+    end
+
+    always_comb begin
+      sum = SUM_ROUND;
+      for (int unsigned index = 0; index < GROUPS; index++) begin
+        sum = sum + SUM_W'(signed'(sum_group_q4[sample][index]));
+      end
+      if (sample == LAST_SAMPLE) begin
+        sum = sum + SUM_W'(signed'(sum_precursor_q4));
+      end
+      scaled = sum >>> PD_FRAC_W;
+      sum_clip[sample] = (scaled > SAMPLE_MAX) || (scaled < SAMPLE_MIN);
+      if (scaled > SAMPLE_MAX) sum_sample[sample] = SAMPLE_W'(unsigned'(SAMPLE_MAX));
+      else if (scaled < SAMPLE_MIN) sum_sample[sample] = SAMPLE_W'(unsigned'(SAMPLE_MIN));
+      else sum_sample[sample] = SAMPLE_W'(unsigned'(scaled));
+    end
+
+    if (sample == LAST_SAMPLE) begin : g_precursor
+      always_ff @(posedge pd_clk) begin
+        sum_precursor_q3 <= product[PRODUCTS-1];
+        sum_precursor_q4 <= sum_precursor_q3;
+      end
+    end
+  end
+
+  // output register, zero for a muted or disabled word
+  always_ff @(posedge pd_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pd_dac_data_o <= '0;
+    end else begin
+      pd_dac_data_o <= zero_q4 ? '0 : sum_sample;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pd_clip_o <= 1'b0;
+    end else if (pd_clk_en) begin
+      pd_clip_o <= !zero_q4 && (sum_clip != '0);
+    end
+  end
+
+endmodule
