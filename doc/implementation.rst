@@ -1044,6 +1044,262 @@ cc58531. The netlist keeps no hierarchy, so the testbench's dispatch probe
 of the share measurement sees a stub that never issues. The chain case does
 not use it.
 
+Predistorter
+============
+
+``tmg_pd`` (one per output lane) and ``tmg_xt`` (one at the top) are built
+and tested as units. They are not yet instantiated in ``tmg_lane`` or
+``tmg_top``, so no figure of the builds above includes them.
+
+Pipeline
+--------
+
+The mixer word X(w) of a lane is on ``mix_pd_word_i`` in cycle c, the
+source words A(w) of the same cycle reach the lane one cycle later through
+the register of ``tmg_xt``, and the output word Y(w) is on
+``pd_dac_data_o`` in cycle c + 5. The table gives the registers loaded at
+the end of each cycle for word w.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 38 52
+
+   * - cycle
+     - registers loaded
+     - logic before them
+   * - c
+     - ``own_word_q[0]`` = X(w), ``zero_q1``
+     - X(w) is forced to zero when its zero flag is set
+   * - c + 1
+     - ``own_word_q[1]``, ``own_word_q[2]``, ``own_tail_q``,
+       ``xt_word_q`` = A(w), ``xt_tail_q``, ``zero_q2``
+     - A(w) from the crossbar, forced to zero when word w is muted or
+       disabled (``zero_q1``)
+   * - c + 2
+     - ``sum_term_q3``, ``sum_precursor_q3``, ``zero_q3``
+     - 192 products and the first adds
+   * - c + 3
+     - ``sum_group_q4``, ``sum_precursor_q4``, ``zero_q4``
+     - sums of four terms
+   * - c + 4
+     - ``pd_dac_data_o``, ``pd_clip_o``
+     - last sum with the rounding constant, shift, saturation, zeroing by
+       ``zero_q4``
+   * - c + 5
+     - none
+     - Y(w) on ``pd_dac_data_o``
+
+In cycle c + 2 the own history holds samples 5 to 7 of X(w - 2)
+(``own_tail_q``), X(w - 1), X(w) and X(w + 1), of which the products take
+x(8w - 11) to x(8w + 11). Each source holds samples 6 and 7 of A(w - 1)
+(``xt_tail_q``) and A(w), and takes a(8w + 8), sample 0 of A(w + 1),
+straight from ``xt_pd_precursor_i``, forced to zero when word w + 1 is
+muted or disabled.
+
+Output samples 0 to 6 add their 24 products in 12 pairs in cycle c + 2.
+Sample 7 adds 22 of them in 11 pairs and registers its two pre-cursor
+crosstalk products alone, because their operand arrives at the port with
+the input delay of the unit and leaves time for the multiply only. Cycle
+c + 3 adds the terms in fours, to three group sums a sample, and carries
+the second pre-cursor product of sample 7 beside them. Cycle c + 4 adds the
+groups and 2^13, shifts right by 14 bits and saturates. Every stage keeps
+full precision. A product takes 32 bits, a pair 33, a group 35 and the sum
+36, because 24 products of at most 2^30 in magnitude sum to less
+than 2^35. Each stage has at most one multiply and one add, or two levels
+of adds, in its path.
+
+The active set (``active_set_q``) is loaded with the shadow set in the
+commit cycle k. In that cycle ``pd_xt_select_o`` already names the new
+sources, so ``xt_word_q`` takes the new lane's word, and ``xt_tail_q`` of a
+source whose select changes is loaded with zero. The products of cycle
+k + 1 use the new set, and their word is the one on ``pd_dac_data_o`` in
+cycle k + 4. ``pd_xt_source_o`` follows the active set, so the pre-cursor
+sample of cycle k, which belongs to the last word of the old set, still
+comes from the old lane.
+
+Clock gate
+----------
+
+One ``tmg_clk_gate`` clocks the history, term, group and output registers.
+Its enable is
+
+   pd_clk_en = own_nonzero or xt_nonzero or (flush_count_q != 0)
+
+where ``own_nonzero`` is a nonzero ``mix_pd_word_i`` with its zero flag
+clear, and ``xt_nonzero`` is either source's ``xt_pd_nonzero_i`` or a
+nonzero ``xt_pd_precursor_i`` while ``zero_q1`` is clear. The counter
+``flush_count_q`` (3 bits) is loaded with 7 in a cycle with ``own_nonzero``,
+``xt_nonzero`` or an abort, and otherwise counts down to zero. Reset sets it
+to 7.
+
+The depth covers the longest stay of a word. X(w) is last used by word
+w + 2, whose output register is loaded at the end of cycle c + 6, and that
+register is loaded with zero at the end of c + 7, the last edge that a load
+in cycle c opens. The gate is therefore closed from cycle c + 8 when no
+reload follows, and every gated register then holds zero, the output
+register included. A source word needs two edges fewer.
+
+In a commit cycle that moves a source, ``xt_pd_nonzero_i`` already shows
+the new lane while the pre-cursor sample comes from the old one. A nonzero
+pre-cursor sample therefore reloads the counter by itself, because a closed
+gate would otherwise drop the old lane's last pre-cursor product. In every
+other cycle both ports show the same word and the pre-cursor sample adds
+no reload.
+
+A muted or disabled word is forced to zero at the own input, and the
+source words and pre-cursor samples taken for it are forced to zero by
+``zero_q1``, so a muted or disabled lane reloads nothing and its gate
+closes eight cycles after its last unmuted nonzero input. Nothing needs to
+be cleared when it opens again.
+
+The history and output registers have an asynchronous reset, so that
+samples from before the reset count as zero whether or not the clock runs
+during it. The term and group registers have none. The zero flags leave
+reset set, so the output register takes zero at the first four edges after
+the reset, and by then the term and group registers hold sums of the
+cleared history.
+
+Registers
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 12 22 28
+
+   * - registers
+     - flops
+     - clock
+     - reset value
+   * - ``active_set_q``
+     - 394
+     - free, loaded by a commit
+     - identity set
+   * - ``zero_q1`` to ``zero_q4``
+     - 4
+     - free
+     - one
+   * - ``flush_count_q``
+     - 3
+     - free
+     - 7
+   * - ``pd_clip_o``
+     - 1
+     - free, loaded while the gate is open
+     - zero
+   * - ``own_word_q``, ``own_tail_q``
+     - 432
+     - gated
+     - zero
+   * - ``xt_word_q``, ``xt_tail_q``
+     - 320
+     - gated
+     - zero
+   * - ``sum_term_q3``, ``sum_precursor_q3``
+     - 3,200
+     - gated
+     - none
+   * - ``sum_group_q4``, ``sum_precursor_q4``
+     - 872
+     - gated
+     - none
+   * - ``pd_dac_data_o``
+     - 128
+     - gated
+     - zero
+   * - total
+     - 5,354
+     - 4,952 gated
+     -
+
+A lane computes 192 signed 16 x 16 products a cycle (8 samples of 16 own
+and 2 x 4 crosstalk taps), 95 pair adds of 33 bits, 24 sums of four terms
+and 8 final sums of 36 bits with their saturation.
+
+``tmg_xt`` holds every lane's mixer word and its nonzero flag, 129 flops a
+lane (1,032 in the large build, 258 in the small build), with an
+asynchronous reset to zero. A lane's register is loaded while the new word
+or the held word is nonzero, so it stays still while the lane is silent.
+The selects follow the register as AND-OR trees. Each source of each lane
+takes the word and flag of the lane named by its ``pd_xt_select_i`` entry,
+and sample 0 of the lane named by its ``pd_xt_source_i`` entry, with zero
+for a disabled source or a lane at or above N_OUT.
+
+Checks
+------
+
+The bound checkers ``tmg_pd_chk`` and ``tmg_xt_chk`` hold these
+assertions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - group
+     - rule
+   * - gate
+     - The gate is never closed while a gated register holds a nonzero
+       value. The enable follows its rule and is never unknown. The
+       counter is 7 after reset and after a reload, and otherwise one less
+       or zero.
+   * - commit
+     - The active set changes only at the end of a commit cycle and then
+       equals that cycle's shadow set. Commits are at least two cycles
+       apart, and no enabled source names the lane itself. A source whose
+       select a commit changes has an empty tail in the next cycle. The
+       select ports follow the shadow set in a commit cycle and the active
+       set otherwise.
+   * - crossbar inputs
+     - A disabled source, or one at or above N_OUT, brings no nonzero flag
+       and a zero pre-cursor sample.
+   * - output
+     - The output is zero in the first five cycles after reset and five
+       cycles after a zero-flagged word. With the identity set active and
+       no commit or reset in the last seven cycles, the output equals the
+       mixer word of five cycles earlier. A clip comes with a full-scale
+       sample in the word.
+   * - ``tmg_xt``
+     - Each selected word and pre-cursor sample is the named lane's word
+       of the previous cycle, or zero for a disabled source, a lane at or
+       above N_OUT, or the first cycle after reset. The nonzero flag
+       matches the selected word.
+
+Covers are placed on a gate closing eight cycles after a nonzero own word,
+a reload by a source word while the own word is zero and the counter has
+run out, a commit that changes a source while the source word is nonzero,
+and a clip.
+
+Synthesis of the unit
+---------------------
+
+``tmg_pd`` was synthesized alone at commit 50b3778 with the script,
+constraints and slow-corner cells of the unit runs, from the large build's
+file list with the unit added, since the unit is not yet part of it. The
+run took 10 s and peaked at 0.64 GB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cells
+     - registers
+     - area (um2)
+     - worst setup (ps)
+     - layout estimate (ps)
+   * - 85,632
+     - 5,353
+     - 13,179
+     - -352.6
+     - +5
+
+The layout estimate meets the clock. Its latest path runs from a
+coefficient of the active set (``active_set_q[257]``), which drives the
+multipliers of all eight samples, through a product pair into
+``sum_term_q3`` (+5 ps). The worst paths with an ideal clock start at
+``xt_pd_precursor_i``, where the input delay of the unit's ports leaves time
+for the multiply alone, and the estimate gives them +134 ps. Synthesis keeps
+one register fewer than the table under Registers, because the top bit of
+sample 7's single pre-cursor term repeats its sign bit. Layout, equivalence
+and power of the unit were not run.
+
 Not run
 =======
 
