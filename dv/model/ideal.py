@@ -54,3 +54,27 @@ def sfdr_dbc(samples, guard=0):
     spurs = spectrum.copy()
     spurs[max(carrier - guard, 0):carrier + guard + 1] = 0.0
     return float(10 * np.log10(spectrum[carrier] / np.max(spurs)))
+
+
+def predistort(x, taps, sources=()):
+    """The predistorter in double precision over one lane's samples, without
+    rounding or saturation. sources holds (aggressor samples, four taps)
+    pairs, and every tap is a Q2.14 integer as in the coefficient set."""
+    x = np.asarray(x, dtype=float)
+    y = np.zeros(len(x))
+
+    def ahead(v, d):
+        shifted = np.zeros(len(v))
+        if d >= 0:
+            shifted[:len(v) - d] = v[d:]
+        else:
+            shifted[-d:] = v[:len(v) + d]
+        return shifted
+
+    for k, h in enumerate(taps):
+        y += h * ahead(x, 4 - k)
+    for a, g in sources:
+        a = np.asarray(a, dtype=float)
+        for k, gk in enumerate(g):
+            y += gk * ahead(a, 1 - k)
+    return y / (1 << 14)

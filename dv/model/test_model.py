@@ -10,6 +10,7 @@ sys.path.insert(0, os.path.join(HERE, "..", "encoder"))
 import adc  # noqa: E402
 import datapath as dp  # noqa: E402
 import ideal  # noqa: E402
+import pd  # noqa: E402
 import sched  # noqa: E402
 import stream  # noqa: E402
 import tmg_asm  # noqa: E402
@@ -883,6 +884,178 @@ def test_encoder_raw_bundle_and_stream():
     assert case["stream"] == {"ready": 0.5, "seed": 3, "stalls": [[100, 20]]}
     case = tmg_asm.assemble(f"thread t0 share 1/64\n        halt || bits {3 << 112:#x}\n")
     assert case["imem"] == [f"{(30 << 123) | (3 << 112):032x}"]
+
+
+# predistorter
+
+def pd_streams(cycles, lanes=3):
+    return (np.zeros((lanes, cycles, 8), dtype=np.int64), np.zeros((lanes, cycles), dtype=bool),
+            np.zeros(cycles, dtype=bool), [dict() for _ in range(lanes)])
+
+
+def pd_taps(**taps):
+    h = [0] * 16
+    for name, value in taps.items():
+        h[int(name[1:])] = value
+    return h
+
+
+def test_pd_identity():
+    words, zero, reset, commits = pd_streams(60)
+    rng = np.random.default_rng(7)
+    words[:, 2:50] = rng.integers(-32768, 32768, size=(3, 48, 8))
+    reset[0] = True
+    out, clip, _, _ = pd.run(words, zero, reset, commits)
+    assert (out[:, 7:55] == words[:, 2:50]).all() and not clip.any()
+    assert not out[:, :7].any() and not out[:, 55:].any()
+
+
+def test_pd_impulse_taps_across_words():
+    h = [37 * (k + 1) * (-1) ** k for k in range(16)]
+    g = [1001, -1002, 1003, -1004]
+    for j in range(8):
+        words, zero, reset, commits = pd_streams(40)
+        commits[0][3] = pd.CoefSet(h, [pd.Source(True, 1, g), pd.Source()])
+        words[0, 20, j] = 1 << 14
+        words[1, 20, j] = 1 << 14
+        out, _, _, _ = pd.run(words, zero, reset, commits)
+        y = out[0, 5:].reshape(-1)
+        n0 = 160 + j
+        expected = np.zeros(len(y), dtype=np.int64)
+        for k in range(16):
+            expected[n0 - 4 + k] += h[k]
+        for k in range(4):
+            expected[n0 - 1 + k] += g[k]
+        assert (y == expected).all(), j
+        # the pre-cursor taps come before the impulse
+        assert y[n0 - 4] == h[0] + 0 and y[n0 - 1] == h[3] + g[0]
+
+
+def test_pd_rounding_and_saturation():
+    words, zero, reset, commits = pd_streams(20)
+    commits[0][2] = pd.CoefSet(pd_taps(h4=0x7FFF, h5=-0x8000))
+    words[0, 8] = [32767, 0, -32768, 0, 1, 0, 16383, 0]
+    words[0, 9] = [32767, 0, 0, 0, 0, 0, 0, 0]
+    out, clip, _, _ = pd.run(words, zero, reset, commits)
+    # y(s) = 2 x(s) - 2 x(s - 1) nearly, clamped to 16 bits
+    y = out[0, 13]
+    assert list(y) == [32767, -32768, -32768, 32767, 2, -2, 32765, -32766]
+    assert clip[0, 13] and clip[0, 14] and not clip[0, 12] and not clip[0, 15]
+    assert list(out[0, 14]) == [32767, -32768] + [0] * 6
+    assert not pd.round_sat(32767 * (1 << 14) + (1 << 13) - 1)[1]
+    assert pd.round_sat(32767 * (1 << 14) + (1 << 13))[1]
+    assert not pd.round_sat(-32768 * (1 << 14) - (1 << 13))[1]
+    assert pd.round_sat(-32768 * (1 << 14) - (1 << 13) - 1)[1]
+    assert pd.round_sat([(1 << 13) - 1, 1 << 13, -(1 << 13), -(1 << 13) - 1])[0].tolist() == [0, 1, 0, -1]
+
+
+def test_pd_clip_never_for_zeroed_word():
+    words, zero, reset, commits = pd_streams(20)
+    commits[0][2] = pd.CoefSet(pd_taps(h0=0x7FFF, h4=0x7FFF))
+    words[0, 8] = 32767
+    zero[0, 7] = True
+    out, clip, _, _ = pd.run(words, zero, reset, commits)
+    # the word before the pulse would saturate through its pre-cursor taps
+    assert not out[0, 12].any() and not clip[0, 12] and clip[0, 13]
+
+
+def test_pd_commit_boundary():
+    words, zero, reset, commits = pd_streams(30)
+    words[0, :] = 1000
+    commits[0][10] = pd.CoefSet(pd_taps(h4=0x2000))
+    out, _, _, _ = pd.run(words, zero, reset, commits)
+    assert (out[0, 5:14] == 1000).all() and (out[0, 14:] == 500).all()
+
+
+def test_pd_history_clear_on_moved_source():
+    words, zero, reset, commits = pd_streams(40)
+    words[1, :] = 100
+    words[2, :] = 7
+    g = [1 << 14, 1 << 14, 1 << 14, 1 << 14]
+    commits[0][2] = pd.CoefSet(pd_taps(), [pd.Source(True, 1, g), pd.Source()])
+    commits[0][20] = pd.CoefSet(pd_taps(), [pd.Source(True, 2, g), pd.Source()])
+    out, _, _, _ = pd.run(words, zero, reset, commits)
+    # word 18 is the last with the old set and takes its pre-cursor from lane 1,
+    # word 19 is the first with the new set and sees no sample before it
+    assert list(out[0, 23]) == [400] * 8
+    assert list(out[0, 24]) == [14, 21] + [28] * 6
+    assert list(out[0, 25]) == [28] * 8
+    # a commit that changes only taps keeps the history
+    commits[0][30] = pd.CoefSet(pd_taps(), [pd.Source(True, 2, [1 << 13] * 4), pd.Source()])
+    out, _, _, _ = pd.run(words, zero, reset, commits)
+    assert list(out[0, 34]) == [14] * 8
+
+
+def test_pd_two_lanes_naming_each_other():
+    words, zero, reset, commits = pd_streams(30)
+    words[0, 10] = 100
+    words[1, 10] = 200
+    g = [0, 1 << 13, 0, 0]
+    commits[0][2] = pd.CoefSet(pd_taps(h4=1 << 14), [pd.Source(True, 1, g), pd.Source()])
+    commits[1][2] = pd.CoefSet(pd_taps(h4=1 << 14), [pd.Source(), pd.Source(True, 0, g)])
+    out, _, _, _ = pd.run(words, zero, reset, commits)
+    assert list(out[0, 15]) == [200] * 8 and list(out[1, 15]) == [250] * 8
+
+
+def test_pd_victim_mute_zeroes_aggressor_samples():
+    words, zero, reset, commits = pd_streams(30)
+    words[1, :] = 1 << 8
+    commits[0][2] = pd.CoefSet(pd_taps(), [pd.Source(True, 1, [1 << 14] * 4), pd.Source()])
+    zero[0, 12] = True
+    out, _, _, _ = pd.run(words, zero, reset, commits)
+    assert list(out[0, 16]) == [4 << 8] * 7 + [3 << 8]
+    assert not out[0, 17].any()
+    assert list(out[0, 18]) == [2 << 8, 3 << 8] + [4 << 8] * 6
+    # a muted aggressor feeds zeros
+    words[1, 20] = 0
+    zero[1, 20] = True
+    out, _, _, _ = pd.run(words, zero, reset, commits)
+    assert list(out[0, 24]) == [4 << 8] * 7 + [3 << 8]
+
+
+def test_pd_reset_clears_history_abort_keeps_it():
+    words, zero, reset, commits = pd_streams(40)
+    words[0, 5:30] = 1 << 10
+    commits[0][2] = pd.CoefSet(pd_taps(h4=1 << 14, h15=1 << 14))
+    commits[0][23] = commits[0][2]
+    reset[[0, 20, 21]] = True
+    abort = np.zeros(40, dtype=bool)
+    abort[12] = True
+    out, _, closed, _ = pd.run(words, zero, reset, commits, abort)
+    assert not out[0, 20:27].any() and (out[0, 27] == 1 << 10).all()
+    assert list(out[0, 28]) == [1 << 10] * 3 + [2 << 10] * 5
+    assert (out[0, 17:20] == 2 << 10).all()
+    assert out[0, 36].any() and not out[0, 37:].any() and not closed[0, 36] and closed[0, 37]
+
+
+def test_pd_gate_after_one_word():
+    words, zero, reset, commits = pd_streams(40)
+    reset[:2] = True
+    words[0, 10, 3] = 5
+    words[0, 20] = 9
+    zero[0, 20] = True
+    commits[1][4] = pd.CoefSet(pd_taps(h4=1 << 14), [pd.Source(True, 0, [1, 0, 0, 0]), pd.Source()])
+    out, _, closed, _ = pd.run(words, zero, reset, commits)
+    assert (out[0, 15] == [0, 0, 0, 5, 0, 0, 0, 0]).all() and not out[0, 16:].any()
+    assert list(closed[0, 8:20]) == [False] + [True] + [False] * 8 + [True] * 2
+    # the victim's counter is reloaded by the aggressor word a cycle later
+    assert not closed[1, 18] and closed[1, 19]
+    assert closed[0, 20:].all()
+
+
+def test_pd_matches_double_precision():
+    rng = np.random.default_rng(11)
+    words, zero, reset, commits = pd_streams(300)
+    words[:, 10:290] = rng.integers(-4000, 4000, size=(3, 280, 8))
+    h = [int(v) for v in rng.integers(-3000, 3000, size=16)]
+    h[4] = 1 << 14
+    g = [int(v) for v in rng.integers(-3000, 3000, size=4)]
+    commits[0][2] = pd.CoefSet(h, [pd.Source(True, 2, g), pd.Source()])
+    out, clip, _, _ = pd.run(words, zero, reset, commits)
+    exact = ideal.predistort(words[0].reshape(-1), h, [(words[2].reshape(-1), g)])
+    y = out[0, 5:].reshape(-1)
+    error = y[80:2000] - exact[80:2000]
+    assert not clip.any() and np.max(np.abs(error)) <= 0.5
 
 
 def main():
