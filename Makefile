@@ -71,11 +71,18 @@ elif ! grep -qx 'PASS' $(@:.result=.log); then echo "no PASS line"; \
 else echo pass; fi > $@
 endef
 
+# a unit folder that holds vectors.py gets its stimulus and expected files
+# from it, written for the seed into the test's own folder, which the
+# testbench takes from +vectors=<folder>. $(1) unit, $(2) folder
+UNIT_VECTORS = $(if $(wildcard dv/unit/$(1)/vectors.py),mkdir -p $(2) && python3 dv/unit/$(1)/vectors.py $(abspath $(2)) $(SEED) &&)
+UNIT_PLUSARGS = $(if $(wildcard dv/unit/$(1)/vectors.py),+vectors=$(abspath $(2)))
+
 $(TEST_DIR)/unit/%.result: FORCE
 	@mkdir -p $(@D)
 	@status=0; test -f dv/unit/$*/tb.f || { echo "dv/unit/$*/tb.f not found" > $(@:.result=.log); status=1; }; \
 	if [ $$status -eq 0 ]; then \
-	  $(call SIM_UNIT,dv/unit/$*/tb.f,tmg_$(patsubst tmg_%,%,$*)) > $(@:.result=.log) 2>&1 || status=$$?; \
+	  { $(call UNIT_VECTORS,$*,$(@D)/$*) $(call SIM_UNIT,dv/unit/$*/tb.f,tmg_$(patsubst tmg_%,%,$*)) \
+	    $(call UNIT_PLUSARGS,$*,$(@D)/$*); } > $(@:.result=.log) 2>&1 || status=$$?; \
 	fi; \
 	$(JUDGE)
 
@@ -369,7 +376,8 @@ $(COV_DIR)/%.result: ERROR_LINE = ^(\[[0-9]+\] )?%(Error|Fatal)|^(ERROR|FATAL)\b
 # take the first job slots
 $(COV_DIR)/unit/%.result: $(COV_DIR)/top.clean FORCE
 	@rm -rf $(COV_DIR)/unit/$* && mkdir -p $(@D)
-	@status=0; SEED=$(SEED) $(COV_SIM) $(COV_DIR)/unit/$* -f dv/unit/$*/tb.f --top tb \
+	@status=0; { $(call UNIT_VECTORS,$*,$(COV_DIR)/unit/$*/vectors) SEED=$(SEED) $(COV_SIM) $(COV_DIR)/unit/$* \
+	  -f dv/unit/$*/tb.f --top tb $(call UNIT_PLUSARGS,$*,$(COV_DIR)/unit/$*/vectors); } \
 	  > $(@:.result=.log) 2>&1 || status=$$?; \
 	$(JUDGE)
 

@@ -111,7 +111,7 @@ def run(words, zero, reset, commits, abort=None, n_out=None):
     closed = np.zeros((lanes, cycles), dtype=bool)
     counts = {"saturated_high": 0, "saturated_low": 0, "zeroed_words": 0,
               "history_clears": 0, "moved_sources": 0, "aggressor_muted": 0,
-              "clipped_words": 0}
+              "clipped_words": 0, "ties": 0}
 
     for victim in range(lanes):
         # active set after each cycle, and the first word of each source's history
@@ -161,6 +161,7 @@ def run(words, zero, reset, commits, abort=None, n_out=None):
                 total = total + a @ np.asarray(source.taps, dtype=np.int64)
 
             value, clamped = round_sat(total)
+            counts["ties"] += int(((total & ((1 << FRAC_W) - 1)) == 1 << (FRAC_W - 1)).sum())
             out[victim][w + LATENCY] = value
             clip[victim][w + LATENCY] = clamped.any()
             counts["saturated_high"] += int(((value == SAMPLE_MAX) & clamped).sum())

@@ -1,0 +1,5 @@
+rtl/tmg_pkg.sv
+rtl/tmg_clk_gate.sv
+rtl/tmg_pd.sv
+rtl/tmg_xt.sv
+dv/unit/pd/tb.sv

@@ -1,0 +1,199 @@
+module tb;
+  import tmg_pkg::*;
+
+  localparam int unsigned N_OUT = 3;
+  localparam int unsigned MAX_REPORTS = 40;
+  localparam int unsigned MAX_SEEDS = 64;
+
+  typedef logic [DAC_WORD_W-1:0] word_t;
+
+  logic clk;
+  logic rst_n;
+  logic abort;
+  logic [N_OUT-1:0][DAC_WORD_W-1:0] mix_word;
+  logic [N_OUT-1:0] mix_zero;
+  logic [N_OUT-1:0] commit;
+  pd_set_t [N_OUT-1:0] shadow;
+  pd_select_t [N_OUT-1:0][PD_SOURCES-1:0] xt_select;
+  pd_select_t [N_OUT-1:0][PD_SOURCES-1:0] xt_source;
+  logic [N_OUT-1:0][PD_SOURCES-1:0][DAC_WORD_W-1:0] xt_word;
+  logic [N_OUT-1:0][PD_SOURCES-1:0] xt_nonzero;
+  logic [N_OUT-1:0][PD_SOURCES-1:0][SAMPLE_W-1:0] xt_precursor;
+  logic [N_OUT-1:0][DAC_WORD_W-1:0] dac_data;
+  logic [N_OUT-1:0] clip;
+  logic [N_OUT-1:0] clk_en;
+
+  tmg_xt #(
+      .N_OUT(N_OUT)
+  ) u_xt (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .lane_xt_word_i   (mix_word),
+      .pd_xt_select_i   (xt_select),
+      .pd_xt_source_i   (xt_source),
+      .xt_pd_word_o     (xt_word),
+      .xt_pd_nonzero_o  (xt_nonzero),
+      .xt_pd_precursor_o(xt_precursor)
+  );
+
+  // the testbench plays the mixers and the host of every lane
+  for (genvar lane = 0; lane < N_OUT; lane++) begin : g_lane
+    tmg_pd #(
+        .N_OUT(N_OUT),
+        .LANE (lane)
+    ) u_pd (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .host_seq_abort_i (abort),
+        .mix_pd_word_i    (mix_word[lane]),
+        .mix_pd_zero_i    (mix_zero[lane]),
+        .host_pd_set_i    (shadow[lane]),
+        .host_pd_commit_i (commit[lane]),
+        .pd_xt_select_o   (xt_select[lane]),
+        .pd_xt_source_o   (xt_source[lane]),
+        .xt_pd_word_i     (xt_word[lane]),
+        .xt_pd_nonzero_i  (xt_nonzero[lane]),
+        .xt_pd_precursor_i(xt_precursor[lane]),
+        .pd_dac_data_o    (dac_data[lane]),
+        .pd_clip_o        (clip[lane])
+    );
+
+    assign clk_en[lane] = u_pd.pd_clk_en;
+  end
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  // per seed: cycles, words compared, gate checks, mismatches
+  int unsigned seed_cycles[MAX_SEEDS];
+  int unsigned seed_words[MAX_SEEDS];
+  int unsigned seed_gate[MAX_SEEDS];
+  int unsigned seed_errors[MAX_SEEDS];
+  int seed_number[MAX_SEEDS];
+  int unsigned seed_count;
+  int unsigned seed_start;
+  int unsigned errors;
+
+  function automatic string samples(input word_t word);
+    string text;
+    text = "";
+    for (int j = 0; j < DAC_SAMPLES; j++) begin
+      text = {text, $sformatf(" %0d", $signed(word[j*SAMPLE_W+:SAMPLE_W]))};
+    end
+    return text;
+  endfunction
+
+  task automatic report(input int seed, input int cycle, input int lane, input string what);
+    errors++;
+    seed_errors[seed_count-1]++;
+    if (errors <= MAX_REPORTS) $display("seed %0d cycle %0d lane %0d: %s", seed, cycle, lane, what);
+  endtask
+
+  string folder;
+  int stimulus;
+  int expected;
+
+  initial begin
+    int seed;
+    int cycle;
+    int reset_value;
+    int abort_value;
+    int fields;
+    logic [N_OUT-1:0] commit_next;
+    logic [N_OUT-1:0] zero_next;
+    word_t word_next[N_OUT];
+    pd_set_t set_next[N_OUT];
+    word_t expect_word[N_OUT];
+    int expect_clip[N_OUT];
+    int expect_closed[N_OUT];
+
+    if (!$value$plusargs("vectors=%s", folder)) $fatal(1, "no +vectors=<folder> given");
+    stimulus = $fopen({folder, "/stimulus.txt"}, "r");
+    expected = $fopen({folder, "/expected.txt"}, "r");
+    if (stimulus == 0 || expected == 0) $fatal(1, "cannot open the files in %s", folder);
+
+    errors = 0;
+    seed_count = 0;
+    rst_n = 1'b0;
+    abort = 1'b0;
+    mix_word = '0;
+    mix_zero = '0;
+    commit = '0;
+    shadow = '0;
+    cycle = 0;
+
+    forever begin
+      @(negedge clk);
+      fields = $fscanf(stimulus, "%d %d %d", seed, reset_value, abort_value);
+      if (fields <= 0) break;
+      if (fields != 3) $fatal(1, "stimulus line %0d unparsed", cycle + 1);
+      for (int lane = 0; lane < N_OUT; lane++) begin
+        int commit_value;
+        int zero_value;
+        fields = $fscanf(stimulus, " %d %d %h %h", commit_value, zero_value, word_next[lane],
+                         set_next[lane]);
+        if (fields != 4) $fatal(1, "stimulus line %0d unparsed", cycle + 1);
+        commit_next[lane] = commit_value[0];
+        zero_next[lane]   = zero_value[0];
+        fields = $fscanf(expected, " %h %d %d", expect_word[lane], expect_clip[lane],
+                         expect_closed[lane]);
+        if (fields != 3) $fatal(1, "expected line %0d unparsed", cycle + 1);
+      end
+      if (seed_count == 0 || seed_number[seed_count-1] != seed) begin
+        if (seed_count == MAX_SEEDS) $fatal(1, "more than %0d seeds", MAX_SEEDS);
+        seed_number[seed_count] = seed;
+        seed_cycles[seed_count] = 0;
+        seed_words[seed_count] = 0;
+        seed_gate[seed_count] = 0;
+        seed_errors[seed_count] = 0;
+        seed_count++;
+        seed_start = cycle;
+      end
+
+      // inputs of this cycle, then its outputs
+      rst_n = reset_value[0];
+      abort = abort_value[0];
+      commit = commit_next;
+      mix_zero = zero_next;
+      for (int lane = 0; lane < N_OUT; lane++) begin
+        mix_word[lane] = word_next[lane];
+        shadow[lane]   = set_next[lane];
+      end
+      #1;
+      seed_cycles[seed_count-1]++;
+      for (int lane = 0; lane < N_OUT; lane++) begin
+        seed_words[seed_count-1]++;
+        if (dac_data[lane] !== expect_word[lane]) begin
+          report(seed, cycle - seed_start, lane, $sformatf("dac_data_o%s, expected%s", samples(dac_data[lane]),
+                                              samples(expect_word[lane])));
+        end
+        if (clip[lane] !== expect_clip[lane][0]) begin
+          report(seed, cycle - seed_start, lane, $sformatf("pd_clip_o %b, expected %0d", clip[lane],
+                                              expect_clip[lane]));
+        end
+        if (expect_closed[lane] != 0) begin
+          seed_gate[seed_count-1]++;
+          if (clk_en[lane] !== 1'b0) begin
+            report(seed, cycle - seed_start, lane, $sformatf(
+                   "pd_clk_en %b, expected 0 with no reload in the last eight cycles",
+                   clk_en[lane]));
+          end
+        end
+      end
+      cycle++;
+    end
+
+    if ($fscanf(expected, " %h", expect_word[0]) == 1) $fatal(1, "expected file longer than stimulus");
+    if (seed_count == 0) $fatal(1, "no stimulus in %s", folder);
+    for (int i = 0; i < seed_count; i++) begin
+      $display("seed %0d: %0d cycles, %0d words and clip flags, %0d closed-gate cycles, %0d mismatches",
+               seed_number[i], seed_cycles[i], seed_words[i], seed_gate[i], seed_errors[i]);
+    end
+    if (errors != 0) $fatal(1, "%0d mismatches", errors);
+    $display("PASS");
+    $finish;
+  end
+
+endmodule
