@@ -750,6 +750,188 @@ it plays in that word or would start in one of the next two. From the word
 of cycle L + 9 on, no pulse released before L holds a swap, and a swap that
 is pending at that word takes effect there.
 
+Predistortion
+=============
+
+The predistorter is built and tested as a unit and is not yet part of the
+output lanes, so the release lead, the register map and ``dac_data_o``
+behave as the rest of this manual gives until it joins them.
+
+Each output lane has a predistorter (``tmg_pd``) between its mixer and its
+DAC port. It corrects the lane's own line response with a 16-tap FIR over
+the lane's sample stream and cancels crosstalk from up to two other lanes
+with a 4-tap FIR over the stream of each. The crossbar ``tmg_xt`` at the top
+registers every lane's mixer word and hands each lane the words of its two
+sources.
+
+Sample rule
+-----------
+
+The mixer words of a lane reach its predistorter one a cycle. Word w is the
+mixer word of cycle c, after the lane's mute, ``LANE_EN`` and abort, and its
+output word Y(w) is on ``dac_data_o`` in cycle c + 5. Samples are numbered
+in that order, whatever timebase loads do, so sample n of the own stream,
+x(n), is sample n mod 8 of word floor(n / 8), and a1(n) and a2(n) are the
+samples of the two sources numbered the same way. Sample j of a word is in
+bits [16j+15:16j], with j = 0 the earliest, as a signed 16-bit value.
+
+Every coefficient is a signed 16-bit Q2.14 value, so its value is the
+integer divided by 2^14 and lies in [-2, 2). For sample s = 8w + j of Y(w)
+the full-precision sum is
+
+   S(s) = sum(k = 0 to 15) h_k x(s + 4 - k)
+          + sum(k = 0 to 3) g1_k a1(s + 1 - k)
+          + sum(k = 0 to 3) g2_k a2(s + 1 - k)
+
+with every product and sum exact. The own filter therefore has four
+pre-cursor taps (h0 to h3) and its main tap is h4, and each source filter
+has one pre-cursor tap (g1_0 and g2_0). The output sample is
+
+   y(s) = sat16(floor((S(s) + 2^13) / 2^14))
+
+where sat16 clamps to -32768 to 32767. A sample that sat16 changes is
+clipped. When word w is muted or disabled, every sample of Y(w) is zero
+and none of them counts as clipped.
+
+A source sample a(n) is zero in each of these cases:
+
+* the source is disabled in the set that the output word uses;
+* the lane's own word floor(n / 8) is muted or disabled, so the words next
+  to a muted word take no source samples from under it;
+* n lies before the source's history boundary (see Coefficient sets);
+* n lies before the end of a reset.
+
+A source sample is the named lane's mixer word, after that lane's own mute,
+``LANE_EN`` and abort, never its predistorted word, so a muted or disabled
+source adds nothing, and two lanes can name each other without a loop. Own
+samples before the end of a reset are zero too.
+
+Under the identity set (h4 = 0x4000, every other coefficient zero, both
+sources disabled), ``dac_data_o`` carries the mixer word of five cycles
+earlier bit for bit.
+
+Latency and lead
+----------------
+
+The predistorter adds 5 cycles from the mixer to ``dac_data_o`` whatever
+the coefficients. The own stream waits one word for its pre-cursor samples,
+a source word comes one cycle later again through the crossbar's register,
+and products, sum, rounding, saturation and the zeroing take three more.
+
+Output lanes therefore release their entries 16 + 5 = 21 cycles ahead of
+their words, and readout lanes keep 16. The late rule of Lane queues and the
+on-time rule follow the lane's lead. The shortest delay after M becomes
+42 + 5 = 47 cycles, because the last of eight wakes that each run ``wait``
+and ``brr`` is inserted 25 cycles after M and a delay of 46 would insert it
+in its release cycle, so programs use M + 47 words or more.
+
+Coefficient sets
+----------------
+
+Every lane has a shadow set in host registers and an active set in its
+predistorter. A set holds h0 to h15 and, for each of the two sources, an
+``ENABLE`` bit, a ``LANE`` field and g_0 to g_3. Reads return the shadow
+set, and only the active set acts on samples.
+
+A ``PD_COMMIT`` write with its handshake in cycle h acts in cycle k = h + 1
+and copies the whole shadow set of each lane whose bit is one into its
+active set. Every word on ``dac_data_o`` in cycle k + 4 or later is computed
+with the new set, own and source taps alike, and every earlier word with
+the old set. The boundary is a cycle, not a time, so a timebase load between
+the commit and its word does not move it.
+
+For a source whose ``LANE`` or ``ENABLE`` the commit changes, the word on
+``dac_data_o`` in cycle k + 4 is the source's history boundary. From that
+word on, the source's samples before the boundary's first sample are zero
+and its samples from there on are those of the new lane. The last word of
+the old set still takes its pre-cursor sample from the old lane. A commit
+that changes only coefficients keeps the source's history. Two commits of
+one lane act at least two cycles apart, since the register port takes one
+write every second cycle.
+
+Clipping
+--------
+
+A clipped sample in a word that is neither muted nor disabled sets the
+lane's bit in ``PD_CLIP``. ``CLIP`` is sticky, raises ``irq_o`` through
+``IRQ_EN`` bit 4 as the fault groups do, and neither mutes the lane nor
+counts as a fault.
+
+Reset and abort of the predistorter
+-----------------------------------
+
+``rst_n`` loads the identity into the shadow and active sets of every lane,
+clears ``CLIP`` and the sample history, and ``dac_data_o`` is zero from the
+reset on. Every output word of a mixer word from before the end of the
+reset is zero. An abort keeps both sets and the sample history. The lane
+zeroes its mixer words itself, so the response to its last words runs out
+on ``dac_data_o`` within the sixteen cycles that Reset and abort gives.
+
+Clock gate and idle lanes
+-------------------------
+
+The predistorter's data registers, the output register included, take their
+clock through a gate whose enable is a counter. The counter is loaded with
+7 in a cycle with a nonzero own mixer word, in a cycle in which the crossbar
+delivers a nonzero source word for an own word that is neither muted nor
+disabled, in a cycle in which an abort acts and during reset, and otherwise
+counts down to zero. The gate passes the clock in a cycle that loads the
+counter and in the seven cycles after it, and is closed from the eighth,
+with every gated register at zero. A muted or
+disabled word counts as zero on every input, so the gate of a muted lane
+closes after seven cycles.
+
+A lane is idle when its own slots are idle and its sources are disabled or
+idle. An idle lane takes no clock in its predistorter. A lane that cancels a
+playing neighbour drives a signal and is not idle.
+
+Predistorter registers
+----------------------
+
+============================ ============== ===== =================================================
+address                      name           type  fields
+============================ ============== ===== =================================================
+0x064                        ``PD_COMMIT``  WO    [N_OUT-1:0] write one to commit lane L's shadow
+                                                  set, reads zero
+0x068                        ``PD_CLIP``    W1C   [N_OUT-1:0] CLIP of lane L, sticky
+0x050                        ``IRQ_EN``     RW    [4] CLIP, beside the bits of Registers
+0x400 + 64L + 4k, k = 0 to 7 ``PD_TAP``     RW    [15:0] h(2k), [31:16] h(2k+1)
+0x420 + 64L                  ``PD_SRC1``    RW    [3:0] LANE, [8] ENABLE of source 1
+0x424 + 64L                  ``PD_XT1_LO``  RW    [15:0] g1_0, [31:16] g1_1
+0x428 + 64L                  ``PD_XT1_HI``  RW    [15:0] g1_2, [31:16] g1_3
+0x430 + 64L                  ``PD_SRC2``    RW    [3:0] LANE, [8] ENABLE of source 2
+0x434 + 64L                  ``PD_XT2_LO``  RW    [15:0] g2_0, [31:16] g2_1
+0x438 + 64L                  ``PD_XT2_HI``  RW    [15:0] g2_2, [31:16] g2_3
+============================ ============== ===== =================================================
+
+Every shadow register is zero after reset except ``PD_TAP`` at
+0x408 + 64L, which is 0x0000_4000 (h4 = 1.0). A ``PD_SRC1`` or ``PD_SRC2``
+write with ``ENABLE`` set whose ``LANE`` names the lane itself or a lane at
+or above N_OUT gets SLVERR and leaves the register unchanged. With
+``ENABLE`` clear the ``LANE`` field is kept and unused. Offsets 0x2C and 0x3C
+of each lane, and lanes at or above N_OUT, get DECERR. Shadow registers read
+back from h + 1. ``PD_CLIP`` clears act in h + 1 and the bits read zero from
+h + 2, and a clip in the cycle in which its clear acts keeps the bit set.
+
+Requests that meet on the predistorter
+--------------------------------------
+
+=============================================== ================================================================
+case                                            outcome
+=============================================== ================================================================
+Shadow write and commit                         a commit copies every shadow write whose handshake came before
+                                                its own and none after it
+Refused shadow write before a commit            the register is unchanged and the commit copies it unchanged
+Commit of several lanes in one write            all of them change at the same word
+Commit while the lane is muted or disabled      the new set and any history boundary apply from the commit's
+                                                word, and the muted words stay zero
+Commit and abort                                they act in different cycles, and the abort neither undoes nor
+                                                delays the commit
+Two lanes naming each other                     allowed, as are both sources of a lane naming one lane
+Source naming a muted, disabled or idle lane    its samples are zero
+Clip in the cycle in which its clear acts       ``CLIP`` stays set
+=============================================== ================================================================
+
 Readout lanes
 =============
 
