@@ -60,7 +60,8 @@ class Program:
                 row[lane] = words[lane]
         commit = [False] * LANES
         for lane in range(LANES):
-            if self.pending[lane] is not None and not reset \
+            # a commit and an abort are two writes, so never in one cycle
+            if self.pending[lane] is not None and not reset and not abort \
                     and self.cycle - self.last_commit[lane] >= 2:
                 self.sets[lane] = self.pending[lane]
                 self.pending[lane] = None
