@@ -861,9 +861,9 @@ Reset and abort of the predistorter
 -----------------------------------
 
 ``rst_n`` loads the identity into the shadow and active sets of every lane,
-clears ``CLIP`` and the sample history, and ``dac_data_o`` is zero from the
-reset on. Every output word of a mixer word from before the end of the
-reset is zero. An abort keeps both sets and the sample history. The lane
+and clears ``CLIP`` and the sample history. ``dac_data_o`` is zero from the
+first cycle of the reset through the fifth cycle after its end, and the
+mixer words from before its end count as zero in every later word. An abort keeps both sets and the sample history. The lane
 zeroes its mixer words itself, so the response to its last words runs out
 on ``dac_data_o`` within the sixteen cycles that Reset and abort gives.
 
