@@ -111,7 +111,7 @@ def run(words, zero, reset, commits, abort=None, n_out=None):
     closed = np.zeros((lanes, cycles), dtype=bool)
     counts = {"saturated_high": 0, "saturated_low": 0, "zeroed_words": 0,
               "history_clears": 0, "moved_sources": 0, "aggressor_muted": 0,
-              "clipped_words": 0, "ties": 0}
+              "clipped_words": 0, "zeroed_clips": 0, "ties": 0}
 
     for victim in range(lanes):
         # active set after each cycle, and the first word of each source's history
@@ -138,12 +138,10 @@ def run(words, zero, reset, commits, abort=None, n_out=None):
         for w in range(cycles - 1):
             if reset[w:w + LATENCY + 1].any() or w + LATENCY >= cycles:
                 continue
-            if zero[victim][w]:
-                counts["zeroed_words"] += 1
-                continue
             coef = active[w + 1]
             floor = SAMPLES * (last_reset[w] + 1) + pad
             base = SAMPLES * w + pad
+            muted_source = False
 
             index = base + own_index
             x = np.where(index >= floor, samples[victim][index], 0)
@@ -156,11 +154,16 @@ def run(words, zero, reset, commits, abort=None, n_out=None):
                 start = max(floor, SAMPLES * boundary[w + 1][s] + pad)
                 keep = (index >= start) & ~zero_samples[victim][index]
                 if (zero_samples[victim][index] & (index >= start) & (samples[source.lane][index] != 0)).any():
-                    counts["aggressor_muted"] += 1
+                    muted_source = True
                 a = np.where(keep, samples[source.lane][index], 0)
                 total = total + a @ np.asarray(source.taps, dtype=np.int64)
 
             value, clamped = round_sat(total)
+            if zero[victim][w]:
+                counts["zeroed_words"] += 1
+                counts["zeroed_clips"] += int(clamped.any())
+                continue
+            counts["aggressor_muted"] += int(muted_source)
             counts["ties"] += int(((total & ((1 << FRAC_W) - 1)) == 1 << (FRAC_W - 1)).sum())
             out[victim][w + LATENCY] = value
             clip[victim][w + LATENCY] = clamped.any()
@@ -168,7 +171,9 @@ def run(words, zero, reset, commits, abort=None, n_out=None):
             counts["saturated_low"] += int(((value == SAMPLE_MIN) & clamped).sum())
             counts["clipped_words"] += int(clamped.any())
 
-        # reloads of the gate counter, then the cycles in which it must be closed
+        # reloads of the gate counter, then the cycles in which it must be closed.
+        # A nonzero pre-cursor sample from the old source in a commit cycle
+        # counts as a source input too, since the contract leaves it open.
         reload = reset | abort | words[victim].any(axis=1)
         for d in range(1, cycles):
             if zero[victim][d - 1] or reset[d - 1]:
@@ -176,6 +181,9 @@ def run(words, zero, reset, commits, abort=None, n_out=None):
             coef = commits[victim].get(d, active[d - 1])
             for source in coef.sources:
                 if source.enable and source.lane < n_out and words[source.lane][d - 1].any():
+                    reload[d] = True
+            for source in active[d - 1].sources:
+                if source.enable and source.lane < n_out and words[source.lane][d - 1][0] != 0:
                     reload[d] = True
         for t in range(cycles):
             closed[victim][t] = not reload[max(0, t - GATE_DEPTH):t + 1].any()

@@ -124,6 +124,10 @@ module tb;
     shadow = '0;
     cycle = 0;
 
+    // the fall of rst_n at time 0 can come before the design's processes wait
+    // for it, so two clock edges in reset come before the first line
+    repeat (2) @(posedge clk);
+
     forever begin
       @(negedge clk);
       fields = $fscanf(stimulus, "%d %d %d", seed, reset_value, abort_value);

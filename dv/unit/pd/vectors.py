@@ -164,9 +164,11 @@ def directed(program):
         program.request(lane, pd.CoefSet(taps, sources))
     for _ in range(3):
         program.step()
+    # the word of lane 1 between full-scale words is muted, and would clip
     for pattern in ([32767, -32768], [-32768, 32767]):
         for _ in range(3):
             program.step([np.array(pattern * 4)] * LANES)
+        program.step([np.array(pattern * 4)] * LANES, [False, True, False])
         program.step([np.full(pd.SAMPLES, pattern[0])] * LANES)
         for _ in range(3):
             program.step()
@@ -234,6 +236,9 @@ def traffic(program):
             elif name in ("abort", "abort_quiet"):
                 program.pending_abort = name
             elif name == "reset":
+                # a commit waits through the reset and acts in the first cycle after it
+                lane = int(rng.integers(0, LANES))
+                program.request(lane, program.random_set(lane))
                 for _ in range(int(rng.integers(1, 4))):
                     program.step(reset=True)
                 for lane in range(LANES):
@@ -328,7 +333,8 @@ def main():
 
     # a seed set that misses a corner is a fault of this generator
     for name in ("saturated_high", "saturated_low", "moved_sources", "history_clears",
-                 "aggressor_muted", "zeroed_words", "clipped_words", "ties", "gate_closed_cycles"):
+                 "aggressor_muted", "zeroed_words", "zeroed_clips", "clipped_words", "ties",
+                 "gate_closed_cycles"):
         if totals.get(name, 0) == 0:
             print(f"ERROR stimulus misses a corner: no {name}")
             return 1
