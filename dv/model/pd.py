@@ -111,7 +111,7 @@ def run(words, zero, reset, commits, abort=None, n_out=None):
     closed = np.zeros((lanes, cycles), dtype=bool)
     counts = {"saturated_high": 0, "saturated_low": 0, "zeroed_words": 0,
               "history_clears": 0, "moved_sources": 0, "aggressor_muted": 0,
-              "clipped_words": 0, "zeroed_clips": 0, "ties": 0}
+              "clipped_words": 0, "zeroed_clips": 0, "ties": 0, "closed_commits": 0}
 
     for victim in range(lanes):
         # active set after each cycle, and the first word of each source's history
@@ -187,5 +187,7 @@ def run(words, zero, reset, commits, abort=None, n_out=None):
                     reload[d] = True
         for t in range(cycles):
             closed[victim][t] = not reload[max(0, t - GATE_DEPTH):t + 1].any()
+            if closed[victim][t] and t in commits[victim]:
+                counts["closed_commits"] += 1
 
     return out, clip, closed, counts

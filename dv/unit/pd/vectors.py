@@ -204,6 +204,7 @@ def traffic(program):
     at(int(rng.integers(1050, 1150)), "abort_quiet")
     at(int(rng.integers(1200, 1300)), "reset")
     at(int(rng.integers(1350, 1450)), "wild")
+    at(int(rng.integers(1480, 1560)), "burst")
     force_play = {}
 
     for offset in range(RANDOM_CYCLES):
@@ -243,6 +244,23 @@ def traffic(program):
                     program.step(reset=True)
                 for lane in range(LANES):
                     force_play[lane] = offset + 4
+            elif name == "burst":
+                # commits two cycles apart that move lane 0's sources back and
+                # forth, then one on every lane in one cycle, all while playing
+                for step in range(5):
+                    at(offset + 2 * step, f"burst_{step}")
+                at(offset + 12, "every_lane")
+                for lane in range(LANES):
+                    force_play[lane] = offset + 30
+                    muted[lane] = 0
+            elif name.startswith("burst_"):
+                step = int(name[6:])
+                program.request(0, program.random_set(0, sources=[
+                    program.random_source(0, True, 1 + step % 2),
+                    program.random_source(0, step % 3 != 1, 2 - step % 2)]))
+            elif name == "every_lane":
+                for lane in range(LANES):
+                    program.request(lane, program.random_set(lane))
             elif name == "wild":
                 for lane in range(LANES):
                     program.request(lane, program.random_set(lane, wild=True))
@@ -333,7 +351,7 @@ def main():
 
     # a seed set that misses a corner is a fault of this generator
     for name in ("saturated_high", "saturated_low", "moved_sources", "history_clears",
-                 "aggressor_muted", "zeroed_words", "zeroed_clips", "clipped_words", "ties",
+                 "aggressor_muted", "zeroed_words", "zeroed_clips", "clipped_words", "ties", "closed_commits",
                  "gate_closed_cycles"):
         if totals.get(name, 0) == 0:
             print(f"ERROR stimulus misses a corner: no {name}")
