@@ -172,8 +172,8 @@ def run(words, zero, reset, commits, abort=None, n_out=None):
             counts["clipped_words"] += int(clamped.any())
 
         # reloads of the gate counter, then the cycles in which it must be closed.
-        # A nonzero pre-cursor sample from the old source in a commit cycle
-        # counts as a source input too, since the contract leaves it open.
+        # The old source's pre-cursor sample in a commit cycle may reload the
+        # counter as well, so it counts here, which only loosens the check.
         reload = reset | abort | words[victim].any(axis=1)
         for d in range(1, cycles):
             if zero[victim][d - 1] or reset[d - 1]:
