@@ -585,6 +585,90 @@ gives the outcome of the latest run of that test.
    * - Lane unmute after a fault clear, at an idle word
      - top cases ``unmute`` and ``unmute_mid_pulse``
      - passes
+   * - Predistorter sample rule, rounding, saturation of both signs and
+       clip flag, the zeroing of muted words and of source samples under
+       them, the commit boundary and the history clear of a moved source,
+       reset and abort in mid-traffic, the gate's drain (unit only, not yet
+       in the lanes)
+     - ``dv/unit/pd``, the model's checks ``test_pd_*``
+     - passes on seeds 1 to 24 (see Predistorter)
+
+Predistorter
+============
+
+The predistorter is tested as a unit ahead of its place in the lanes.
+``dv/unit/pd`` builds three lanes, each a ``tmg_pd``, around one ``tmg_xt``,
+wired as the lanes and the top will wire them, with the bound checkers of
+both units. The testbench stands in for the mixers and the host. It drives
+every lane's mixer word and zero flag, the shadow sets, the commit pulses,
+the abort and the reset, with all inputs zero while ``rst_n`` is low.
+
+``dv/unit/pd/vectors.py`` writes the stimulus and the expected output for
+four seeds, SEED to SEED + 3, into the test's folder before the simulation,
+and takes every expected value from the bit-exact model ``dv/model/pd.py``.
+The unit rule of the Makefile runs it for every unit folder that holds a
+``vectors.py``. In every cycle the testbench compares each lane's DAC word
+and clip flag, and it checks that each lane's gate enable ``pd_clk_en`` is
+low in every cycle that follows seven cycles without a reload of the
+counter. Reloads are a nonzero own word, a nonzero source word under an own
+word that is neither muted nor disabled, the old source's nonzero
+pre-cursor sample in a commit cycle, an abort and reset. It prints
+``PASS`` only if every comparison holds.
+
+Each seed holds about 1,750 cycles:
+
+* a one-word pulse on each lane under the identity set and under random
+  full-range coefficients, each followed by the drain;
+* an impulse at each of the eight sample offsets on every lane, with both
+  sources of every lane enabled, so every own and source tap reaches across
+  a word boundary;
+* rounding ties of both signs, through a main tap of one half;
+* saturation of both signs through the own and a source filter, with a
+  muted word between full-scale words that would clip;
+* 1,600 cycles of random traffic in which every lane plays and rests for
+  random spans, with random coefficient sets committed in mid-stream and
+  shadow sets that change between commits;
+* in that traffic, a commit that moves lane 0's source 1 from lane 1 to
+  lane 2 while both play, lanes 0 and 1 naming each other, commits two
+  cycles apart that move sources back and forth, a commit of every lane in
+  one cycle, muted and disabled words on a victim while its sources play
+  and on a source while its victim plays, and commits while a lane's gate
+  is closed;
+* two aborts in mid-traffic, one with traffic in the next cycle and one
+  followed by zero words, and two resets of one to three cycles with
+  traffic in the first cycle after each and a commit in that cycle.
+
+The generator fails when its four seeds miss a saturation of either sign,
+a tie, a moved source, a history clear, a source sample under a muted word,
+a muted word that would clip, a commit under a closed gate or a closed gate.
+
+The model's own checks (``dv/model/test_model.py``, ``test_pd_*``) are
+worked by hand: the identity passes every word unchanged five cycles later,
+an impulse at each sample offset gives the own taps from four samples
+before it and the source taps from one sample before it, saturation of
+both signs with the clip flag, rounding at the ties, no clip for a muted
+word, the commit boundary, the history clear of a moved source and a
+commit that keeps it, two lanes naming each other, the zeroing of source
+samples under a muted word and of a muted source, the history cleared by a
+reset and kept by an abort, the gate closing eight cycles after a one-word
+pulse, and agreement with the double-precision filter of
+``dv/model/ideal.py`` within half an LSB.
+
+``make unit UNIT=pd`` was run six times in the simulator on the
+testbench's last commit, with the results below. No checker assertion
+fired, and the model's checks pass. No top-level test, coverage, mutant,
+lint or synthesis run was made on the predistorter.
+
+======= ======== ================ =================== ========== ======
+SEED    seeds    words and flags  closed-gate cycles  mismatches result
+======= ======== ================ =================== ========== ======
+1       1 to 4   21,045           820                 0          pass
+5       5 to 8   21,042           810                 0          pass
+9       9 to 12  21,006           800                 0          pass
+13      13 to 16 21,024           720                 0          pass
+17      17 to 20 21,054           783                 0          pass
+21      21 to 24 20,991           728                 0          pass
+======= ======== ================ =================== ========== ======
 
 Design review
 =============
