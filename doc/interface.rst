@@ -875,7 +875,8 @@ clock through a gate whose enable is a counter. The counter is loaded with
 7 in a cycle with a nonzero own mixer word, in a cycle in which the crossbar
 delivers a nonzero source word for an own word that is neither muted nor
 disabled, in a cycle in which an abort acts and during reset, and otherwise
-counts down to zero. The gate passes the clock in a cycle that loads the
+counts down to zero. In a commit cycle the old source's nonzero pre-cursor
+sample may load it too. The gate passes the clock in a cycle that loads the
 counter and in the seven cycles after it, and is closed from the eighth,
 with every gated register at zero. A muted or
 disabled word counts as zero on every input, so the gate of a muted lane
