@@ -612,7 +612,11 @@ and clip flag, and it checks that each lane's gate enable ``pd_clk_en`` is
 low in every cycle that follows seven cycles without a reload of the
 counter. Reloads are a nonzero own word, a nonzero source word under an own
 word that is neither muted nor disabled, the old source's nonzero
-pre-cursor sample in a commit cycle, an abort and reset. It prints
+pre-cursor sample in a commit cycle, an abort and reset. A second
+``tmg_xt`` takes the same lane words with selects drawn every cycle,
+lanes 3, 7 and 15 and a victim's own lane among them, which the host would
+refuse, and its six selected words, nonzero flags and pre-cursor samples
+are compared with the model's crossbar in every cycle. The testbench prints
 ``PASS`` only if every comparison holds.
 
 Each seed holds about 1,750 cycles:

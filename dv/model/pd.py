@@ -191,3 +191,26 @@ def run(words, zero, reset, commits, abort=None, n_out=None):
                 counts["closed_commits"] += 1
 
     return out, clip, closed, counts
+
+
+def crossbar(words, reset, selects, sources, n_out):
+    """tmg_xt alone. selects[c][v][s] and sources[c][v][s] are (enable, lane)
+    pairs in cycle c. Returns the selected words, their nonzero flags and the
+    pre-cursor samples of every cycle, as [c][v][s]."""
+    words = np.asarray(words, dtype=np.int64)
+    lanes, cycles = words.shape[0], words.shape[1]
+    victims = len(selects[0])
+    word = np.zeros((cycles, victims, SOURCES, SAMPLES), dtype=np.int64)
+    precursor = np.zeros((cycles, victims, SOURCES), dtype=np.int64)
+    for c in range(1, cycles):
+        if reset[c] or reset[c - 1]:
+            continue
+        for v in range(victims):
+            for s in range(SOURCES):
+                enable, lane = selects[c][v][s]
+                if enable and lane < min(n_out, lanes):
+                    word[c][v][s] = words[lane][c - 1]
+                enable, lane = sources[c][v][s]
+                if enable and lane < min(n_out, lanes):
+                    precursor[c][v][s] = words[lane][c - 1][0]
+    return word, word.any(axis=3), precursor

@@ -22,6 +22,11 @@ module tb;
   logic [N_OUT-1:0][DAC_WORD_W-1:0] dac_data;
   logic [N_OUT-1:0] clip;
   logic [N_OUT-1:0] clk_en;
+  pd_select_t [N_OUT-1:0][PD_SOURCES-1:0] range_select;
+  pd_select_t [N_OUT-1:0][PD_SOURCES-1:0] range_source;
+  logic [N_OUT-1:0][PD_SOURCES-1:0][DAC_WORD_W-1:0] range_word;
+  logic [N_OUT-1:0][PD_SOURCES-1:0] range_nonzero;
+  logic [N_OUT-1:0][PD_SOURCES-1:0][SAMPLE_W-1:0] range_precursor;
 
   tmg_xt #(
       .N_OUT(N_OUT)
@@ -34,6 +39,21 @@ module tb;
       .xt_pd_word_o     (xt_word),
       .xt_pd_nonzero_o  (xt_nonzero),
       .xt_pd_precursor_o(xt_precursor)
+  );
+
+  // a second crossbar takes selects that the host would refuse, lanes at or
+  // above N_OUT and a victim's own lane among them
+  tmg_xt #(
+      .N_OUT(N_OUT)
+  ) u_xt_range (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .lane_xt_word_i   (mix_word),
+      .pd_xt_select_i   (range_select),
+      .pd_xt_source_i   (range_source),
+      .xt_pd_word_o     (range_word),
+      .xt_pd_nonzero_o  (range_nonzero),
+      .xt_pd_precursor_o(range_precursor)
   );
 
   // the testbench plays the mixers and the host of every lane
@@ -108,6 +128,11 @@ module tb;
     word_t expect_word[N_OUT];
     int expect_clip[N_OUT];
     int expect_closed[N_OUT];
+    pd_select_t [N_OUT-1:0][PD_SOURCES-1:0] select_next;
+    pd_select_t [N_OUT-1:0][PD_SOURCES-1:0] source_next;
+    word_t range_expect_word[N_OUT][PD_SOURCES];
+    int range_expect_nonzero[N_OUT][PD_SOURCES];
+    logic [SAMPLE_W-1:0] range_expect_precursor[N_OUT][PD_SOURCES];
 
     if (!$value$plusargs("vectors=%s", folder)) $fatal(1, "no +vectors=<folder> given");
     stimulus = $fopen({folder, "/stimulus.txt"}, "r");
@@ -122,6 +147,8 @@ module tb;
     mix_zero = '0;
     commit = '0;
     shadow = '0;
+    range_select = '0;
+    range_source = '0;
     cycle = 0;
 
     // the fall of rst_n at time 0 can come before the design's processes wait
@@ -145,6 +172,17 @@ module tb;
                          expect_closed[lane]);
         if (fields != 3) $fatal(1, "expected line %0d unparsed", cycle + 1);
       end
+      for (int victim = 0; victim < N_OUT; victim++) begin
+        for (int source = 0; source < PD_SOURCES; source++) begin
+          fields = $fscanf(stimulus, " %h %h", select_next[victim][source],
+                           source_next[victim][source]);
+          if (fields != 2) $fatal(1, "stimulus line %0d unparsed", cycle + 1);
+          fields = $fscanf(expected, " %h %d %h", range_expect_word[victim][source],
+                           range_expect_nonzero[victim][source],
+                           range_expect_precursor[victim][source]);
+          if (fields != 3) $fatal(1, "expected line %0d unparsed", cycle + 1);
+        end
+      end
       if (seed_count == 0 || seed_number[seed_count-1] != seed) begin
         if (seed_count == MAX_SEEDS) $fatal(1, "more than %0d seeds", MAX_SEEDS);
         seed_number[seed_count] = seed;
@@ -160,6 +198,8 @@ module tb;
       rst_n = reset_value[0];
       abort = abort_value[0];
       commit = commit_next;
+      range_select = select_next;
+      range_source = source_next;
       mix_zero = zero_next;
       for (int lane = 0; lane < N_OUT; lane++) begin
         mix_word[lane] = word_next[lane];
@@ -183,6 +223,21 @@ module tb;
             report(seed, cycle - seed_start, lane, $sformatf(
                    "pd_clk_en %b, expected 0 with no reload in the last eight cycles",
                    clk_en[lane]));
+          end
+        end
+      end
+      for (int victim = 0; victim < N_OUT; victim++) begin
+        for (int source = 0; source < PD_SOURCES; source++) begin
+          if (range_word[victim][source] !== range_expect_word[victim][source] ||
+              range_nonzero[victim][source] !== range_expect_nonzero[victim][source][0] ||
+              range_precursor[victim][source] !== range_expect_precursor[victim][source]) begin
+            report(seed, cycle - seed_start, victim, $sformatf(
+                   "second crossbar, source %0d, select %h and %h: word%s, nonzero %b, pre-cursor %0d, expected word%s, nonzero %0d, pre-cursor %0d",
+                   source + 1, select_next[victim][source], source_next[victim][source],
+                   samples(range_word[victim][source]), range_nonzero[victim][source],
+                   $signed(range_precursor[victim][source]), samples(
+                   range_expect_word[victim][source]), range_expect_nonzero[victim][source],
+                   $signed(range_expect_precursor[victim][source])));
           end
         end
       end

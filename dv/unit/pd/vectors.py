@@ -318,6 +318,18 @@ def build(seed):
             if flags[lane]:
                 commits[lane][c] = program.shadow[c][lane]
     out, clip, closed, counts = pd.run(words, zero, program.reset, commits, program.abort)
+
+    # a second crossbar with selects drawn every cycle, lanes above N_OUT among them
+    rng = program.rng
+
+    def draw():
+        return [[(bool(rng.random() < 0.8), int(rng.choice([0, 1, 2, 3, 7, 15])))
+                 for _ in range(pd.SOURCES)] for _ in range(LANES)]
+
+    selects = [draw() for _ in range(program.cycle)]
+    sources = [draw() for _ in range(program.cycle)]
+    crossbar = pd.crossbar(words, program.reset, selects, sources, LANES)
+    program.crossbar = (selects, sources) + crossbar
     return program, words, zero, out, clip, closed, counts
 
 
@@ -338,6 +350,14 @@ def main():
                                f"{program.shadow[c][lane].pack():0{(pd.PACKED_BITS + 3) // 4}x}"]
                     results += [f"{pack_word(out[lane][c]):032x}", str(int(clip[lane][c])),
                                 str(int(closed[lane][c]))]
+                selects, sources, xt_word, xt_nonzero, xt_precursor = program.crossbar
+                for v in range(LANES):
+                    for s in range(pd.SOURCES):
+                        fields += [f"{int(selects[c][v][s][0]) << 4 | selects[c][v][s][1]:02x}",
+                                   f"{int(sources[c][v][s][0]) << 4 | sources[c][v][s][1]:02x}"]
+                        results += [f"{pack_word(xt_word[c][v][s]):032x}",
+                                    str(int(xt_nonzero[c][v][s])),
+                                    f"{int(xt_precursor[c][v][s]) & 0xFFFF:04x}"]
                 stimulus.write(" ".join(fields) + "\n")
                 expected.write(" ".join(results) + "\n")
             counts["cycles"] = program.cycle
