@@ -227,8 +227,8 @@ module tmg_frame
     end
   end
 
-  // Frame state and front registers load only from a released entry, and the state clears in
-  // an abort, so they take the clock only then.
+  // Frame state and front registers. Reset opens the gate so that the asynchronous clear also
+  // lands in simulation when reset starts low and never falls.
   logic front_clk_en;
   logic front_clk;
 

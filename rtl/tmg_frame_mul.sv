@@ -53,7 +53,7 @@ module tmg_frame_mul #(
     end
   end
 
-  // the product registers take the clock in the two cycles of an operand pair
+  // partials and product clock
   logic data_clk_en;
   logic data_clk;
 

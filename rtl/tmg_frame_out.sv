@@ -32,6 +32,15 @@ module tmg_frame_out
   logic [CHANNELS-1:0][DEPTH-1:0][CHANGES-1:0] pending_valid_q;
   logic [CHANNELS-1:0] busy_q;
 
+  // per-channel banks, gathered for the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_change_t [CHANNELS-1:0][DEPTH-1:0][CHANGES-1:0] pending_bank;
+  logic [CHANNELS-1:0][TIME_W-1:0] busy_until_bank;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [CHANNELS-1:0] word_load;
+  logic [CHANNELS-1:0] pending_clk_en;
+  logic [CHANNELS-1:0] word_clk_en;
+
   logic [DEPTH-1:0] collision_pending_q;
   logic collision_now;
   logic collision_later;
@@ -91,9 +100,8 @@ module tmg_frame_out
     logic [TIME_W-1:0] busy_until_q;
     slot_word_t word_q;
     slot_word_t word_d;
-    logic pending_clk_en;
+    logic [PAIR-1:0] commit_here;
     logic pending_clk;
-    logic word_clk_en;
     logic word_clk;
     logic [TIME_W-1:0] stop_d;
     logic later;
@@ -161,43 +169,44 @@ module tmg_frame_out
 
     assign channel_later[c] = later;
 
-    // The buffer takes the clock only with a commit to this channel. The word register takes it
-    // while a change waits, a pulse runs, a word or cut is on the port, and in a cut or abort.
-    always_comb begin
-      pending_clk_en = 1'b0;
-      for (int unsigned k = 0; k < PAIR; k++) begin
-        pending_clk_en = pending_clk_en || (commit_valid_i[k] && commit_write_i[k][c]);
-      end
+    // buffer and word register clocks, the word gate open in reset like the front gate
+    for (genvar k = 0; k < PAIR; k++) begin : g_commit
+      assign commit_here[k] = commit_valid_i[k] && commit_write_i[k][c];
     end
 
-    assign word_clk_en = !rst_n || host_seq_abort_i || load_cut_i || pending_clk_en || busy_q[c] ||
-        (pending_valid_q[c] != '0) || word_q.active || word_q.cut;
+    assign pending_clk_en[c] = commit_here != '0;
+    assign word_clk_en[c] = !rst_n || host_seq_abort_i || load_cut_i || pending_clk_en[c] ||
+        busy_q[c] || (pending_valid_q[c] != '0) || word_q.active || word_q.cut;
 
     tmg_clk_gate u_gate_pending (
         .clk    (clk),
-        .en     (pending_clk_en),
+        .en     (pending_clk_en[c]),
         .test_en(1'b0),
         .gclk   (pending_clk)
     );
 
     tmg_clk_gate u_gate_word (
         .clk    (clk),
-        .en     (word_clk_en),
+        .en     (word_clk_en[c]),
         .test_en(1'b0),
         .gclk   (word_clk)
     );
+
+    assign word_load[c] = word_d.active || word_d.cut || word_q.active || word_q.cut;
 
     always_ff @(posedge word_clk or negedge rst_n) begin
       if (!rst_n) begin
         word_q <= '0;
       end else if (host_seq_abort_i) begin
         word_q <= '0;
-      end else if (word_d.active || word_d.cut || word_q.active || word_q.cut) begin
+      end else if (word_load[c]) begin
         word_q <= word_d;
       end
     end
 
     assign frame_word_o[c] = word_q;
+    assign pending_bank[c] = pending_q;
+    assign busy_until_bank[c] = busy_until_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

@@ -165,7 +165,7 @@ module tmg_frame_phase
     end
   end
 
-  // each stage takes the clock in the cycles in which an entry or a collision enters it
+  // stage clocks
   logic [4:2] stage_clk_en;
   logic [4:2] stage_clk;
 
@@ -299,7 +299,7 @@ module tmg_frame_phase
     end
   end
 
-  // phase state loads with a frame operation at commit and clears in an abort
+  // phase state clock, open in reset like the front gate
   logic state_clk_en;
   logic state_clk;
 

@@ -368,9 +368,8 @@ module tmg_frame_slot
     assign slot_retire[s] = slot_q[s].used && time_before(slot_q[s].stop, lane_frame_timebase_i);
   end
 
-  // Times, frame and change word are read only while the slot is used or counts changes, so
-  // they load with an allocation alone, behind a gate that opens with a release or an entry in
-  // the front stage. A clear or retire resets the flags.
+  // Frame, times and change word have no reset and load only with an allocation, because they
+  // are read only while the slot is used or counts changes. A clear or retire resets the flags.
   assign data_clk_en = (release_valid_i != '0) || (front_valid_i != '0);
 
   tmg_clk_gate u_gate_data (

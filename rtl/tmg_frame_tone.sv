@@ -20,8 +20,7 @@ module tmg_frame_tone
     input  logic         [ TQ_RELEASE-1:0][  FREQ_W-1:0] front_freq_new_i,
     input  logic         [ TQ_RELEASE-1:0][ PHASE_W-1:0] front_tref_new_i,
     input  logic         [ TQ_RELEASE-1:0]               alloc_acquire_i,
-    // acquires in the front stage, which the allocator may accept; their registered flags alone
-    // open the clock gate of the second stage
+    // acquires offered to the window allocator, accepted or not
     input  logic         [ TQ_RELEASE-1:0]               alloc_candidate_i,
     input  logic         [ TQ_RELEASE-1:0][THREAD_W-1:0] alloc_thread_i,
     input  tq_acq_t      [ TQ_RELEASE-1:0]               alloc_acq_i,
@@ -115,7 +114,7 @@ module tmg_frame_tone
     end
   end
 
-  // each stage takes the clock in the cycles in which an acquire enters it
+  // stage clocks
   logic [4:1] stage_clk_en;
   logic [4:1] stage_clk;
 
@@ -302,13 +301,11 @@ module tmg_frame_tone
     end
   end
 
-  // notices, the walk and the window port take the clock while a notice is committed or waits,
-  // while a window is on the port, and in an abort
+  // notice and walk clock
   logic notice_clk_en;
   logic notice_clk;
 
-  assign notice_clk_en = host_seq_abort_i || (acquire_q4 != '0) || (notice_valid_q != '0) ||
-      frame_ro_window_o.valid;
+  assign notice_clk_en = (acquire_q4 != '0) || (notice_valid_q != '0);
 
   tmg_clk_gate u_gate_notice (
       .clk    (clk),

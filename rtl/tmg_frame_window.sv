@@ -133,9 +133,9 @@ module tmg_frame_window
   // the window is forgotten once the timebase is past it, like a slot's pulse
   assign window_retire = window_q.used && time_before(window_q.stop, lane_frame_timebase_i);
 
-  // Tones, times and change words are read only while the window is used or a tone counts
-  // changes, so they load with an allocation alone, behind a gate that opens with an entry in
-  // the front stage. A clear or retire resets the flags.
+  // Tones, times and change words have no reset and load only with an allocation, because they
+  // are read only while the window is used or a tone counts changes. A clear or retire resets
+  // the flags.
   logic window_used_q;
   logic [TONES-1:0] window_tones_q;
   logic [TIME_W-1:0] window_start_q;
@@ -145,7 +145,7 @@ module tmg_frame_window
   logic window_clear;
 
   assign window_clear = host_seq_abort_i || lane_frame_tb_load_i;
-  assign data_clk_en = front_valid_i != '0;
+  assign data_clk_en  = front_valid_i != '0;
 
   tmg_clk_gate u_gate_data (
       .clk    (clk),
@@ -242,7 +242,7 @@ module tmg_frame_window
     end
   end
 
-  // the FIFO array takes the clock only in cycles with a drop to store
+  // drop FIFO clock
   logic fifo_clk_en;
   logic fifo_clk;
 
