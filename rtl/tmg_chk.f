@@ -3,6 +3,11 @@ rtl/tmg_exec_chk.sv
 rtl/tmg_fb_chk.sv
 rtl/tmg_fetch_chk.sv
 rtl/tmg_frame_chk.sv
+rtl/tmg_frame_out_chk.sv
+rtl/tmg_frame_phase_chk.sv
+rtl/tmg_frame_slot_chk.sv
+rtl/tmg_frame_tone_chk.sv
+rtl/tmg_frame_window_chk.sv
 rtl/tmg_gate_chk.sv
 rtl/tmg_host_chk.sv
 rtl/tmg_host_mem_chk.sv

@@ -2,7 +2,9 @@ module tmg_frame_chk
   import tmg_pkg::*;
 #(
     parameter bit READOUT = 1'b0,
-    localparam int unsigned CHANNELS = READOUT ? TONES : SLOTS
+    parameter int unsigned FRONT_W = 1,
+    localparam int unsigned CHANNELS = READOUT ? TONES : SLOTS,
+    localparam int unsigned NUM_FRAMES = READOUT ? TONES : FRAMES
 ) (
     input logic                                        clk,
     input logic                                        rst_n,
@@ -23,7 +25,13 @@ module tmg_frame_chk
     input logic          [TQ_RELEASE-1:0]              mul_valid,
     input logic          [TQ_RELEASE-1:0][ FREQ_W-1:0] mul_a,
     input logic          [TQ_RELEASE-1:0][PHASE_W-1:0] mul_b,
-    input logic          [TQ_RELEASE-1:0][PHASE_W-1:0] mul_product
+    input logic          [TQ_RELEASE-1:0][PHASE_W-1:0] mul_product,
+    input logic                                        front_clk_en,
+    input logic          [TQ_RELEASE-1:0]              front_valid_d,
+    input logic          [TQ_RELEASE-1:0]              front_mul_valid_d,
+    input logic          [NUM_FRAMES-1:0][ FREQ_W-1:0] frame_freq_q,
+    input logic          [NUM_FRAMES-1:0][PHASE_W-1:0] frame_tref_q,
+    input logic          [   FRONT_W-1:0]              front_bank
 );
 
   localparam int unsigned PAIR = TQ_RELEASE;
@@ -127,6 +135,24 @@ module tmg_frame_chk
         frame_ro_window_o == '0 && frame_ro_drop_o == '0);
   end
 
+  // frame state, front registers and product operands
+  tmg_gate_chk #(
+      .WIDTH($bits(frame_freq_q) + $bits(frame_tref_q) + FRONT_W)
+  ) u_front_gate_chk (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .gate_en_i   (front_clk_en),
+      .bank_write_i(host_seq_abort_i || (front_valid_d != '0) || (front_mul_valid_d != '0)),
+      .bank_i      ({frame_freq_q, frame_tref_q, front_bank})
+  );
+
+  // the frame state clears behind its gate, as the phase state does
+  a_front_reset_async :
+  assert property (@(posedge clk) $fell(rst_n) |-> frame_freq_q == '0 && frame_tref_q == '0);
+
+  a_front_reset_clear :
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> frame_freq_q == '0 && frame_tref_q == '0);
+
   // collision is a single-cycle pulse per cycle of allocation
   cover property (@(posedge clk) disable iff (!rst_n) frame_collision_o);
 
@@ -160,7 +186,8 @@ module tmg_frame_chk
 endmodule
 
 bind tmg_frame tmg_frame_chk #(
-    .READOUT(READOUT)
+    .READOUT(READOUT),
+    .FRONT_W($bits(front_q1) + $bits(front_mul_a_q1) + $bits(front_mul_b_q1))
 ) u_tmg_frame_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
@@ -181,5 +208,22 @@ bind tmg_frame tmg_frame_chk #(
     .mul_valid           (front_mul_valid_q1),
     .mul_a               (front_mul_a_q1),
     .mul_b               (front_mul_b_q1),
-    .mul_product         (mul_product_q3)
+    .mul_product         (mul_product_q3),
+    .front_clk_en        (front_clk_en),
+    .front_valid_d       (front_valid_d),
+    .front_mul_valid_d   (front_mul_valid_d),
+    .frame_freq_q        (frame_freq_q),
+    .frame_tref_q        (frame_tref_q),
+    .front_bank          ({front_q1, front_mul_a_q1, front_mul_b_q1})
+);
+
+// partials and product of every closed-form multiplier, tone multipliers included
+bind tmg_frame_mul tmg_gate_chk #(
+    .WIDTH($bits(partial_q1) + $bits(product_q2))
+) u_data_gate_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .gate_en_i   (data_clk_en),
+    .bank_write_i(frame_mul_valid_i || valid_q1),
+    .bank_i      ({partial_q1, product_q2})
 );

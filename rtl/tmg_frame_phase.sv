@@ -114,6 +114,7 @@ module tmg_frame_phase
   logic [PAIR-1:0][PHASE_W-1:0] commit_phase_after;
   logic [PAIR-1:0][PHASE_W-1:0] commit_phase;
   slot_change_t [PAIR-1:0] commit_change;
+  logic [PAIR-1:0] commit_frame_op;
 
   assign mul_product_q3 = mul_phase_product_i;
 
@@ -303,12 +304,11 @@ module tmg_frame_phase
   logic state_clk_en;
   logic state_clk;
 
-  always_comb begin
-    state_clk_en = !rst_n || host_seq_abort_i;
-    for (int unsigned k = 0; k < PAIR; k++) begin
-      state_clk_en = state_clk_en || (side_valid_q4[k] && side_q4[k].is_frame_op);
-    end
+  for (genvar k = 0; k < PAIR; k++) begin : g_frame_op
+    assign commit_frame_op[k] = side_valid_q4[k] && side_q4[k].is_frame_op;
   end
+
+  assign state_clk_en = !rst_n || host_seq_abort_i || (commit_frame_op != '0);
 
   tmg_clk_gate u_gate_state (
       .clk    (clk),
@@ -324,7 +324,7 @@ module tmg_frame_phase
       frame_phase_q <= '0;
     end else begin
       for (int unsigned k = 0; k < PAIR; k++) begin
-        if (side_valid_q4[k] && side_q4[k].is_frame_op) begin
+        if (commit_frame_op[k]) begin
           frame_phase_q[side_q4[k].frame] <= commit_phase_after[k];
         end
       end

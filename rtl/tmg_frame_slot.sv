@@ -49,6 +49,13 @@ module tmg_frame_slot
     logic [COUNT_W-1:0] change_count;
   } slot_state_t;
 
+  typedef struct packed {
+    logic [FRAME_W-1:0] frame;
+    logic [TIME_W-1:0]  start;
+    logic [TIME_W-1:0]  stop;
+    logic [TIME_W-1:0]  change_word;
+  } slot_data_t;
+
   // time relations of an entry with a pulse and its last change word
   typedef struct packed {
     logic free;
@@ -171,6 +178,9 @@ module tmg_frame_slot
 
   slot_state_t [SLOTS-1:0] slot_q;
   slot_state_t [SLOTS-1:0] slot_d;
+  logic [SLOTS-1:0] slot_used_q;
+  logic [SLOTS-1:0][COUNT_W-1:0] slot_count_q;
+  slot_data_t [SLOTS-1:0] slot_data_q;
   logic [SLOTS-1:0] slot_enable;
   logic [SLOTS-1:0] slot_clear;
   logic [SLOTS-1:0] slot_retire;
@@ -380,54 +390,51 @@ module tmg_frame_slot
   );
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_state
-    logic used_q;
-    logic [COUNT_W-1:0] change_count_q;
-    logic [FRAME_W-1:0] frame_q;
-    logic [TIME_W-1:0] start_q;
-    logic [TIME_W-1:0] stop_q;
-    logic [TIME_W-1:0] change_word_q;
-
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        used_q <= 1'b0;
-        change_count_q <= '0;
+        slot_used_q[s] <= 1'b0;
+        slot_count_q[s] <= '0;
         pulse_source_q[s] <= KEPT;
         change_source_q[s] <= KEPT;
       end else if (slot_clear[s]) begin
-        used_q <= 1'b0;
-        change_count_q <= '0;
+        slot_used_q[s] <= 1'b0;
+        slot_count_q[s] <= '0;
         pulse_source_q[s] <= KEPT;
         change_source_q[s] <= KEPT;
       end else begin
         pulse_source_q[s]  <= pulse_source_d[s];
         change_source_q[s] <= change_source_d[s];
         if (slot_enable[s]) begin
-          used_q <= slot_d[s].used;
-          change_count_q <= slot_d[s].change_count;
+          slot_used_q[s]  <= slot_d[s].used;
+          slot_count_q[s] <= slot_d[s].change_count;
         end else if (slot_retire[s]) begin
-          used_q <= 1'b0;
-          change_count_q <= '0;
+          slot_used_q[s]  <= 1'b0;
+          slot_count_q[s] <= '0;
         end
       end
     end
 
-    always_ff @(posedge data_clk) begin
+    assign slot_q[s] = '{
+            used: slot_used_q[s],
+            frame: slot_data_q[s].frame,
+            start: slot_data_q[s].start,
+            stop: slot_data_q[s].stop,
+            change_word: slot_data_q[s].change_word,
+            change_count: slot_count_q[s]
+        };
+  end
+
+  always_ff @(posedge data_clk) begin
+    for (int unsigned s = 0; s < SLOTS; s++) begin
       if (slot_enable[s] && !slot_clear[s]) begin
-        frame_q <= slot_d[s].frame;
-        start_q <= slot_d[s].start;
-        stop_q <= slot_d[s].stop;
-        change_word_q <= slot_d[s].change_word;
+        slot_data_q[s] <= '{
+            frame: slot_d[s].frame,
+            start: slot_d[s].start,
+            stop: slot_d[s].stop,
+            change_word: slot_d[s].change_word
+        };
       end
     end
-
-    assign slot_q[s] = '{
-            used: used_q,
-            frame: frame_q,
-            start: start_q,
-            stop: stop_q,
-            change_word: change_word_q,
-            change_count: change_count_q
-        };
   end
 
   // envelope prefetch at a fixed lead, one pending start per slot

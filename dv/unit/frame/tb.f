@@ -7,6 +7,12 @@ rtl/tmg_frame_phase.sv
 rtl/tmg_frame_out.sv
 rtl/tmg_frame_tone.sv
 rtl/tmg_frame.sv
+rtl/tmg_gate_chk.sv
 rtl/tmg_frame_chk.sv
+rtl/tmg_frame_out_chk.sv
+rtl/tmg_frame_phase_chk.sv
+rtl/tmg_frame_slot_chk.sv
+rtl/tmg_frame_tone_chk.sv
+rtl/tmg_frame_window_chk.sv
 dv/unit/frame/tb_frame_model.sv
 dv/unit/frame/tb.sv
