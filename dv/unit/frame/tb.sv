@@ -15,17 +15,33 @@ module tb;
   // The stand-in queue and the stimulus count time in steady steps (timebase). The units see
   // physical = timebase + offset, and a load changes the offset. The loads put the wrap of
   // the count into the random output traffic.
-  localparam int unsigned LOADS = 4;
-  localparam logic [TIME_W-1:0] LOAD_AT[LOADS] = '{48'd5200, 48'd5240, 48'd11600, 48'd20400};
-  // the second load comes five cycles after the first
+  localparam int unsigned LOADS = 5;
+  localparam logic [TIME_W-1:0] LOAD_AT[LOADS] = '{
+      48'd5200,
+      48'd5240,
+      48'd11600,
+      48'd20400,
+      48'd37600
+  };
+  // the second load comes five cycles after the first, the last one in an idle lane
   localparam logic [TIME_W-1:0] LOAD_TO[LOADS] = '{
       48'hFFFF_FFFF_CD38,
       48'hFFFF_FFFF_B1E0,
       48'hFFFF_FFFF_D698,
-      48'hFFFF_FFFF_FC18
+      48'hFFFF_FFFF_FC18,
+      48'h0000_0040_0000
   };
   localparam logic [TIME_W-1:0] WORD_SENT = TIME_W'((LANE_CMD_LEAD + 1) * DAC_SAMPLES);
   localparam int unsigned CUT_DROP_CYCLES = 16;
+
+  // Directed gate cases: an abort with the gates open, a reset with changes pending and a
+  // pulse running, and a load in an idle lane. Entries from EXACT_FROM on are released in the
+  // first cycle they are due, so that each lands in its planned cycle.
+  localparam logic [TIME_W-1:0] EXACT_FROM = 48'd30000;
+  localparam int ABORT_OPEN_CYCLE = 4100;
+  localparam int RESET_CYCLE = 4400;
+  localparam int RESET_CYCLES = 3;
+  localparam int IDLE_LOAD_CYCLE = int'(LOAD_AT[LOADS-1] / DAC_SAMPLES) - 1;
 
   logic clk;
   logic rst_n;
@@ -71,6 +87,10 @@ module tb;
   int words_checked;
   int quiet_cycles;
   bit aborted;
+  bit release_in_abort;
+  bit abort_open_seen;
+  bit reset_busy_seen;
+  bit load_idle_seen;
   logic [TIME_W-1:0] last_time;
   logic [SLOTS-1:0][TIME_W-1:0] start_sent;
 
@@ -112,6 +132,56 @@ module tb;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
+
+  // Gate enables of both units, for the directed cases. The readout unit's second front
+  // multiplier is left out. Its two release cycles before an abort carry four entries, and
+  // five would be needed: an accepted and a dropped acquire, an acquire for the second tone
+  // stage, and a phase or frequency operation on each port.
+  logic [7:0] output_open;
+  logic [11:0] readout_open;
+  logic [TQ_RELEASE-1:0][TONES-1:0] tone_mul_open;
+
+  assign output_open = {
+    dut.front_clk_en,
+    dut.g_mul[0].u_mul.data_clk_en,
+    dut.g_mul[1].u_mul.data_clk_en,
+    dut.g_slot.u_slot.data_clk_en,
+    &dut.u_phase.stage_clk_en,
+    dut.u_phase.state_clk_en,
+    &dut.u_out.pending_clk_en,
+    &dut.u_out.word_clk_en
+  };
+
+  for (genvar k = 0; k < TQ_RELEASE; k++) begin : g_tone_entry
+    for (genvar j = 0; j < TONES; j++) begin : g_tone
+      assign tone_mul_open[k][j] = dut_readout.g_tone.u_tone.g_entry[k].g_tone_mul[j].u_mul.data_clk_en;
+    end
+  end
+
+  assign readout_open = {
+    dut_readout.front_clk_en,
+    dut_readout.g_mul[0].u_mul.data_clk_en,
+    &dut_readout.u_phase.stage_clk_en,
+    dut_readout.u_phase.state_clk_en,
+    &dut_readout.u_out.pending_clk_en,
+    &dut_readout.u_out.word_clk_en,
+    &dut_readout.g_tone.u_tone.stage_clk_en[2:1],
+    &dut_readout.g_tone.u_tone.stage_clk_en[4:3],
+    dut_readout.g_tone.u_tone.notice_clk_en,
+    &tone_mul_open,
+    dut_readout.g_window.u_window.data_clk_en,
+    dut_readout.g_window.u_window.fifo_clk_en
+  };
+
+  c_abort_gates_open :
+  cover property (@(posedge clk) abort && &output_open && &readout_open);
+
+  c_reset_busy :
+  cover property (@(posedge clk) $fell(rst_n) && reset_busy_seen);
+
+  c_load_idle :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      tb_load && !dut.g_slot.u_slot.data_clk_en && !dut_readout.g_window.u_window.data_clk_en);
 
   // sorted insert by time, then thread, then insertion
   function automatic void add(logic [TIME_W-1:0] t, int thread, timed_op_e op, int frame,
@@ -368,6 +438,86 @@ module tb;
     add_acquire(base + 200, 8'h0c, 2, 1'b0, 1);
   endtask
 
+  // entry time released exactly in cycle c
+  function automatic logic [TIME_W-1:0] due_in(int c);
+    return TIME_W'(c + int'(LOOKAHEAD_CYCLES)) * DAC_SAMPLES;
+  endfunction
+
+  // Abort in cycle A with releases in A - 6 to A: a pulse and a window running, retunes and
+  // window starts committed and pending, both multipliers, every phase and tone stage, a
+  // window drop and the entries of the abort cycle itself.
+  task automatic build_abort_open();
+    int a;
+    a = ABORT_OPEN_CYCLE;
+
+    unit = OUT;
+    add_frame(due_in(a - 60), 14);
+    add_play(due_in(a - 40), 14, 800);
+    add_vz(due_in(a - 6), 14);
+    add_vz(due_in(a - 5), 14);
+    add_play(due_in(a - 4), 15, 200);
+    add(due_in(a - 4), 1, TOP_VZ, 14, frame_data(random40(), '0));
+    add_vz(due_in(a - 3), 14);
+    add_vz(due_in(a - 2), 14);
+    add(due_in(a - 2), 1, TOP_FREQ, 15, frame_data('0, random40()));
+    add_vz(due_in(a - 1), 14);
+    add_vz(due_in(a), 14);
+
+    unit = RO;
+    for (int k = 0; k < TONES; k++) add_frame(due_in(a - 80 + 2 * k), k);
+    add_acquire(due_in(a - 60), 8'hff, 54, 1'b0, 1);
+    add_acquire(due_in(a - 6), 8'hff, 1, 1'b0, 1);
+    add_acquire(due_in(a - 5), 8'hff, 1, 1'b0, 2);
+    add_acquire(due_in(a - 4), 8'hff, 1, 1'b0, 3);
+    add_acquire(due_in(a - 3), 8'hff, 1, 1'b0, 4);
+    add_acquire(due_in(a - 2), 8'hff, 1, 1'b0, 0);
+    add_acquire(due_in(a - 2), 8'hff, 1, 1'b0, 5);
+    add(due_in(a - 1), 0, TOP_VZ, 3, frame_data(random40(), '0));
+    add_acquire(due_in(a - 1), 8'hff, 1, 1'b0, 6);
+    add_acquire(due_in(a), 8'h0f, 1, 1'b0, 7);
+  endtask
+
+  // Reset in cycle R with a pulse and a window running and changes pending; the entries of the
+  // first cycle after it are added when the reset starts.
+  task automatic build_reset_busy();
+    int r;
+    r = RESET_CYCLE;
+
+    unit = OUT;
+    add_frame(due_in(r - 60), 13);
+    add_play(due_in(r - 40), 13, 800);
+    add_vz(due_in(r - 6), 13);
+    add_vz(due_in(r - 5), 13);
+    add_play(due_in(r - 4), 12, 100);
+    add_vz(due_in(r - 3), 13);
+    add_vz(due_in(r - 1), 13);
+
+    unit = RO;
+    add_acquire(due_in(r - 60), 8'h3c, 54, 1'b0, 1);
+    add_acquire(due_in(r - 6), 8'hff, 2, 1'b0, 2);
+    add_acquire(due_in(r - 4), 8'h81, 1, 1'b0, 3);
+    add_vz(due_in(r - 3), 0);
+  endtask
+
+  task automatic add_reset_access();
+    logic [TIME_W-1:0] t;
+    t = due_in(RESET_CYCLE + RESET_CYCLES);
+    unit = OUT;
+    add_frame(t, 12);
+    add_play(t, 12, 40, 1'b0, 1);
+    unit = RO;
+    add_frame(t, 2);
+    add_acquire(t, 8'h05, 2, 1'b0, 1);
+  endtask
+
+  // a play and an acquire released in the cycle after a load in an idle lane
+  task automatic build_load_idle();
+    unit = OUT;
+    add_play(due_in(IDLE_LOAD_CYCLE + 1), 3, 40);
+    unit = RO;
+    add_acquire(due_in(IDLE_LOAD_CYCLE + 1), 8'h11, 2);
+  endtask
+
   task automatic build_random();
     logic [TIME_W-1:0] t;
     unit = OUT;
@@ -397,7 +547,7 @@ module tb;
     index = 0;
     any_late = 1'b0;
     release_pair[u] = '0;
-    if (abort) return;
+    if (!rst_n || (abort && !release_in_abort)) return;
     while (taken < TQ_RELEASE && index < pending[u].size()) begin
       stim_t e;
       logic [TIME_W-1:0] word;
@@ -410,7 +560,7 @@ module tb;
       end
       if (timebase + RELEASE_LEAD < word) break;
       late = e.force_late || (timebase + LATE_AFTER > word);
-      if (!late && $urandom_range(3) == 0) break;
+      if (!late && e.time_stamp < EXACT_FROM && $urandom_range(3) == 0) break;
       release_pair[u][taken].valid = 1'b1;
       release_pair[u][taken].late = late;
       e.time_stamp = e.time_stamp + offset;
@@ -419,8 +569,9 @@ module tb;
       release_pair[u][taken].entry.op = timed_op_e'(e.op);
       release_pair[u][taken].entry.frame = e.frame;
       release_pair[u][taken].entry.data = e.data;
-      void'(model[u].apply(e, late));
-      if (late) any_late = 1'b1;
+      // entries released in an abort cycle are lost with it
+      if (!abort) void'(model[u].apply(e, late));
+      if (late && !abort) any_late = 1'b1;
       pending[u].delete(index);
       taken++;
     end
@@ -546,6 +697,9 @@ module tb;
     build_random();
     build_readout();
     build_cuts();
+    build_abort_open();
+    build_reset_busy();
+    build_load_idle();
 
     rst_n = 1'b0;
     abort = 1'b0;
@@ -564,6 +718,10 @@ module tb;
     cycle = 0;
     quiet_cycles = 0;
     aborted = 1'b0;
+    release_in_abort = 1'b0;
+    abort_open_seen = 1'b0;
+    reset_busy_seen = 1'b0;
+    load_idle_seen = 1'b0;
     while (pending[OUT].size() > 0 || pending[RO].size() > 0 || timebase < last_time + 2048) begin
       @(negedge clk);
       cycle++;
@@ -606,9 +764,69 @@ module tb;
         end
         start_sent = '0;
       end
+
+      // abort with the gates open; the entries due in its cycle are released and lost
+      release_in_abort = 1'b0;
+      if (cycle == ABORT_OPEN_CYCLE) begin
+        abort = 1'b1;
+        release_in_abort = 1'b1;
+        for (int u = 0; u < UNITS; u++) model[u].abort();
+        start_sent = '0;
+      end
+
+      // reset with changes pending and a pulse running, and an entry in its first cycle after
+      if (cycle == RESET_CYCLE) begin
+        reset_busy_seen = dut.u_out.pending_valid_q != '0 && dut.u_out.busy_q != '0 &&
+            dut_readout.u_out.pending_valid_q != '0 && dut_readout.u_out.busy_q != '0 &&
+            dut_readout.g_tone.u_tone.walk_left_q != '0;
+        if (!reset_busy_seen) begin
+          errors++;
+          $error("reset in cycle %0d finds no pending change or running pulse", cycle);
+        end
+        rst_n = 1'b0;
+        for (int u = 0; u < UNITS; u++) begin
+          model[u].reset();
+          for (int i = pending[u].size() - 1; i >= 0; i--) begin
+            if (word_of(pending[u][i].time_stamp) < timebase + 2 * RELEASE_LEAD) begin
+              pending[u].delete(i);
+            end
+          end
+        end
+        start_sent = '0;
+        add_reset_access();
+      end else if (cycle == RESET_CYCLE + RESET_CYCLES) begin
+        rst_n = 1'b1;
+      end
+
       quiet_cycles++;
       release_cycle(OUT);
       release_cycle(RO);
+
+      #1;
+      if (cycle == ABORT_OPEN_CYCLE) begin
+        abort_open_seen = &output_open && &readout_open;
+        if (!abort_open_seen) begin
+          errors++;
+          $error("abort in cycle %0d: gates open %b (output unit), %b (readout unit)", cycle,
+                 output_open, readout_open);
+        end
+      end
+      if (cycle == RESET_CYCLE + RESET_CYCLES && release_pair[OUT][0].valid !== 1'b1) begin
+        errors++;
+        $error("no entry released in the first cycle after the reset");
+      end
+      if (cycle == IDLE_LOAD_CYCLE) begin
+        load_idle_seen = tb_load && !dut.g_slot.u_slot.data_clk_en &&
+            !dut_readout.g_window.u_window.data_clk_en;
+        if (!load_idle_seen) begin
+          errors++;
+          $error("load in cycle %0d: slot or window data gate open", cycle);
+        end
+      end
+      if (cycle == IDLE_LOAD_CYCLE + 1 && !(release_pair[OUT][0].valid && release_pair[RO][0].valid)) begin
+        errors++;
+        $error("no play or acquire released in the cycle after the idle load");
+      end
     end
     @(negedge clk);
     check_cycle();
@@ -636,6 +854,11 @@ module tb;
     if (model[RO].drops.size() != 0) begin
       errors++;
       $error("%0d drops missing", model[RO].drops.size());
+    end
+    if (!abort_open_seen || !reset_busy_seen || !load_idle_seen) begin
+      errors++;
+      $error("directed gate cases reached: abort %b reset %b load %b", abort_open_seen,
+             reset_busy_seen, load_idle_seen);
     end
     if (!aborted) begin
       errors++;

@@ -184,6 +184,11 @@ package tb_frame_model_pkg;
       collision_words.delete();
     endfunction
 
+    // reset: the unit keeps no state that an abort leaves
+    function automatic void reset();
+      abort();
+    endfunction
+
     // frame of the pulse playing at sample s, or -1
     function automatic int playing(int slot, logic [TIME_W-1:0] s);
       if (readout) begin
