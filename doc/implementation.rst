@@ -1008,6 +1008,124 @@ power per qubit is quoted. The playing lane still clocks its active bank in
 the cycles in which the slots read it. The clock network's part grows by
 the four memory gates of the lane, added to the five of its registers.
 
+Frame unit clock gates
+----------------------
+
+The frame unit of every output and readout lane takes the clock of each
+register bank through a ``tmg_clk_gate`` with its test enable tied low,
+placed in the module that holds the bank. An enable is an OR of flops and
+of ports driven from flops (the queue's release register, the abort
+register of the host). No enable uses the timebase load strobe, which is
+combinational from ``sync_i``. Every flop keeps its own load condition, so a
+gate only removes edges in cycles in which no flop of its bank loads, and
+an extra edge is harmless. The three banks with an asynchronous reset (frame
+state, phase state and word registers) have ``!rst_n`` in their enable.
+Their flops clear with the gate closed, and the reset term only keeps the
+gated clock running through reset. It is needed in simulation, where the
+reset can start low and never fall, and an edge-triggered clear then never
+acts.
+
+The state of a slot and of the tone window is split in two. The flag
+``used`` and the change counts stay on the free clock with their reset, and
+an abort, a timebase load or the end of the pulse clears them. The frame,
+the start and stop times and the change words have no reset and load only
+with an allocation outside a clear cycle. They are read only while the slot
+or window is used or counts changes, and a slot or window that is not used
+counts no changes, so the outputs are the same as with the cleared values.
+A load in an idle lane therefore leaves the data gates closed.
+
+Flops are RTL register bits. The second tone stage opens on an acquire in
+the front stage whether the window allocator accepts it or not
+(``alloc_candidate_i``), because the accept itself comes through the
+window compare.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 30 15 40
+
+   * - gate
+     - bank
+     - flops (output lane, readout lane)
+     - enable
+   * - front (``tmg_frame``)
+     - ``frame_freq_q``, ``frame_tref_q``, ``front_q1``, ``front_mul_a_q1``,
+       ``front_mul_b_q1``
+     - 2,058, 1,416
+     - reset, abort, or an entry on the release port
+   * - multiplier (``tmg_frame_mul``), two a lane and 16 tone multipliers
+       in a readout lane
+     - ``partial_q1``, ``product_q2``
+     - 280 each
+     - operands valid, or ``valid_q1``
+   * - slot data (``tmg_frame_slot``)
+     - ``relation_q1``, ``pair_q1``, ``slot_data_q``, ``prefetch_word_q``,
+       ``prefetch_row_q``
+     - 444, none
+     - an entry on the release port or in the front stage
+   * - phase stage 2 (``tmg_frame_phase``)
+     - ``side_q2``, ``small_q2``, ``collision_index_q2``
+     - 368, 390
+     - an entry in the front stage
+   * - phase stage 3
+     - ``side_q3``, ``small_q3``, ``collision_index_q3``
+     - 368, 390
+     - ``side_valid_q2`` or ``collision_q2``
+   * - phase stage 4
+     - ``side_q4``, ``sum_x_q4``, ``sum_y_q4``, ``forward_q4``,
+       ``collision_index_q4``
+     - 449, 471
+     - ``side_valid_q3`` or ``collision_q3``
+   * - phase state
+     - ``frame_phase_q``
+     - 640, 320
+     - reset, abort, or a frame operation at commit
+   * - pending buffer, one a channel (``tmg_frame_out``)
+     - ``pending_q`` of the channel
+     - 1,032 each
+     - a commit that writes the channel
+   * - word register, one a channel
+     - ``word_q`` (``frame_word_o``), ``busy_until_q``
+     - 308 each
+     - reset, abort, the cut word after a load, a commit to the channel, a
+       pulse running (``busy_q``), a change pending for the channel, or an
+       active or cut word on the port
+   * - tone stage 1 (``tmg_frame_tone``)
+     - ``tone_freq_q1``, ``tone_delta_q1``
+     - none, 1,280
+     - an on-time acquire on the release port
+   * - tone stage 2
+     - ``tone_freq_q2``, ``thread_q2``, ``acq_q2``, ``word_q2``
+     - none, 812
+     - an acquire in the front stage
+   * - tone stage 3
+     - ``tone_freq_q3``, ``thread_q3``, ``acq_q3``, ``word_q3``
+     - none, 812
+     - ``acquire_q2``
+   * - tone stage 4
+     - ``tone_freq_q4``, ``thread_q4``, ``acq_q4``, ``word_q4``,
+       ``tone_sum_q4``, ``tone_forward_q4``
+     - none, 1,460
+     - ``acquire_q3``
+   * - notice
+     - ``notice_q``, ``walk_thread_q``, ``walk_tones_q``
+     - none, 359
+     - ``acquire_q4``, or a notice waiting for its word
+   * - window data (``tmg_frame_window``)
+     - ``window_tones_q``, ``window_start_q``, ``window_stop_q``,
+       ``change_word_q``
+     - none, 488
+     - an entry in the front stage
+   * - drop FIFO
+     - ``drop_fifo_q``
+     - none, 768
+     - a drop record entering the FIFO
+
+An output lane's frame unit has 12 of these gates over 7,567 flops, and a
+readout lane's has 46 over 24,726. The valid bits, slot and window flags,
+prefetch and collision flags, the busy and pending flags of each channel,
+the notice flags, the walk count, the window port, the drop registers and
+the FIFO pointers stay on the free clock with their reset.
+
 Netlist checks
 ==============
 

@@ -514,6 +514,23 @@ gives the outcome of the latest run of that test.
    * - Slot choice, retunes and the three collision rules
      - ``dv/unit/frame``
      - passes
+   * - Clock gates of the frame unit: every write of a bank falls in a cycle
+       with its gate open, no bank changes while its gate is closed, the
+       frame state, phase state and word registers clear in reset behind
+       their gates, and a slot or window that is not used counts no changes
+     - bound checkers of ``tmg_frame`` and its modules, one ``tmg_gate_chk``
+       a gate, in ``dv/unit/frame``; proofs ``frame@prove`` and
+       ``frame@bmc`` for the multiplier's gate
+     - testbench passes, both proofs pass
+   * - Abort with every frame gate open but the readout lane's second front
+       multiplier (changes pending, a pulse and a window running, the four
+       tone stages full, a drop entering the FIFO, entries on the release
+       port in the abort cycle), reset with changes pending and a pulse and
+       a window running and an entry in the first cycle after it, and a
+       timebase load with the slot and window data gates closed followed by
+       a play and an acquire in the next cycle
+     - ``dv/unit/frame``
+     - passes
    * - Envelope interpolation, amplitude, bank swap at an idle word
      - ``dv/unit/env``
      - passes
@@ -636,6 +653,15 @@ counted.
      - ``dv/unit/tq``
    * - A frame collision
      - ``tmg_frame_chk``
+     - ``dv/unit/frame``
+   * - A clock gate closing
+     - ``tmg_gate_chk`` ``c_gate_close``
+     - ``dv/unit/frame``
+   * - An abort with every frame gate open, a reset with changes pending and
+       a pulse running, and a timebase load with the slot and window data
+       gates closed
+     - frame testbench ``c_abort_gates_open``, ``c_reset_busy``,
+       ``c_load_idle``
      - ``dv/unit/frame``
    * - A lane unmuting after a fault clear
      - ``tmg_lane_chk``
@@ -835,6 +861,14 @@ around a circle. ``tq@prove``, ``tq@prove6`` and ``tq@bmc`` assume this.
 ``tq@far`` drops the assumption and proves the other properties, which
 shows that times too far apart to order still lose and duplicate no
 entry.
+
+The frame proofs run ``tmg_frame_mul`` at 8-bit widths against a running
+accumulator. They read the formal model of the clock gate, which passes
+every edge, and prove as well that the multiplier's gate is open whenever
+its partials or product load and that neither changes in a cycle after the
+enable was low. The gate therefore changes nothing the phase proof relies
+on. The harness can hold the operands back in any cycle, so the gate also
+closes.
 
 Coverage
 --------
