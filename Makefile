@@ -42,7 +42,7 @@ UNITS := $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f))
 CASE_RUNNER := dv/run_case.py
 TOP_CASES ?= $(if $(wildcard $(CASE_RUNNER)),$(basename $(notdir $(wildcard dv/tests/cases/*.tmg))))
 DIRECTED ?= $(if $(wildcard $(CASE_RUNNER)),$(shell python3 $(CASE_RUNNER) --list))
-MEASURED := feedback feedback-spent feedback-spent-full purity share
+MEASURED := feedback feedback-spent feedback-spent-full purity share pd-worth
 # a random seed is named <build>-<number>, with its profile tags and -reset
 # or -abort added for a seed whose program is cut by that in mid-run.
 # dv/gen/run_seed.py runs it

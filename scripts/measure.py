@@ -14,6 +14,7 @@ sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 
 import adc  # noqa: E402
 import ideal  # noqa: E402
+import pd  # noqa: E402
 from tmg_model import Model  # noqa: E402
 
 RUNNER = os.path.join(ROOT, "dv", "run_case.py")
@@ -565,10 +566,256 @@ def share(out):
     return ok
 
 
+# predistortion worth. the requirements give no figure, so the target passes
+# when the predistorter lowers both residuals.
+SAMPLE_RATE = 2560.0
+FULL_SCALE_RMS = 32768 / np.sqrt(2)
+LINE_PRECURSOR = 0.10
+LINE_POLE = 0.25
+ECHO = 0.10
+ECHO_DELAY = 7
+LINE_LENGTH = 64
+COUPLING = 0.03
+COUPLING_TAPS = 6
+DESIGN_BAND = 1000.0
+DESIGN_POINTS = 512
+PULSE_SIGMA = 5.0
+PULSE_DRAG = 0.5
+PULSE_CARRIERS = (100, 200, 300, 400, 500, 600, 700, 800, 900)
+PULSE_SLOT = 256
+PULSE_AMPLITUDE = 0.40
+TONES = tuple(50 + 60 * k for k in range(16))
+TONE_PEAK = 0.30
+TONE_SAMPLES = 8192
+TONE_RAMP = 64
+PD_LEAD = 16
+
+
+def line_lowpass():
+    n = np.arange(LINE_LENGTH)
+    response = (1 - LINE_PRECURSOR) * (1 - LINE_POLE) * LINE_POLE ** np.maximum(n - 1, 0.0)
+    response[0] = LINE_PRECURSOR
+    return response
+
+
+def line_response():
+    lowpass = line_lowpass()
+    response = lowpass.copy()
+    response[ECHO_DELAY:] += ECHO * lowpass[:-ECHO_DELAY]
+    return response / (1 + ECHO)
+
+
+def coupling_response():
+    lowpass = line_lowpass()[:COUPLING_TAPS]
+    return COUPLING * (lowpass - np.concatenate(([0.0], lowpass[:-1])))
+
+
+def frequency_response(taps, first, freqs):
+    omega = 2 * np.pi * np.asarray(freqs) / SAMPLE_RATE
+    return np.exp(-1j * np.outer(omega, np.arange(len(taps)) + first)) @ np.asarray(taps, float)
+
+
+def least_squares(line, first, count, target, freqs):
+    """Real taps t(first) to t(first + count - 1) that bring the line times
+    their response closest to the target over the frequencies."""
+    omega = 2 * np.pi * freqs / SAMPLE_RATE
+    basis = line[:, None] * np.exp(-1j * np.outer(omega, np.arange(count) + first))
+    taps, _, _, _ = np.linalg.lstsq(np.vstack([basis.real, basis.imag]),
+                                    np.concatenate([target.real, target.imag]), rcond=None)
+    return taps
+
+
+def q2_14(taps):
+    coef = np.round(np.asarray(taps) * pd.UNITY).astype(np.int64)
+    if coef.min() < -(1 << 15) or coef.max() >= 1 << 15:
+        raise Unmeasured(f"a least-squares tap lies outside Q2.14: {coef.tolist()}")
+    return [int(c) for c in coef]
+
+
+def pd_design():
+    freqs = np.linspace(0.0, DESIGN_BAND, DESIGN_POINTS)
+    line = frequency_response(line_response(), 0, freqs)
+    cursor = int(np.argmax(line_response()))
+    own = least_squares(line, -pd.PRECURSOR, pd.TAPS,
+                        np.exp(-2j * np.pi * freqs * cursor / SAMPLE_RATE), freqs)
+    own_coef = q2_14(own)
+
+    # the source samples are the aggressor's mixer words, which reach its
+    # line through its own rounded taps, so the crosstalk term cancels both
+    aggressor = frequency_response(np.array(own_coef) / pd.UNITY, -pd.PRECURSOR, freqs)
+    coupled = frequency_response(coupling_response(), 0, freqs) * aggressor
+    crosstalk = least_squares(line, -pd.SOURCE_PRECURSOR, pd.SOURCE_TAPS, -coupled, freqs)
+    return cursor, own, own_coef, crosstalk, q2_14(crosstalk)
+
+
+def pulse_train():
+    t = np.arange(PULSE_SLOT) - PULSE_SLOT / 2
+    sigma = PULSE_SIGMA * SAMPLE_RATE / 1000
+    envelope = np.exp(-t ** 2 / (2 * sigma ** 2))
+    envelope = np.where(np.abs(t) <= 4 * sigma, envelope, 0.0)
+    quadrature = PULSE_DRAG * SAMPLE_RATE / 1000 * t / sigma ** 2 * envelope
+    slots = []
+    for mhz in PULSE_CARRIERS:
+        theta = 2 * np.pi * mhz / SAMPLE_RATE * np.arange(PULSE_SLOT)
+        slots.append(envelope * np.cos(theta) - quadrature * np.sin(theta))
+    train = np.concatenate(slots)
+    return np.round(PULSE_AMPLITUDE * 32767 * train / np.max(np.abs(train))).astype(np.int64)
+
+
+def multitone():
+    n = np.arange(TONE_SAMPLES)
+    count = len(TONES)
+    total = sum(np.cos(2 * np.pi * mhz / SAMPLE_RATE * n + np.pi * k * k / count)
+                for k, mhz in enumerate(TONES))
+    ramp = 0.5 - 0.5 * np.cos(np.pi * np.arange(TONE_RAMP) / TONE_RAMP)
+    total[:TONE_RAMP] *= ramp
+    total[-TONE_RAMP:] *= ramp[::-1]
+    return np.round(TONE_PEAK * 32767 * total / np.max(np.abs(total))).astype(np.int64)
+
+
+def pd_streams(victim, aggressor, sets):
+    """Runs the bit-exact model on lane 0 (victim) and lane 1 (aggressor)
+    from reset, with the sets committed at cycle 2, and returns each lane's
+    predistorted samples aligned with its input samples."""
+    words = -(-max(len(victim), len(aggressor)) // pd.SAMPLES) + 2 * PD_LEAD
+    samples = np.zeros((2, words * pd.SAMPLES), dtype=np.int64)
+    start = PD_LEAD * pd.SAMPLES
+    samples[0, start:start + len(victim)] = victim
+    samples[1, start:start + len(aggressor)] = aggressor
+    cycles = words + pd.LATENCY
+    stream = np.zeros((2, cycles, pd.SAMPLES), dtype=np.int64)
+    stream[:, :words] = samples.reshape(2, words, pd.SAMPLES)
+    reset = np.zeros(cycles, dtype=bool)
+    reset[0] = True
+    commits = [{2: sets[0]}, {2: sets[1]}]
+    out, clip, _, _ = pd.run(stream, np.zeros((2, cycles), dtype=bool), reset, commits)
+    if clip.any():
+        raise Unmeasured(f"{int(clip.sum())} predistorted words clipped, the stimulus "
+                         "leaves too little headroom")
+    return samples, out[:, pd.LATENCY:].reshape(2, -1)[:, :samples.shape[1]]
+
+
+def far_end(own, aggressor):
+    line = line_response()
+    total = np.convolve(own, line)[:len(own)]
+    if aggressor is not None:
+        total = total + np.convolve(aggressor, coupling_response())[:len(own)]
+    return total
+
+
+def level(values):
+    rms = float(np.sqrt(np.mean(np.square(values))))
+    return rms, 20 * np.log10(max(rms, 1e-12) / FULL_SCALE_RMS)
+
+
+def rounding(name, taps, design, double, exact, double_out, exact_out, span):
+    coefficients, _ = level((double - design)[span])
+    output, _ = level((exact - double)[span])
+    at_pd, _ = level((exact_out - double_out)[span])
+    print(f"{name:<7} {taps}: Q2.14 rounding moves the far end by {coefficients:.3f} LSB rms, "
+          f"output rounding by {output:.3f} LSB rms ({at_pd:.3f} at the predistorter output)")
+
+
+def pd_worth(out):
+    os.makedirs(out, exist_ok=True)
+    cursor, own, own_coef, crosstalk, xt_coef = pd_design()
+    identity = pd.identity()
+    own_set = pd.CoefSet(own_coef)
+    xt_set = pd.CoefSet(own_coef, [pd.Source(True, 1, xt_coef), pd.Source()])
+    line = line_response()
+    print(f"line: pre-cursor {LINE_PRECURSOR}, pole {LINE_POLE}, echo {ECHO} after "
+          f"{ECHO_DELAY} samples, gain one at DC, main cursor at sample {cursor}, "
+          f"{20 * np.log10(abs(frequency_response(line, 0, [500.0])[0])):.2f} dB at 500 MHz, "
+          f"{20 * np.log10(abs(frequency_response(line, 0, [DESIGN_BAND])[0])):.2f} dB at "
+          f"{DESIGN_BAND:.0f} MHz")
+    print("coupling path: " + " ".join(f"{c:.5f}" for c in coupling_response()))
+    print("own taps h0 to h15: " + " ".join(str(c) for c in own_coef))
+    print("crosstalk taps g1_0 to g1_3: " + " ".join(str(c) for c in xt_coef))
+
+    signals = {"pulses": pulse_train(), "tones": multitone()}
+    ok = True
+    worst_exact = 0.0
+    figures = {}
+    print(f"{'signal':<7} {'residual':<20} {'condition':<42} {'LSB rms':>9} {'dBFS':>8}")
+    for name, signal in signals.items():
+        silent = np.zeros_like(signal)
+        start = PD_LEAD * pd.SAMPLES
+        span = slice(start, start + len(signal) + 4 * pd.SAMPLES)
+
+        # line: the victim plays and the aggressor is silent
+        rows = []
+        samples, plain = pd_streams(signal, silent, [identity, identity])
+        ideal_far = np.concatenate(([0.0] * cursor, samples[0, :-cursor]))
+        rows.append(("without predistortion", far_end(plain[0], None)))
+        design = ideal.predistort(samples[0], own * pd.UNITY)
+        rows.append(("least-squares taps, double precision", far_end(design, None)))
+        double = ideal.predistort(samples[0], own_coef)
+        rows.append(("Q2.14 taps, double precision", far_end(double, None)))
+        _, exact = pd_streams(signal, silent, [own_set, identity])
+        rows.append(("Q2.14 taps, bit-exact model", far_end(exact[0], None)))
+        worst_exact = max(worst_exact, float(np.max(np.abs(exact[0] - double))))
+        line_levels = []
+        for condition, values in rows:
+            rms, dbfs = level((values - ideal_far)[span])
+            line_levels.append(rms)
+            print(f"{name:<7} {'far-end error':<20} {condition:<42} {rms:>9.2f} {dbfs:>8.1f}")
+        rounding(name, "own taps", rows[1][1], rows[2][1], rows[3][1], double, exact[0], span)
+
+        # crosstalk: the aggressor plays and the victim is silent
+        rows = []
+        samples, plain = pd_streams(silent, signal, [identity, identity])
+        rows.append(("without predistortion", far_end(plain[0], plain[1])))
+        _, own_only = pd_streams(silent, signal, [own_set, own_set])
+        rows.append(("own taps, no crosstalk term", far_end(own_only[0], own_only[1])))
+        design = ideal.predistort(samples[0], own_coef, [(samples[1], crosstalk * pd.UNITY)])
+        rows.append(("least-squares term, double precision", far_end(design, own_only[1])))
+        double = ideal.predistort(samples[0], own_coef, [(samples[1], xt_coef)])
+        rows.append(("Q2.14 term, double precision", far_end(double, own_only[1])))
+        _, exact = pd_streams(silent, signal, [xt_set, own_set])
+        rows.append(("Q2.14 term, bit-exact model", far_end(exact[0], exact[1])))
+        worst_exact = max(worst_exact, float(np.max(np.abs(exact[0] - double))))
+        if not np.array_equal(exact[1], own_only[1]):
+            raise Unmeasured("the aggressor's own output changed with the victim's set")
+        xt_levels = []
+        for condition, values in rows:
+            rms, dbfs = level(values[span])
+            xt_levels.append(rms)
+            print(f"{name:<7} {'aggressor at victim':<20} {condition:<42} {rms:>9.2f} "
+                  f"{dbfs:>8.1f}")
+        rounding(name, "crosstalk term", rows[2][1], rows[3][1], rows[4][1], double, exact[0],
+                 span)
+        aggressor_rms, _ = level(far_end(own_only[1], None)[span])
+        print(f"{name:<7} aggressor's own far end {aggressor_rms:.1f} LSB rms, residual at the "
+              f"victim {20 * np.log10(aggressor_rms / xt_levels[-1]):.1f} dB below it")
+
+        line_gain = 20 * np.log10(line_levels[0] / line_levels[-1])
+        xt_gain = 20 * np.log10(xt_levels[1] / xt_levels[-1])
+        passed = line_levels[-1] < line_levels[0] and xt_levels[-1] < xt_levels[1]
+        ok &= passed
+        figures[name] = (line_levels[0], line_levels[-1], line_gain,
+                         xt_levels[1], xt_levels[-1], xt_gain)
+        print(f"{name}: far-end error {line_levels[0]:.1f} to {line_levels[-1]:.2f} LSB rms "
+              f"({line_gain:.1f} dB lower), aggressor at the victim {xt_levels[1]:.1f} to "
+              f"{xt_levels[-1]:.2f} LSB rms ({xt_gain:.1f} dB lower): {verdict(passed)}")
+
+    # the sample rule rounds to nearest, so with no clip every sample of the
+    # bit-exact model lies within half an LSB of the double-precision filter
+    rounding_ok = worst_exact <= 0.5
+    ok &= rounding_ok
+    print(f"bit-exact model against the double-precision filter with the same taps: at most "
+          f"{worst_exact:.3f} LSB apart, within 0.5: {verdict(rounding_ok)}")
+    print(f"pd-worth: both residuals lower with the predistorter: {verdict(ok)}")
+    print("figure: " + "; ".join(
+        f"{name} far-end error {a:.1f} to {b:.2f} LSB rms ({c:.1f} dB lower), aggressor at the "
+        f"victim {d:.1f} to {e:.2f} LSB rms ({f:.1f} dB lower)"
+        for name, (a, b, c, d, e, f) in figures.items()) + " (no figure in the requirements)")
+    return ok
+
+
 def main(argv):
     parser = argparse.ArgumentParser(description="measure a target of the requirements")
     parser.add_argument("target", choices=("feedback", "feedback-spent", "feedback-spent-full",
-                                           "purity", "share"))
+                                           "purity", "share", "pd-worth"))
     parser.add_argument("--out", default=os.path.join(ROOT, "build"))
     args = parser.parse_args(argv)
     out = os.path.abspath(os.path.join(args.out, args.target))
@@ -576,7 +823,7 @@ def main(argv):
         ok = {"feedback": feedback,
               "feedback-spent": lambda out: feedback_spent(out, "spent"),
               "feedback-spent-full": lambda out: feedback_spent(out, "spent-full"),
-              "purity": purity, "share": share}[args.target](out)
+              "purity": purity, "share": share, "pd-worth": pd_worth}[args.target](out)
     except (Unmeasured, OSError, ValueError, KeyError) as error:
         print(f"{args.target}: cannot measure: {error}: FAIL")
         print("figure: not measured")
