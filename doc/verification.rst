@@ -719,6 +719,120 @@ SEED    seeds    words and flags  closed-gate cycles  mismatches result
 21      21 to 24 20,991           728                 0          pass
 ======= ======== ================ =================== ========== ======
 
+Worth on a modelled line
+------------------------
+
+``make pd-worth`` measures what the predistorter gains on a modelled line
+and coupling path. It runs in NumPy with the bit-exact model
+``dv/model/pd.py`` and simulates no RTL. The requirements give no figure
+for this gain, so the target passes when the predistorter lowers both the
+far-end error and the aggressor left at the victim, and when every output
+sample of the bit-exact model lies within half an LSB of the
+double-precision filter of ``dv/model/ideal.py`` with the same taps, as
+rounding to nearest gives. A clipped sample, or a least-squares tap outside
+Q2.14, fails the measurement.
+
+The line is given by its impulse response at 2.56 GS/s after its bulk
+delay. Its step rises over two samples and settles with a one-pole tail,
+and a mismatch returns a tenth of it seven samples later:
+
+   l(0) = 0.10,   l(n) = 0.90 x 0.75 x 0.25^(n - 1) for n >= 1
+
+   line(n) = (l(n) + 0.10 l(n - 7)) / 1.10
+
+so the line has a gain of one at DC, loses 4.14 dB at 500 MHz and 7.27 dB
+at 1,000 MHz, and its main cursor is sample 1. The ideal far-end signal is
+the lane's mixer samples delayed by that one sample. The coupling path
+from the aggressor's DAC to the victim's far end is a derivative coupling,
+0.03 times the first difference of l over six taps (0.00300, 0.01725,
+-0.01519, -0.00380, -0.00095 and -0.00024). Both lanes drive the same
+line.
+
+The 16 own taps are chosen by least squares so that the line times the
+predistorter comes closest to a delay of one sample, over 512 frequencies
+evenly spaced from 0 to 1,000 MHz with equal weight, and are rounded to
+Q2.14. Both lanes take them. Because a source sample is the aggressor's
+mixer word, which reaches the aggressor's line through its own taps, the
+crosstalk taps g1_0 to g1_3 are then chosen by least squares over the same
+frequencies so that the victim's line times the crosstalk term cancels the
+coupling path times the aggressor's rounded own taps, and are rounded to
+Q2.14 too. This gives h0 to h15 = 65, -265, 1026, -5034, 29715, -8201,
+1592, -1844, 1988, -2041, 2269, -4408, 1886, -814, 457, -167 and g1_0 to
+g1_3 = 174, -1109, 1198, -253. Lane 0 is the victim and names lane 1 as
+its source 1. Source 2 is off.
+
+Two stimuli are used, each in turn on the victim with the aggressor silent
+and on the aggressor with the victim silent:
+
+=========== ================================================================
+stimulus    samples
+=========== ================================================================
+pulses      nine DRAG-like pulses 100 ns apart, on carriers of 100 to
+            900 MHz in steps of 100 MHz, with a Gaussian envelope of
+            sigma 5 ns cut at 4 sigma, a quadrature envelope of -0.5 ns
+            times the derivative of the in-phase one, and a peak of 0.40
+            of full scale
+tones       16 tones from 50 to 950 MHz, 60 MHz apart, with phases
+            pi k^2 / 16, 8,192 samples with raised-cosine ramps of 64
+            samples at both ends, and a peak of 0.30 of full scale
+=========== ================================================================
+
+The far-end error is the victim's far end less the ideal signal. The
+aggressor at the victim is the whole far end of the silent victim. Both are
+taken as rms over the stimulus and the 32 samples after it, and in dB
+relative to a full-scale sine (23,170 LSB rms). The figures below come from
+``make pd-worth`` on commit a7dad17.
+
+=========== ============================ =============================== ===========
+stimulus    far-end error without        far-end error with own taps     reduction
+            predistortion                (bit-exact model)
+=========== ============================ =============================== ===========
+pulses      1,038.9 LSB rms (-27.0 dBFS) 25.23 LSB rms (-59.3 dBFS)      32.3 dB
+tones       1,978.1 LSB rms (-21.4 dBFS) 47.87 LSB rms (-53.7 dBFS)      32.3 dB
+=========== ============================ =============================== ===========
+
+=========== =================== =================== ======================= ===========
+stimulus    aggressor at victim own taps, no        own taps and crosstalk  reduction
+            without             crosstalk term      term (bit-exact model)  by the term
+            predistortion
+=========== =================== =================== ======================= ===========
+pulses      63.04 LSB rms       111.55 LSB rms      21.93 LSB rms           14.1 dB
+            (-51.3 dBFS)        (-46.3 dBFS)        (-60.5 dBFS)
+tones       118.35 LSB rms      212.96 LSB rms      41.91 LSB rms           14.1 dB
+            (-45.8 dBFS)        (-40.7 dBFS)        (-54.9 dBFS)
+=========== =================== =================== ======================= ===========
+
+The own taps alone raise the aggressor at the victim by about 5 dB, because
+they lift the aggressor's high frequencies, which the derivative coupling
+favours. The reduction by the crosstalk term is therefore given against the
+own taps alone. With the term, the aggressor left at the victim is 42.0 dB
+(pulses) and 41.9 dB (tones) below the aggressor's own far end.
+
+Both residuals are the least-squares fit's own error with 16 and 4 taps,
+not rounding. The double-precision filter with the unrounded least-squares
+taps leaves the same residuals within 0.03 LSB rms. Rounding is seen only
+as the differences below. The largest difference between the bit-exact
+model and the double-precision filter with the same taps is 0.500 LSB, at
+the rounding ties.
+
+=========== ============== ===================== ===================== =====================
+stimulus    taps           Q2.14 taps against    output rounding at    output rounding at
+                           least-squares taps,   the far end           the predistorter
+                           at the far end                              output
+=========== ============== ===================== ===================== =====================
+pulses      own            0.125 LSB rms         0.126 LSB rms         0.193 LSB rms
+pulses      crosstalk      0.102 LSB rms         0.118 LSB rms         0.182 LSB rms
+tones       own            0.246 LSB rms         0.171 LSB rms         0.263 LSB rms
+tones       crosstalk      0.196 LSB rms         0.174 LSB rms         0.291 LSB rms
+=========== ============== ===================== ===================== =====================
+
+The pulses' figures are taken over their silent gaps too, which lowers
+their rounding rms. The line and the coupling path are models with the
+parameters above, not measurements of a cable, and only one of each was
+measured. The stimuli were not played through ``tmg_top``, since the
+predistorter is not yet in the lanes. That the RTL matches the bit-exact
+model is shown by ``dv/unit/pd`` alone.
+
 Timer and timebase requests
 ---------------------------
 

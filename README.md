@@ -96,7 +96,7 @@ versions.
 | `make coverage` | line and branch coverage under Verilator of the tests of `make test`, except the model's checks and the measured targets |
 | `make formal` | SymbiYosys proofs in `dv/formal/` |
 | `make mutants` | the 30 planted faults of `dv/mutants/table.csv` against their tests |
-| `make feedback`, `make purity`, `make share`, `make feedback-spent` | the measured targets, also run by `make test` |
+| `make feedback`, `make purity`, `make share`, `make feedback-spent`, `make pd-worth` | the measured targets, also run by `make test` |
 | `make power` | flop toggles and report_power of an idle and a playing lane, outside CI |
 | `make synth`, `make synth-small`, `make pnr`, `make netlist` | synthesis, layout and netlist checks, outside CI (Implementation manual, Flow) |
 
@@ -141,6 +141,7 @@ cells, is too large to lay out whole.
 | idle to playing lane, flop toggles per cycle | at most 3% | 0.150% (5.25 against 3,502.4) | `make power` |
 | report_power, playing and idle lane, typical corner | recorded | 39.22 mW and 9.21 mW (earlier RTL without the clock gates in the Implementation manual, Power) | `make power` |
 | host memory port, 256-beat bursts | one beat per cycle | 255 cycles from first to last beat, writes and reads, both builds | `make test` (tests `directed/mem_rate` and `directed-small/mem_rate`) |
+| predistortion, modelled line and coupling path (Verification manual, Predistorter) | none given | far-end error 32.3 dB lower with the own taps (1,038.9 to 25.2 LSB rms on DRAG-like pulses, 1,978.1 to 47.9 on 16 tones), aggressor at the victim 14.1 dB lower with the crosstalk term (111.5 to 21.9 and 213.0 to 41.9 LSB rms), in NumPy with the bit-exact model | `make pd-worth` |
 | line and branch coverage | 90% | 99.3% lines, 98.0% branches, 47 of 47 cover points, every random seed counted | `make coverage` |
 
 Both builds meet 320 MHz in the layout estimate of synthesis (110 ps to
