@@ -61,6 +61,8 @@ module tmg_lane
   logic muted_d;
   logic dac_enable;
   logic [DAC_WORD_W-1:0] dac_d;
+  logic dac_clk_en;
+  logic dac_clk;
 
   // own copy of the timebase, one step ahead so it equals timebase_o in every cycle
   always_ff @(posedge clk or negedge rst_n) begin
@@ -238,10 +240,8 @@ module tmg_lane
     end
   end
 
-  // the output register takes the clock while a word is on its way to the port, and in an abort
-  logic dac_clk_en;
-  logic dac_clk;
-
+  // Reset holds the gate open. The reset synchronizer can start low, and the asynchronous clear
+  // then never sees an edge, so the register is cleared by the clock instead.
   assign dac_clk_en = !rst_n || host_seq_abort_i || dac_enable;
 
   tmg_clk_gate u_gate_dac (

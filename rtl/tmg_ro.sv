@@ -1,9 +1,9 @@
 module tmg_ro
   import tmg_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
-    input logic host_seq_abort_i,
+    input logic              clk,
+    input logic              rst_n,
+    input logic              host_seq_abort_i,
     input logic [TIME_W-1:0] host_timebase_i,
     input logic              host_tb_load_i,
     input logic [TIME_W-1:0] host_tb_value_i,
@@ -178,8 +178,9 @@ module tmg_ro
     end
   end
 
-  // The window registers and the word control pipeline take the clock from a window notice
-  // until the last word has left the pipeline, and in an abort.
+  // Window registers and word control take the clock from a window notice until the last word
+  // has left the pipeline, in an abort and in reset. Reset holds the gate open because the reset
+  // synchronizer can start low, and the asynchronous clear of the stages then sees no edge.
   word_ctrl_t [CTRL_STAGES:0] ctrl;
   logic [CTRL_STAGES:0] ctrl_valid;
   logic ctrl_clk_en;
@@ -231,7 +232,8 @@ module tmg_ro
   end
 
   // The result time travels with the last word of each window, so that a timebase load while
-  // the result is in the pipeline does not move it. Stages from the second on sit behind a gate.
+  // the result is in the pipeline does not move it. The first stage loads with the word control,
+  // the later ones behind a gate of their own.
   logic [CTRL_STAGES:0] last_valid;
   logic [CTRL_STAGES:1][TIME_W-1:0] end_time_q;
   logic end_gate_q;
