@@ -27,6 +27,17 @@ module tmg_env_chk
     input logic             bank_active_q
 );
 
+  // slot data registers, then the interpolation stages a sample
+  localparam int unsigned PAIR_W = 2 * ENV_ROW_BITS;
+  localparam int unsigned POINT_INDEX_W = $clog2(4 * ENV_POINTS_PER_ROW);
+  localparam int unsigned SPAN_W = 5;
+  localparam int unsigned RING_INDEX_W = 2;
+  localparam int unsigned SLOT_DATA_W = INTERP_WEIGHT_W + AMP_W + DAC_SAMPLES * SPAN_W +
+      DAC_SAMPLES * (1 + 2 * POINT_INDEX_W + INTERP_W) + 2 * RING_INDEX_W + 2 * INTERP_WEIGHT_W +
+      2 * AMP_W + 4 * PAIR_W + DAC_SAMPLES * (1 + 4 * SAMPLE_W + 2 + INTERP_WEIGHT_W) + 2 * AMP_W;
+  localparam int unsigned INTERP_STAGE_W = 2 * SAMPLE_W + AMP_W + 2 * (2 * SAMPLE_W - 15);
+  localparam int unsigned ENV_DATA_W = SLOT_DATA_W + DAC_SAMPLES * INTERP_STAGE_W + 2 * DAC_WORD_W;
+
   default clocking cb @(posedge clk);
   endclocking
 
@@ -126,6 +137,87 @@ module tmg_env_chk
         frame_env_word_i[slot].active && !host_seq_abort_i |-> ##ENV_LAT |env_mix_valid_o[slot]);
     a_valid_active :
     assert property (|env_mix_valid_o[slot] |-> $past(frame_env_word_i[slot].active, ENV_LAT));
+
+    // data gate
+    logic data_write;
+    logic [DAC_SAMPLES-1:0][INTERP_STAGE_W-1:0] interp_stages;
+    logic [ENV_DATA_W-1:0] data_bank;
+
+    assign data_write = tmg_env.g_slot[slot].u_slot.start ||
+        tmg_env.g_slot[slot].u_slot.s2_enable || tmg_env.g_slot[slot].u_slot.s2_start_q ||
+        tmg_env.g_slot[slot].u_slot.stream_return ||
+        (tmg_env.g_slot[slot].u_slot.env_slot_return_i &&
+         tmg_env.g_slot[slot].u_slot.flight_next_q) ||
+        (tmg_env.g_slot[slot].u_slot.s2_valid_q != '0) ||
+        (tmg_env.g_slot[slot].u_interp.slot_interp_valid_i != '0) ||
+        (tmg_env.g_slot[slot].u_interp.s3_valid_q != '0) ||
+        (tmg_env.g_slot[slot].u_interp.s4_valid_q != '0);
+
+    for (genvar j = 0; j < DAC_SAMPLES; j++) begin : g_sample
+      assign interp_stages[j] = {
+        tmg_env.g_slot[slot].u_interp.g_sample[j].s3_point_i_q,
+        tmg_env.g_slot[slot].u_interp.g_sample[j].s3_point_q_q,
+        tmg_env.g_slot[slot].u_interp.g_sample[j].s3_amp_q,
+        tmg_env.g_slot[slot].u_interp.g_sample[j].s4_scaled_i_q,
+        tmg_env.g_slot[slot].u_interp.g_sample[j].s4_scaled_q_q
+      };
+    end
+
+    assign data_bank = {
+      tmg_env.g_slot[slot].u_slot.recip_q,
+      tmg_env.g_slot[slot].u_slot.amp_q,
+      tmg_env.g_slot[slot].u_slot.multiples_q,
+      tmg_env.g_slot[slot].u_slot.s2_new_q,
+      tmg_env.g_slot[slot].u_slot.s2_point_q,
+      tmg_env.g_slot[slot].u_slot.s2_neighbour_q,
+      tmg_env.g_slot[slot].u_slot.s2_residue_q,
+      tmg_env.g_slot[slot].u_slot.s2_entry_lo_q,
+      tmg_env.g_slot[slot].u_slot.s2_entry_hi_q,
+      tmg_env.g_slot[slot].u_slot.s2_recip_old_q,
+      tmg_env.g_slot[slot].u_slot.s2_recip_new_q,
+      tmg_env.g_slot[slot].u_slot.s2_amp_old_q,
+      tmg_env.g_slot[slot].u_slot.s2_amp_new_q,
+      tmg_env.g_slot[slot].u_slot.ring_q[0],
+      tmg_env.g_slot[slot].u_slot.ring_q[1],
+      tmg_env.g_slot[slot].u_slot.ring_q[2],
+      tmg_env.g_slot[slot].u_slot.next_pair_q,
+      tmg_env.g_slot[slot].u_slot.slot_interp_new_o,
+      tmg_env.g_slot[slot].u_slot.slot_interp_base_i_o,
+      tmg_env.g_slot[slot].u_slot.slot_interp_base_q_o,
+      tmg_env.g_slot[slot].u_slot.slot_interp_diff_i_o,
+      tmg_env.g_slot[slot].u_slot.slot_interp_diff_q_o,
+      tmg_env.g_slot[slot].u_slot.slot_interp_weight_o,
+      tmg_env.g_slot[slot].u_slot.slot_interp_amp_old_o,
+      tmg_env.g_slot[slot].u_slot.slot_interp_amp_new_o,
+      interp_stages,
+      tmg_env.g_slot[slot].u_interp.interp_mix_i_o,
+      tmg_env.g_slot[slot].u_interp.interp_mix_q_o
+    };
+
+    tmg_gate_chk #(
+        .WIDTH(ENV_DATA_W)
+    ) u_data_gate_chk (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .gate_en_i   (tmg_env.g_slot[slot].env_clk_en),
+        .bank_write_i(data_write),
+        .bank_i      (data_bank)
+    );
+  end
+
+  // waveform memory gates, the read register of each memory as its bank
+  for (genvar bank = 0; bank < ENV_BANKS; bank++) begin : g_bank
+    for (genvar half = 0; half < 2; half++) begin : g_half
+      tmg_gate_chk #(
+          .WIDTH(ENV_ROW_BITS)
+      ) u_memory_gate_chk (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .gate_en_i   (tmg_env.g_bank[bank].g_half[half].u_ram.en),
+          .bank_write_i(tmg_env.g_bank[bank].g_half[half].u_ram.en),
+          .bank_i      (tmg_env.g_bank[bank].g_half[half].u_ram.rdata)
+      );
+    end
   end
 
 endmodule

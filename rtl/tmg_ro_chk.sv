@@ -5,7 +5,8 @@ module tmg_ro_chk
     parameter int unsigned CTRL_STAGES   = LANE_CMD_LEAD + RESULT_CYCLES - 1,
     parameter int unsigned WORD_FIRST    = NCO_LAT,
     parameter int unsigned WORD_LAST     = LANE_CMD_LEAD + 5,
-    parameter int unsigned RESULT_FIRST  = LANE_CMD_LEAD + 6
+    parameter int unsigned RESULT_FIRST  = LANE_CMD_LEAD + 6,
+    parameter int unsigned NCO_DELAY     = LANE_CMD_LEAD - NCO_LAT + 1
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
@@ -28,6 +29,28 @@ module tmg_ro_chk
 );
 
   int failures = 0;
+
+  // data registers behind each gate: a tone's nco, its word stages with the nco output delay, its
+  // result stages with the result register, and the word control
+  localparam int unsigned NCO_TABLE_W = NCO_W - 1;
+  localparam int unsigned NCO_FINE_W = 16;
+  localparam int unsigned NCO_ANGLE_W = 2 + 9 + NCO_FINE_W;
+  localparam int unsigned NCO_CORRECTION_W = NCO_W - 8;
+  localparam int unsigned NCO_SAMPLE_W = NCO_ANGLE_W + 3 * 2 + 4 * NCO_TABLE_W + NCO_FINE_W +
+      2 * NCO_CORRECTION_W + 2 + 2 * (NCO_W + 1) + 2 * NCO_W;
+  localparam int unsigned NCO_BANK_W = PHASE_W + FREQ_W + ADC_SAMPLES * NCO_SAMPLE_W;
+  localparam int unsigned NCO_WORD_W = ADC_SAMPLES * NCO_W;
+  localparam int unsigned WEIGHTED_W = DEMOD_W + WEIGHT_W;
+  localparam int unsigned WORD_BANK_W = 2 * NCO_DELAY * NCO_WORD_W +
+      2 * ADC_SAMPLES * (ADC_W + NCO_W) + 2 * DEMOD_W + 2 * WEIGHT_W + 4 * WEIGHTED_W +
+      2 * (WEIGHTED_W + 1) + 2 * ACC_W + 2;
+  localparam int unsigned HALF_W = RESULT_IQ_W / 2;
+  localparam int unsigned RESULT_BANK_W = 2 * ACC_W + 8 * RESULT_IQ_W + 2 * DISC_COEF_W +
+      2 * REG_W + 2 * (DISC_COEF_W + HALF_W) + 2 * (DISC_COEF_W + HALF_W + 1) + 2 * (REG_W + 2) +
+      1 + 1 + 1 + THREAD_W + 2 * RESULT_IQ_W;
+  localparam int unsigned CTRL_W = 3 + TONES + THREAD_W + 1 + WEIGHT_ROW_W;
+  localparam int unsigned CTRL_BANK_W = WEIGHT_ROW_W + TONES + THREAD_W + 1 + TIME_W +
+      CTRL_STAGES * CTRL_W + TIME_W;
 
   localparam logic [TIME_W-1:0] RESULT_AGE = TIME_W'(RESULT_CYCLES << WORD_SHIFT);
 
@@ -128,6 +151,191 @@ module tmg_ro_chk
     failures++;
   end
 
+  // Hold while closed for every gate, and a write only with the gate open. The write conditions
+  // are the registers' own load conditions, not the enables above.
+  for (genvar k = 0; k < TONES; k++) begin : g_gate
+    logic [NCO_BANK_W-1:0] nco_bank;
+    logic word_write;
+    logic [WORD_BANK_W-1:0] word_bank;
+    logic result_write;
+    logic [RESULT_BANK_W-1:0] result_bank;
+
+    assign nco_bank = {
+      tmg_ro.g_tone[k].u_nco.nco_run_state_q,
+      tmg_ro.g_tone[k].u_nco.nco_angle_q1,
+      tmg_ro.g_tone[k].u_nco.nco_quadrant_q2,
+      tmg_ro.g_tone[k].u_nco.nco_table_sin_q2,
+      tmg_ro.g_tone[k].u_nco.nco_table_cos_q2,
+      tmg_ro.g_tone[k].u_nco.nco_fine_q2,
+      tmg_ro.g_tone[k].u_nco.nco_quadrant_q3,
+      tmg_ro.g_tone[k].u_nco.nco_table_sin_q3,
+      tmg_ro.g_tone[k].u_nco.nco_table_cos_q3,
+      tmg_ro.g_tone[k].u_nco.nco_sin_correction_q3,
+      tmg_ro.g_tone[k].u_nco.nco_cos_correction_q3,
+      tmg_ro.g_tone[k].u_nco.nco_sin_round_q3,
+      tmg_ro.g_tone[k].u_nco.nco_cos_round_q3,
+      tmg_ro.g_tone[k].u_nco.nco_quadrant_q4,
+      tmg_ro.g_tone[k].u_nco.nco_sin_raw_q4,
+      tmg_ro.g_tone[k].u_nco.nco_cos_raw_q4,
+      tmg_ro.g_tone[k].u_nco.nco_cos_o,
+      tmg_ro.g_tone[k].u_nco.nco_sin_o
+    };
+
+    tmg_gate_chk #(
+        .WIDTH(NCO_BANK_W)
+    ) u_nco_gate_chk (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .gate_en_i   (nco_gate_q[k]),
+        .bank_write_i(nco_busy[k]),
+        .bank_i      (nco_bank)
+    );
+
+    always_comb begin
+      word_write = tmg_ro.g_tone[k].tone_acc_en_q;
+      for (int n = WORD_FIRST; n < WORD_LAST; n++) begin
+        word_write = word_write || word_tones[n][k];
+      end
+    end
+
+    assign word_bank = {
+      tmg_ro.g_tone[k].nco_cos_delay[NCO_DELAY:1],
+      tmg_ro.g_tone[k].nco_sin_delay[NCO_DELAY:1],
+      tmg_ro.g_tone[k].u_tone.mix_cos_q2,
+      tmg_ro.g_tone[k].u_tone.mix_sin_q2,
+      tmg_ro.g_tone[k].u_tone.demod_i_q3,
+      tmg_ro.g_tone[k].u_tone.demod_q_q3,
+      tmg_ro.g_tone[k].u_tone.weight_i_q3,
+      tmg_ro.g_tone[k].u_tone.weight_q_q3,
+      tmg_ro.g_tone[k].u_tone.weighted_ii_q4,
+      tmg_ro.g_tone[k].u_tone.weighted_qq_q4,
+      tmg_ro.g_tone[k].u_tone.weighted_iq_q4,
+      tmg_ro.g_tone[k].u_tone.weighted_qi_q4,
+      tmg_ro.g_tone[k].u_tone.term_i_q5,
+      tmg_ro.g_tone[k].u_tone.term_q_q5,
+      tmg_ro.g_tone[k].u_tone.acc_i_lo_q6,
+      tmg_ro.g_tone[k].u_tone.acc_q_lo_q6,
+      tmg_ro.g_tone[k].u_tone.acc_i_hi_q6,
+      tmg_ro.g_tone[k].u_tone.acc_q_hi_q6,
+      tmg_ro.g_tone[k].u_tone.acc_i_carry_q6,
+      tmg_ro.g_tone[k].u_tone.acc_q_carry_q6
+    };
+
+    tmg_gate_chk #(
+        .WIDTH(WORD_BANK_W)
+    ) u_word_gate_chk (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .gate_en_i   (word_gate_q[k]),
+        .bank_write_i(word_write),
+        .bank_i      (word_bank)
+    );
+
+    assign result_write = result_busy[k];
+
+    assign result_bank = {
+      tmg_ro.g_tone[k].u_tone.scaled_i_q7,
+      tmg_ro.g_tone[k].u_tone.scaled_q_q7,
+      tmg_ro.g_tone[k].u_tone.iq_i_q8,
+      tmg_ro.g_tone[k].u_tone.iq_q_q8,
+      tmg_ro.g_tone[k].u_tone.coef_i_q8,
+      tmg_ro.g_tone[k].u_tone.coef_q_q8,
+      tmg_ro.g_tone[k].u_tone.threshold_q8,
+      tmg_ro.g_tone[k].u_tone.disc_i_hi_q9,
+      tmg_ro.g_tone[k].u_tone.disc_i_lo_q9,
+      tmg_ro.g_tone[k].u_tone.disc_q_hi_q9,
+      tmg_ro.g_tone[k].u_tone.disc_q_lo_q9,
+      tmg_ro.g_tone[k].u_tone.iq_i_q9,
+      tmg_ro.g_tone[k].u_tone.iq_q_q9,
+      tmg_ro.g_tone[k].u_tone.threshold_q9,
+      tmg_ro.g_tone[k].u_tone.disc_hi_q10,
+      tmg_ro.g_tone[k].u_tone.disc_lo_q10,
+      tmg_ro.g_tone[k].u_tone.iq_i_q10,
+      tmg_ro.g_tone[k].u_tone.iq_q_q10,
+      tmg_ro.g_tone[k].u_tone.state_q11,
+      tmg_ro.g_tone[k].u_tone.iq_i_q11,
+      tmg_ro.g_tone[k].u_tone.iq_q_q11,
+      tmg_ro.result_state_q[k],
+      tmg_ro.result_no_wake_q[k],
+      tmg_ro.result_thread_q[k],
+      tmg_ro.result_i_q[k],
+      tmg_ro.result_q_q[k]
+    };
+
+    tmg_gate_chk #(
+        .WIDTH(RESULT_BANK_W)
+    ) u_result_gate_chk (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .gate_en_i   (result_gate_q[k]),
+        .bank_write_i(result_write),
+        .bank_i      (result_bank)
+    );
+  end
+
+  tmg_gate_chk #(
+      .WIDTH(ADC_WORD_W)
+  ) u_adc_gate_chk (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .gate_en_i   (adc_gate_q),
+      .bank_write_i(ctrl_valid[LANE_CMD_LEAD]),
+      .bank_i      (tmg_ro.adc_q1)
+  );
+
+  // result time, from the second stage on, and the result register's time
+  tmg_gate_chk #(
+      .WIDTH(CTRL_STAGES * TIME_W)
+  ) u_end_gate_chk (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .gate_en_i   (tmg_ro.end_gate_q),
+      .bank_write_i(tmg_ro.last_valid[CTRL_STAGES:1] != '0),
+      .bank_i      ({tmg_ro.end_time_q[CTRL_STAGES:2], tmg_ro.result_time_q})
+  );
+
+  logic ctrl_write;
+  logic [CTRL_BANK_W-1:0] ctrl_bank;
+
+  assign ctrl_write = host_seq_abort_i || window_notice || window_active_q || (ctrl_valid != '0);
+  assign ctrl_bank = {
+    tmg_ro.window_row_q,
+    tmg_ro.window_tones_q,
+    tmg_ro.window_thread_q,
+    tmg_ro.window_no_wake_q,
+    tmg_ro.window_end_q,
+    tmg_ro.ctrl[CTRL_STAGES:1],
+    tmg_ro.end_time_q[1]
+  };
+
+  tmg_gate_chk #(
+      .WIDTH(CTRL_BANK_W)
+  ) u_ctrl_gate_chk (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .gate_en_i   (tmg_ro.ctrl_clk_en),
+      .bank_write_i(ctrl_write),
+      .bank_i      (ctrl_bank)
+  );
+
+  // the word control stages clear from the second cycle of a reset, also without a falling edge
+  a_ctrl_reset_clear :
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> tmg_ro.ctrl[CTRL_STAGES:1] == '0)
+  else begin
+    $error("word control not cleared in reset");
+    failures++;
+  end
+
+  tmg_gate_chk #(
+      .WIDTH(WEIGHT_ROW_BITS)
+  ) u_weight_gate_chk (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .gate_en_i   (tmg_ro.weight_en),
+      .bank_write_i(tmg_ro.weight_en),
+      .bank_i      (tmg_ro.weight_rdata)
+  );
+
   // one window at a time
   assert property (@(posedge clk) disable iff (!rst_n) window_notice |-> !window_active_q)
   else begin
@@ -153,7 +361,8 @@ endmodule
 bind tmg_ro tmg_ro_chk #(
     .WORD_FIRST  (WORD_FIRST),
     .WORD_LAST   (WORD_LAST),
-    .RESULT_FIRST(RESULT_FIRST)
+    .RESULT_FIRST(RESULT_FIRST),
+    .NCO_DELAY   (NCO_DELAY)
 ) u_ro_chk (
     .clk             (clk),
     .rst_n           (rst_n),

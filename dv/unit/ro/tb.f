@@ -13,5 +13,6 @@ rtl/tmg_nco_table.sv
 rtl/tmg_nco.sv
 rtl/tmg_ro_tone.sv
 rtl/tmg_ro.sv
+rtl/tmg_gate_chk.sv
 rtl/tmg_ro_chk.sv
 dv/unit/ro/tb.sv
