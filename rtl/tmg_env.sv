@@ -85,6 +85,8 @@ module tmg_env
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
     logic env_clk_en;
     logic env_clk;
+    logic ctrl_clk_en;
+    logic ctrl_clk;
 
     tmg_clk_gate u_gate_env (
         .clk    (clk),
@@ -93,12 +95,21 @@ module tmg_env
         .gclk   (env_clk)
     );
 
+    // control and valid bits of the slot and its interpolator
+    tmg_clk_gate u_gate_ctrl (
+        .clk    (clk),
+        .en     (ctrl_clk_en),
+        .test_en(1'b0),
+        .gclk   (ctrl_clk)
+    );
+
     tmg_env_slot u_slot (
-        .clk                   (clk),
+        .clk                   (ctrl_clk),
         .data_clk              (env_clk),
         .rst_n                 (rst_n),
         .host_seq_abort_i      (host_seq_abort_i),
         .slot_env_data_clk_en_o(env_clk_en),
+        .slot_env_ctrl_clk_en_o(ctrl_clk_en),
         .env_slot_word_i       (frame_env_word_i[slot]),
         .env_slot_prefetch_i   (frame_env_prefetch_i[slot]),
         .env_slot_turn_i       (turn_q == 1'(slot)),
@@ -119,7 +130,7 @@ module tmg_env
     );
 
     tmg_env_interp u_interp (
-        .clk                  (clk),
+        .clk                  (ctrl_clk),
         .data_clk             (env_clk),
         .rst_n                (rst_n),
         .host_seq_abort_i     (host_seq_abort_i),

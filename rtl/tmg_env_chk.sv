@@ -38,6 +38,12 @@ module tmg_env_chk
   localparam int unsigned INTERP_STAGE_W = 2 * SAMPLE_W + AMP_W + 2 * (2 * SAMPLE_W - 15);
   localparam int unsigned ENV_DATA_W = SLOT_DATA_W + DAC_SAMPLES * INTERP_STAGE_W + 2 * DAC_WORD_W;
 
+  // slot control registers and the valid bits of the slot and the interpolator
+  localparam int unsigned FETCH_W = PULSE_LEN_W + 2;
+  localparam int unsigned ENV_CTRL_W = 1 + PULSE_LEN_W + POINT_INDEX_W + INTERP_W + 1 +
+      2 * RING_INDEX_W + ENV_ROW_W + 3 * FETCH_W + 2 + ENV_ROW_W + 2 + RING_INDEX_W + ENV_LAT +
+      DAC_SAMPLES + 1 + 4 * DAC_SAMPLES;
+
   default clocking cb @(posedge clk);
   endclocking
 
@@ -203,6 +209,66 @@ module tmg_env_chk
         .bank_write_i(data_write),
         .bank_i      (data_bank)
     );
+  end
+
+  // slot control gates
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_ctrl_gate
+    logic ctrl_write;
+    logic [ENV_CTRL_W-1:0] ctrl_bank;
+
+    assign ctrl_write = host_seq_abort_i || tmg_env.g_slot[slot].u_slot.start ||
+        tmg_env.g_slot[slot].u_slot.busy_q || tmg_env.g_slot[slot].u_slot.cut ||
+        tmg_env.g_slot[slot].u_slot.slot_env_read_o || frame_env_prefetch_i[slot].valid ||
+        tmg_env.g_slot[slot].u_slot.read_next_wait ||
+        (tmg_env.g_slot[slot].u_slot.env_slot_return_i &&
+         tmg_env.g_slot[slot].u_slot.flight_next_q) ||
+        tmg_env.g_slot[slot].u_slot.data_run || (tmg_env.g_slot[slot].u_slot.data_run_q != '0) ||
+        (tmg_env.g_slot[slot].u_slot.sample_valid != '0) ||
+        (tmg_env.g_slot[slot].u_slot.s2_valid_q != '0) || tmg_env.g_slot[slot].u_slot.s2_start_q ||
+        (tmg_env.g_slot[slot].u_slot.slot_interp_valid_o != '0) ||
+        (tmg_env.g_slot[slot].u_interp.s3_valid_q != '0) ||
+        (tmg_env.g_slot[slot].u_interp.s4_valid_q != '0) ||
+        (tmg_env.g_slot[slot].u_interp.interp_mix_valid_o != '0);
+
+    assign ctrl_bank = {
+      tmg_env.g_slot[slot].u_slot.busy_q,
+      tmg_env.g_slot[slot].u_slot.remain_q,
+      tmg_env.g_slot[slot].u_slot.point_q,
+      tmg_env.g_slot[slot].u_slot.residue_q,
+      tmg_env.g_slot[slot].u_slot.gen_q,
+      tmg_env.g_slot[slot].u_slot.ring_head_q,
+      tmg_env.g_slot[slot].u_slot.ring_count_q,
+      tmg_env.g_slot[slot].u_slot.fetch_row_q,
+      tmg_env.g_slot[slot].u_slot.fetch_need_q,
+      tmg_env.g_slot[slot].u_slot.fetch_limit_q,
+      tmg_env.g_slot[slot].u_slot.fetch_step_q,
+      tmg_env.g_slot[slot].u_slot.next_state_q,
+      tmg_env.g_slot[slot].u_slot.next_row_q,
+      tmg_env.g_slot[slot].u_slot.flight_next_q,
+      tmg_env.g_slot[slot].u_slot.flight_gen_q,
+      tmg_env.g_slot[slot].u_slot.flight_entry_q,
+      tmg_env.g_slot[slot].u_slot.data_run_q,
+      tmg_env.g_slot[slot].u_slot.s2_valid_q,
+      tmg_env.g_slot[slot].u_slot.s2_start_q,
+      tmg_env.g_slot[slot].u_slot.slot_interp_valid_o,
+      tmg_env.g_slot[slot].u_interp.s3_valid_q,
+      tmg_env.g_slot[slot].u_interp.s4_valid_q,
+      tmg_env.g_slot[slot].u_interp.interp_mix_valid_o
+    };
+
+    tmg_gate_chk #(
+        .WIDTH(ENV_CTRL_W)
+    ) u_ctrl_gate_chk (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .gate_en_i   (tmg_env.g_slot[slot].ctrl_clk_en),
+        .bank_write_i(ctrl_write),
+        .bank_i      (ctrl_bank)
+    );
+
+    // every control register resets to zero, also when the reset gave no falling edge
+    a_ctrl_reset_clear :
+    assert property (disable iff (1'b0) !rst_n ##1 !rst_n |-> ctrl_bank == '0);
   end
 
   // waveform memory gates, the read register of each memory as its bank

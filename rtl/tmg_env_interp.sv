@@ -41,13 +41,13 @@ module tmg_env_interp
       s3_valid_q <= '0;
       s4_valid_q <= '0;
       interp_mix_valid_o <= '0;
-    end else begin
+    end else if ((slot_interp_valid_i != '0) || (s3_valid_q != '0) || (s4_valid_q != '0) ||
+                 (interp_mix_valid_o != '0)) begin
       s3_valid_q <= slot_interp_valid_i;
       s4_valid_q <= s3_valid_q;
       interp_mix_valid_o <= s4_valid_q;
     end
   end
-
 
   for (genvar j = 0; j < DAC_SAMPLES; j++) begin : g_sample
     // the interpolated point always fits 16 bits, so the top and fraction bits are dropped

@@ -8,6 +8,7 @@ module tmg_env_slot
     input  logic rst_n,
     input  logic host_seq_abort_i,
     output logic slot_env_data_clk_en_o,
+    output logic slot_env_ctrl_clk_en_o,
 
     // activity, phase and frequency are used elsewhere
     /* verilator lint_off UNUSEDSIGNAL */
@@ -47,6 +48,7 @@ module tmg_env_slot
   localparam int unsigned FETCH_N_W = PULSE_LEN_W + 2;
   localparam int unsigned ROWS_PER_READ = 2;
   localparam int unsigned DATA_TRAIL = 4;
+  localparam int unsigned CTRL_TRAIL = ENV_LAT;
   localparam logic [RING_IDX_W-1:0] RING_LAST = RING_IDX_W'(RING_ENTRIES - 1);
   localparam logic [RING_COUNT_W-1:0] RING_FULL = RING_COUNT_W'(RING_ENTRIES);
   localparam logic [PAIR_OFFSET_W-1:0] PAIR_POINTS_OFFSET = PAIR_OFFSET_W'(PAIR_POINTS);
@@ -332,7 +334,7 @@ module tmg_env_slot
       fetch_step_q  <= '0;
     end else if (host_seq_abort_i) begin
       ring_count_q <= '0;
-    end else begin
+    end else if (start || busy_q || cut) begin
       ring_head_q <= ring_pop ? ring_inc(stream_head) : stream_head;
       if ((pulse_ends || cut) && !start) begin
         ring_count_q <= '0;
@@ -390,19 +392,27 @@ module tmg_env_slot
   // read returns. Every data register loads only under one of these, because a sample is valid
   // only in a word that is active or continues a pulse.
   logic                  data_run;
-  logic [DATA_TRAIL-1:0] data_run_q;
+  logic [CTRL_TRAIL-1:0] data_run_q;
 
   assign data_run = env_slot_word_i.active || busy_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       data_run_q <= '0;
-    end else begin
-      data_run_q <= {data_run_q[DATA_TRAIL-2:0], data_run};
+    end else if (data_run || (data_run_q != '0)) begin
+      data_run_q <= {data_run_q[CTRL_TRAIL-2:0], data_run};
     end
   end
 
-  assign slot_env_data_clk_en_o = data_run || (data_run_q != '0) || env_slot_return_i;
+  assign slot_env_data_clk_en_o = data_run || (data_run_q[DATA_TRAIL-1:0] != '0) ||
+      env_slot_return_i;
+
+  // Control registers and the valid bits down to the interpolator's output take the clock while
+  // the slot plays and until its last sample has left the interpolator, for a returning read, an
+  // announced start or a cut, in an abort and in reset. Reset holds the gate open because the
+  // reset synchronizer can start low, and the asynchronous clear then sees no edge.
+  assign slot_env_ctrl_clk_en_o = !rst_n || host_seq_abort_i || data_run || (data_run_q != '0) ||
+      env_slot_return_i || env_slot_prefetch_i.valid || (next_state_q == NEXT_WAIT) || cut;
 
   // stage 2 controls
   logic [    DAC_SAMPLES-1:0]                    s2_valid_q;
@@ -428,7 +438,7 @@ module tmg_env_slot
     end else if (host_seq_abort_i) begin
       s2_valid_q <= '0;
       s2_start_q <= 1'b0;
-    end else begin
+    end else if ((sample_valid != '0) || (s2_valid_q != '0) || start || s2_start_q) begin
       s2_valid_q <= sample_valid;
       s2_start_q <= start;
     end
@@ -521,7 +531,7 @@ module tmg_env_slot
       slot_interp_valid_o <= '0;
     end else if (host_seq_abort_i) begin
       slot_interp_valid_o <= '0;
-    end else begin
+    end else if ((s2_valid_q != '0) || (slot_interp_valid_o != '0)) begin
       slot_interp_valid_o <= s2_valid_q;
     end
   end
