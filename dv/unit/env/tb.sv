@@ -90,6 +90,7 @@ module tb;
   longint abort_cycles[$];
   longint cut_cycles[$];
   longint reset_cycle;
+  longint idle_cut_cycle;
   int model_active;
   int model_sel;
   longint cycle;
@@ -719,6 +720,15 @@ module tb;
     t   = 8 * now;
     add_pulse(1, t + 7, 100, 48, 1, random_amp(), 2);
 
+    // a load on the idle lane, with every slot gate closed, and pulses from the earliest word
+    now = all_idle_cycle() + 20;
+    idle_cut_cycle = now;
+    cut_cycles.push_back(now);
+    now = now + 4;
+    t   = 8 * now;
+    add_pulse(0, t, 80, 55, 0, random_amp(), 2);
+    add_pulse(1, t + 3, 60, 56, 1, random_amp(), 2);
+
     // swaps pending across a load. the word before the cut still counts the pulses the load
     // cuts, the cut word counts none of them, so every swap here falls on the cut word. host
     // beats to both banks are issued every cycle around it.
@@ -784,6 +794,18 @@ module tb;
   function automatic void sort_pulses();
     foreach (pulses[k]) slot_pulses[pulses[k].slot].push_back(pulses[k]);
   endfunction
+
+  // The premise of the idle load, every slot gate closed in the cycle before its cut word. It
+  // reads the gate enables and is no check of the results. The loop has already counted the
+  // cycle whose inputs are on the ports at this edge.
+  always @(posedge clk) begin
+    if (rst_n && cycle == idle_cut_cycle &&
+        (u_dut.g_slot[0].env_clk_en || u_dut.g_slot[1].env_clk_en ||
+         u_dut.g_slot[0].ctrl_clk_en || u_dut.g_slot[1].ctrl_clk_en)) begin
+      $error("cycle %0d: slot clock gates open before the idle load", cycle - 1);
+      errors++;
+    end
+  end
 
   // main loop
   int seed;

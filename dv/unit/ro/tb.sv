@@ -432,6 +432,32 @@ module tb;
     end
   endtask
 
+  // An abort or reset ends every window, and the frames restart from zero.
+  function automatic void forget_windows();
+    for (int k = 0; k < TONES; k++) begin
+      expected[k].delete();
+      expected_cycle[k].delete();
+      frame_freq[k]  = '0;
+      frame_phase[k] = '0;
+      frame_tref[k]  = '0;
+    end
+  endfunction
+
+  // The premise of a test, every clock gate of the lane open or every one closed in this cycle.
+  // It reads the gate enables and is no check of the results.
+  task automatic expect_gates(logic open, string what);
+    logic all_open;
+    logic all_closed;
+    all_open = (&u_dut.nco_gate_q) && (&u_dut.word_gate_q) && (&u_dut.result_gate_q) &&
+        u_dut.adc_gate_q && u_dut.end_gate_q && u_dut.ctrl_clk_en && u_dut.weight_en;
+    all_closed = !(|u_dut.nco_gate_q) && !(|u_dut.word_gate_q) && !(|u_dut.result_gate_q) &&
+        !u_dut.adc_gate_q && !u_dut.end_gate_q && !u_dut.ctrl_clk_en && !u_dut.weight_en;
+    if (open ? !all_open : !all_closed) begin
+      $error("%s: clock gates not all %s", what, open ? "open" : "closed");
+      errors++;
+    end
+  endtask
+
   function automatic logic [TIME_W-1:0] window_end(logic [TIME_W-1:0] start, int length);
     return word_of(start) + TIME_W'((length - 1) * DAC_SAMPLES);
   endfunction
@@ -731,6 +757,68 @@ module tb;
     next_start = base + TIME_W'(20 * DAC_SAMPLES);
     acquire(next_start, 8'h0c, 1000, 33, 7, 1'b0, 1'b0, 12);
     wait_until(next_start + TIME_W'(50 * DAC_SAMPLES));
+
+    // Every gate open at once, with the last word of one window on all tones in the result
+    // stages and the words of the next in the word stages. An abort, a weight read in the next
+    // cycle and a new window, then the same with a reset and the read in the first cycle after it.
+    for (int i = 0; i < 2; i++) begin
+      logic [TIME_W-1:0] first_end;
+      string what;
+      what = (i == 0) ? "abort with every gate open" : "reset with every gate open";
+      base = word_of(timebase) + TIME_W'(40 * DAC_SAMPLES);
+      for (int k = 0; k < TONES; k++) begin
+        insert_frame(k, base + TIME_W'(k), tone_freq[k], PHASE_W'({$urandom(), $urandom()}));
+      end
+      next_start = base + TIME_W'(30 * DAC_SAMPLES);
+      acquire(next_start, 8'hff, 200 + i, 6, 1, 1'b0, 1'b0, 12);
+      first_end = window_end(next_start, 6);
+      acquire(first_end + TIME_W'(DAC_SAMPLES), 8'hff, 300 + i, 20, 2, 1'b1, 1'b0, 12);
+      wait_until(first_end + TIME_W'(6 * DAC_SAMPLES));
+      expect_gates(1'b1, what);
+      if (i == 0) begin
+        host_seq_abort = 1'b1;
+        next_cycle();
+        forget_windows();
+      end else begin
+        rst_n = 1'b0;
+        forget_windows();
+        repeat (3) next_cycle();
+        rst_n = 1'b1;
+      end
+      mem_access(1'b0, 2 * (400 + i) + 1, '0, 1'b0, rdata);
+      if (rdata != weight_beat(2 * (400 + i) + 1)) begin
+        $error("%s: weight read in the next cycle mismatch", what);
+        errors++;
+      end
+      if (ro_status.integrating || (i == 1 && (ro_status.late || ro_status.collision))) begin
+        $error("%s: status not cleared", what);
+        errors++;
+      end
+      base = word_of(timebase) + TIME_W'(40 * DAC_SAMPLES);
+      insert_frame(5, base, tone_freq[5], PHASE_W'({$urandom(), $urandom()}));
+      next_start = base + TIME_W'(20 * DAC_SAMPLES);
+      acquire(next_start, 8'h20, 600 + i, 9, 3, 1'b0, 1'b0, 12);
+      wait_until(next_start + TIME_W'(40 * DAC_SAMPLES));
+    end
+
+    // A timebase load on the idle lane, with every gate closed, and an acquire inserted in the
+    // next cycle on the new count.
+    base = word_of(timebase) + TIME_W'(30 * DAC_SAMPLES);
+    insert_frame(0, base, tone_freq[0], PHASE_W'({$urandom(), $urandom()}));
+    insert_frame(6, base + 1, tone_freq[6], PHASE_W'({$urandom(), $urandom()}));
+    wait_until(base + TIME_W'(30 * DAC_SAMPLES));
+    expect_gates(1'b0, "load on an idle lane");
+    tb_load  = 1'b1;
+    tb_value = word_of(timebase) + TIME_W'(7000 * DAC_SAMPLES);
+    next_cycle();
+    next_start = word_of(timebase) + TIME_W'(20 * DAC_SAMPLES);
+    acquire(next_start, 8'h41, 800, 7, 4, 1'b0, 1'b0, 12);
+    wait_until(next_start + TIME_W'(40 * DAC_SAMPLES));
+    if (ro_status.late || ro_status.collision) begin
+      $error("fault after a load on an idle lane: late %0b collision %0b", ro_status.late,
+             ro_status.collision);
+      errors++;
+    end
 
     for (int k = 0; k < TONES; k++) begin
       if (expected[k].size() != 0) begin
