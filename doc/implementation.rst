@@ -1008,6 +1008,165 @@ power per qubit is quoted. The playing lane still clocks its active bank in
 the cycles in which the slots read it. The clock network's part grows by
 the four memory gates of the lane, added to the five of its registers.
 
+Clock gates of the lanes
+------------------------
+
+The data banks of the lanes and their larger control banks sit behind
+``tmg_clk_gate`` instances, so an idle lane clocks none of them. A gate
+passes the clock in every cycle in which a register of its bank can load,
+and each register keeps its own load condition, so an extra edge changes
+nothing. Banks with an
+asynchronous reset also take the clock while ``rst_n`` is low, because the
+reset synchronizer can start low, and the clear then comes from the clock
+instead of an edge of the reset. No enable uses the timebase load strobe,
+which is combinational from ``sync_i``. The tables give the gates of the
+output lane (``tmg_lane``) and the readout lane (``tmg_ro``) with the flop
+count of each bank, taken from the widths of the elaborated RTL.
+Synthesis trims unread bits, so its counts are slightly lower. The gates of
+the queue and the frame unit inside each lane are not listed here. A
+"registered" enable is a flop loaded one cycle ahead from the lane's word
+pipeline, and the others are ORs of flops and of ports driven by flops.
+
+.. list-table:: Output lane
+   :header-rows: 1
+   :widths: 18 34 10 38
+
+   * - gate
+     - bank
+     - flops
+     - enable
+   * - NCO, one per slot
+     - running phase and frequency, the five NCO stages
+     - 1,784
+     - the slot's word is active or in the first four NCO stages
+   * - envelope data, one per slot
+     - pulse parameters, stream ring, next-pulse row pair, sample select
+       and operand registers, the three interpolation stages
+     - 5,980
+     - the slot's word is active or its pulse continues, the four cycles
+       after, a waveform read of the slot returns
+   * - envelope control, one per slot
+     - pulse state, stream ring pointers, fetch row and limits, next-pulse
+       state, read in flight, the valid bits of the slot and its
+       interpolator
+     - 154
+     - the slot's word is active or its pulse continues, the five cycles
+       after, a read returns, a start is announced or waits for its read,
+       a cut word, abort, reset
+   * - mixer
+     - products and the lane sum
+     - 688
+     - a valid envelope sample, a valid product, or the cycle after the
+       last product
+   * - output register
+     - ``lane_dac_data_o``
+     - 128
+     - a word in the last two stages of the activity pipeline, abort, reset
+   * - waveform memory, one per bank and half
+     - macro
+     - none
+     - the memory's request
+
+.. list-table:: Readout lane
+   :header-rows: 1
+   :widths: 18 34 10 38
+
+   * - gate
+     - bank
+     - flops
+     - enable
+   * - NCO, one per tone
+     - running phase and frequency, the five NCO stages
+     - 932
+     - registered: an ``acquire`` on the tone released or waiting for its
+       first word, the tone's word active or in the NCO
+   * - word, one per tone
+     - NCO output delay, mixer products, decimation, the tone's weights,
+       weighted terms and accumulators
+     - 1,212
+     - registered: a word of a window on the tone in these stages
+   * - result, one per tone
+     - scale, saturation, discriminator and the tone's result register
+     - 724
+     - registered: the last word of a window on the tone in these stages
+   * - ADC capture
+     - the ADC word register
+     - 56
+     - registered: a word of a window on ``adc_data_i``
+   * - result time
+     - the result time M from its second stage on, and the result time of
+       the result register
+     - 912
+     - registered: the last word of a window in the pipeline
+   * - word control
+     - window row, tones, thread, no-wake flag and end, the 19 word control
+       stages, the first stage of the result time
+     - 593
+     - a window notice, a window being walked, a word in the control
+       pipeline, abort, reset
+   * - weight memory
+     - macro
+     - none
+     - the memory's request
+
+Each gate has a bound checker (``tmg_gate_chk``) that asserts that every
+load of its bank falls in a cycle with the enable high and that no register
+of the bank changes while the enable is low. The gated banks with an
+asynchronous reset (output register, envelope control, word control) are
+also asserted to be zero from the second cycle of a reset.
+
+What an idle lane still clocks on the free clock, counted the same way,
+is 345 flops in an output lane and 727 in a readout lane.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 12 36
+
+   * - registers
+     - output lane
+     - readout lane
+     - reason
+   * - timebase copy ``lane_timebase_q``
+     - 48
+     - none
+     - advances every cycle
+   * - queue word limits and release valid bits (``tmg_tq``)
+     - 137
+     - 137
+     - the limits reload every cycle so that an insert in any cycle is
+       judged against the current word
+   * - frame unit control, valid bits and faults (``tmg_frame``)
+     - 88
+     - 293
+     - small banks with reset, cleared by loads and aborts
+   * - frame unit drop registers (``tmg_frame_window``)
+     - none
+     - 156
+     - load every cycle from the drop records of the same cycle, which a
+       timebase load forms combinationally
+   * - lane control: activity pipeline, collision delay, faults, mute,
+       credits
+     - 34
+     - none
+     - control with reset, a few flops each
+   * - readout control: gate enables and their history, accumulate
+       controls, window walk, weight lock, result valid bits, faults, host
+       port
+     - none
+     - 109
+     - the enables of the gates above and the control that forms them
+   * - NCO and mixer valid bits
+     - 25
+     - 32
+     - drive the gate enables of their own data
+   * - envelope read turn, bank select and host port (``tmg_env``)
+     - 13
+     - none
+     - change with host accesses and bank swaps, one flop or two each
+
+The remaining banks are a few flops each, and a gate on one of them would
+cost about as much clock power as it saves.
+
 Netlist checks
 ==============
 

@@ -514,7 +514,10 @@ gives the outcome of the latest run of that test.
    * - Slot choice, retunes and the three collision rules
      - ``dv/unit/frame``
      - passes
-   * - Envelope interpolation, amplitude, bank swap at an idle word
+   * - Envelope interpolation, amplitude, bank swap at an idle word, the
+       slot clock gates through an abort, a reset with a host access in the
+       first cycle after it, and a timebase load on an idle lane followed by
+       pulses from the earliest word
      - ``dv/unit/env``
      - passes
    * - NCO table, Taylor correction and quadrants
@@ -523,7 +526,10 @@ gives the outcome of the latest run of that test.
    * - Lane output sum, saturation and mute
      - top cases ``chain``, ``example``, ``purity``
      - passes
-   * - Readout demodulation, integration, discriminator, window collisions
+   * - Readout demodulation, integration, discriminator, window collisions,
+       an abort and a reset with every clock gate of the lane open and a
+       weight access in the first cycle after each, and a timebase load on
+       an idle lane followed by an ``acquire`` inserted in the next cycle
      - ``dv/unit/ro``
      - passes
    * - Result routing, records, FIFO overflow, stream held until ready,
