@@ -415,8 +415,8 @@ module tb;
           expected[k].push_back(
               model_window(
               k, word_of(when), length, row, THREAD_W'(thread), no_wake, shift, ro_disc[k]));
-          expected_cycle[k].push_back(
-              longint'(word_cycle(window_end(when, length))) + RESULT_LATENCY);
+          expected_cycle[k].push_back(longint'(word_cycle(window_end(when, length)
+                                      )) + RESULT_LATENCY);
         end
       end
     end
@@ -625,7 +625,8 @@ module tb;
       next_start = word_of(timebase) + TIME_W'(60 * DAC_SAMPLES);
       acquire(next_start, 8'h96, 200 + i, 20, 1 + i, 1'b0, 1'b0, 12);
       last_word = window_end(next_start, 20);
-      wait_until(i == 0 ? last_word - TIME_W'(9 * DAC_SAMPLES) : last_word + TIME_W'(5 * DAC_SAMPLES));
+      wait_until(
+          i == 0 ? last_word - TIME_W'(9 * DAC_SAMPLES) : last_word + TIME_W'(5 * DAC_SAMPLES));
       tb_load  = 1'b1;
       tb_value = word_of(timebase) + TIME_W'((5000 + i) * DAC_SAMPLES);
       next_cycle();
@@ -641,9 +642,9 @@ module tb;
       acquire(next_start, 8'h3c, 300, 40, 3, 1'b0, 1'b1, 12);
       acquire(window_end(next_start, 40) + TIME_W'(DAC_SAMPLES), 8'h81, 400, 5, 4, 1'b0, 1'b1, 12);
       wait_until(next_start + TIME_W'(29 * DAC_SAMPLES));
-      tb_load  = 1'b1;
-      tb_value = word_of(timebase) + ((i == 0) ? -TIME_W'(2000 * DAC_SAMPLES) :
-                                                 TIME_W'(3000 * DAC_SAMPLES));
+      tb_load = 1'b1;
+      tb_value = word_of(timebase) +
+          ((i == 0) ? -TIME_W'(2000 * DAC_SAMPLES) : TIME_W'(3000 * DAC_SAMPLES));
       next_cycle();
       repeat (8) next_cycle();
       if (ro_status.late) begin
@@ -665,7 +666,8 @@ module tb;
       acquire(next_start, 8'h66, 500, 12, 5, 1'b0, 1'b0, 12);
       wait_until(next_start + TIME_W'(40 * DAC_SAMPLES));
       if (ro_status.collision || ro_status.late) begin
-        $error("fault after a cut window: collision %0b late %0b", ro_status.collision, ro_status.late);
+        $error("fault after a cut window: collision %0b late %0b", ro_status.collision,
+               ro_status.late);
         errors++;
       end
     end
