@@ -640,13 +640,12 @@ q    cos       sin
 Clock gating
 ------------
 
-The large data register groups of an output lane take their clock through a
-clock gate. A gate passes the clock in the cycles listed below, which include
-every cycle in which a register of its group loads. Each enable is a
-register, or an OR of a few registers, of the same clock, so it adds nothing
-to the clock period, and no pipeline changes its latency. The queue, the frame unit, the envelope read
-and bank control, the valid bits of every pipeline, the faults, the mute and
-the output register stay on the free clock.
+The register groups of an output lane take their clock through clock gates.
+A gate passes the clock in the cycles listed below, which include every
+cycle in which a register of its group loads, and in reset. Each enable is
+a register, an OR of a few registers of the same clock, or a port driven
+from a register, so it adds nothing to the clock period, and no pipeline
+changes its latency.
 
 .. list-table::
    :header-rows: 1
@@ -655,6 +654,17 @@ the output register stay on the free clock.
    * - gate
      - registers
      - clock runs
+   * - queue, one per group of eight entries
+     - the entries of the group, and for the first group the release
+       register
+     - while the group's first entry is held, in a cycle in which an insert
+       can reach the group, and in an abort
+   * - frame unit, one per bank
+     - front stage and frame state, the two closed-form multipliers, slot
+       data, the three phase stages, the phase state, and per channel the
+       pending changes and the word register
+     - in a cycle in which an entry, an operand, a change or a word enters
+       the bank, and in an abort
    * - NCO, one per slot
      - running phase and frequency, the five NCO stages
      - in a cycle in which the slot's word is active, and while that word
@@ -665,14 +675,23 @@ the output register stay on the free clock.
      - in a cycle in which the slot's word is active or its pulse continues,
        in the four cycles after such a cycle, and in a cycle in which a
        waveform read of the slot returns
+   * - envelope control, one per slot
+     - the slot's fetch, ring and flight control and the valid bits of the
+       slot and interpolator
+     - while the slot or its reads are busy, in the five cycles after, in a
+       cycle with an announced prefetch or a cut word, and in an abort
    * - mixer
      - products and the lane sum
      - from the first cycle with a valid envelope sample through the second
        cycle after the last
+   * - output
+     - the ``dac_data_o`` register
+     - while a word of a pulse reaches the port, and in an abort
 
-An idle lane therefore clocks none of these groups. In the lane synthesized
-alone (``make synth UNIT=lane``), 16,176 of its 28,737 flops are behind the
-five gates. The NCO takes five cycles
+An idle lane therefore clocks none of these groups. What stays on the free
+clock is its timebase copy, the queue's limits, which are judged again in
+every cycle, and a few hundred flags, valid bits and fault bits (the
+Implementation manual, Clock gates of the lanes). The NCO takes five cycles
 (``NCO_LAT``), the envelope five (``ENV_LAT``) and the mixer two
 (``MIX_LAT``).
 
@@ -1003,11 +1022,13 @@ Clock gating
 
 The data registers of a readout lane take their clock through clock gates.
 A gate passes a clock edge only in a cycle in which some register of its
-group can load, and its enable is a register loaded one cycle ahead from the
-lane's word pipeline, so it adds nothing to the clock period and no pipeline
-changes its latency. The queue, the frame unit, the window walk, the valid
-bits of the word pipeline, the weight memory's port and the faults stay on
-the free clock.
+group can load, and in reset. The queue and frame unit of a readout lane
+have the gates of an output lane's, and its tone pipeline, notice buffer,
+window data, drop FIFO and word control have gates of their own. The gates
+of the table below take an enable that is a register loaded one cycle ahead
+from the lane's word pipeline. No gate adds to the clock period, and no
+pipeline changes its latency. The window walk's flags, the drop registers,
+the weight memory's port and the faults stay on the free clock.
 
 .. list-table::
    :header-rows: 1
