@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-# tools/summary.py synth|pnr RUN_DIR..
+import argparse
 import json
 import pathlib
 import re
@@ -37,7 +37,60 @@ def corner_slacks(report, section):
     return sorted(zip(map(float, slacks), corners))
 
 
-def pnr_row(run):
+# eqcheck's exit statuses other than 0
+EQUIV_EXITS = {1: "not equal", 2: "no answer", 3: "netlist refused",
+               4: "job refused", 5: "could not run"}
+
+
+def equiv_jobs(summary):
+    """exit status of each job that the check's summary.txt lists"""
+    jobs = {}
+    for line in summary.read_text().splitlines():
+        if not line.strip():
+            continue
+        found = re.fullmatch(r"(\S.*?)\s+exit (\d+)\s+\d+ s", line.strip())
+        if not found:
+            return None
+        jobs[found.group(1)] = int(found.group(2))
+    return jobs
+
+
+def equiv_cell(run, top, synth_dir):
+    """the equivalence column, which begins with FAIL unless every job passed"""
+    # a unit with kept modules is proved in a job for each of them, one for
+    # its top and one for the routed netlist
+    expected = [top]
+    kept = synth_dir / run.name / "kept.txt"
+    if kept.exists():
+        found = re.search(r"^kept (.*)$", kept.read_text(), re.M)
+        if not found or not found.group(1).split():
+            return f"FAIL: no kept modules in {kept}"
+        expected += found.group(1).split() + [f"routed {top}"]
+    summary = run / "equiv/summary.txt"
+    if not summary.exists():
+        return "FAIL: no summary.txt" if summary.parent.exists() else "FAIL: not run"
+    jobs = equiv_jobs(summary)
+    if jobs is None:
+        return f"FAIL: unparsed line in {summary}"
+    if len(expected) == 1 and set(jobs) != {top}:
+        return f"FAIL: {len(jobs)} jobs where one was expected (no {kept})"
+    faults = []
+    for name in expected:
+        if name not in jobs:
+            faults.append(f"{name} missing")
+        elif jobs[name] != 0:
+            faults.append(f"{name} {EQUIV_EXITS.get(jobs[name], f'exit {jobs[name]}')}")
+    faults += [f"{name} not expected" for name in jobs if name not in expected]
+    equal = sum(1 for name in expected if jobs.get(name) == 0)
+    if len(expected) == 1:
+        return f"FAIL: {faults[0]}" if faults else "equal"
+    text = f"{equal} of {len(expected)} equal"
+    if faults:
+        return f"FAIL: {text}, {', '.join(faults)}"
+    return text
+
+
+def pnr_row(run, synth_dir):
     reports = list(run.glob("reports/asap7/*/base/6_finish.rpt"))
     if not reports:
         return [run.name, "not finished"]
@@ -48,11 +101,7 @@ def pnr_row(run):
     route = json.loads((logs / "5_2_route.json").read_text())
     setup = corner_slacks(report, "max")
     hold = corner_slacks(report, "min")
-    equiv = run / "equiv/run.log"
-    verdict = "not run"
-    if equiv.exists():
-        found = re.search(r"Verdict: (\S+)", equiv.read_text())
-        verdict = found.group(1).lower() if found else "no verdict"
+    verdict = equiv_cell(run, top, synth_dir)
     unrouted = (final["finish__design__nets"] - route["detailedroute__route__net"]
                 - route["detailedroute__route__net__special"])
     return [run.name,
@@ -94,16 +143,34 @@ HEADS = {
     "corners": ["run", "setup WC ps", "hold WC ps", "setup BC ps", "hold BC ps"],
 }
 
-ROWS = {"synth": synth_row, "pnr": pnr_row, "corners": corners_row}
+ROWS = {"synth": synth_row, "corners": corners_row}
 
 
 def main():
-    kind, runs = sys.argv[1], [pathlib.Path(arg) for arg in sys.argv[2:]]
-    rows = [HEADS[kind]] + [ROWS[kind](run) for run in runs]
+    parser = argparse.ArgumentParser(
+        description="figures of synthesis and layout runs, one row a run folder")
+    parser.add_argument("kind", choices=sorted(HEADS))
+    parser.add_argument("runs", nargs="+", type=pathlib.Path, metavar="RUN_DIR")
+    parser.add_argument("--synth", type=pathlib.Path, metavar="SYNTH_DIR",
+                        help="synthesis folders of the layout runs, by default "
+                             "the folder synth beside the runs' own folder")
+    args = parser.parse_args()
+
+    rows = [HEADS[args.kind]]
+    failed = False
+    for run in args.runs:
+        if args.kind == "pnr":
+            row = pnr_row(run, args.synth or run.resolve().parent.parent / "synth")
+            failed |= len(row) == len(HEADS["pnr"]) and row[-1].startswith("FAIL")
+        else:
+            row = ROWS[args.kind](run)
+        rows.append(row)
     widths = [max(len(row[i]) for row in rows if i < len(row))
               for i in range(len(rows[0]))]
     for row in rows:
         print("  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip())
+    if failed:
+        sys.exit("equivalence check failed or missing")
 
 
 if __name__ == "__main__":

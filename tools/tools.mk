@@ -57,7 +57,7 @@ POWER_STA := laypnr -exit -no_init -no_splash -threads 2
 
 # figures of synthesis and layout runs, $(1) synth, pnr or corners, $(2) run
 # folders
-IMPL_SUMMARY = python3 tools/summary.py $(1) $(2)
+IMPL_SUMMARY = python3 tools/summary.py $(1) --synth $(SYNTH_DIR) $(2)
 
 # clock tree of the small build's top. the blocks' timing models carry the
 # latency of the trees inside them (467 to 942 ps), and balancing the top's
