@@ -3,12 +3,27 @@
 module tmg_host_chk
   import tmg_pkg::*;
 (
-    input logic              clk,
-    input logic              rst_n,
-    input logic [TIME_W-1:0] host_timebase_o,
-    input logic              host_tb_load_o,
-    input logic [TIME_W-1:0] host_tb_value_o
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic [     TIME_W-1:0] host_timebase_o,
+    input logic                   host_tb_load_o,
+    input logic [     TIME_W-1:0] host_tb_value_o,
+    input logic                   s_axil_awvalid,
+    input logic                   s_axil_awready,
+    input logic                   s_axil_wvalid,
+    input logic                   s_axil_wready,
+    input logic [            1:0] s_axil_bresp,
+    input logic                   s_axil_bvalid,
+    input logic                   s_axil_bready,
+    input logic                   s_axil_arvalid,
+    input logic                   s_axil_arready,
+    input logic [AXIL_DATA_W-1:0] s_axil_rdata,
+    input logic [            1:0] s_axil_rresp,
+    input logic                   s_axil_rvalid,
+    input logic                   s_axil_rready
 );
+
+  localparam logic [1:0] RESP_EXOKAY = 2'b01;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -26,6 +41,67 @@ module tmg_host_chk
   a_tb_word :
   assert property (host_tb_value_o[WORD_SHIFT-1:0] == '0 && host_timebase_o[WORD_SHIFT-1:0] == '0);
 
+  // handshakes
+  logic write_take;
+  logic write_done;
+  logic read_take;
+  logic read_done;
+
+  assign write_take = s_axil_awvalid && s_axil_awready;
+  assign write_done = s_axil_bvalid && s_axil_bready;
+  assign read_take  = s_axil_arvalid && s_axil_arready;
+  assign read_done  = s_axil_rvalid && s_axil_rready;
+
+  // accesses taken and not yet answered
+  logic [1:0] write_open_q;
+  logic [1:0] read_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_open_q <= '0;
+      read_open_q  <= '0;
+    end else begin
+      write_open_q <= write_open_q + 2'(write_take) - 2'(write_done);
+      read_open_q  <= read_open_q + 2'(read_take) - 2'(read_done);
+    end
+  end
+
+  // address and data of a write are taken in one handshake
+  a_write_together :
+  assert property (s_axil_awready == s_axil_wready && write_take == (s_axil_wvalid && s_axil_wready));
+
+  // one access at a time on each channel, answered in the next cycle
+  a_no_write_while_b :
+  assert property (s_axil_bvalid |-> !s_axil_awready);
+  a_no_read_while_r :
+  assert property (s_axil_rvalid |-> !s_axil_arready);
+  a_b_next :
+  assert property (write_take |=> s_axil_bvalid);
+  a_r_next :
+  assert property (read_take |=> s_axil_rvalid);
+
+  // no response without an access
+  a_b_taken :
+  assert property (s_axil_bvalid |-> write_open_q != '0);
+  a_r_taken :
+  assert property (s_axil_rvalid |-> read_open_q != '0);
+
+  // responses held until taken
+  a_b_held :
+  assert property (s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp));
+  a_r_held :
+  assert property (s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      {s_axil_rresp, s_axil_rdata}
+  ));
+
+  // response codes, and an unmapped read returns zero
+  a_b_code :
+  assert property (s_axil_bvalid |-> s_axil_bresp != RESP_EXOKAY);
+  a_r_code :
+  assert property (s_axil_rvalid |-> s_axil_rresp == AXI_RESP_OKAY || s_axil_rresp == AXI_RESP_DECERR);
+  a_r_decerr_zero :
+  assert property (s_axil_rvalid && s_axil_rresp == AXI_RESP_DECERR |-> s_axil_rdata == '0);
+
 endmodule
 /* verilator lint_on SYNCASYNCNET */
 
@@ -34,5 +110,18 @@ bind tmg_host tmg_host_chk u_tmg_host_chk (
     .rst_n          (rst_n),
     .host_timebase_o(host_timebase_o),
     .host_tb_load_o (host_tb_load_o),
-    .host_tb_value_o(host_tb_value_o)
+    .host_tb_value_o(host_tb_value_o),
+    .s_axil_awvalid (s_axil_awvalid),
+    .s_axil_awready (s_axil_awready),
+    .s_axil_wvalid  (s_axil_wvalid),
+    .s_axil_wready  (s_axil_wready),
+    .s_axil_bresp   (s_axil_bresp),
+    .s_axil_bvalid  (s_axil_bvalid),
+    .s_axil_bready  (s_axil_bready),
+    .s_axil_arvalid (s_axil_arvalid),
+    .s_axil_arready (s_axil_arready),
+    .s_axil_rdata   (s_axil_rdata),
+    .s_axil_rresp   (s_axil_rresp),
+    .s_axil_rvalid  (s_axil_rvalid),
+    .s_axil_rready  (s_axil_rready)
 );

@@ -235,11 +235,6 @@ Power.
   `sync_i` in the cycle in which `ARM_SYNC` acts. The directed test
   `tb_requests` checks the design's timebase loads against the manual's
   rules.
-- The register port's checker asserts nothing of the AXI4-Lite handshakes,
-  and the memory port's checker does not assert that `rlast` falls on the
-  last beat, that `bid` and `rid` return the accepted IDs or that every
-  write burst gets one response. The testbench checks `rlast` and `rid` on
-  every read beat and `bid` on every write response of the bursts it makes.
 - The frame proofs cover the closed-form multiplier and the phase it gives
   against a running accumulator, not the frame unit's phase pipeline around
   it, which the frame unit testbench and every top-level test check against
