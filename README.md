@@ -169,10 +169,6 @@ Power.
   wakes miss the 4-cycle figure of the share target (`make share`). Their
   conditional pulses still meet the 48-cycle feedback target (`make
   feedback`).
-- The summary table that `make pnr` prints at its end shows "not run" in the
-  equivalence column of `tmg_lane` and `tmg_ro`, whose checks run module by
-  module and are listed in each run's `equiv/summary.txt`. All 15 of them
-  ended equal in the release run, and `make pnr` fails when one does not.
 - The blocks' layouts contain many hold buffers, 65,551 in the lane and
   88,982 in the readout lane (about 16% and 17% of their cells, `make pnr`).
   Their clock trees are unbalanced across the clock gates (skew 439 ps and
