@@ -70,6 +70,13 @@ export PDN_TCL = $(TMG_ROOT)/syn/pdn_top.tcl
 export POST_PDN_TCL = $(TMG_ROOT)/syn/top_obstructions.tcl
 export MACRO_PLACE_HALO = 10 10
 export CORE_UTILIZATION = 55
+
+# the top's clock tree is balanced on its own registers and the block pins.
+# balanced against the latency that the blocks' timing models carry, it put
+# the top's registers 601 to 1,503 ps behind the clock port, and the paths
+# into the blocks missed setup. override, because the layout run also gives
+# CTS_ARGS on the flow's command line.
+override export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -no_insertion_delay
 endif
 
 # hold, setup and limits repaired once more on the routed, extracted design

@@ -251,9 +251,6 @@ Power.
   copy rather than the line that was drawn.
 - Fetch weights its arbitration by share only coarsely. Among threads with
   equal window levels, those with a nonzero share go first.
-- The clock tree options of the small build's top (`PNR_TOP_CTS_ARGS`),
-  which are OpenROAD's own, stand in `tools/tools.mk` rather than beside the
-  other layout settings in `syn/config.mk`.
 - The requirements' later work is not part of release 1.0: predistortion,
   baseband flux lanes, the link that shares results between chips, full-rate
   matched-filter readout and chirped frames are not built.
