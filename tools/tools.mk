@@ -58,11 +58,3 @@ POWER_STA := laypnr -exit -no_init -no_splash -threads 2
 # figures of synthesis and layout runs, $(1) synth, pnr or corners, $(2) run
 # folders
 IMPL_SUMMARY = python3 tools/summary.py $(1) --synth $(SYNTH_DIR) $(2)
-
-# clock tree of the small build's top. the blocks' timing models carry the
-# latency of the trees inside them (467 to 942 ps), and balancing the top's
-# registers against it put them 601 to 1,503 ps behind the clock port, so
-# every input port needed a chain of hold buffers and the paths into the
-# blocks missed setup. the top's tree is therefore balanced on its own
-# registers.
-PNR_TOP_CTS_ARGS := -sink_clustering_enable -repair_clock_nets -no_insertion_delay
