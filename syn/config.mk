@@ -44,9 +44,11 @@ export CAP_MARGIN = 20
 export HOLD_SLACK_MARGIN = 40
 
 # lane and readout lane as blocks of the small build. they route up to M5
-# and bring their supply out on M5, so the top's M6 straps and signal wires
-# can cross them. the four layers left route about three quarters of what
-# six do, so the blocks are placed at 30% instead of 40%.
+# and bring their supply out on M5, where the top's M6 straps cross them.
+# the top's signal wires go round them, because M6 and M7 are blocked over
+# the blocks (POST_PDN_TCL of the top). the four layers left route about
+# three quarters of what six do, so the blocks are placed at 30% instead of
+# 40%.
 ifneq ($(filter tmg_lane tmg_ro,$(DESIGN_NAME)),)
 export CORE_UTILIZATION = 30
 export MAX_ROUTING_LAYER = M5
