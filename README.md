@@ -245,10 +245,7 @@ Power.
   power` measures no readout lane.
 - One of the 30 mutants is waived as equivalent without a proof (row 02 of
   `dv/mutants/table.csv` gives the reason). After rows were replaced, 16
-  rows are on control lines and 14 on datapath lines. The line numbers of
-  rows 12, 16 and 22 no longer match their text, and the texts of rows 12
-  and 16 stand on two lines each, so the mutant may be planted on the nearer
-  copy rather than the line that was drawn.
+  rows are on control lines and 14 on datapath lines.
 - Fetch weights its arbitration by share only coarsely. Among threads with
   equal window levels, those with a nonzero share go first.
 - The requirements' later work is not part of release 1.0: predistortion,
