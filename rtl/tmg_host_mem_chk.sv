@@ -111,6 +111,8 @@ module tmg_host_mem_chk
   assert property (aw_take |-> !write_open_q || b_take);
   a_w_in_burst :
   assert property (w_take |-> aw_take || (write_open_q && !write_ended_q));
+  a_w_streams :
+  assert property (write_open_q && !write_ended_q && s_axi_wvalid |-> s_axi_wready);
   a_b_after_last :
   assert property (s_axi_bvalid |-> write_open_q && write_ended_q);
   a_b_id :
