@@ -44,9 +44,11 @@ export CAP_MARGIN = 20
 export HOLD_SLACK_MARGIN = 40
 
 # lane and readout lane as blocks of the small build. they route up to M5
-# and bring their supply out on M5, so the top's M6 straps and signal wires
-# can cross them. the four layers left route about three quarters of what
-# six do, so the blocks are placed at 30% instead of 40%.
+# and bring their supply out on M5, where the top's M6 straps cross them.
+# the top's signal wires go round them, because M6 and M7 are blocked over
+# the blocks (POST_PDN_TCL of the top). the four layers left route about
+# three quarters of what six do, so the blocks are placed at 30% instead of
+# 40%.
 ifneq ($(filter tmg_lane tmg_ro,$(DESIGN_NAME)),)
 export CORE_UTILIZATION = 30
 export MAX_ROUTING_LAYER = M5
@@ -70,6 +72,13 @@ export PDN_TCL = $(TMG_ROOT)/syn/pdn_top.tcl
 export POST_PDN_TCL = $(TMG_ROOT)/syn/top_obstructions.tcl
 export MACRO_PLACE_HALO = 10 10
 export CORE_UTILIZATION = 55
+
+# the top's clock tree is balanced on its own registers and the block pins.
+# balanced against the latency that the blocks' timing models carry, it put
+# the top's registers 601 to 1,503 ps behind the clock port, and the paths
+# into the blocks missed setup. override, because the layout run also gives
+# CTS_ARGS on the flow's command line.
+override export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -no_insertion_delay
 endif
 
 # hold, setup and limits repaired once more on the routed, extracted design

@@ -172,10 +172,6 @@ Power.
   wakes miss the 4-cycle figure of the share target (`make share`). Their
   conditional pulses still meet the 48-cycle feedback target (`make
   feedback`).
-- The summary table that `make pnr` prints at its end shows "not run" in the
-  equivalence column of `tmg_lane` and `tmg_ro`, whose checks run module by
-  module and are listed in each run's `equiv/summary.txt`. All 15 of them
-  ended equal in the release run, and `make pnr` fails when one does not.
 - The blocks' layouts contain many hold buffers, 65,551 in the lane and
   88,982 in the readout lane (about 16% and 17% of their cells, `make pnr`).
   Their clock trees are unbalanced across the clock gates (skew 439 ps and
@@ -236,11 +232,6 @@ Power.
   its lower bound of the dispatch cycle, so case `timer_first_fire` shows
   that the play after such a wake is late, not the cycle in which the design
   fired the timer.
-- The register port's checker asserts nothing of the AXI4-Lite handshakes,
-  and the memory port's checker does not assert that `rlast` falls on the
-  last beat, that `bid` and `rid` return the accepted IDs or that every
-  write burst gets one response. The testbench checks `rlast` and `rid` on
-  every read beat and `bid` on every write response of the bursts it makes.
 - The frame proofs cover the closed-form multiplier and the phase it gives
   against a running accumulator, not the frame unit's phase pipeline around
   it, which the frame unit testbench and every top-level test check against
@@ -255,15 +246,9 @@ Power.
   power` measures no readout lane.
 - One of the 30 mutants is waived as equivalent without a proof (row 02 of
   `dv/mutants/table.csv` gives the reason). After rows were replaced, 16
-  rows are on control lines and 14 on datapath lines. The line numbers of
-  rows 12, 16 and 22 no longer match their text, and the texts of rows 12
-  and 16 stand on two lines each, so the mutant may be planted on the nearer
-  copy rather than the line that was drawn.
+  rows are on control lines and 14 on datapath lines.
 - Fetch weights its arbitration by share only coarsely. Among threads with
   equal window levels, those with a nonzero share go first.
-- The clock tree options of the small build's top (`PNR_TOP_CTS_ARGS`),
-  which are OpenROAD's own, stand in `tools/tools.mk` rather than beside the
-  other layout settings in `syn/config.mk`.
 - The requirements' later work is not part of release 1.0: predistortion,
   baseband flux lanes, the link that shares results between chips, full-rate
   matched-filter readout and chirped frames are not built.
