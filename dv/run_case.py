@@ -26,6 +26,16 @@ REG_RESULT_LEVEL = 0x054
 REG_RESULT_DROPS = 0x058
 REG_IRQ_EN = 0x050
 ACTIVE_STATES = (1, 2, 3)
+# a case cut by an abort: "abort at CYCLE" in its program, and the program
+# that runs after the abort below a line "after abort"
+ABORT_AT = re.compile(r"^abort at (\d+)[ \t]*$", re.M)
+AFTER_ABORT = re.compile(r"^after abort[ \t]*$", re.M)
+CUT_ABORT = 2
+# the abort handshake keeps this many cycles from the span in which the model
+# lets the design raise a fault or lose an event, and STREAM_DRAIN from a
+# record, so that the outcome at the abort is decided
+ABORT_GUARD = 8
+STREAM_DRAIN = 64
 
 
 class CaseError(Exception):
@@ -176,7 +186,7 @@ def dac_seen(work):
     return seen
 
 
-def compare_dac(case, expected, work):
+def compare_dac(case, expected, work, free=()):
     differences = []
     seen = dac_seen(work)
     timebase = read_hex(os.path.join(expected, "timebase.hex"))
@@ -185,6 +195,9 @@ def compare_dac(case, expected, work):
         if not os.path.exists(path):
             raise CaseError(f"expected file {path} missing")
         for k, word in enumerate(read_hex(path)):
+            # the words that the manual leaves free after an abort
+            if free and free[0] <= k <= free[1]:
+                continue
             got, time = seen.get((lane, k), (None, None))
             if got != word or time != timebase[k]:
                 differences.append((k, lane, word, got, time))
@@ -359,8 +372,124 @@ def report(title, differences):
         print("  " + line)
 
 
+def prepare_part(work, part, text, cut=None):
+    """Encode one program of a case and run the model on it. A program cut
+    by an abort loses its stimulus from 16 cycles before the cut, as the
+    testbench drives it, and gets the abort write in cycle cut."""
+    folder = os.path.join(work, part)
+    expected = os.path.join(folder, "expected")
+    os.makedirs(folder, exist_ok=True)
+    source = os.path.join(folder, f"{part}.tmg")
+    with open(source, "w") as handle:
+        handle.write(text)
+    case_json = os.path.join(folder, "case.json")
+    if run([sys.executable, ENCODER, source, "-o", case_json],
+           os.path.join(folder, "encoder.log")) != 0:
+        raise CaseError(f"encoder failed on {part}:\n{tail(os.path.join(folder, 'encoder.log'))}")
+    with open(case_json) as handle:
+        case = json.load(handle)
+    if cut is not None:
+        limit = cut - 16
+        case["regs"] = [w for w in case["regs"] if w.get("cycle", -1) < limit]
+        case["regs"].append({"addr": 0x008, "value": CUT_ABORT, "cycle": cut})
+        case["triggers"] = [t for t in case.get("triggers", []) if t["cycle"] < limit]
+        case["syncs"] = [c for c in case.get("syncs", []) if c < limit]
+        case["reads"] = [r for r in case.get("reads", []) if r["cycle"] < limit]
+        if case.get("host"):
+            raise CaseError("host bursts are not taken in a case cut by an abort")
+        with open(case_json, "w") as handle:
+            json.dump(case, handle, indent=1)
+    if run([sys.executable, MODEL, case_json, "--out", expected],
+           os.path.join(folder, "model.log"), cwd=os.path.dirname(MODEL)) != 0:
+        raise CaseError(f"model failed on {part}:\n{tail(os.path.join(folder, 'model.log'))}")
+    with open(os.path.join(expected, "expected.json")) as handle:
+        summary = json.load(handle)
+    if cut is not None:
+        for first, last, what in summary["effects"]:
+            after = STREAM_DRAIN if what == "record" else ABORT_GUARD
+            if first - ABORT_GUARD <= cut <= last + after:
+                raise CaseError(f"the abort in cycle {cut} comes within reach of the model's "
+                                f"{what} in cycles {first} to {last}, so its outcome is open")
+    margin = summary.get("min_margin")
+    if margin is not None and margin < 8:
+        print(f"note: {part}: the model gives a timing margin of {margin} cycles only")
+    write_stimulus(case, expected, os.path.join(folder, "stim"))
+    return {"name": part, "folder": folder, "expected": expected, "case": case,
+            "summary": summary}
+
+
+def compare_part(part):
+    case, summary, folder = part["case"], part["summary"], part["folder"]
+    if not os.path.exists(os.path.join(folder, "regs_seen.txt")):
+        raise CaseError(f"simulation ended before {part['name']} was done")
+    dac = compare_dac(case, part["expected"], folder, summary.get("free_words") or ())
+    records, want, got = compare_records(part["expected"], folder)
+    branches, branch_lines = compare_branches(summary, got)
+    faults = compare_faults(case, summary, folder)
+    print(f"{part['name']}: {case['cycles']} cycles, {len(want)} records expected, "
+          f"{len(got)} seen")
+    if summary.get("abort") is not None:
+        free = summary["free_words"]
+        print(f"{part['name']}: abort acts in cycle {summary['abort']}, words of cycles "
+              f"{free[0]} to {free[1]} free")
+    for line in branch_lines:
+        print("branch " + line)
+    report("DAC words (lane, cycle, timebase, expected, seen)", dac)
+    report("result records", records)
+    report("branch outcomes", branches)
+    report("fault registers", faults)
+    return bool(dac or records or branches or faults)
+
+
+def run_abort_case(args, name, text):
+    """A case cut by an abort, and the program that runs after it on the
+    block as the abort left it. The testbench clears the shares and fault
+    bits between the two, and loads the second program's waveform banks,
+    which must be the banks that the first one left inactive."""
+    work = os.path.abspath(args.out or os.environ.get("TMG_OUT")
+                           or os.path.join(ROOT, "build", "cases", name))
+    os.makedirs(work, exist_ok=True)
+    first, *rest = AFTER_ABORT.split(text, maxsplit=1)
+    match = ABORT_AT.search(first)
+    if not match or len(ABORT_AT.findall(text)) != 1:
+        raise CaseError("a case cut by an abort names its cycle once, in its first program")
+    cut = int(match.group(1))
+    parts = [prepare_part(work, "program0", ABORT_AT.sub("", first), cut)]
+    if rest:
+        parts.append(prepare_part(work, "program1", rest[0]))
+    build = parts[0]["case"]["build"]
+    if any(part["case"]["build"] != build for part in parts):
+        raise CaseError("both programs of a case run on one build")
+    plan = os.path.join(work, "plan.txt")
+    with open(plan, "w") as handle:
+        for k, part in enumerate(parts):
+            handle.write(f"{os.path.join(part['folder'], 'stim')} {part['folder']} "
+                         f"{part['case']['cycles']} {CUT_ABORT if k == 0 else 0} "
+                         f"{cut if k == 0 else 0}\n")
+    status, errors, warnings, log = simulate(args, build, [f"+plan={plan}",
+                                                           f"+stream_seed={args.seed}"], work)
+    for line in warnings:
+        print(line)
+    failed = False
+    for part in parts:
+        failed |= compare_part(part)
+    if errors:
+        print(f"testbench errors ({len(errors)}), the first:")
+        for line in errors[:SHOWN]:
+            print("  " + line)
+    if status != 0:
+        print(f"simulator exit status {status}, see {log}")
+    return not (failed or errors or status != 0)
+
+
 def run_case(args):
     name = os.path.splitext(os.path.basename(args.case))[0]
+    with open(args.case) as handle:
+        text = handle.read()
+    if ABORT_AT.search(text) or AFTER_ABORT.search(text):
+        if args.build:
+            raise CaseError("a case sets its build with the encoder's build directive")
+        return run_abort_case(args, name, text)
     work = os.path.abspath(args.out or os.environ.get("TMG_OUT")
                            or os.path.join(ROOT, "build", "cases", name))
     expected = os.path.join(work, "expected")
