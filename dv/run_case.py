@@ -26,10 +26,12 @@ REG_RESULT_LEVEL = 0x054
 REG_RESULT_DROPS = 0x058
 REG_IRQ_EN = 0x050
 ACTIVE_STATES = (1, 2, 3)
-# a case cut by an abort: "abort at CYCLE" in its program, and the program
-# that runs after the abort below a line "after abort"
-ABORT_AT = re.compile(r"^abort at (\d+)[ \t]*$", re.M)
-AFTER_ABORT = re.compile(r"^after abort[ \t]*$", re.M)
+# a case cut by an abort or a reset: "abort at CYCLE" or "reset at CYCLE" in
+# its program, and the program that runs after the cut below a line "after
+# abort" or "after reset"
+CUT_AT = re.compile(r"^(abort|reset) at (\d+)[ \t]*$", re.M)
+AFTER_CUT = re.compile(r"^after (abort|reset)[ \t]*$", re.M)
+CUTS = {"reset": 1, "abort": 2}
 CUT_ABORT = 2
 # the abort handshake keeps this many cycles from the span in which the model
 # lets the design raise a fault or lose an event, and STREAM_DRAIN from a
@@ -186,7 +188,7 @@ def dac_seen(work):
     return seen
 
 
-def compare_dac(case, expected, work, free=()):
+def compare_dac(case, expected, work, free=(), cut=None):
     differences = []
     seen = dac_seen(work)
     timebase = read_hex(os.path.join(expected, "timebase.hex"))
@@ -196,7 +198,7 @@ def compare_dac(case, expected, work, free=()):
             raise CaseError(f"expected file {path} missing")
         for k, word in enumerate(read_hex(path)):
             # the words that the manual leaves free after an abort
-            if free and free[0] <= k <= free[1]:
+            if free and free[0] <= k <= free[1] or cut is not None and k >= cut:
                 continue
             got, time = seen.get((lane, k), (None, None))
             if got != word or time != timebase[k]:
@@ -372,10 +374,11 @@ def report(title, differences):
         print("  " + line)
 
 
-def prepare_part(work, part, text, cut=None):
-    """Encode one program of a case and run the model on it. A program cut
-    by an abort loses its stimulus from 16 cycles before the cut, as the
-    testbench drives it, and gets the abort write in cycle cut."""
+def prepare_part(work, part, text, cut=None, kind=None):
+    """Encode one program of a case and run the model on it. A cut program
+    loses its stimulus from 16 cycles before the cut, as the testbench
+    drives it, and a program cut by an abort gets the abort write in cycle
+    cut."""
     folder = os.path.join(work, part)
     expected = os.path.join(folder, "expected")
     os.makedirs(folder, exist_ok=True)
@@ -391,12 +394,13 @@ def prepare_part(work, part, text, cut=None):
     if cut is not None:
         limit = cut - 16
         case["regs"] = [w for w in case["regs"] if w.get("cycle", -1) < limit]
-        case["regs"].append({"addr": 0x008, "value": CUT_ABORT, "cycle": cut})
+        if kind == "abort":
+            case["regs"].append({"addr": 0x008, "value": CUT_ABORT, "cycle": cut})
         case["triggers"] = [t for t in case.get("triggers", []) if t["cycle"] < limit]
         case["syncs"] = [c for c in case.get("syncs", []) if c < limit]
         case["reads"] = [r for r in case.get("reads", []) if r["cycle"] < limit]
         if case.get("host"):
-            raise CaseError("host bursts are not taken in a case cut by an abort")
+            raise CaseError("host bursts are not taken in a cut case")
         with open(case_json, "w") as handle:
             json.dump(case, handle, indent=1)
     if run([sys.executable, MODEL, case_json, "--out", expected],
@@ -404,7 +408,7 @@ def prepare_part(work, part, text, cut=None):
         raise CaseError(f"model failed on {part}:\n{tail(os.path.join(folder, 'model.log'))}")
     with open(os.path.join(expected, "expected.json")) as handle:
         summary = json.load(handle)
-    if cut is not None:
+    if kind == "abort":
         for first, last, what in summary["effects"]:
             after = STREAM_DRAIN if what == "record" else ABORT_GUARD
             if first - ABORT_GUARD <= cut <= last + after:
@@ -441,22 +445,62 @@ def compare_part(part):
     return bool(dac or records or branches or faults)
 
 
-def run_abort_case(args, name, text):
-    """A case cut by an abort, and the program that runs after it on the
-    block as the abort left it. The testbench clears the shares and fault
-    bits between the two, and loads the second program's waveform banks,
-    which must be the banks that the first one left inactive."""
+def compare_reset_part(part, cut):
+    """A program cut by a reset: DAC words before the cut, records as a
+    prefix that holds every record finished STREAM_DRAIN cycles before it,
+    and every thread idle and every fault clear after the reset."""
+    case, summary, folder = part["case"], part["summary"], part["folder"]
+    if not os.path.exists(os.path.join(folder, "regs_seen.txt")):
+        raise CaseError(f"simulation ended before {part['name']} was done")
+    dac = compare_dac(case, part["expected"], folder, cut=cut)
+    want = read_hex(os.path.join(part["expected"], "results.hex"))
+    with open(os.path.join(folder, "results_seen.txt")) as handle:
+        got = [int(line.split()[0], 16) for line in handle if line.strip()]
+    records = [f"record {k}: seen {value:032x}, expected "
+               + (f"{want[k]:032x}" if k < len(want) else "nothing")
+               for k, value in enumerate(got) if k >= len(want) or want[k] != value]
+    needed = sum(1 for r in summary["records"] if r["cycle"] < cut - STREAM_DRAIN)
+    if len(got) < needed:
+        records.append(f"{len(got)} records seen, {needed} finished before cycle "
+                       f"{cut - STREAM_DRAIN}")
+    regs = {}
+    with open(os.path.join(folder, "regs_seen.txt")) as handle:
+        for line in handle:
+            address, value, resp = line.split()
+            regs[int(address, 16)] = int(value, 16)
+    state = [f"register {address:03x} reads {regs.get(address)} after the reset"
+             for address in (REG_THREAD_STATE, REG_LANE_FAULT, REG_RO_FAULT, REG_THREAD_FAULT,
+                             REG_MISC_FAULT)
+             if regs.get(address) != 0]
+    if regs.get(REG_STATUS, 1) & 1:
+        state.append("STATUS.RUNNING set after the reset")
+    print(f"{part['name']}: cut by reset at cycle {cut} of {case['cycles']}, {len(got)} records "
+          f"seen, {needed} needed")
+    report("DAC words before the cut (lane, cycle, timebase, expected, seen)", dac)
+    report("result records before the cut", records)
+    report("state after the reset", state)
+    return bool(dac or records or state)
+
+
+def run_cut_case(args, name, text):
+    """A case cut by an abort or a reset, and the program that runs after
+    the cut on the block as the cut left it. After an abort the testbench
+    clears the shares and fault bits, and the second program must load the
+    waveform banks that the first one left inactive."""
     work = os.path.abspath(args.out or os.environ.get("TMG_OUT")
                            or os.path.join(ROOT, "build", "cases", name))
     os.makedirs(work, exist_ok=True)
-    first, *rest = AFTER_ABORT.split(text, maxsplit=1)
-    match = ABORT_AT.search(first)
-    if not match or len(ABORT_AT.findall(text)) != 1:
-        raise CaseError("a case cut by an abort names its cycle once, in its first program")
-    cut = int(match.group(1))
-    parts = [prepare_part(work, "program0", ABORT_AT.sub("", first), cut)]
+    first, *rest = AFTER_CUT.split(text, maxsplit=1)
+    match = CUT_AT.search(first)
+    if not match or len(CUT_AT.findall(text)) != 1:
+        raise CaseError("a cut case names its abort or reset once, in its first program")
+    kind, cut = match.group(1), int(match.group(2))
+    if rest and rest[0] != kind:
+        raise CaseError(f"the case is cut by {kind}, but its second program follows "
+                        f"'after {rest[0]}'")
+    parts = [prepare_part(work, "program0", CUT_AT.sub("", first), cut, kind)]
     if rest:
-        parts.append(prepare_part(work, "program1", rest[0]))
+        parts.append(prepare_part(work, "program1", rest[1]))
     build = parts[0]["case"]["build"]
     if any(part["case"]["build"] != build for part in parts):
         raise CaseError("both programs of a case run on one build")
@@ -464,15 +508,16 @@ def run_abort_case(args, name, text):
     with open(plan, "w") as handle:
         for k, part in enumerate(parts):
             handle.write(f"{os.path.join(part['folder'], 'stim')} {part['folder']} "
-                         f"{part['case']['cycles']} {CUT_ABORT if k == 0 else 0} "
+                         f"{part['case']['cycles']} {CUTS[kind] if k == 0 else 0} "
                          f"{cut if k == 0 else 0}\n")
     status, errors, warnings, log = simulate(args, build, [f"+plan={plan}",
                                                            f"+stream_seed={args.seed}"], work)
     for line in warnings:
         print(line)
     failed = False
-    for part in parts:
-        failed |= compare_part(part)
+    for k, part in enumerate(parts):
+        failed |= compare_reset_part(part, cut) if k == 0 and kind == "reset" \
+            else compare_part(part)
     if errors:
         print(f"testbench errors ({len(errors)}), the first:")
         for line in errors[:SHOWN]:
@@ -486,10 +531,10 @@ def run_case(args):
     name = os.path.splitext(os.path.basename(args.case))[0]
     with open(args.case) as handle:
         text = handle.read()
-    if ABORT_AT.search(text) or AFTER_ABORT.search(text):
+    if CUT_AT.search(text) or AFTER_CUT.search(text):
         if args.build:
             raise CaseError("a case sets its build with the encoder's build directive")
-        return run_abort_case(args, name, text)
+        return run_cut_case(args, name, text)
     work = os.path.abspath(args.out or os.environ.get("TMG_OUT")
                            or os.path.join(ROOT, "build", "cases", name))
     expected = os.path.join(work, "expected")
