@@ -1288,6 +1288,154 @@ task automatic test_loop_share();
   abort_sequencer();
 endtask
 
+// rst_n while both slots of lane 0 play on retuned frames and a window of
+// readout lane 0 integrates, with bursts and register reads in flight. Both
+// ports take an access in the first cycle after the reset, every lane stays
+// silent, and a pulse pair played afterwards on the reset frames (F = 0,
+// P = 0) matches the words of the interface manual's output formulas for a
+// constant envelope of 0.5 at amplitude 0.75: 0x3000 while one slot plays
+// and 0x6000 while both do
+localparam logic [15:0] RESET_ONE_SLOT = 16'h3000;
+localparam logic [15:0] RESET_TWO_SLOTS = 16'h6000;
+
+function automatic bundle_t frame_set(int lane, int frame, int offset, logic [39:0] freq,
+                                      logic [39:0] phase);
+  bundle_t word = timed_op(TOP_FRAME, lane, 1'b0, offset, {4'(frame), 8'h00, freq});
+  word[127:123] = 5'(OP_WIDE);
+  word[119:80] = phase;
+  return word;
+endfunction
+
+function automatic bundle_t pulse_pair_program(int part, logic [31:0] start, int amplitude);
+  case (part)
+    0: return control_op(OP_TABS, 0, 0, 1'b1, start);
+    1: return timed_op(TOP_PLAY, 0, 1'b0, 0, play_payload(0, amplitude, 0, 16, 1000));
+    2: return timed_op(TOP_PLAY, 0, 1'b0, 8, play_payload(1, amplitude, 0, 16, 1000));
+    default: return halt_op();
+  endcase
+endfunction
+
+task automatic test_reset_playing();
+  logic [31:0] now;
+  logic [127:0] data;
+  logic [47:0] start;
+  bundle_t bundles[$];
+  mem_burst burst;
+  bit nonzero = 1'b0;
+  int checked = 0;
+
+  // constant envelope (I = 0.5, Q = 0) in rows 0 to 4 of bank 1, selected
+  // while idle
+  for (int row = 0; row < 5; row++) begin
+    burst = new(wave_addr(0, 1, 16 * row), 4);
+    for (int k = 0; k < 4; k++) burst.data[k] = {4{32'h0000_4000}};
+    mem_write(burst);
+    expect_resp("envelope load", burst.resp[0], OKAY);
+  end
+  reg_write(REG_BANK_SEL, 32'h1);
+  wait_cycles(10);
+  reg_check(REG_BANK_STATUS, 32'h1, 32'h0101);
+  reg_write(REG_LANE_EN, 32'h1);
+  reg_write(reg_thread_share(0), 32);
+
+  // pulse pair on retuned frames of lane 0, and an eight-tone window
+  reg_read(REG_TB_NOW_LO, now);
+  start = 48'(now) + 48'(8 * 300);
+  bundles = '{
+      control_op(OP_TABS, 0, 0, 1'b1, start[31:0]),
+      frame_set(0, 0, -64, 40'h05_5555_5555, 40'h20_0000_0000),
+      frame_set(0, 1, -64, 40'hF9_0000_0000, 40'h60_0000_0000),
+      pulse_pair_program(1, start[31:0], 16'h4000),
+      pulse_pair_program(2, start[31:0], 16'h4000),
+      timed_op(TOP_ACQUIRE, 8, 1'b0, 0, acquire_payload(8'hFF, 0, 1'b1, 400)),
+      halt_op()
+  };
+  load_bundles(0, bundles);
+  start_threads(32'h1);
+  while (timebase_o < start + 48'(8 * 60)) @(posedge clk);
+  for (int k = 0; k < 8; k++) begin
+    @(posedge clk);
+    if (dac_data_o[0] !== '0) nonzero = 1'b1;
+  end
+  if (!nonzero) fail("lane 0 silent while its pulse pair should play");
+
+  // bursts and register reads in flight when rst_n falls
+  fork
+    begin
+      mem_burst load = new(wave_addr(N_OUT - 1, 1, 64), 16);
+      load.gap = 2;
+      mem_write(load);
+    end
+    begin
+      logic [31:0] status;
+      logic [ 1:0] resp;
+      while (!traffic_kill) lite_read(REG_STATUS, status, resp);
+    end
+  join_none
+  wait_cycles(9);
+  reset_block(5);
+
+  // an access on each port in the first cycle after the reset
+  fork
+    reg_check(REG_ID, ID_VALUE);
+    begin
+      mem_read_one(wave_addr(0, 1, 16), data, OKAY);
+      if (data !== {4{32'h0000_4000}}) fail("envelope row changed by the reset");
+    end
+    begin
+      for (int k = 0; k < 200; k++) begin
+        for (int lane = 0; lane < N_OUT; lane++)
+          if (dac_data_o[lane] !== '0) begin
+            fail($sformatf("lane %0d sounds after the reset: %032h at %012h", lane,
+                           dac_data_o[lane], timebase_o));
+            k = 200;
+          end
+        @(posedge clk);
+      end
+    end
+  join
+  expect_thread_states(ST_IDLE);
+  reg_check(REG_STATUS, 0);
+  reg_check(REG_LANE_EN, 0);
+  reg_check(REG_BANK_STATUS, 0);
+  reg_check(REG_LANE_FAULT, 0);
+  reg_check(REG_RO_FAULT, 0);
+  reg_check(REG_RESULT_LEVEL, 0);
+  if (m_axis_tvalid !== 1'b0) fail("result offered after the reset");
+
+  // the same pair on the reset frames, from a program at bundle 16
+  reg_write(REG_BANK_SEL, 32'h1);
+  wait_cycles(10);
+  reg_check(REG_BANK_STATUS, 32'h1, 32'h0101);
+  reg_write(REG_LANE_EN, 32'h1);
+  reg_write(reg_thread_share(0), 32);
+  reg_write(reg_thread_start(0), 16);
+  reg_read(REG_TB_NOW_LO, now);
+  start = 48'(now) + 48'(8 * 200);
+  bundles.delete();
+  for (int part = 0; part < 4; part++)
+    bundles.push_back(pulse_pair_program(part, start[31:0], 16'h6000));
+  load_bundles(16, bundles);
+  start_threads(32'h1);
+  while (timebase_o < start - 48'(8 * 8)) @(posedge clk);
+  for (int k = 0; k < 140; k++) begin
+    logic [15:0] want;
+    longint word;
+    word = timebase_o < start ? -1 : longint'((timebase_o - start) >> 3);
+    want = word < 0 || word > 125 ? 16'h0000 :
+           word == 0 || word == 125 ? RESET_ONE_SLOT : RESET_TWO_SLOTS;
+    if (dac_data_o[0] !== {8{want}}) begin
+      fail($sformatf("pulse after the reset, word %0d of it: expected %032h, seen %032h", word,
+                     {8{want}}, dac_data_o[0]));
+      break;
+    end
+    checked++;
+    @(posedge clk);
+  end
+  $display("reset playing: %0d words of the pulse pair after the reset checked", checked);
+  abort_sequencer();
+endtask
+
 task automatic run_directed(string name);
   max_cycles = 100000;
   reset_block();
@@ -1298,6 +1446,7 @@ task automatic run_directed(string name);
     "busy_refusals": test_busy_refusals();
     "share_sum": test_share_sum();
     "reset_mid": test_reset_mid();
+    "reset_playing": test_reset_playing();
     "abort_mid": test_abort_mid();
     "timebase_load": test_timebase_load();
     "stream_abort": test_stream_abort();
