@@ -444,6 +444,14 @@ gives the outcome of the latest run of that test.
      - top ``reset_burst`` (directed, both builds)
      - passes, the one beat whose access cycle the reset cuts is not
        compared
+   * - Reset while both slots of a lane play, entries wait in the queues and
+       a window integrates, then an access on each port in the first cycle
+       after it, silent lanes, and a program that plays and acquires on
+       frames in their reset state
+     - top case ``reset_busy``, top ``reset_playing`` (directed, both
+       builds)
+     - passes, and the pulse pair after the reset in ``reset_playing``
+       matches the words of the output formulas in all its 126 words
    * - Timebase advance, ``LOAD_NOW`` and ``ARM_SYNC`` loads
      - top ``timebase_load`` (directed, both builds)
      - passes
@@ -451,6 +459,11 @@ gives the outcome of the latest run of that test.
        2^48 wrap
      - top cases ``wrap``, ``wrap_queue``, ``wrap_pulse``, ``wrap_window``,
        ``load_jumps``, ``load_window``, random seeds tagged ``load``
+     - passes
+   * - A ``sync_i`` load while the lanes are idle, with plays queued before
+       it at the first on-time word after it (cycle L + 13) and a timer wake
+       in the new count
+     - top case ``load_idle``
      - passes
    * - Register map, SLVERR and DECERR rules
      - top ``axi_decerr``, ``axi_slverr``, ``share_sum`` (directed, both
@@ -502,6 +515,11 @@ gives the outcome of the latest run of that test.
      - ``dv/unit/sched`` (directed case 5 holds every shared entry of a
        lane), top case ``queue_reserve``
      - passes
+   * - One output lane's queue filled by eight threads to 8, 16, 24 and 32
+       entries, each step inserting ahead of the head and behind the tail,
+       then drained, and used again after some 640 idle cycles
+     - top case ``queue_fill``
+     - passes
    * - Queue order by time, thread and insertion, nothing early or twice,
        every late entry flagged, two releases per cycle, the 2(n + 3) burst
        rule, all of them across timebase loads and the wrap
@@ -538,6 +556,12 @@ gives the outcome of the latest run of that test.
      - top ``abort_mid``, ``stream_abort`` (directed), ``dv/unit/tq``,
        ``dv/unit/ro``, ``dv/unit/fb``, random seeds cut by an abort
      - directed tests and testbenches pass, abort seeds as in Random seeds
+   * - Abort while both slots of a lane play, frame operations wait in the
+       queues and a window is open, then a play and an acquire at the first
+       on-time words of the program that follows, on frames in their reset
+       state
+     - top case ``abort_busy``
+     - passes
    * - Weight lock ended by an abort in the last words of a window, with
        the first beat of a weight burst from three cycles before the abort
        handshake to three after it, no record of the aborted window, and
@@ -547,8 +571,19 @@ gives the outcome of the latest run of that test.
    * - A timestamp equal to the current time
      - top case ``late_now``
      - passes
+   * - An entry due at once (released in the cycle after its insert) into
+       an empty output or readout queue, a frequency change due at once
+       followed by a pulse at offset 7 on an output lane, and one followed
+       by an acquire on all eight tones on a readout lane
+     - top case ``due_now``
+     - passes
    * - A pulse at offset 7 that straddles a word
      - top case ``offset7``, ``dv/unit/frame``
+     - passes
+   * - Idle gaps of 300 to 600 words on a lane, frequency changes and
+       virtual Z steps issued into the idle lane, and a pulse at offset 7
+       after every gap
+     - top case ``idle_gaps``
      - passes
    * - A frequency change in the middle of a pulse
      - top case ``freq_mid``, ``dv/unit/frame``
@@ -559,6 +594,10 @@ gives the outcome of the latest run of that test.
    * - Eight tones waking eight threads in one cycle
      - top cases ``wake_eight`` (M + 41 words) and ``wake_eight_wait``
        (every thread runs ``wait`` first, M + 42 words)
+     - passes
+   * - A readout lane idle for some 1,150 cycles, then a window on all
+       eight tones that wakes eight threads again
+     - top case ``ro_idle_wake``
      - passes
    * - Back-to-back acquisitions, and a ``wait`` loop over results
      - top cases ``acquire_pair``, ``wait_loop``, ``example_shots``
