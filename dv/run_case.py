@@ -32,7 +32,8 @@ ACTIVE_STATES = (1, 2, 3)
 CUT_AT = re.compile(r"^(abort|reset) at (\d+)[ \t]*$", re.M)
 AFTER_CUT = re.compile(r"^after (abort|reset)[ \t]*$", re.M)
 CUTS = {"reset": 1, "abort": 2}
-CUT_ABORT = 2
+REG_CTRL = 0x008
+CTRL_ABORT = 2
 # the abort handshake keeps this many cycles from the span in which the model
 # lets the design raise a fault or lose an event, and STREAM_DRAIN from a
 # record, so that the outcome at the abort is decided
@@ -197,7 +198,8 @@ def compare_dac(case, expected, work, free=(), cut=None):
         if not os.path.exists(path):
             raise CaseError(f"expected file {path} missing")
         for k, word in enumerate(read_hex(path)):
-            # the words that the manual leaves free after an abort
+            # words that the manual leaves free after an abort, and words
+            # after a reset
             if free and free[0] <= k <= free[1] or cut is not None and k >= cut:
                 continue
             got, time = seen.get((lane, k), (None, None))
@@ -395,7 +397,7 @@ def prepare_part(work, part, text, cut=None, kind=None):
         limit = cut - 16
         case["regs"] = [w for w in case["regs"] if w.get("cycle", -1) < limit]
         if kind == "abort":
-            case["regs"].append({"addr": 0x008, "value": CUT_ABORT, "cycle": cut})
+            case["regs"].append({"addr": REG_CTRL, "value": CTRL_ABORT, "cycle": cut})
         case["triggers"] = [t for t in case.get("triggers", []) if t["cycle"] < limit]
         case["syncs"] = [c for c in case.get("syncs", []) if c < limit]
         case["reads"] = [r for r in case.get("reads", []) if r["cycle"] < limit]
@@ -468,7 +470,8 @@ def compare_reset_part(part, cut):
         for line in handle:
             address, value, resp = line.split()
             regs[int(address, 16)] = int(value, 16)
-    state = [f"register {address:03x} reads {regs.get(address)} after the reset"
+    state = [f"register {address:03x} reads "
+             + (f"{regs[address]:08x}" if address in regs else "nothing") + " after the reset"
              for address in (REG_THREAD_STATE, REG_LANE_FAULT, REG_RO_FAULT, REG_THREAD_FAULT,
                              REG_MISC_FAULT)
              if regs.get(address) != 0]
