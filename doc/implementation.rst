@@ -935,48 +935,6 @@ library charges the same energy at every clock edge of a macro whether or
 not it is enabled, so the idle lane paid 27.5 mW of internal power for
 memories it never read.
 
-Timestamp queue
-~~~~~~~~~~~~~~~
-
-The entries of each queue (``tmg_tq``) are clocked through four gates, one
-for each group of eight places. A group's valid bits, late flags and
-entries are written together and share one gate. The late flags and
-entries of the release register load only from the two head places or from
-the insert of the same cycle, so they take the gate of group 0. A release
-loads only the places that hold an entry, and an insert loads its own
-place, the entries behind it and the first free place. An empty group is
-therefore written only by an abort or a reset, and its gate stays closed
-in every other cycle in which no insert can reach it. The valid bits keep
-their asynchronous reset, which clears them with the gate closed. The
-reset term of each enable keeps the gated clock running in reset, because
-a simulation that starts with ``rst_n`` already low sees no falling edge
-and clears the valid bits only at a clock edge. The group size is the
-parameter ``GATE_ENTRIES`` (8), which the formal proofs set to 2.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 14 38 12 36
-
-   * - gate
-     - registers
-     - flops
-     - enable
-   * - group 0
-     - places 0 to 7 (valid bit, late flag, entry), late flags and entries
-       of the release register
-     - 1,408
-     - ``!rst_n || host_seq_abort_i || lane_tq_insert_i || tq_valid_q[0]``
-   * - group g (1 to 3)
-     - places 8g to 8g + 7 (valid bit, late flag, entry)
-     - 1,128 each
-     - ``!rst_n || host_seq_abort_i || tq_valid_q[8g] ||
-       (lane_tq_insert_i && tq_valid_q[8g - 1])``
-
-Of the queue's 4,929 flops, 4,792 are behind the gates. The valid bits of
-the release register and the three word limits (137 flops) stay on the
-free clock, and an idle lane's queue clocks only these. ``make power`` and
-the synthesis runs have not been made on this change.
-
 Memory clock gates
 ------------------
 
@@ -1050,8 +1008,68 @@ power per qubit is quoted. The playing lane still clocks its active bank in
 the cycles in which the slots read it. The clock network's part grows by
 the four memory gates of the lane, added to the five of its registers.
 
-Frame unit clock gates
-----------------------
+Clock gates of the lanes
+------------------------
+
+The data banks of the lanes and their larger control banks sit behind
+``tmg_clk_gate`` instances, so an idle lane clocks none of them. A gate
+passes the clock in every cycle in which a register of its bank can load,
+and each register keeps its own load condition, so an extra edge changes
+nothing. Banks with an
+asynchronous reset also take the clock while ``rst_n`` is low, because the
+reset synchronizer can start low, and the clear then comes from the clock
+instead of an edge of the reset. No enable uses the timebase load strobe,
+which is combinational from ``sync_i``. The tables give the gates of the
+output lane (``tmg_lane``) and the readout lane (``tmg_ro``) with the flop
+count of each bank, taken from the widths of the elaborated RTL.
+Synthesis trims unread bits, so its counts are slightly lower. A
+"registered" enable is a flop loaded one cycle ahead from the lane's word
+pipeline, and the others are ORs of flops and of ports driven by flops.
+
+Timestamp queue
+~~~~~~~~~~~~~~~
+
+The entries of each queue (``tmg_tq``) are clocked through four gates, one
+for each group of eight places. A group's valid bits, late flags and
+entries are written together and share one gate. The late flags and
+entries of the release register load only from the two head places or from
+the insert of the same cycle, so they take the gate of group 0. A release
+loads only the places that hold an entry, and an insert loads its own
+place, the entries behind it and the first free place. An empty group is
+therefore written only by an abort or a reset, and its gate stays closed
+in every other cycle in which no insert can reach it. The valid bits keep
+their asynchronous reset, which clears them with the gate closed. The
+reset term of each enable keeps the gated clock running in reset, because
+a simulation that starts with ``rst_n`` already low sees no falling edge
+and clears the valid bits only at a clock edge. The group size is the
+parameter ``GATE_ENTRIES`` (8), which the formal proofs set to 2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 38 12 36
+
+   * - gate
+     - registers
+     - flops
+     - enable
+   * - group 0
+     - places 0 to 7 (valid bit, late flag, entry), late flags and entries
+       of the release register
+     - 1,408
+     - ``!rst_n || host_seq_abort_i || lane_tq_insert_i || tq_valid_q[0]``
+   * - group g (1 to 3)
+     - places 8g to 8g + 7 (valid bit, late flag, entry)
+     - 1,128 each
+     - ``!rst_n || host_seq_abort_i || tq_valid_q[8g] ||
+       (lane_tq_insert_i && tq_valid_q[8g - 1])``
+
+Of the queue's 4,929 flops, 4,792 are behind the gates. The valid bits of
+the release register and the three word limits (137 flops) stay on the
+free clock, and an idle lane's queue clocks only these. ``make power`` and
+the synthesis runs have not been made on this change.
+
+Frame unit
+~~~~~~~~~~
 
 The frame unit of every output and readout lane takes the clock of each
 register bank through a ``tmg_clk_gate`` with its test enable tied low,
@@ -1168,24 +1186,8 @@ prefetch and collision flags, the busy and pending flags of each channel,
 the notice flags, the walk count, the window port, the drop registers and
 the FIFO pointers stay on the free clock with their reset.
 
-Clock gates of the lanes
-------------------------
-
-The data banks of the lanes and their larger control banks sit behind
-``tmg_clk_gate`` instances, so an idle lane clocks none of them. A gate
-passes the clock in every cycle in which a register of its bank can load,
-and each register keeps its own load condition, so an extra edge changes
-nothing. Banks with an
-asynchronous reset also take the clock while ``rst_n`` is low, because the
-reset synchronizer can start low, and the clear then comes from the clock
-instead of an edge of the reset. No enable uses the timebase load strobe,
-which is combinational from ``sync_i``. The tables give the gates of the
-output lane (``tmg_lane``) and the readout lane (``tmg_ro``) with the flop
-count of each bank, taken from the widths of the elaborated RTL.
-Synthesis trims unread bits, so its counts are slightly lower. The gates of
-the queue and the frame unit inside each lane are not listed here. A
-"registered" enable is a flop loaded one cycle ahead from the lane's word
-pipeline, and the others are ORs of flops and of ports driven by flops.
+Lane datapath and readout pipeline
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 .. list-table:: Output lane
    :header-rows: 1
