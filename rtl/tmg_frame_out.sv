@@ -28,6 +28,16 @@ module tmg_frame_out
   localparam int unsigned DEPTH = 1 << BUF_INDEX_W;
   localparam int unsigned CHANGES = 2;
 
+  // last sample of a pulse, or last word of a window, that starts in this word
+  function automatic logic [TIME_W-1:0] stop_of(input logic [OFFSET_W-1:0] offset,
+                                                input logic [PULSE_LEN_W-1:0] length,
+                                                input logic [TIME_W-1:0] word);
+    if (READOUT) begin
+      return word + (TIME_W'(length) << WORD_SHIFT) - TIME_W'(1);
+    end
+    return word + TIME_W'(offset) + TIME_W'(length) - TIME_W'(1);
+  endfunction
+
   // changes waiting for their word, per channel
   logic [CHANNELS-1:0][DEPTH-1:0][CHANGES-1:0] pending_valid_q;
   logic [CHANNELS-1:0] busy_q;
@@ -109,6 +119,8 @@ module tmg_frame_out
     logic start_seen;
     logic [DEPTH-1:0][CHANGES-1:0] write_enable;
     slot_change_t [DEPTH-1:0][CHANGES-1:0] write_change;
+    logic [PAIR-1:0][TIME_W-1:0] commit_stop;
+    logic [CHANGES-1:0][TIME_W-1:0] change_stop;
 
     // buffer writes from commit
     always_comb begin
@@ -118,6 +130,25 @@ module tmg_frame_out
         if (commit_valid_i[k] && commit_write_i[k][c]) begin
           write_enable[commit_index_i[k]][commit_position_i[k][c]] = 1'b1;
           write_change[commit_index_i[k]][commit_position_i[k][c]] = commit_change_i[k][c];
+        end
+      end
+    end
+
+    // the end of a pulse is summed for every change that can start in this word, ahead of
+    // the select, because the commit select comes late in the cycle
+    always_comb begin
+      for (int unsigned k = 0; k < PAIR; k++) begin
+        commit_stop[k] =
+            stop_of(commit_change_i[k][c].offset, commit_change_i[k][c].length, out_word_i);
+      end
+      for (int unsigned p = 0; p < CHANGES; p++) begin
+        change_stop[p] =
+            stop_of(pending_q[out_index_i][p].offset, pending_q[out_index_i][p].length, out_word_i);
+        for (int unsigned k = 0; k < PAIR; k++) begin
+          if (commit_here[k] && commit_index_i[k] == out_index_i &&
+              commit_position_i[k][c] == 1'(p)) begin
+            change_stop[p] = commit_stop[k];
+          end
         end
       end
     end
@@ -139,13 +170,11 @@ module tmg_frame_out
       for (int unsigned p = 0; p < CHANGES; p++) begin
         if (word_d.change[p].valid && word_d.change[p].start) begin
           start_seen = 1'b1;
+          stop_d = change_stop[p];
           // a window start counts its length in words
           if (READOUT) begin
-            stop_d = out_word_i + (TIME_W'(word_d.change[p].length) << WORD_SHIFT) - TIME_W'(1);
             start_spans = word_d.change[p].length > PULSE_LEN_W'(1);
           end else begin
-            stop_d = out_word_i + TIME_W'(word_d.change[p].offset) +
-                TIME_W'(word_d.change[p].length) - TIME_W'(1);
             start_spans = (PULSE_LEN_W + 1)'(word_d.change[p].offset) +
                 (PULSE_LEN_W + 1)'(word_d.change[p].length) > (PULSE_LEN_W + 1)'(DAC_SAMPLES);
           end
