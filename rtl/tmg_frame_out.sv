@@ -134,8 +134,9 @@ module tmg_frame_out
       end
     end
 
-    // the end of a pulse is summed for every change that can start in this word, ahead of
-    // the select, because the commit select comes late in the cycle
+    // an output lane sums the end of a pulse for every change that can start in this word,
+    // ahead of the select, because the commit select comes late in the cycle. A readout lane
+    // sums after the select, because its word comes from a port and drives eight channels.
     always_comb begin
       for (int unsigned k = 0; k < PAIR; k++) begin
         commit_stop[k] =
@@ -170,7 +171,8 @@ module tmg_frame_out
       for (int unsigned p = 0; p < CHANGES; p++) begin
         if (word_d.change[p].valid && word_d.change[p].start) begin
           start_seen = 1'b1;
-          stop_d = change_stop[p];
+          stop_d = READOUT ? stop_of(word_d.change[p].offset, word_d.change[p].length, out_word_i) :
+              change_stop[p];
           // a window start counts its length in words
           if (READOUT) begin
             start_spans = word_d.change[p].length > PULSE_LEN_W'(1);
