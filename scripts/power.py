@@ -8,7 +8,7 @@ import subprocess
 import sys
 from pathlib import Path
 
-INSTANCE = re.compile(r"^\s*(\w+)\s+(\\\S+|\w+)\s*\($")
+INSTANCE = re.compile(r"^\s*(\w+)\s+(\\\S+|[\w$]+)\s*\($")
 PIN = re.compile(r"^\s*\.(\w+)\((.*)\),?$")
 SAIF_NET = re.compile(r"^\((\S+) (\(T0 \d+\) \(T1 \d+\) \(TX (\d+)\) \(TC (\d+)\))\)")
 
