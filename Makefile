@@ -435,36 +435,63 @@ feedback-spent:
 	  TMG_SIM="$(SIM) $(call SIM_RANDOM_START,$(TOP))" python3 scripts/measure.py $$target --out $(OUT) || status=1; \
 	done; exit $$status
 
-# power. the synthesized lane runs dv/power/tb.sv, one instance playing and
-# one idle, and the flops of both are counted over one window of cycles. the
-# timing tool then reports the power of each from the same activity, at the
-# typical corner.
+# power. each block is synthesized flat and runs its own testbench in
+# dv/power, one instance busy and one idle, and the flops of both are counted
+# over one window of cycles. the timing tool then reports the power of each
+# from the same activity, at the typical corner. the lane plays, and the
+# readout lane acquires all eight tones.
 POWER_DIR := $(OUT)/power
-POWER_WINDOW_START := 600
+POWER_BLOCKS := lane ro
+POWER_TOP_lane := tmg_lane
+POWER_TOP_ro := tmg_ro
+POWER_TB_lane := dv/power/tb.sv
+POWER_TB_ro := dv/power/tb_ro.sv
+POWER_BUSY_lane := playing
+POWER_BUSY_ro := acquiring
+POWER_BUSY_SCOPE_lane := tb/u_play
+POWER_BUSY_SCOPE_ro := tb/u_acquire
+POWER_WINDOW_START_lane := 600
+POWER_WINDOW_START_ro := 1000
 POWER_WINDOW_CYCLES := 2000
 POWER_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
 POWER_LIBS = $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/,asap7sc7p5t_AO_RVT_TT_nldm_211120.lib.gz \
 	asap7sc7p5t_INVBUF_RVT_TT_nldm_220122.lib.gz asap7sc7p5t_OA_RVT_TT_nldm_211120.lib.gz \
-	asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib asap7sc7p5t_SIMPLE_RVT_TT_nldm_211120.lib.gz fakeram7_128x64.lib)
-POWER_NETLIST := $(POWER_DIR)/synth/tmg_lane.v
+	asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib asap7sc7p5t_SIMPLE_RVT_TT_nldm_211120.lib.gz \
+	fakeram7_128x64.lib fakeram_256x128.lib)
+POWER_NETLIST = $(POWER_DIR)/$(1)/synth/$(POWER_TOP_$(1)).v
+POWER_NETLISTS := $(foreach block,$(POWER_BLOCKS),$(call POWER_NETLIST,$(block)))
 
+# one block, $(1) lane or ro. the simulation, its check and the report each
+# stop the block's run with a message.
+define POWER_RUN
+{ dir=$(POWER_DIR)/$(1); rm -f $$dir/result.txt; \
+  { echo rtl/tmg_pkg.sv; echo $(POWER_TB_$(1)); echo $(call POWER_NETLIST,$(1)); grep -v ICG rtl/tmg_macros.f; \
+    printf '%s\n' $(POWER_CELLS); } > $$dir/netlist.f && \
+  echo "simulation of the $(POWER_TOP_$(1)) netlist in $$dir" && \
+  { SEED=$(SEED) tools/power_sim.sh $$dir/netlist.f $$dir/activity.saif $(POWER_WINDOW_START_$(1)) \
+      $(POWER_WINDOW_CYCLES) > $$dir/sim.log 2>&1 || { tail -20 $$dir/sim.log; false; }; } && \
+  { grep -qx PASS $$dir/sim.log || { echo "power: $(1) testbench failed, see $$dir/sim.log"; false; }; } && \
+  python3 scripts/power.py --netlist $(call POWER_NETLIST,$(1)) --top $(POWER_TOP_$(1)) \
+    --saif $$dir/activity.saif --busy $(POWER_BUSY_SCOPE_$(1)) \
+    --busy-name $(POWER_BUSY_$(1)) --sdc syn/tmg.sdc --lib $(POWER_LIBS) \
+    --out $$dir --sta "$(POWER_STA)"; }
+endef
+
+# every block is measured and judged, also after another has failed
 .PHONY: power
-power: $(POWER_NETLIST)
+power: $(POWER_NETLISTS)
 	@test -n "$(POWER_CELLS)" || { echo "power: no cell models under FLOW_HOME"; exit 1; }
-	@{ echo rtl/tmg_pkg.sv; echo dv/power/tb.sv; echo $<; grep -v ICG rtl/tmg_macros.f; \
-	  printf '%s\n' $(POWER_CELLS); } > $(POWER_DIR)/netlist.f
-	@echo "simulation of the lane netlist in $(POWER_DIR)"
-	@SEED=$(SEED) tools/power_sim.sh $(POWER_DIR)/netlist.f $(POWER_DIR)/activity.saif \
-	  $(POWER_WINDOW_START) $(POWER_WINDOW_CYCLES) > $(POWER_DIR)/sim.log 2>&1 || { tail -20 $(POWER_DIR)/sim.log; exit 1; }
-	@grep -qx PASS $(POWER_DIR)/sim.log || { echo "power: testbench failed, see $(POWER_DIR)/sim.log"; exit 1; }
-	@python3 scripts/power.py --netlist $< --saif $(POWER_DIR)/activity.saif --sdc syn/tmg.sdc \
-	  --lib $(POWER_LIBS) --out $(POWER_DIR) --sta "$(POWER_STA)"
+	@status=0; $(foreach block,$(POWER_BLOCKS),$(call POWER_RUN,$(block)) || status=1;) \
+	  python3 scripts/power.py --summary $(addprefix $(POWER_DIR)/,$(POWER_BLOCKS)) || status=1; \
+	  exit $$status
 
-$(POWER_NETLIST): $(shell grep '^rtl/.*\.sv$$' rtl/tmg_common.f) rtl/tmg_large.f tools/synth.tcl syn/tmg.sdc
+# the activity is matched to the flops of a flat netlist, so no module is kept
+$(POWER_NETLISTS): $(POWER_DIR)/%.v: $(shell grep '^rtl/.*\.sv$$' rtl/tmg_common.f) rtl/tmg_large.f \
+	tools/synth.tcl syn/tmg.sdc
 	@rm -rf $(@D) && mkdir -p $(@D)
-	@echo "synthesis of tmg_lane into $(@D)"
-	@# the activity is matched to the flops of a flat netlist, so no module is kept
-	@env -u SYNTH_KEEP_tmg_lane $(call SYNTH,tmg_lane,rtl/tmg_large.f,$(@D)) > $(@D)/synth.log 2>&1 || { tail -20 $(@D)/synth.log; exit 1; }
+	@echo "synthesis of $(notdir $*) into $(@D)"
+	@env -u SYNTH_KEEP_$(notdir $*) $(call SYNTH,$(notdir $*),rtl/tmg_large.f,$(@D)) > $(@D)/synth.log 2>&1 \
+	  || { tail -20 $(@D)/synth.log; exit 1; }
 
 clean:
 	rm -rf $(OUT)

@@ -150,27 +150,17 @@ def sta_power(args, saif_files):
     return tables
 
 
-def milliwatts(row):
-    return ", ".join(f"{name} {1e3 * value:.4f} mW"
-                     for name, value in zip(("internal", "switching", "leakage", "total"), row))
+def power_rows(name, table):
+    """one line per report_power group, in mW"""
+    lines = []
+    for group in GROUPS:
+        if group in table:
+            values = " ".join(f"{1e3 * value:10.4f}" for value in table[group])
+            lines.append(f"  {name:10} {group:14} {values}")
+    return lines
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--netlist", required=True)
-    parser.add_argument("--saif", required=True, help="activity of the testbench run")
-    parser.add_argument("--top", default="tmg_lane")
-    parser.add_argument("--play", default="tb/u_play")
-    parser.add_argument("--idle", default="tb/u_idle")
-    parser.add_argument("--period", type=float, default=3125.0, help="clock period in ps")
-    parser.add_argument("--limit", type=float, default=0.03)
-    parser.add_argument("--sdc", required=True)
-    parser.add_argument("--lib", nargs="+", required=True)
-    parser.add_argument("--out", required=True)
-    parser.add_argument("--sta", required=True, help="timing tool command that runs a Tcl script")
-    parser.add_argument("--timeout", type=float, default=3600.0, help="seconds for the timing tool")
-    args = parser.parse_args()
-
+def measure(args):
     instances = outputs(args.netlist)
     flop_count = sum(cell.startswith("DFF") for cell, pins in instances.values())
     if not flop_count:
@@ -178,8 +168,7 @@ def main():
 
     rates = {}
     saif_files = []
-    for name in ("play", "idle"):
-        scope = getattr(args, name)
+    for name, scope in (("busy", args.busy), ("idle", args.idle)):
         nets, header = saif_nets(args.saif, scope)
         if not nets or "DURATION" not in header:
             sys.exit(f"power: no activity of {scope} in {args.saif}")
@@ -193,19 +182,88 @@ def main():
                     report.write(f"{toggles / cycles:10.3f} {register_name}\n")
         saif_files.append(Path(args.out) / f"{name}_pins.saif")
         write_pin_saif(saif_files[-1], instances, nets, header)
+    if not rates["busy"]:
+        sys.exit(f"power: no flop of {args.busy} toggles in the window")
 
-    ratio = rates["idle"] / rates["play"]
+    ratio = rates["idle"] / rates["busy"]
     verdict = "PASS" if ratio <= args.limit else "FAIL"
-    print(f"flops per lane: {flop_count}, window: {cycles:.0f} cycles")
-    print(f"playing lane: {rates['play']:.2f} flop toggles per cycle")
-    print(f"idle lane: {rates['idle']:.2f} flop toggles per cycle")
-    print(f"idle/playing: {100 * ratio:.3f}% (limit {100 * args.limit:.0f}%) {verdict}")
+    busy = args.busy_name
+    print(f"{args.top}: {flop_count} flops, window of {cycles:.0f} cycles")
+    print(f"{args.top}, {busy}: {rates['busy']:.2f} flop toggles per cycle")
+    print(f"{args.top}, idle: {rates['idle']:.2f} flop toggles per cycle")
+    print(f"{args.top}, idle/{busy}: {100 * ratio:.3f}% (limit {100 * args.limit:.0f}%) {verdict}")
 
-    for name, table in zip(("playing", "idle"), sta_power(args, saif_files)):
-        print(f"report_power, {name} lane: {milliwatts(table['Total'])}")
-        if "Clock" in table:
-            print(f"report_power, {name} lane, clock network: {milliwatts(table['Clock'])}")
+    tables = dict(zip((busy, "idle"), sta_power(args, saif_files)))
+    print(f"{args.top}, report_power in mW:")
+    print(f"  {'':10} {'group':14} " + " ".join(f"{name:>10}" for name in
+                                              ("internal", "switching", "leakage", "total")))
+    for name, table in tables.items():
+        print("\n".join(power_rows(name, table)))
+
+    result = {
+        "top": args.top,
+        "flops": flop_count,
+        "cycles": f"{cycles:.0f}",
+        "busy": busy,
+        "busy_toggles": f"{rates['busy']:.2f}",
+        "idle_toggles": f"{rates['idle']:.2f}",
+        "ratio_percent": f"{100 * ratio:.3f}",
+        "limit_percent": f"{100 * args.limit:.0f}",
+        "verdict": verdict,
+        "busy_total_mw": f"{1e3 * tables[busy]['Total'][3]:.2f}",
+        "idle_total_mw": f"{1e3 * tables['idle']['Total'][3]:.2f}",
+    }
+    (Path(args.out) / "result.txt").write_text(
+        "".join(f"{key} {value}\n" for key, value in result.items()))
     return 0 if verdict == "PASS" else 1
+
+
+def summary(folders):
+    """both blocks' ratios and totals; a block without a result fails"""
+    status = 0
+    print("power summary")
+    for folder in folders:
+        path = Path(folder) / "result.txt"
+        if not path.is_file():
+            print(f"  {folder}: no result, FAIL")
+            status = 1
+            continue
+        result = dict(line.split(None, 1) for line in path.read_text().splitlines())
+        print(f"  {result['top']}: idle/{result['busy']} {result['ratio_percent']}% "
+              f"({result['idle_toggles']} against {result['busy_toggles']} flop toggles per cycle, "
+              f"limit {result['limit_percent']}%) {result['verdict']}, report_power "
+              f"{result['busy_total_mw']} mW {result['busy']} and {result['idle_total_mw']} mW idle")
+        if result["verdict"] != "PASS":
+            status = 1
+    return status
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--summary", nargs="+", metavar="FOLDER",
+                        help="print the results written into these folders")
+    parser.add_argument("--netlist")
+    parser.add_argument("--saif", help="activity of the testbench run")
+    parser.add_argument("--top", default="tmg_lane")
+    parser.add_argument("--busy", help="scope of the busy instance")
+    parser.add_argument("--busy-name", default="busy", help="what the busy instance does")
+    parser.add_argument("--idle", default="tb/u_idle")
+    parser.add_argument("--period", type=float, default=3125.0, help="clock period in ps")
+    parser.add_argument("--limit", type=float, default=0.03)
+    parser.add_argument("--sdc")
+    parser.add_argument("--lib", nargs="+")
+    parser.add_argument("--out")
+    parser.add_argument("--sta", help="timing tool command that runs a Tcl script")
+    parser.add_argument("--timeout", type=float, default=3600.0, help="seconds for the timing tool")
+    args = parser.parse_args()
+
+    if args.summary:
+        return summary(args.summary)
+    missing = [name for name in ("netlist", "saif", "busy", "sdc", "lib", "out", "sta")
+               if not getattr(args, name)]
+    if missing:
+        parser.error("missing " + ", ".join(f"--{name}" for name in missing))
+    return measure(args)
 
 
 if __name__ == "__main__":
