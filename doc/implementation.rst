@@ -47,7 +47,7 @@ Flow
        ``netlist-reset``), on the netlist of ``make synth-small``.
    * - ``make power``
      - Flop toggles and ``report_power`` of an idle and a playing
-       ``tmg_lane``.
+       ``tmg_lane`` and of an idle and an acquiring ``tmg_ro``.
    * - ``make equiv-synth UNIT=<name>``
      - Synthesis of one unit and the equivalence check of its synthesized
        netlist, module by module for ``tmg_lane`` and ``tmg_ro``.
@@ -818,17 +818,37 @@ are those named under Synthesis (+110 ps large, +8 ps small).
 Power
 =====
 
-``make power`` measures the power target on the synthesized ``tmg_lane``.
-The testbench ``dv/power/tb.sv`` holds two instances of the netlist side by
-side, with one timebase, one host memory port and the same lane enable and
-bank select. Both get the same envelope rows in bank 1, which is then made
-active. One lane then plays continuously. Each of its two slots starts a
+``make power`` measures the power target on the synthesized ``tmg_lane`` and
+``tmg_ro``, each synthesized flat with no module kept. Every block is
+measured and judged against the limit, also after the other has failed,
+and a summary of both ratios ends the run.
+
+The lane's testbench ``dv/power/tb.sv`` holds two instances of the netlist
+side by side, with one timebase, one host memory port and the same lane
+enable and bank select. Both get the same envelope rows in bank 1, which is
+then made active. One lane then plays continuously. Each of its two slots starts a
 64-sample pulse every 8 cycles, on frames 0 and 1 with interpolation 1 and 2,
 and every pulse is retuned once mid-pulse (a ``vz`` on frame 0, a ``freq`` on
 frame 1). The entries enter the lane's queue port 48 cycles ahead of their
 word, one per cycle at most. The other lane gets no entry.
 
-Over a window of 2,000 cycles, which opens once playback is steady, the
+The readout lane's testbench ``dv/power/tb_ro.sv`` holds two instances of
+its netlist in the same way, with one timebase, one host memory port, one
+ADC word and the same shift and discriminator settings. Both get the same
+256 weight rows, each tone's weights a gain of 8,000 to 14,000 over the
+rows turned by a phase of its own. The ADC word carries eight tones of 700
+LSB each, tone k at about (k + 1) x 40 MHz on the frequency of tone frame
+k, with up to 20 LSB of noise. One readout lane sets its eight tone frames
+a word ahead of its first window and then acquires all eight tones in
+back-to-back windows of 200 words, each from its own weight start row.
+The other gets no entry. The testbench checks that the busy lane integrates
+in every cycle of the window and gives every window a result on all eight
+tones at the window's result time, each within 5% of the magnitude that
+its tone amplitude and weights give. The idle lane must never integrate,
+drop a window or post a result.
+
+Over a window of 2,000 cycles, which opens once playback is steady (cycle
+600) or once acquisition results come out (cycle 1,000), the
 simulator writes the activity of every net of both instances in SAIF. A
 flop toggle is a change of the output of a flop cell (``DFFHQN*`` and
 ``DFFASRHQN*``). The memory macros and the testbench are not counted. Flop
@@ -853,6 +873,106 @@ the timebase: ``lane_timebase_q`` and ``u_tq.tq_insert_limit_q1`` (2.0 a
 cycle each) and ``u_tq.tq_step_limits_q1`` (1.25). ``report_power`` gives
 39.22 mW for the playing lane and 9.21 mW for the idle lane, with every
 part as in the "after" columns under Memory clock gates.
+
+Lane and readout lane
+---------------------
+
+On commit 4fa0f50, ``make power`` measured both blocks as one command and
+passed for each. It took 6 min 27 s on eight cores, with other jobs on the
+machine. The RTL of that commit differs from the release by clock gates on
+the queue entries, on registers of the frame unit, on the lane's output
+register and on the readout lane's window registers and word control
+pipeline. The predistorter and its crossbar are not yet part of the lane,
+so these figures are of a lane without them. Powers are in mW.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - flops
+     - flop toggles per cycle, busy
+     - flop toggles per cycle, idle
+     - idle/busy
+     - total power, busy
+     - total power, idle
+   * - ``tmg_lane`` (playing)
+     - 28,790
+     - 3,502.4
+     - 5.25
+     - 0.150%
+     - 37.07
+     - 4.43
+   * - ``tmg_ro`` (acquiring)
+     - 48,810
+     - 7,748.7
+     - 3.25
+     - 0.042%
+     - 34.75
+     - 1.44
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - lane, playing
+     - lane, idle
+     - readout lane, acquiring
+     - readout lane, idle
+   * - internal power
+     - 22.38
+     - 0.257
+     - 20.14
+     - 0.324
+   * - switching power
+     - 10.53
+     - 0.010
+     - 13.54
+     - 0.031
+   * - leakage power
+     - 4.16
+     - 4.17
+     - 1.07
+     - 1.09
+   * - total power
+     - 37.07
+     - 4.43
+     - 34.75
+     - 1.44
+   * - of which sequential
+     - 11.18
+     - 0.255
+     - 12.57
+     - 0.310
+   * - of which combinational
+     - 13.19
+     - 0.050
+     - 17.92
+     - 0.091
+   * - of which clock network
+     - 1.65
+     - 0.0031
+     - 1.50
+     - 0.0098
+   * - of which memory macros
+     - 11.04
+     - 4.12
+     - 2.75
+     - 1.03
+
+Both idle blocks toggle only copies of the timebase. In the idle lane these
+are ``lane_timebase_q`` and ``u_tq.tq_insert_limit_q1`` (2.0 a cycle each)
+and ``u_tq.tq_step_limits_q1`` (1.25), and in the idle readout lane the same
+two registers of its queue. The idle readout lane's memory power is the
+leakage of the eight macros of its weight memory. The idle lane's
+sequential power is 0.25 mW, against 5.03 mW in the release, and the idle
+readout lane's is 0.31 mW.
+
+The flop counts include flops whose netlist names hold a dollar sign (the
+lane's fault and mute flags and ten single-bit registers of the readout
+lane), which ``scripts/power.py`` left out before commit 7b8c1d5. The
+release run's ``report_power`` left 15 pins without activity, as many as
+these three flops of the lane have, and the run of commit 4fa0f50 leaves
+none. None of the three toggles in either lane of that run.
 
 Register clock gates
 --------------------
@@ -926,7 +1046,9 @@ the timebase, which advance every cycle whether the lane plays or not:
 ``lane_timebase_q`` and the three word limits of the queue,
 ``u_tq.tq_insert_limit_q1``, ``u_tq.tq_due_limit_q1`` and
 ``u_tq.tq_late_limit_q1``. Per-register figures of a run are written to
-``build/power/play_registers.txt`` and ``build/power/idle_registers.txt``.
+``build/power/<block>/busy_registers.txt`` and
+``build/power/<block>/idle_registers.txt``, where the block is ``lane`` or
+``ro``.
 
 The gates take 6.2 mW (55%) off the sequential power of an idle lane, which
 is the clock pins of the flops behind them. On that RTL the idle lane still
@@ -974,8 +1096,9 @@ parameter ``GATE_ENTRIES`` (8), which the formal proofs set to 2.
 
 Of the queue's 4,929 flops, 4,792 are behind the gates. The valid bits of
 the release register and the three word limits (137 flops) stay on the
-free clock, and an idle lane's queue clocks only these. ``make power`` and
-the synthesis runs have not been made on this change.
+free clock, and an idle lane's queue clocks only these. ``make power`` has
+been run on this change (Lane and readout lane), and the synthesis runs
+have not.
 
 Memory clock gates
 ------------------
@@ -1353,8 +1476,6 @@ Not run
      - reason
    * - layout of the large build whole
      - Not run. At about three million cells it is laid out unit by unit.
-   * - power of a readout lane
-     - Not measured. ``make power`` measures ``tmg_lane`` alone.
    * - blocks with their ports timed against the latency of the tree
      - Not run. The block runs time their ports against the ideal clock
        edge, which pads every input path for hold (see Blocks).

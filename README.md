@@ -97,7 +97,7 @@ versions.
 | `make formal` | SymbiYosys proofs in `dv/formal/` |
 | `make mutants` | the 30 planted faults of `dv/mutants/table.csv` against their tests |
 | `make feedback`, `make purity`, `make share`, `make feedback-spent` | the measured targets, also run by `make test` |
-| `make power` | flop toggles and report_power of an idle and a playing lane, outside CI |
+| `make power` | flop toggles and report_power of an idle and a playing lane and of an idle and an acquiring readout lane, outside CI |
 | `make synth`, `make synth-small`, `make pnr`, `make netlist` | synthesis, layout and netlist checks, outside CI (Implementation manual, Flow) |
 
 `make unit UNIT=<name>` runs one unit testbench.
@@ -140,6 +140,8 @@ cells, is too large to lay out whole.
 | event to first dispatch | within 4 cycles | at most 2 cycles for up to two wakes at once, and 1 to 8 cycles for the first to eighth of eight at once (fifth to eighth missed, see Known issues) | `make share` (test `target/share`) |
 | idle to playing lane, flop toggles per cycle | at most 3% | 0.150% (5.25 against 3,502.4) | `make power` |
 | report_power, playing and idle lane, typical corner | recorded | 39.22 mW and 9.21 mW (earlier RTL without the clock gates in the Implementation manual, Power) | `make power` |
+| idle to acquiring readout lane, flop toggles per cycle, commit 4fa0f50 | at most 3% | 0.042% (3.25 against 7,748.7) | `make power` |
+| report_power, acquiring and idle readout lane, typical corner, commit 4fa0f50 | recorded | 34.75 mW and 1.44 mW | `make power` |
 | host memory port, 256-beat bursts | one beat per cycle | 255 cycles from first to last beat, writes and reads, both builds | `make test` (tests `directed/mem_rate` and `directed-small/mem_rate`) |
 | line and branch coverage | 90% | 99.3% lines, 98.0% branches, 47 of 47 cover points, every random seed counted | `make coverage` |
 
@@ -192,9 +194,10 @@ Power.
   clock at the two modules' ports, stopped them without a verdict otherwise.
   Every equivalence pass holds within the settings that the Implementation
   manual lists (Equivalence, What a pass does not claim).
-- The report_power figures are of the synthesized lane with an ideal clock
-  and no wire parasitics, and no routed netlist is simulated. `make netlist`
-  runs on the synthesized netlist of the small build.
+- The report_power figures are of the synthesized lane and readout lane
+  with an ideal clock and no wire parasitics, and no routed netlist is
+  simulated. `make netlist` runs on the synthesized netlist of the small
+  build.
 - The report_power figures come from the layout tool's `report_power`,
   because the stand-alone timing tool did not finish one report on the flat
   lane netlist in 40 minutes. The memories are fakeram macros. Their clock
@@ -250,8 +253,10 @@ Power.
   toggle about 5 flops a cycle. The queue's entries, the frame unit's
   pending buffer, frame state and phase pipeline, and in a readout lane the
   tone unit's pipeline, still take the free clock. Their clock pins are most
-  of the idle lane's 5.03 mW of sequential power (`make power`). `make
-  power` measures no readout lane.
+  of the idle lane's 5.03 mW of sequential power (`make power`). On
+  commit 4fa0f50, with more clock gates, the idle lane draws 0.25 mW of
+  sequential power and the idle readout lane 0.31 mW, and both still toggle
+  copies of the timebase, 5.25 and 3.25 flops a cycle (`make power`).
 - One of the 30 mutants is waived as equivalent without a proof (row 02 of
   `dv/mutants/table.csv` gives the reason). After rows were replaced, 16
   rows are on control lines and 14 on datapath lines. The line numbers of
