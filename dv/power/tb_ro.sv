@@ -315,8 +315,8 @@ module tb;
         real i_value;
         real q_value;
         real deviation;
-        i_value = real'($signed(acquire_result[k].i_value));
-        q_value = real'($signed(acquire_result[k].q_value));
+        i_value   = real'($signed(acquire_result[k].i_value));
+        q_value   = real'($signed(acquire_result[k].q_value));
         deviation = $sqrt(i_value * i_value + q_value * q_value) / window.magnitude[k] - 1.0;
         if (deviation < 0.0) deviation = -deviation;
         if (deviation > worst_deviation) worst_deviation = deviation;
@@ -406,7 +406,8 @@ module tb;
       errors++;
     end
     if (busy_cycles != window_cycles) begin
-      $error("acquiring lane idle in %0d of %0d cycles", window_cycles - busy_cycles, window_cycles);
+      $error("acquiring lane idle in %0d of %0d cycles", window_cycles - busy_cycles,
+             window_cycles);
       errors++;
     end
     if (windows_done - windows_before < window_cycles / WINDOW_WORDS - 1) begin
