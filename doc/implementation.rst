@@ -877,9 +877,10 @@ part as in the "after" columns under Memory clock gates.
 Lane and readout lane
 ---------------------
 
-On commit 4fa0f50, ``make power`` measured both blocks as one command and
-passed for each. It took 6 min 27 s on eight cores, with other jobs on the
-machine. The RTL of that commit differs from the release by clock gates on
+On commit 8c61644, ``make power`` measured both blocks as one command and
+passed for each, in 8 min 46 s on eight cores shared with other jobs. A run
+on commit 4fa0f50, whose readout testbench differs only in its formatting,
+gave the same figures in 6 min 27 s. The RTL of that commit differs from the release by clock gates on
 the queue entries, on registers of the frame unit, on the lane's output
 register and on the readout lane's window registers and word control
 pipeline. The predistorter and its crossbar are not yet part of the lane,
@@ -971,7 +972,7 @@ The flop counts include flops whose netlist names hold a dollar sign (the
 lane's fault and mute flags and ten single-bit registers of the readout
 lane), which ``scripts/power.py`` left out before commit 7b8c1d5. The
 release run's ``report_power`` left 15 pins without activity, as many as
-these three flops of the lane have, and the run of commit 4fa0f50 leaves
+these three flops of the lane have, and the run of commit 8c61644 leaves
 none. None of the three toggles in either lane of that run.
 
 Register clock gates

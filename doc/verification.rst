@@ -626,7 +626,7 @@ gives the outcome of the latest run of that test.
    * - Power: idle lane toggles at most 3% of a playing lane
      - ``make power``
      - 0.150%, and 0.042% for an idle readout lane against an acquiring
-       one on commit 4fa0f50, with the ``report_power`` figures of every
+       one on commit 8c61644, with the ``report_power`` figures of every
        lane given in the implementation manual (Power)
    * - Lane unmute after a fault clear, at an idle word
      - top cases ``unmute`` and ``unmute_mid_pulse``

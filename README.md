@@ -140,8 +140,8 @@ cells, is too large to lay out whole.
 | event to first dispatch | within 4 cycles | at most 2 cycles for up to two wakes at once, and 1 to 8 cycles for the first to eighth of eight at once (fifth to eighth missed, see Known issues) | `make share` (test `target/share`) |
 | idle to playing lane, flop toggles per cycle | at most 3% | 0.150% (5.25 against 3,502.4) | `make power` |
 | report_power, playing and idle lane, typical corner | recorded | 39.22 mW and 9.21 mW (earlier RTL without the clock gates in the Implementation manual, Power) | `make power` |
-| idle to acquiring readout lane, flop toggles per cycle, commit 4fa0f50 | at most 3% | 0.042% (3.25 against 7,748.7) | `make power` |
-| report_power, acquiring and idle readout lane, typical corner, commit 4fa0f50 | recorded | 34.75 mW and 1.44 mW | `make power` |
+| idle to acquiring readout lane, flop toggles per cycle, commit 8c61644 | at most 3% | 0.042% (3.25 against 7,748.7) | `make power` |
+| report_power, acquiring and idle readout lane, typical corner, commit 8c61644 | recorded | 34.75 mW and 1.44 mW | `make power` |
 | host memory port, 256-beat bursts | one beat per cycle | 255 cycles from first to last beat, writes and reads, both builds | `make test` (tests `directed/mem_rate` and `directed-small/mem_rate`) |
 | line and branch coverage | 90% | 99.3% lines, 98.0% branches, 47 of 47 cover points, every random seed counted | `make coverage` |
 
@@ -203,7 +203,9 @@ Power.
   lane netlist in 40 minutes. The memories are fakeram macros. Their clock
   gates leave an idle lane no memory clock, but the library's leakage of the
   32 macros, 4.12 mW, is 45% of the idle lane's 9.21 mW, and no clock gate
-  removes it. A figure per qubit needs the real memories' library.
+  removes it. In the idle readout lane, the leakage of its eight weight
+  macros, 1.03 mW, is 72% of its 1.44 mW (commit 8c61644). A figure per
+  qubit needs the real memories' library.
 - The elaboration check warns on the 85 registers in each build whose values
   reach a clock-gate enable, because the gate is a black box to it. The
   check still passes, and simulation with the gates is bit-exact.
@@ -254,7 +256,7 @@ Power.
   pending buffer, frame state and phase pipeline, and in a readout lane the
   tone unit's pipeline, still take the free clock. Their clock pins are most
   of the idle lane's 5.03 mW of sequential power (`make power`). On
-  commit 4fa0f50, with more clock gates, the idle lane draws 0.25 mW of
+  commit 8c61644, with more clock gates, the idle lane draws 0.25 mW of
   sequential power and the idle readout lane 0.31 mW, and both still toggle
   copies of the timebase, 5.25 and 3.25 flops a cycle (`make power`).
 - One of the 30 mutants is waived as equivalent without a proof (row 02 of
