@@ -877,103 +877,121 @@ part as in the "after" columns under Memory clock gates.
 Lane and readout lane
 ---------------------
 
-On commit 8c61644, ``make power`` measured both blocks as one command and
-passed for each, in 8 min 46 s on eight cores shared with other jobs. A run
-on commit 4fa0f50, whose readout testbench differs only in its formatting,
-gave the same figures in 6 min 27 s. The RTL of that commit differs from the release by clock gates on
-the queue entries, on registers of the frame unit, on the lane's output
-register and on the readout lane's window registers and word control
-pipeline. The predistorter and its crossbar are not yet part of the lane,
-so these figures are of a lane without them. Powers are in mW.
-
-.. list-table::
-   :header-rows: 1
-
-   * - block
-     - flops
-     - flop toggles per cycle, busy
-     - flop toggles per cycle, idle
-     - idle/busy
-     - total power, busy
-     - total power, idle
-   * - ``tmg_lane`` (playing)
-     - 28,790
-     - 3,502.4
-     - 5.25
-     - 0.150%
-     - 37.07
-     - 4.43
-   * - ``tmg_ro`` (acquiring)
-     - 48,810
-     - 7,748.7
-     - 3.25
-     - 0.042%
-     - 34.75
-     - 1.44
+The clock gates on the queue entries, the frame unit's banks, the envelope
+slots' control, the lane's output register and the readout lane's word
+control (Clock gates of the lanes) were measured by ``make power`` on
+commit 258c8f2, against the release on commit 9f55fb3. ``make power`` now
+measures both blocks as one command, with the readout lane's testbench
+``dv/power/tb_ro.sv`` beside the lane's, and passed for each in about seven
+minutes on eight cores shared with other jobs. The release had no readout
+lane measurement. The predistorter and its crossbar are not part of the
+lane measured here. Powers are in mW.
 
 .. list-table::
    :header-rows: 1
 
    * - figure
-     - lane, playing
-     - lane, idle
-     - readout lane, acquiring
-     - readout lane, idle
+     - lane playing, 9f55fb3
+     - lane idle, 9f55fb3
+     - lane playing, 258c8f2
+     - lane idle, 258c8f2
+     - readout acquiring, 258c8f2
+     - readout idle, 258c8f2
+   * - flops
+     - 28,786
+     - 28,786
+     - 28,792
+     - 28,792
+     - 48,810
+     - 48,810
+   * - flop toggles per cycle
+     - 3,502.4
+     - 5.25
+     - 3,502.4
+     - 5.25
+     - 7,748.7
+     - 3.25
+   * - idle against busy
+     -
+     - 0.150%
+     -
+     - 0.150%
+     -
+     - 0.042%
    * - internal power
-     - 22.38
-     - 0.257
-     - 20.14
-     - 0.324
+     - 24.95
+     - 5.03
+     - 22.39
+     - 0.168
+     - 20.12
+     - 0.322
    * - switching power
-     - 10.53
-     - 0.010
+     - 10.12
+     - 0.011
+     - 10.61
+     - 0.033
      - 13.54
-     - 0.031
+     - 0.032
    * - leakage power
+     - 4.16
+     - 4.17
      - 4.16
      - 4.17
      - 1.07
      - 1.09
    * - total power
-     - 37.07
-     - 4.43
-     - 34.75
+     - 39.22
+     - 9.21
+     - 37.16
+     - 4.37
+     - 34.74
      - 1.44
    * - of which sequential
-     - 11.18
-     - 0.255
-     - 12.57
+     - 13.76
+     - 5.03
+     - 11.20
+     - 0.147
+     - 12.58
      - 0.310
    * - of which combinational
      - 13.19
      - 0.050
-     - 17.92
+     - 13.25
      - 0.091
+     - 17.90
+     - 0.090
    * - of which clock network
-     - 1.65
-     - 0.0031
+     - 1.24
+     - 0.0011
+     - 1.67
+     - 0.0034
      - 1.50
      - 0.0098
    * - of which memory macros
      - 11.04
      - 4.12
+     - 11.04
+     - 4.12
      - 2.75
      - 1.03
 
-Both idle blocks toggle only copies of the timebase. In the idle lane these
-are ``lane_timebase_q`` and ``u_tq.tq_insert_limit_q1`` (2.0 a cycle each)
-and ``u_tq.tq_step_limits_q1`` (1.25), and in the idle readout lane the same
+The gates take the idle lane's sequential power from 5.03 mW to 0.15 mW and
+its total from 9.21 mW to 4.37 mW, of which 4.12 mW is the leakage of its
+32 memory macros. The playing lane draws 2.1 mW less, because the queue's
+empty groups and the frame unit's idle banks stop between pulses. The clock
+network's part grows by the new gates. Both idle blocks toggle only copies
+of the timebase. In the idle lane these are ``lane_timebase_q`` and
+``u_tq.tq_insert_limit_q1`` (2.0 a cycle each) and
+``u_tq.tq_step_limits_q1`` (1.25), and in the idle readout lane the same
 two registers of its queue. The idle readout lane's memory power is the
-leakage of the eight macros of its weight memory. The idle lane's
-sequential power is 0.25 mW, against 5.03 mW in the release, and the idle
-readout lane's is 0.31 mW.
+leakage of the eight macros of its weight memory.
 
 The flop counts include flops whose netlist names hold a dollar sign (the
 lane's fault and mute flags and ten single-bit registers of the readout
-lane), which ``scripts/power.py`` left out before commit 7b8c1d5. The
-release run's ``report_power`` left 15 pins without activity, as many as
-these three flops of the lane have, and the run of commit 8c61644 leaves
-none. None of the three toggles in either lane of that run.
+lane), which ``scripts/power.py`` left out before. The release run's
+``report_power`` left 15 pins without activity, as many as these three
+flops of the lane have, and the run of commit 258c8f2 leaves none. None of
+the three toggles in either lane.
 
 Register clock gates
 --------------------
