@@ -252,6 +252,15 @@ build.
      - +597.5
      - +396
 
+The clock gates of the lanes' banks (Power, Clock gates of the lanes)
+changed both blocks after the release. On commit ff7863b, whose RTL the
+later commits of this change keep, ``make synth-tmg_lane`` gives 284,455
+cells, 28,785 registers, an area of 49,576 um2, a worst setup slack of
+-349.2 ps and a layout estimate met by 30 ps, and ``make synth-tmg_ro``
+gives 387,032 cells, 49,393 registers, 64,097 um2, -703.0 ps and an
+estimate met by 13 ps. ``make synth`` and ``make synth-small`` were not run
+again on that commit.
+
 The latest path of the layout estimate runs in the large build within the
 phase pipeline of a lane's frame unit, from
 ``g_lane[5].u_lane.u_frame.u_phase.side_q3`` to ``sum_y_q4`` (+110 ps), and
