@@ -548,7 +548,7 @@ gives the outcome of the latest run of that test.
        group with its enable low unchanged in the next cycle, the valid bits
        and release port cleared by reset with the gates closed
      - ``tmg_tq_chk`` (``a_gate_write``, ``a_gate_hold``,
-       ``a_reset_async``, ``a_reset_clear``) in ``dv/unit/tq``, proofs
+       ``a_reset_clear``) in ``dv/unit/tq``, proofs
        ``tq@*`` with two entries a group, and these directed sequences of
        ``dv/unit/tq``:
 

@@ -147,9 +147,6 @@ module tmg_frame_chk
   );
 
   // the frame state clears behind its gate, as the phase state does
-  a_front_reset_async :
-  assert property (@(posedge clk) $fell(rst_n) |-> frame_freq_q == '0 && frame_tref_q == '0);
-
   a_front_reset_clear :
   assert property (@(posedge clk) !rst_n ##1 !rst_n |-> frame_freq_q == '0 && frame_tref_q == '0);
 

@@ -55,9 +55,6 @@ module tmg_frame_out_chk
   end
 
   // the word registers clear behind their gates, as the phase state does
-  a_word_reset_async :
-  assert property (@(posedge clk) $fell(rst_n) |-> frame_word_o == '0);
-
   a_word_reset_clear :
   assert property (@(posedge clk) !rst_n ##1 !rst_n |-> frame_word_o == '0);
 

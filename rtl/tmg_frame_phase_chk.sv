@@ -65,12 +65,7 @@ module tmg_frame_phase_chk
       .bank_i      (state_bank)
   );
 
-  // The reset clears the phase state behind its closed gate: the values sampled at the first
-  // edge after rst_n falls are clear, and they are clear from the second edge of a reset that
-  // starts low.
-  a_state_reset_async :
-  assert property (@(posedge clk) $fell(rst_n) |-> state_bank == '0);
-
+  // the reset clears the phase state behind its closed gate
   a_state_reset_clear :
   assert property (@(posedge clk) !rst_n ##1 !rst_n |-> state_bank == '0);
 

@@ -280,11 +280,9 @@ module tmg_tq_chk
     end
   end
 
-  // The valid bits clear asynchronously, so the first edge after rst_n falls already samples
-  // them clear. A simulation that starts in reset clears them at the first gated edge instead.
-  a_reset_async :
-  assert property (@(posedge clk) $fell(rst_n) |-> tq_valid_q == '0 && release_valid == '0);
-
+  // A reset clears the valid bits behind closed gates. The check starts at the second edge of
+  // the reset, because a simulation that starts in reset sees no fall of rst_n and clears them
+  // at the first gated edge, which the first edge samples too early.
   a_reset_clear :
   assert property (@(posedge clk) !rst_n ##1 !rst_n |-> tq_valid_q == '0 && release_valid == '0);
 

@@ -174,9 +174,13 @@ module tb;
       end
       for (int victim = 0; victim < N_OUT; victim++) begin
         for (int source = 0; source < PD_SOURCES; source++) begin
-          fields = $fscanf(stimulus, " %h %h", select_next[victim][source],
-                           source_next[victim][source]);
+          // read into plain words, because coverage builds cannot scan into a packed field
+          int select_value;
+          int source_value;
+          fields = $fscanf(stimulus, " %h %h", select_value, source_value);
           if (fields != 2) $fatal(1, "stimulus line %0d unparsed", cycle + 1);
+          select_next[victim][source] = pd_select_t'(select_value);
+          source_next[victim][source] = pd_select_t'(source_value);
           fields = $fscanf(expected, " %h %d %h", range_expect_word[victim][source],
                            range_expect_nonzero[victim][source],
                            range_expect_precursor[victim][source]);
