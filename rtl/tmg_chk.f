@@ -11,8 +11,11 @@ rtl/tmg_frame_window_chk.sv
 rtl/tmg_gate_chk.sv
 rtl/tmg_host_chk.sv
 rtl/tmg_host_mem_chk.sv
+rtl/tmg_host_pd_chk.sv
 rtl/tmg_lane_chk.sv
 rtl/tmg_nco_chk.sv
+rtl/tmg_pd_chk.sv
 rtl/tmg_ro_chk.sv
 rtl/tmg_sched_chk.sv
 rtl/tmg_tq_chk.sv
+rtl/tmg_xt_chk.sv

@@ -20,14 +20,17 @@ rtl/tmg_frame_tone.sv
 rtl/tmg_frame_window.sv
 rtl/tmg_host.sv
 rtl/tmg_host_mem.sv
+rtl/tmg_host_pd.sv
 rtl/tmg_lane.sv
 rtl/tmg_mix.sv
 rtl/tmg_nco.sv
 rtl/tmg_nco_table.sv
+rtl/tmg_pd.sv
 rtl/tmg_ro.sv
 rtl/tmg_ro_tone.sv
 rtl/tmg_sched.sv
 rtl/tmg_sched_acq.sv
 rtl/tmg_sched_credit.sv
 rtl/tmg_tq.sv
+rtl/tmg_xt.sv
 rtl/tmg_top.sv

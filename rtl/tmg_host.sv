@@ -65,6 +65,7 @@ module tmg_host
   output logic [TIME_W-1:0]                     host_timebase_o,
   output logic                                  host_tb_load_o,
   output logic [TIME_W-1:0]                     host_tb_value_o,
+  output logic [TIME_W-1:0]                     host_lane_tb_value_o,
   output logic                                  host_seq_run_o,
   output logic                                  host_seq_abort_o,
   output thread_cfg_t [N_THR-1:0]               host_thread_cfg_o,
@@ -75,6 +76,9 @@ module tmg_host
   output logic [N_RO-1:0][SHIFT_W-1:0]          host_ro_shift_o,
   output disc_cfg_t [N_RO-1:0][TONES-1:0]       host_ro_disc_o,
   output logic                                  host_fb_overflow_clear_o,
+  output pd_set_t [N_OUT-1:0]                   host_pd_set_o,
+  output logic [N_OUT-1:0]                      host_pd_commit_o,
+  input  logic [N_OUT-1:0]                      lane_host_clip_i,
 
   output mem_req_t                              host_fetch_mem_o,
   input  mem_rsp_t                              fetch_host_mem_i,
@@ -127,6 +131,7 @@ module tmg_host
   localparam int unsigned SHARE_SUM_W = SHARE_W + 3;
   localparam logic [SHARE_SUM_W-1:0] SHARE_LIMIT = SHARE_SUM_W'(WINDOW_CYCLES);
   localparam int unsigned TB_STEP = DAC_SAMPLES;
+  localparam int unsigned LANE_TIME_AHEAD = PD_LATENCY * DAC_SAMPLES;
   localparam int unsigned THR_IDX_W = (N_THR > 1) ? $clog2(N_THR) : 1;
 
   // field positions
@@ -141,6 +146,8 @@ module tmg_host
   localparam int unsigned IRQ_RO = 1;
   localparam int unsigned IRQ_THREAD = 2;
   localparam int unsigned IRQ_MISC = 3;
+  localparam int unsigned IRQ_PD = 4;
+  localparam int unsigned IRQ_W = 5;
   localparam int unsigned MISC_SHARE = 0;
   localparam int unsigned MISC_RESULT = 1;
 
@@ -154,6 +161,8 @@ module tmg_host
 
   logic [TIME_W-1:0]                timebase_q;
   logic [TIME_W-1:0]                tb_load_q;
+  logic [TIME_W-1:0]                tb_load_next;
+  logic [TIME_W-1:0]                tb_lane_load_q;
   logic                             tb_armed_q;
   logic                             tb_load_now_q;
   logic                             tb_load;
@@ -175,7 +184,7 @@ module tmg_host
   logic [N_THR-1:0]                 thread_illegal_q;
   logic [N_THR-1:0]                 thread_overflow_q;
   logic                             share_refused_q;
-  logic [3:0]                       irq_en_q;
+  logic [IRQ_W-1:0]                 irq_en_q;
   logic                             irq_q;
   fault_clear_t [N_OUT-1:0]         lane_clear_q;
   fault_clear_t [N_RO-1:0]          ro_clear_q;
@@ -195,6 +204,11 @@ module tmg_host
   logic [1:0]                       rresp_q;
   logic [AXIL_DATA_W-1:0]           rdata_q;
   logic [SHARE_SUM_W-1:0]           share_sum_next;
+  logic                             pd_wr_hit;
+  logic                             pd_wr_refuse;
+  logic                             pd_rd_hit;
+  logic [AXIL_DATA_W-1:0]           pd_rd_data;
+  logic                             pd_clip_any;
 
   // ports stay closed in the first cycle after reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -261,7 +275,7 @@ module tmg_host
     wr_access = ACC_DECERR;
     if (wr_addr[1:0] != 2'b00) begin
       wr_access = ACC_DECERR;
-    end else if (wr_dec.kind != CLASS_FIXED) begin
+    end else if (wr_dec.kind != CLASS_FIXED || pd_wr_hit) begin
       wr_access = ACC_OK;
     end else begin
       unique case (wr_addr)
@@ -308,6 +322,9 @@ module tmg_host
     if (wr_share && wr_share_bad) begin
       wr_do = 1'b0;
     end
+    if (pd_wr_refuse) begin
+      wr_do = 1'b0;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -332,6 +349,7 @@ module tmg_host
       tb_arm_q <= 1'b0;
       tb_disarm_q <= 1'b0;
       tb_load_q <= '0;
+      tb_lane_load_q <= TIME_W'(LANE_TIME_AHEAD);
       thread_en_q <= '0;
       thread_start_q <= '0;
       thread_share_q <= '0;
@@ -378,8 +396,10 @@ module tmg_host
               ctrl_run_q <= s_axil_wdata[CTRL_RUN];
               ctrl_abort_q <= s_axil_wdata[CTRL_ABORT];
             end
-            REG_TB_LOAD_LO: tb_load_q[REG_W-1:0] <= s_axil_wdata;
-            REG_TB_LOAD_HI: tb_load_q[TIME_W-1:REG_W] <= s_axil_wdata[TIME_W-REG_W-1:0];
+            REG_TB_LOAD_LO, REG_TB_LOAD_HI: begin
+              tb_load_q <= tb_load_next;
+              tb_lane_load_q <= word_of(tb_load_next) + TIME_W'(LANE_TIME_AHEAD);
+            end
             REG_TB_CTRL: begin
               tb_load_now_q <= s_axil_wdata[TB_LOAD_NOW];
               tb_arm_q <= s_axil_wdata[TB_ARM_SYNC];
@@ -401,7 +421,7 @@ module tmg_host
               end
             end
             REG_MISC_FAULT: result_clear_q <= s_axil_wdata[MISC_RESULT];
-            REG_IRQ_EN: irq_en_q <= s_axil_wdata[3:0];
+            REG_IRQ_EN: irq_en_q <= s_axil_wdata[IRQ_W-1:0];
             default: ;
           endcase
         end
@@ -436,8 +456,18 @@ module tmg_host
     end
   end
 
-  // timebase
+  // timebase. The output lanes run their own time ahead of it, so they take a load value with
+  // that lead added, registered from the same write to be ready for a sync in the next cycle.
   assign tb_load = tb_load_now_q || (tb_armed_q && sync_i);
+
+  always_comb begin
+    tb_load_next = tb_load_q;
+    if (wr_addr == REG_TB_LOAD_LO) begin
+      tb_load_next[REG_W-1:0] = s_axil_wdata;
+    end else begin
+      tb_load_next[TIME_W-1:REG_W] = s_axil_wdata[TIME_W-REG_W-1:0];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -470,6 +500,8 @@ module tmg_host
     rd_access = ACC_OK;
     if (rd_addr[1:0] != 2'b00) begin
       rd_access = ACC_DECERR;
+    end else if (pd_rd_hit) begin
+      rd_value = pd_rd_data;
     end else if (rd_dec.kind == CLASS_THREAD) begin
       unique case (rd_dec.field)
         2'd0: rd_value = AXIL_DATA_W'(thread_start_q[rd_dec.thread[THR_IDX_W-1:0]]);
@@ -574,7 +606,8 @@ module tmg_host
     end else begin
       irq_q <= (irq_en_q[IRQ_LANE] && lane_fault_any) || (irq_en_q[IRQ_RO] && ro_fault_any)
           || (irq_en_q[IRQ_THREAD] && (|thread_illegal_q || |thread_overflow_q))
-          || (irq_en_q[IRQ_MISC] && (share_refused_q || fb_host_result_overflow_i));
+          || (irq_en_q[IRQ_MISC] && (share_refused_q || fb_host_result_overflow_i))
+          || (irq_en_q[IRQ_PD] && pd_clip_any);
     end
   end
 
@@ -583,6 +616,7 @@ module tmg_host
   assign host_timebase_o = timebase_q;
   assign host_tb_load_o = tb_load;
   assign host_tb_value_o = word_of(tb_load_q);
+  assign host_lane_tb_value_o = tb_lane_load_q;
   assign host_seq_run_o = ctrl_run_q;
   assign host_seq_abort_o = ctrl_abort_q;
   assign host_lane_enable_o = lane_en_q;
@@ -601,6 +635,25 @@ module tmg_host
       host_thread_cfg_o[thr].wake_mask = thread_wake_q[thr];
     end
   end
+
+  tmg_host_pd #(
+    .N_OUT (N_OUT)
+  ) u_pd (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .host_pd_wr_addr_i   (wr_addr),
+    .host_pd_wr_data_i   (s_axil_wdata),
+    .host_pd_wr_i        (wr_do),
+    .pd_host_wr_hit_o    (pd_wr_hit),
+    .pd_host_wr_refuse_o (pd_wr_refuse),
+    .host_pd_rd_addr_i   (rd_addr),
+    .pd_host_rd_hit_o    (pd_rd_hit),
+    .pd_host_rd_data_o   (pd_rd_data),
+    .lane_host_clip_i    (lane_host_clip_i),
+    .pd_host_clip_o      (pd_clip_any),
+    .host_pd_set_o       (host_pd_set_o),
+    .host_pd_commit_o    (host_pd_commit_o)
+  );
 
   tmg_host_mem #(
     .N_OUT      (N_OUT),

@@ -1,27 +1,43 @@
 module tmg_lane
   import tmg_pkg::*;
-(
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  logic                          host_seq_abort_i,
-    input  logic         [    TIME_W-1:0] host_timebase_i,
-    input  logic                          host_tb_load_i,
-    input  logic         [    TIME_W-1:0] host_tb_value_i,
-    input  logic                          exec_lane_insert_i,
-    input  tq_entry_t                     exec_tq_entry_i,
-    output tq_free_t     [TQ_RELEASE-1:0] lane_sched_free_o,
-    input  logic                          host_lane_enable_i,
-    input  logic                          host_lane_bank_sel_i,
-    input  fault_clear_t                  host_lane_fault_clear_i,
-    input  mem_req_t                      host_lane_mem_i,
-    output mem_rsp_t                      lane_host_mem_o,
-    output lane_status_t                  lane_host_status_o,
-    output logic         [DAC_WORD_W-1:0] lane_dac_data_o
+#(
+    parameter int unsigned N_OUT = 8,
+    parameter int unsigned LANE  = 0
+) (
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  logic                                          host_seq_abort_i,
+    input  logic         [    TIME_W-1:0]                 host_timebase_i,
+    input  logic                                          host_tb_load_i,
+    input  logic         [    TIME_W-1:0]                 host_tb_value_i,
+    input  logic                                          exec_lane_insert_i,
+    input  tq_entry_t                                     exec_tq_entry_i,
+    output tq_free_t     [TQ_RELEASE-1:0]                 lane_sched_free_o,
+    input  logic                                          host_lane_enable_i,
+    input  logic                                          host_lane_bank_sel_i,
+    input  fault_clear_t                                  host_lane_fault_clear_i,
+    input  mem_req_t                                      host_lane_mem_i,
+    output mem_rsp_t                                      lane_host_mem_o,
+    output lane_status_t                                  lane_host_status_o,
+    input  pd_set_t                                       host_pd_set_i,
+    input  logic                                          host_pd_commit_i,
+    output logic                                          lane_host_clip_o,
+    output logic         [DAC_WORD_W-1:0]                 lane_xt_word_o,
+    output pd_select_t   [PD_SOURCES-1:0]                 lane_xt_select_o,
+    output pd_select_t   [PD_SOURCES-1:0]                 lane_xt_source_o,
+    input  logic         [PD_SOURCES-1:0][DAC_WORD_W-1:0] xt_lane_word_i,
+    input  logic         [PD_SOURCES-1:0]                 xt_lane_nonzero_i,
+    input  logic         [PD_SOURCES-1:0][  SAMPLE_W-1:0] xt_lane_precursor_i,
+    output logic         [DAC_WORD_W-1:0]                 lane_dac_data_o
 );
 
-  // cycles from frame_word_o to the port, by path
+  // cycles from frame_word_o to the mixer word register, by path
   localparam int unsigned WORD_LAT = ENV_LAT + MIX_LAT;
   localparam int unsigned ACTIVE_DEPTH = WORD_LAT + 1;
+
+  // The lane runs its own time this many samples ahead of timebase_o, so that its words reach
+  // the port through the predistorter on time while the queue and frame unit keep their leads.
+  localparam int unsigned TIME_AHEAD = PD_LATENCY * DAC_SAMPLES;
 
   logic [TIME_W-1:0] lane_timebase_q;
   tq_release_t [TQ_RELEASE-1:0] tq_frame_release;
@@ -63,15 +79,19 @@ module tmg_lane
   logic [DAC_WORD_W-1:0] dac_d;
   logic dac_clk_en;
   logic dac_clk;
+  logic mix_pd_zero_d;
+  logic mix_pd_zero_q;
+  logic [DAC_WORD_W-1:0] mix_pd_word_q;
 
-  // own copy of the timebase, one step ahead so it equals timebase_o in every cycle
+  // Own time, one step ahead of the timebase plus the lead of the predistorter. The load value
+  // comes from the host with that lead already added.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lane_timebase_q <= '0;
+      lane_timebase_q <= TIME_W'(TIME_AHEAD);
     end else if (host_tb_load_i) begin
       lane_timebase_q <= host_tb_value_i;
     end else begin
-      lane_timebase_q <= host_timebase_i + TIME_W'(DAC_SAMPLES);
+      lane_timebase_q <= host_timebase_i + TIME_W'(DAC_SAMPLES + TIME_AHEAD);
     end
   end
 
@@ -216,7 +236,7 @@ module tmg_lane
       .mix_lane_data_o(mix_lane_data)
   );
 
-  // faults, mute and the output register
+  // faults, mute and the mixer word register
   assign active_port_next = active_q[WORD_LAT-1];
   assign active_port = active_q[WORD_LAT];
 
@@ -224,7 +244,8 @@ module tmg_lane
     late_d = (late_q && !host_lane_fault_clear_i.late) || frame_late;
     collision_d = (collision_q && !host_lane_fault_clear_i.collision) || collision_at_port;
     muted_d = late_d || collision_d || (muted_q && (active_port_next != '0));
-    dac_d = (muted_d || !host_lane_enable_i) ? '0 : mix_lane_data;
+    mix_pd_zero_d = muted_d || !host_lane_enable_i;
+    dac_d = mix_pd_zero_d ? '0 : mix_lane_data;
     dac_enable = (active_port_next != '0) || (active_port != '0);
   end
 
@@ -233,10 +254,12 @@ module tmg_lane
       late_q <= 1'b0;
       collision_q <= 1'b0;
       muted_q <= 1'b0;
+      mix_pd_zero_q <= 1'b1;
     end else begin
       late_q <= late_d;
       collision_q <= collision_d;
       muted_q <= muted_d;
+      mix_pd_zero_q <= mix_pd_zero_d;
     end
   end
 
@@ -253,13 +276,36 @@ module tmg_lane
 
   always_ff @(posedge dac_clk or negedge rst_n) begin
     if (!rst_n) begin
-      lane_dac_data_o <= '0;
+      mix_pd_word_q <= '0;
     end else if (host_seq_abort_i) begin
-      lane_dac_data_o <= '0;
+      mix_pd_word_q <= '0;
     end else if (dac_enable) begin
-      lane_dac_data_o <= dac_d;
+      mix_pd_word_q <= dac_d;
     end
   end
+
+  assign lane_xt_word_o = mix_pd_word_q;
+
+  // predistorter, which also drives the port
+  tmg_pd #(
+      .N_OUT(N_OUT),
+      .LANE (LANE)
+  ) u_pd (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .host_seq_abort_i (host_seq_abort_i),
+      .mix_pd_word_i    (mix_pd_word_q),
+      .mix_pd_zero_i    (mix_pd_zero_q),
+      .host_pd_set_i    (host_pd_set_i),
+      .host_pd_commit_i (host_pd_commit_i),
+      .pd_xt_select_o   (lane_xt_select_o),
+      .pd_xt_source_o   (lane_xt_source_o),
+      .xt_pd_word_i     (xt_lane_word_i),
+      .xt_pd_nonzero_i  (xt_lane_nonzero_i),
+      .xt_pd_precursor_i(xt_lane_precursor_i),
+      .pd_dac_data_o    (lane_dac_data_o),
+      .pd_clip_o        (lane_host_clip_o)
+  );
 
   assign lane_host_status_o = '{
           late: late_q,

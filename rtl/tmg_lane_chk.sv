@@ -20,10 +20,13 @@ module tmg_lane_chk
     input slot_word_t   [       SLOTS-1:0]            frame_word,
     input logic                                       dac_clk_en,
     input logic                                       dac_enable,
+    input logic         [  DAC_WORD_W-1:0]            mix_pd_word_q,
+    input logic                                       mix_pd_zero_q,
     input logic         [  DAC_WORD_W-1:0]            lane_dac_data_o
 );
 
   localparam int unsigned PORT_STAGE = ACTIVE_DEPTH - 1;
+  localparam int unsigned TIME_AHEAD = PD_LATENCY * DAC_SAMPLES;
 
   // nco data registers, the running state and five stages a sample
   localparam int unsigned NCO_TABLE_W = NCO_W - 1;
@@ -38,8 +41,10 @@ module tmg_lane_chk
   localparam int unsigned MIX_TERM_W = SAMPLE_W + NCO_W + 1;
   localparam int unsigned MIX_BANK_W = SLOTS * DAC_SAMPLES * MIX_TERM_W + DAC_WORD_W;
 
-  // own timebase copy equals timebase_o, loads included
-  assert property (@(posedge clk) disable iff (!rst_n) lane_timebase_q == host_timebase_i);
+  // own time runs the predistorter's lead ahead of timebase_o, loads included
+  a_lane_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_timebase_q == host_timebase_i + TIME_W'(TIME_AHEAD));
 
   // one credit back for every released entry that the abort did not clear
   for (genvar k = 0; k < TQ_RELEASE; k++) begin : g_free
@@ -61,10 +66,18 @@ module tmg_lane_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       collision_q && !host_lane_fault_clear_i.collision |=> collision_q);
 
-  // muted while a fault is set, silent while muted
+  // muted while a fault is set, and a muted or disabled word zero at the mixer and at the port
   assert property (@(posedge clk) disable iff (!rst_n) late_q || collision_q |-> muted_q);
 
-  assert property (@(posedge clk) disable iff (!rst_n) muted_q |-> lane_dac_data_o == '0);
+  a_muted_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) muted_q |-> mix_pd_zero_q);
+
+  a_zero_word :
+  assert property (@(posedge clk) disable iff (!rst_n) mix_pd_zero_q |-> mix_pd_word_q == '0);
+
+  a_zero_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mix_pd_zero_q |-> ##(PD_LATENCY) lane_dac_data_o == '0);
 
   // unmute only on a word in which both slots are idle
   assert property (@(posedge clk) disable iff (!rst_n) $past(
@@ -75,11 +88,11 @@ module tmg_lane_chk
 
   cover property (@(posedge clk) disable iff (!rst_n) $fell(muted_q));
 
-  // the word cut by a timebase load reaches the port as zero
+  // the word cut by a timebase load reaches the predistorter as zero
   assert property (@(posedge clk) disable iff (!rst_n)
-      frame_word[0].cut |-> ##(ACTIVE_DEPTH) lane_dac_data_o == '0);
+      frame_word[0].cut |-> ##(ACTIVE_DEPTH) mix_pd_word_q == '0);
 
-  // output register gate
+  // mixer word register gate
   tmg_gate_chk #(
       .WIDTH(DAC_WORD_W)
   ) u_dac_gate_chk (
@@ -87,7 +100,7 @@ module tmg_lane_chk
       .rst_n       (rst_n),
       .gate_en_i   (dac_clk_en),
       .bank_write_i(host_seq_abort_i || dac_enable),
-      .bank_i      (lane_dac_data_o)
+      .bank_i      (mix_pd_word_q)
   );
 
   // cleared from the second cycle of a reset, also when the reset gave no falling edge
@@ -171,5 +184,7 @@ bind tmg_lane tmg_lane_chk u_tmg_lane_chk (
     .frame_word             (frame_word),
     .dac_clk_en             (dac_clk_en),
     .dac_enable             (dac_enable),
+    .mix_pd_word_q          (mix_pd_word_q),
+    .mix_pd_zero_q          (mix_pd_zero_q),
     .lane_dac_data_o        (lane_dac_data_o)
 );

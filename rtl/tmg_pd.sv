@@ -126,7 +126,8 @@ module tmg_pd
     end
   end
 
-  // clock gate
+  // Reset holds the gate open. The reset synchronizer can start low, so the asynchronous clears
+  // may never see an edge, and the clock then clears the registers instead.
   always_comb begin
     for (int unsigned source = 0; source < PD_SOURCES; source++) begin
       xt_precursor[source] = zero_q1 ? '0 : xt_pd_precursor_i[source];
@@ -134,7 +135,7 @@ module tmg_pd
     own_nonzero = !mix_pd_zero_i && (mix_pd_word_i != '0);
     xt_nonzero = !zero_q1 && ((xt_pd_nonzero_i != '0) || (xt_precursor != '0));
     flush_reload = own_nonzero || xt_nonzero || host_seq_abort_i;
-    pd_clk_en = own_nonzero || xt_nonzero || (flush_count_q != '0);
+    pd_clk_en = !rst_n || own_nonzero || xt_nonzero || (flush_count_q != '0);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

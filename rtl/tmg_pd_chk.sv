@@ -100,12 +100,16 @@ module tmg_pd_chk
   // flush counter and gate
   a_count_reset :
   assert property (reset_age_q == '0 |-> flush_count_q == FLUSH_W'(FLUSH_DEPTH));
+  // disable iff reads rst_n as it is, so the steps also wait for its sampled value, which a
+  // reset released by a synchronizer on this clock gives one edge later
   a_count_reload :
-  assert property (reload |=> flush_count_q == FLUSH_W'(FLUSH_DEPTH));
+  assert property (rst_n && reload |=> flush_count_q == FLUSH_W'(FLUSH_DEPTH));
   a_count_down :
-  assert property (!reload && flush_count_q != '0 |=> flush_count_q == $past(flush_count_q) - 1'b1);
+  assert property (rst_n && !reload && flush_count_q != '0 |=> flush_count_q == $past(
+      flush_count_q
+  ) - 1'b1);
   a_count_empty :
-  assert property (!reload && flush_count_q == '0 |=> flush_count_q == '0);
+  assert property (rst_n && !reload && flush_count_q == '0 |=> flush_count_q == '0);
   a_enable :
   assert property (pd_clk_en == (own_nonzero || xt_nonzero || flush_count_q != '0));
   a_enable_known :

@@ -78,67 +78,79 @@ module tmg_top
     output logic                irq_o
 );
 
-  logic                                                               rst_sync_n;
+  logic rst_sync_n;
 
   // host side
-  logic          [                     TIME_W-1:0]                    host_timebase;
-  logic                                                               host_tb_load;
-  logic          [                     TIME_W-1:0]                    host_tb_value;
-  logic                                                               host_seq_run;
-  logic                                                               host_seq_abort;
-  thread_cfg_t   [                      N_THR-1:0]                    host_thread_cfg;
-  logic          [                      N_OUT-1:0]                    host_lane_enable;
-  logic          [                      N_OUT-1:0]                    host_lane_bank_sel;
-  fault_clear_t  [                      N_OUT-1:0]                    host_lane_fault_clear;
-  fault_clear_t  [                       N_RO-1:0]                    host_ro_fault_clear;
-  logic          [                       N_RO-1:0][      SHIFT_W-1:0] host_ro_shift;
-  disc_cfg_t     [                       N_RO-1:0][        TONES-1:0] host_ro_disc;
-  logic                                                               host_fb_overflow_clear;
-  mem_req_t                                                           host_fetch_mem;
-  mem_rsp_t                                                           fetch_host_mem;
-  mem_req_t      [                      N_OUT-1:0]                    host_lane_mem;
-  mem_rsp_t      [                      N_OUT-1:0]                    lane_host_mem;
-  mem_req_t      [                       N_RO-1:0]                    host_ro_mem;
-  mem_rsp_t      [                       N_RO-1:0]                    ro_host_mem;
-  lane_status_t  [                      N_OUT-1:0]                    lane_host_status;
-  ro_status_t    [                       N_RO-1:0]                    ro_host_status;
+  logic [TIME_W-1:0] host_timebase;
+  logic host_tb_load;
+  logic [TIME_W-1:0] host_tb_value;
+  logic [TIME_W-1:0] host_lane_tb_value;
+  logic host_seq_run;
+  logic host_seq_abort;
+  thread_cfg_t [N_THR-1:0] host_thread_cfg;
+  logic [N_OUT-1:0] host_lane_enable;
+  logic [N_OUT-1:0] host_lane_bank_sel;
+  fault_clear_t [N_OUT-1:0] host_lane_fault_clear;
+  fault_clear_t [N_RO-1:0] host_ro_fault_clear;
+  logic [N_RO-1:0][SHIFT_W-1:0] host_ro_shift;
+  disc_cfg_t [N_RO-1:0][TONES-1:0] host_ro_disc;
+  logic host_fb_overflow_clear;
+  mem_req_t host_fetch_mem;
+  mem_rsp_t fetch_host_mem;
+  mem_req_t [N_OUT-1:0] host_lane_mem;
+  mem_rsp_t [N_OUT-1:0] lane_host_mem;
+  mem_req_t [N_RO-1:0] host_ro_mem;
+  mem_rsp_t [N_RO-1:0] ro_host_mem;
+  lane_status_t [N_OUT-1:0] lane_host_status;
+  ro_status_t [N_RO-1:0] ro_host_status;
+
+  // predistorters and their crossbar
+  pd_set_t [N_OUT-1:0] host_pd_set;
+  logic [N_OUT-1:0] host_pd_commit;
+  logic [N_OUT-1:0] lane_host_clip;
+  logic [N_OUT-1:0][DAC_WORD_W-1:0] lane_xt_word;
+  pd_select_t [N_OUT-1:0][PD_SOURCES-1:0] lane_xt_select;
+  pd_select_t [N_OUT-1:0][PD_SOURCES-1:0] lane_xt_source;
+  logic [N_OUT-1:0][PD_SOURCES-1:0][DAC_WORD_W-1:0] xt_lane_word;
+  logic [N_OUT-1:0][PD_SOURCES-1:0] xt_lane_nonzero;
+  logic [N_OUT-1:0][PD_SOURCES-1:0][SAMPLE_W-1:0] xt_lane_precursor;
 
   // thread pipeline
-  win_head_t     [                      N_THR-1:0]                    fetch_sched_head;
-  logic          [                      N_THR-1:0]                    sched_fetch_pop;
-  redirect_t                                                          sched_fetch_start;
-  logic          [                      N_THR-1:0]                    sched_fetch_brr;
-  issue_t                                                             sched_exec_issue;
-  mload_t        [                      N_THR-1:0]                    sched_exec_mload;
-  thread_pulse_t                                                      sched_exec_start;
-  redirect_t                                                          exec_redirect;
-  thread_pulse_t                                                      exec_sched_halt;
-  thread_pulse_t                                                      exec_sched_illegal;
-  thread_state_e [                      N_THR-1:0]                    sched_host_state;
-  logic                                                               sched_host_running;
-  logic          [                      N_THR-1:0]                    sched_host_illegal;
-  logic          [                      N_THR-1:0]                    sched_host_overflow;
+  win_head_t [N_THR-1:0] fetch_sched_head;
+  logic [N_THR-1:0] sched_fetch_pop;
+  redirect_t sched_fetch_start;
+  logic [N_THR-1:0] sched_fetch_brr;
+  issue_t sched_exec_issue;
+  mload_t [N_THR-1:0] sched_exec_mload;
+  thread_pulse_t sched_exec_start;
+  redirect_t exec_redirect;
+  thread_pulse_t exec_sched_halt;
+  thread_pulse_t exec_sched_illegal;
+  thread_state_e [N_THR-1:0] sched_host_state;
+  logic sched_host_running;
+  logic [N_THR-1:0] sched_host_illegal;
+  logic [N_THR-1:0] sched_host_overflow;
 
   // timed inserts and credits
-  tq_entry_t                                                          exec_tq_entry;
-  logic          [                      N_OUT-1:0]                    exec_lane_insert;
-  logic          [                       N_RO-1:0]                    exec_ro_insert;
-  tq_free_t      [                      N_OUT-1:0][   TQ_RELEASE-1:0] lane_sched_free;
-  tq_free_t      [                       N_RO-1:0][   TQ_RELEASE-1:0] ro_sched_free;
-  thread_time_t                                                       exec_fb_timer;
+  tq_entry_t exec_tq_entry;
+  logic [N_OUT-1:0] exec_lane_insert;
+  logic [N_RO-1:0] exec_ro_insert;
+  tq_free_t [N_OUT-1:0][TQ_RELEASE-1:0] lane_sched_free;
+  tq_free_t [N_RO-1:0][TQ_RELEASE-1:0] ro_sched_free;
+  thread_time_t exec_fb_timer;
 
   // results and events
-  ro_result_t    [                       N_RO-1:0][        TONES-1:0] ro_fb_result;
-  ro_drop_t      [                       N_RO-1:0]                    ro_fb_drop;
-  logic          [                      N_THR-1:0][EVENT_COUNT_W-1:0] fb_sched_event_count;
-  logic          [                      N_THR-1:0][       TIME_W-1:0] fb_sched_event_time;
-  tq_free_t      [             RESULT_SOURCES-1:0]                    fb_sched_result;
-  ro_drop_t      [               MAX_RO_LANES-1:0]                    fb_sched_drop;
-  logic          [             RESULT_SOURCES-1:0]                    fb_sched_bit;
-  logic          [             RESULT_SOURCES-1:0][       TIME_W-1:0] fb_sched_bit_time;
-  logic          [$clog2(RESULT_FIFO_DEPTH+1)-1:0]                    fb_host_result_level;
-  logic          [                      REG_W-1:0]                    fb_host_result_drops;
-  logic                                                               fb_host_result_overflow;
+  ro_result_t [N_RO-1:0][TONES-1:0] ro_fb_result;
+  ro_drop_t [N_RO-1:0] ro_fb_drop;
+  logic [N_THR-1:0][EVENT_COUNT_W-1:0] fb_sched_event_count;
+  logic [N_THR-1:0][TIME_W-1:0] fb_sched_event_time;
+  tq_free_t [RESULT_SOURCES-1:0] fb_sched_result;
+  ro_drop_t [MAX_RO_LANES-1:0] fb_sched_drop;
+  logic [RESULT_SOURCES-1:0] fb_sched_bit;
+  logic [RESULT_SOURCES-1:0][TIME_W-1:0] fb_sched_bit_time;
+  logic [$clog2(RESULT_FIFO_DEPTH+1)-1:0] fb_host_result_level;
+  logic [REG_W-1:0] fb_host_result_drops;
+  logic fb_host_result_overflow;
 
   assign timebase_o = host_timebase;
 
@@ -209,6 +221,7 @@ module tmg_top
       .host_timebase_o          (host_timebase),
       .host_tb_load_o           (host_tb_load),
       .host_tb_value_o          (host_tb_value),
+      .host_lane_tb_value_o     (host_lane_tb_value),
       .host_seq_run_o           (host_seq_run),
       .host_seq_abort_o         (host_seq_abort),
       .host_thread_cfg_o        (host_thread_cfg),
@@ -219,6 +232,9 @@ module tmg_top
       .host_ro_shift_o          (host_ro_shift),
       .host_ro_disc_o           (host_ro_disc),
       .host_fb_overflow_clear_o (host_fb_overflow_clear),
+      .host_pd_set_o            (host_pd_set),
+      .host_pd_commit_o         (host_pd_commit),
+      .lane_host_clip_i         (lane_host_clip),
       .host_fetch_mem_o         (host_fetch_mem),
       .fetch_host_mem_i         (fetch_host_mem),
       .host_lane_mem_o          (host_lane_mem),
@@ -312,13 +328,16 @@ module tmg_top
   );
 
   for (genvar lane = 0; lane < N_OUT; lane++) begin : g_lane
-    tmg_lane u_lane (
+    tmg_lane #(
+        .N_OUT(N_OUT),
+        .LANE (lane)
+    ) u_lane (
         .clk                    (clk),
         .rst_n                  (rst_sync_n),
         .host_seq_abort_i       (host_seq_abort),
         .host_timebase_i        (host_timebase),
         .host_tb_load_i         (host_tb_load),
-        .host_tb_value_i        (host_tb_value),
+        .host_tb_value_i        (host_lane_tb_value),
         .exec_lane_insert_i     (exec_lane_insert[lane]),
         .exec_tq_entry_i        (exec_tq_entry),
         .lane_sched_free_o      (lane_sched_free[lane]),
@@ -328,9 +347,31 @@ module tmg_top
         .host_lane_mem_i        (host_lane_mem[lane]),
         .lane_host_mem_o        (lane_host_mem[lane]),
         .lane_host_status_o     (lane_host_status[lane]),
+        .host_pd_set_i          (host_pd_set[lane]),
+        .host_pd_commit_i       (host_pd_commit[lane]),
+        .lane_host_clip_o       (lane_host_clip[lane]),
+        .lane_xt_word_o         (lane_xt_word[lane]),
+        .lane_xt_select_o       (lane_xt_select[lane]),
+        .lane_xt_source_o       (lane_xt_source[lane]),
+        .xt_lane_word_i         (xt_lane_word[lane]),
+        .xt_lane_nonzero_i      (xt_lane_nonzero[lane]),
+        .xt_lane_precursor_i    (xt_lane_precursor[lane]),
         .lane_dac_data_o        (dac_data_o[lane])
     );
   end
+
+  tmg_xt #(
+      .N_OUT(N_OUT)
+  ) u_xt (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .lane_xt_word_i   (lane_xt_word),
+      .pd_xt_select_i   (lane_xt_select),
+      .pd_xt_source_i   (lane_xt_source),
+      .xt_pd_word_o     (xt_lane_word),
+      .xt_pd_nonzero_o  (xt_lane_nonzero),
+      .xt_pd_precursor_o(xt_lane_precursor)
+  );
 
   for (genvar ro = 0; ro < N_RO; ro++) begin : g_ro
     tmg_ro u_ro (
