@@ -26,6 +26,8 @@
 #define TMG_RESULT_LEVEL       0x054u
 #define TMG_RESULT_DROPS       0x058u
 #define TMG_SHARE_SUM          0x05Cu
+#define TMG_PD_COMMIT          0x064u
+#define TMG_PD_CLIP            0x068u
 
 #define TMG_THREAD_START(t)    (0x100u + 16u * (t))
 #define TMG_THREAD_SHARE(t)    (0x104u + 16u * (t))
@@ -35,6 +37,15 @@
 #define TMG_DISC_CI(r, k)      (0x210u + 256u * (r) + 16u * (k))
 #define TMG_DISC_CQ(r, k)      (0x214u + 256u * (r) + 16u * (k))
 #define TMG_DISC_TH(r, k)      (0x218u + 256u * (r) + 16u * (k))
+
+/* predistorter shadow set of output lane l, tap pair k = 0 to 7 */
+#define TMG_PD_TAP(l, k)       (0x400u + 64u * (l) + 4u * (k))
+#define TMG_PD_SRC1(l)         (0x420u + 64u * (l))
+#define TMG_PD_XT1_LO(l)       (0x424u + 64u * (l))
+#define TMG_PD_XT1_HI(l)       (0x428u + 64u * (l))
+#define TMG_PD_SRC2(l)         (0x430u + 64u * (l))
+#define TMG_PD_XT2_LO(l)       (0x434u + 64u * (l))
+#define TMG_PD_XT2_HI(l)       (0x438u + 64u * (l))
 
 #define TMG_ID_VALUE           0x544D4701u
 
@@ -69,6 +80,14 @@
 #define TMG_IRQ_RO             (1u << 1)
 #define TMG_IRQ_THREAD         (1u << 2)
 #define TMG_IRQ_MISC           (1u << 3)
+#define TMG_IRQ_CLIP           (1u << 4)
+
+/* predistorter fields; coefficients are signed Q2.14, so 1.0 is 0x4000 */
+#define TMG_PD_LANE(l)         (1u << (l))
+#define TMG_PD_SRC_LANE(v)     ((v) & 0xFu)
+#define TMG_PD_SRC_ENABLE      (1u << 8)
+#define TMG_PD_PAIR(lo, hi)    (((uint32_t)(uint16_t)(hi) << 16) | (uint16_t)(lo))
+#define TMG_PD_ONE             0x4000u
 
 /* thread states in THREAD_STATE */
 #define TMG_THREAD_STATE_OF(v, t) (((v) >> (4 * (t))) & 0x7u)
