@@ -54,6 +54,37 @@ module tb;
   logic [DAC_WORD_W-1:0] play_dac;
   logic [DAC_WORD_W-1:0] idle_dac;
 
+  // both lanes keep the identity set, and the crossbar register between them is modelled here
+  pd_set_t pd_identity;
+  logic [1:0] clip;
+  logic [1:0][DAC_WORD_W-1:0] xt_word;
+  logic [1:0][DAC_WORD_W-1:0] xt_word_q;
+  pd_select_t [1:0][PD_SOURCES-1:0] xt_select;
+  pd_select_t [1:0][PD_SOURCES-1:0] xt_source;
+  logic [1:0][PD_SOURCES-1:0][DAC_WORD_W-1:0] xt_lane_word;
+  logic [1:0][PD_SOURCES-1:0] xt_lane_nonzero;
+  logic [1:0][PD_SOURCES-1:0][SAMPLE_W-1:0] xt_lane_precursor;
+
+  always_comb begin
+    pd_identity = '0;
+    pd_identity.tap[PD_PRECURSOR] = PD_COEF_W'(1) << PD_FRAC_W;
+    for (int unsigned lane = 0; lane < 2; lane++) begin
+      for (int unsigned source = 0; source < PD_SOURCES; source++) begin
+        xt_lane_word[lane][source] = (xt_select[lane][source].enable &&
+            xt_select[lane][source].lane < 2) ? xt_word_q[xt_select[lane][source].lane[0]] : '0;
+        xt_lane_nonzero[lane][source] = xt_lane_word[lane][source] != '0;
+        xt_lane_precursor[lane][source] = (xt_source[lane][source].enable &&
+            xt_source[lane][source].lane < 2) ?
+            xt_word_q[xt_source[lane][source].lane[0]][SAMPLE_W-1:0] : '0;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) xt_word_q <= '0;
+    else xt_word_q <= xt_word;
+  end
+
   tmg_lane u_play (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -70,6 +101,15 @@ module tb;
       .host_lane_mem_i        (mem_req),
       .lane_host_mem_o        (play_mem_rsp),
       .lane_host_status_o     (play_status),
+      .host_pd_set_i          (pd_identity),
+      .host_pd_commit_i       (1'b0),
+      .lane_host_clip_o       (clip[0]),
+      .lane_xt_word_o         (xt_word[0]),
+      .lane_xt_select_o       (xt_select[0]),
+      .lane_xt_source_o       (xt_source[0]),
+      .xt_lane_word_i         (xt_lane_word[0]),
+      .xt_lane_nonzero_i      (xt_lane_nonzero[0]),
+      .xt_lane_precursor_i    (xt_lane_precursor[0]),
       .lane_dac_data_o        (play_dac)
   );
 
@@ -89,6 +129,15 @@ module tb;
       .host_lane_mem_i        (mem_req),
       .lane_host_mem_o        (idle_mem_rsp),
       .lane_host_status_o     (idle_status),
+      .host_pd_set_i          (pd_identity),
+      .host_pd_commit_i       (1'b0),
+      .lane_host_clip_o       (clip[1]),
+      .lane_xt_word_o         (xt_word[1]),
+      .lane_xt_select_o       (xt_select[1]),
+      .lane_xt_source_o       (xt_source[1]),
+      .xt_lane_word_i         (xt_lane_word[1]),
+      .xt_lane_nonzero_i      (xt_lane_nonzero[1]),
+      .xt_lane_precursor_i    (xt_lane_precursor[1]),
       .lane_dac_data_o        (idle_dac)
   );
 
