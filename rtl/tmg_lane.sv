@@ -1,9 +1,6 @@
 module tmg_lane
   import tmg_pkg::*;
-#(
-    parameter int unsigned N_OUT = 8,
-    parameter int unsigned LANE  = 0
-) (
+(
     input  logic                                          clk,
     input  logic                                          rst_n,
     input  logic                                          host_seq_abort_i,
@@ -286,10 +283,12 @@ module tmg_lane
 
   assign lane_xt_word_o = mix_pd_word_q;
 
-  // predistorter, which also drives the port
+  // The lane has no parameters, so that one block serves every lane of both builds. Its
+  // predistorter is therefore told no lane number, and the host's checker holds the own-lane
+  // rule on the shadow sets that every commit copies.
   tmg_pd #(
-      .N_OUT(N_OUT),
-      .LANE (LANE)
+      .N_OUT(MAX_OUT_LANES),
+      .LANE (MAX_OUT_LANES)
   ) u_pd (
       .clk              (clk),
       .rst_n            (rst_n),

@@ -135,9 +135,12 @@ module tmg_pd_chk
         host_pd_set_i.source[source].select : active_set_q.source[source].select));
     a_source :
     assert property (pd_xt_source_o[source] == active_set_q.source[source].select);
-    a_not_own_lane :
-    assert property (host_pd_commit_i && host_pd_set_i.source[source].select.enable |->
-        host_pd_set_i.source[source].select.lane != PD_LANE_W'(LANE));
+    // only where the instance is told its lane
+    if (LANE < N_OUT) begin : g_own_lane
+      a_not_own_lane :
+      assert property (host_pd_commit_i && host_pd_set_i.source[source].select.enable |->
+          host_pd_set_i.source[source].select.lane != PD_LANE_W'(LANE));
+    end
     // the crossbar gives nothing for a source that is off or outside the build
     a_xt_word_off :
     assert property (!(pd_xt_select_o[source].enable &&

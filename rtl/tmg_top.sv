@@ -328,10 +328,7 @@ module tmg_top
   );
 
   for (genvar lane = 0; lane < N_OUT; lane++) begin : g_lane
-    tmg_lane #(
-        .N_OUT(N_OUT),
-        .LANE (lane)
-    ) u_lane (
+    tmg_lane u_lane (
         .clk                    (clk),
         .rst_n                  (rst_sync_n),
         .host_seq_abort_i       (host_seq_abort),
