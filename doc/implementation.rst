@@ -538,8 +538,8 @@ the modules below whole, with the ports of the RTL.
    * - ``tmg_lane``
      - ``tmg_env``, ``tmg_env_slot`` (2 instances in ``tmg_env``),
        ``tmg_env_interp`` (2 instances in ``tmg_env``), ``tmg_frame``,
-       ``tmg_mix``, ``tmg_tq``, ``tmg_nco_table`` (32 instances),
-       ``tmg_ram_sp`` (4 instances in ``tmg_env``)
+       ``tmg_mix``, ``tmg_pd``, ``tmg_tq``, ``tmg_nco_table`` (32
+       instances), ``tmg_ram_sp`` (4 instances in ``tmg_env``)
    * - ``tmg_ro``
      - ``tmg_frame``, ``tmg_tq``, ``tmg_nco_table`` (64 instances)
 
@@ -550,8 +550,10 @@ behind the same clock gate cells as in the RTL. The envelope slot and
 interpolator take the slot's gated clock as well, but they are kept,
 because flattened into ``tmg_env`` they stop the proof of ``tmg_env``
 (below). Their own proofs run without the control rule, and the gate and
-its enable are proved in ``tmg_env``.
-The RAM wrapper is kept in the lane because, flattened into ``tmg_env``,
+its enable are proved in ``tmg_env``. ``tmg_pd`` takes the free clock and
+holds its own gate, as ``tmg_mix`` does, and is kept so that its products
+are proved apart from the rest of the lane. No proof of the lane has been
+run with it. The RAM wrapper is kept in the lane because, flattened into ``tmg_env``,
 the check's guide through the stages stopped on the clock gates of the
 four envelope memories, which it could not pair one to one, and the proof
 of ``tmg_env`` went on without the guide for over 15 minutes before it was
@@ -1218,10 +1220,15 @@ pipeline, and the others are ORs of flops and of ports driven by flops.
      - 688
      - a valid envelope sample, a valid product, or the cycle after the
        last product
-   * - output register
-     - ``lane_dac_data_o``
+   * - mixer word register
+     - ``mix_pd_word_q``
      - 128
      - a word in the last two stages of the activity pipeline, abort, reset
+   * - predistorter
+     - history, term, group and output registers of ``tmg_pd``
+     - 4,952
+     - a nonzero own or source input, the seven cycles after, reset (see
+       Predistorter)
    * - waveform memory, one per bank and half
      - macro
      - none
@@ -1272,11 +1279,12 @@ pipeline, and the others are ORs of flops and of ports driven by flops.
 Each gate has a bound checker (``tmg_gate_chk``) that asserts that every
 load of its bank falls in a cycle with the enable high and that no register
 of the bank changes while the enable is low. The gated banks with an
-asynchronous reset (output register, envelope control, word control) are
-also asserted to be zero from the second cycle of a reset.
+asynchronous reset (mixer word register, envelope control, word control)
+are also asserted to be zero from the second cycle of a reset, and so is
+``lane_dac_data_o``, the predistorter's output register.
 
 What an idle lane still clocks on the free clock, counted the same way,
-is 345 flops in an output lane and 727 in a readout lane.
+is 748 flops in an output lane and 727 in a readout lane.
 
 .. list-table::
    :header-rows: 1
@@ -1305,10 +1313,16 @@ is 345 flops in an output lane and 727 in a readout lane.
      - load every cycle from the drop records of the same cycle, which a
        timebase load forms combinationally
    * - lane control: activity pipeline, collision delay, faults, mute,
-       credits
-     - 34
+       zero flag of the mixer word, credits
+     - 35
      - none
      - control with reset, a few flops each
+   * - predistorter active set, zero flags, flush counter and clip
+       (``tmg_pd``)
+     - 402
+     - none
+     - the active set loads only on a commit, and the rest is control
+       with reset
    * - readout control: gate enables and their history, accumulate
        controls, window walk, weight lock, result valid bits, faults, host
        port
@@ -1366,9 +1380,114 @@ not use it.
 Predistorter
 ============
 
-``tmg_pd`` (one per output lane) and ``tmg_xt`` (one at the top) are built
-and tested as units. They are not yet instantiated in ``tmg_lane`` or
-``tmg_top``, so no figure of the builds above includes them.
+Every output lane places a predistorter (``tmg_pd``) between its mixer and
+``lane_dac_data_o``, and the top places one crossbar (``tmg_xt``) that
+carries each lane's mixer word to the lanes that cancel it. The predistorter
+adds 5 cycles (``PD_LATENCY``) from the mixer to the DAC port. No figure of
+the builds above includes the two units, because the builds have not been
+synthesized or laid out with them.
+
+Lane and top
+------------
+
+The register that held the DAC word, with mute, ``LANE_EN`` and abort
+applied, is now the mixer word register ``mix_pd_word_q``, with the same
+clock gate and enable. It drives the predistorter's ``mix_pd_word_i`` and
+the lane's ``lane_xt_word_o`` to the crossbar. Beside it, on the free
+clock, the zero flag ``mix_pd_zero_q`` is loaded in every cycle with "muted
+or ``LANE_EN`` clear" for the word of that cycle, and leaves reset set. It
+is the predistorter's ``mix_pd_zero_i``. The flag loads in every cycle, not
+only with the word register, because a lane that is idle and disabled or
+muted must still refuse its source words. ``lane_dac_data_o`` is the
+predistorter's output register, and its ``pd_clip_o`` goes to the host as
+``lane_host_clip_o``.
+
+The lane keeps its own time 40 samples (five words) ahead of
+``timebase_o``. ``lane_timebase_q`` leaves reset at 40, steps to
+``host_timebase_i`` + 48, and loads ``host_lane_tb_value_o``, which the
+host forms with the 40 samples already added. The queue, the frame unit and
+the envelope work in lane time with their leads unchanged (a release lead
+of 16 cycles, a slack of 3, a command lead of 8), so word W is in the mixer
+word register in the cycle in which ``timebase_o`` equals W - 40, and on
+``dac_data_o`` five cycles later, in its own cycle. Against ``timebase_o``
+the release lead of an output lane is therefore 21 cycles, and every step
+that the lane times against its own time (bank swaps, load cuts, slot
+retirement) comes five cycles earlier than before. Readout lanes and the
+feedback unit keep ``timebase_o`` and ``host_tb_value_o``.
+
+The host adds the 40 samples to the load value, because an add in the lane
+would sit ahead of the queue's load-limit compare, already a long path. It
+keeps a second load register, ``tb_lane_load_q``, which the same
+``TB_LOAD_LO`` and ``TB_LOAD_HI`` writes load with the word of the new value
+plus 40. A copy registered from ``tb_load_q`` would be one cycle late for a
+``sync_i`` in the cycle after the write.
+
+``tmg_lane`` has no parameters, so that one block still serves every lane
+of both builds. Its ``tmg_pd`` is therefore given no lane number (``LANE``
+is ``MAX_OUT_LANES``), and the rule that no source names its own lane is
+asserted on the host's shadow sets, which every commit copies.
+
+``tmg_top`` connects every lane's ``lane_xt_word_o``, ``lane_xt_select_o``
+and ``lane_xt_source_o`` to ``tmg_xt``, and returns the selected words,
+nonzero flags and pre-cursor samples to the lane. Each lane also takes its
+shadow set and commit pulse from the host.
+
+Host registers
+--------------
+
+``tmg_host_pd`` holds the registers of the interface manual's Predistorter
+registers, and ``tmg_host`` keeps the AXI4-Lite handshake, the response
+rules and the read data register. For the addresses of the write and the
+read of the current cycle the module tells ``tmg_host`` whether they name
+its registers and whether the write's value is refused. ``tmg_host`` then
+answers OKAY, SLVERR for a bad strobe or a refused value, or DECERR as for
+any other address, and passes the taken write back (``host_pd_wr_i``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - register
+     - flops
+     - use
+   * - ``shadow_q``
+     - 394 a lane
+     - shadow sets, identity after reset, kept by an abort, read back
+   * - ``commit_q``
+     - N_OUT
+     - ``PD_COMMIT`` bits in the cycle after the write, to each lane's
+       ``host_pd_commit_i``
+   * - ``clip_clear_q``
+     - N_OUT
+     - ``PD_CLIP`` clears in the cycle after the write
+   * - ``clip_q``
+     - N_OUT
+     - sticky ``CLIP``, set by ``lane_host_clip_i``, which wins over a
+       clear in the same cycle
+   * - ``tb_lane_load_q`` (in ``tmg_host``)
+     - 48
+     - load value of the output lanes' time
+
+A ``PD_SRC`` write with ``ENABLE`` set is refused when its ``LANE`` field
+is the lane of its address or N_OUT or more. Offsets 0x2C and 0x3C of a
+lane and the lanes at or above N_OUT are not decoded, so they get DECERR.
+``CLIP`` shows in ``PD_CLIP`` from the cycle after the one in which its
+word is on ``dac_data_o``, and ``IRQ_EN`` bit 4 adds it to ``irq_o`` one
+cycle later, as for the fault groups. The shadow sets take 3,152 flops in
+the large build and 788 in the small build.
+
+Paths across the lane's ports
+-----------------------------
+
+Three paths of the predistorter now cross the lane's ports and have not
+been timed in the lane. The commit pulse selects between the shadow and
+the active set for ``lane_xt_select_o``, and that select runs through the
+crossbar's AND-OR trees back into ``xt_word_q`` and into the gate enable.
+The pre-cursor sample from ``tmg_xt`` feeds the multipliers of sample 7,
+which kept 134 ps in the unit's layout estimate with the same port budget.
+The source nonzero flags reach the gate enable directly. The lane met its
+layout estimate with 18 ps to spare on the RTL of release 1.0, before the
+predistorter joined it, and the predistorter alone met its own with 5 ps.
 
 Pipeline
 --------
@@ -1442,14 +1561,16 @@ Clock gate
 One ``tmg_clk_gate`` clocks the history, term, group and output registers.
 Its enable is
 
-   pd_clk_en = own_nonzero or xt_nonzero or (flush_count_q != 0)
+   pd_clk_en = not rst_n or own_nonzero or xt_nonzero or (flush_count_q != 0)
 
 where ``own_nonzero`` is a nonzero ``mix_pd_word_i`` with its zero flag
 clear, and ``xt_nonzero`` is either source's ``xt_pd_nonzero_i`` or a
 nonzero ``xt_pd_precursor_i`` while ``zero_q1`` is clear. The counter
 ``flush_count_q`` (3 bits) is loaded with 7 in a cycle with ``own_nonzero``,
 ``xt_nonzero`` or an abort, and otherwise counts down to zero. Reset sets it
-to 7.
+to 7. Reset also holds the gate open, as in the other gates of the lane,
+because the reset synchronizer can start low and the asynchronous clears
+then never see an edge.
 
 The depth covers the longest stay of a word. X(w) is last used by word
 w + 2, whose output register is loaded at the end of cycle c + 6, and that
@@ -1546,8 +1667,8 @@ for a disabled source or a lane at or above N_OUT.
 Checks
 ------
 
-The bound checkers ``tmg_pd_chk`` and ``tmg_xt_chk`` hold these
-assertions.
+The bound checkers ``tmg_pd_chk``, ``tmg_xt_chk``, ``tmg_lane_chk`` and
+``tmg_host_pd_chk`` hold these assertions.
 
 .. list-table::
    :header-rows: 1
@@ -1563,7 +1684,8 @@ assertions.
    * - commit
      - The active set changes only at the end of a commit cycle and then
        equals that cycle's shadow set. Commits are at least two cycles
-       apart, and no enabled source names the lane itself. A source whose
+       apart. Where the instance is given its lane (in the unit
+       testbench), no enabled source names the lane itself. A source whose
        select a commit changes has an empty tail in the next cycle. The
        select ports follow the shadow set in a commit cycle and the active
        set otherwise.
@@ -1581,6 +1703,22 @@ assertions.
        of the previous cycle, or zero for a disabled source, a lane at or
        above N_OUT, or the first cycle after reset. The nonzero flag
        matches the selected word.
+   * - lane
+     - The lane's time equals ``timebase_o`` + 40, loads included. A muted
+       word has its zero flag set, a zero-flagged mixer word is zero, and
+       so is the word on ``lane_dac_data_o`` five cycles later. A word cut
+       by a load reaches the mixer word register as zero. The mixer word
+       register keeps the rules of its gate, and ``lane_dac_data_o`` is
+       zero from the second cycle of a reset.
+   * - host
+     - A refused write is not taken, and no shadow register changes
+       without a taken write to a predistorter register. A ``PD_COMMIT``
+       write gives one commit pulse with its bits in the next cycle, and a
+       ``PD_CLIP`` clear likewise. No enabled shadow source names its own
+       lane or one at or above N_OUT. ``CLIP`` is set in the cycle after a
+       clip, held without a clear, cleared by a clear without a clip, and
+       set by nothing else. The output lanes' load value is the load value
+       plus 40 (``tmg_host_chk``).
 
 Covers are placed on a gate closing eight cycles after a nonzero own word,
 a reload by a source word while the own word is zero and the counter has
@@ -1643,6 +1781,10 @@ Not run
    * - ``report_power`` with a clock tree and wire parasitics
      - Not run. The figures under Power are of the synthesized netlist with
        an ideal clock.
+   * - synthesis, layout, equivalence and power with the predistorter in
+       the lanes
+     - Not run. Every figure of the builds, the blocks and the lane above
+       is of the lanes without it.
 
 The figures above are of commit 9f55fb3 unless another commit is named
 with them. Units edited since must be measured again with ``make synth``
