@@ -107,6 +107,9 @@ module tmg_lane_chk
   a_dac_reset_clear :
   assert property (@(posedge clk) !rst_n ##1 !rst_n |-> lane_dac_data_o == '0);
 
+  a_mix_reset_clear :
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> mix_pd_word_q == '0);
+
   // nco gates
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_nco_gate
     logic nco_write;
