@@ -8,6 +8,7 @@ module tmg_host_chk
     input logic [     TIME_W-1:0] host_timebase_o,
     input logic                   host_tb_load_o,
     input logic [     TIME_W-1:0] host_tb_value_o,
+    input logic [     TIME_W-1:0] host_lane_tb_value_o,
     input logic                   s_axil_awvalid,
     input logic                   s_axil_awready,
     input logic                   s_axil_wvalid,
@@ -38,6 +39,9 @@ module tmg_host_chk
   assert property (rst_n && !host_tb_load_o |=> host_timebase_o == $past(
       host_timebase_o
   ) + TIME_W'(DAC_SAMPLES));
+  // output lanes load their own time with the predistorter's lead added
+  a_tb_lane_value :
+  assert property (host_lane_tb_value_o == host_tb_value_o + TIME_W'(PD_LATENCY * DAC_SAMPLES));
   a_tb_word :
   assert property (host_tb_value_o[WORD_SHIFT-1:0] == '0 && host_timebase_o[WORD_SHIFT-1:0] == '0);
 
@@ -106,22 +110,23 @@ endmodule
 /* verilator lint_on SYNCASYNCNET */
 
 bind tmg_host tmg_host_chk u_tmg_host_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .host_timebase_o(host_timebase_o),
-    .host_tb_load_o (host_tb_load_o),
-    .host_tb_value_o(host_tb_value_o),
-    .s_axil_awvalid (s_axil_awvalid),
-    .s_axil_awready (s_axil_awready),
-    .s_axil_wvalid  (s_axil_wvalid),
-    .s_axil_wready  (s_axil_wready),
-    .s_axil_bresp   (s_axil_bresp),
-    .s_axil_bvalid  (s_axil_bvalid),
-    .s_axil_bready  (s_axil_bready),
-    .s_axil_arvalid (s_axil_arvalid),
-    .s_axil_arready (s_axil_arready),
-    .s_axil_rdata   (s_axil_rdata),
-    .s_axil_rresp   (s_axil_rresp),
-    .s_axil_rvalid  (s_axil_rvalid),
-    .s_axil_rready  (s_axil_rready)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .host_timebase_o     (host_timebase_o),
+    .host_tb_load_o      (host_tb_load_o),
+    .host_tb_value_o     (host_tb_value_o),
+    .host_lane_tb_value_o(host_lane_tb_value_o),
+    .s_axil_awvalid      (s_axil_awvalid),
+    .s_axil_awready      (s_axil_awready),
+    .s_axil_wvalid       (s_axil_wvalid),
+    .s_axil_wready       (s_axil_wready),
+    .s_axil_bresp        (s_axil_bresp),
+    .s_axil_bvalid       (s_axil_bvalid),
+    .s_axil_bready       (s_axil_bready),
+    .s_axil_arvalid      (s_axil_arvalid),
+    .s_axil_arready      (s_axil_arready),
+    .s_axil_rdata        (s_axil_rdata),
+    .s_axil_rresp        (s_axil_rresp),
+    .s_axil_rvalid       (s_axil_rvalid),
+    .s_axil_rready       (s_axil_rready)
 );

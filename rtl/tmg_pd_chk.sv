@@ -100,12 +100,16 @@ module tmg_pd_chk
   // flush counter and gate
   a_count_reset :
   assert property (reset_age_q == '0 |-> flush_count_q == FLUSH_W'(FLUSH_DEPTH));
+  // disable iff reads rst_n as it is, so the steps also wait for its sampled value, which a
+  // reset released by a synchronizer on this clock gives one edge later
   a_count_reload :
-  assert property (reload |=> flush_count_q == FLUSH_W'(FLUSH_DEPTH));
+  assert property (rst_n && reload |=> flush_count_q == FLUSH_W'(FLUSH_DEPTH));
   a_count_down :
-  assert property (!reload && flush_count_q != '0 |=> flush_count_q == $past(flush_count_q) - 1'b1);
+  assert property (rst_n && !reload && flush_count_q != '0 |=> flush_count_q == $past(
+      flush_count_q
+  ) - 1'b1);
   a_count_empty :
-  assert property (!reload && flush_count_q == '0 |=> flush_count_q == '0);
+  assert property (rst_n && !reload && flush_count_q == '0 |=> flush_count_q == '0);
   a_enable :
   assert property (pd_clk_en == (own_nonzero || xt_nonzero || flush_count_q != '0));
   a_enable_known :
@@ -131,9 +135,12 @@ module tmg_pd_chk
         host_pd_set_i.source[source].select : active_set_q.source[source].select));
     a_source :
     assert property (pd_xt_source_o[source] == active_set_q.source[source].select);
-    a_not_own_lane :
-    assert property (host_pd_commit_i && host_pd_set_i.source[source].select.enable |->
-        host_pd_set_i.source[source].select.lane != PD_LANE_W'(LANE));
+    // only where the instance is told its lane
+    if (LANE < N_OUT) begin : g_own_lane
+      a_not_own_lane :
+      assert property (host_pd_commit_i && host_pd_set_i.source[source].select.enable |->
+          host_pd_set_i.source[source].select.lane != PD_LANE_W'(LANE));
+    end
     // the crossbar gives nothing for a source that is off or outside the build
     a_xt_word_off :
     assert property (!(pd_xt_select_o[source].enable &&
