@@ -25,6 +25,7 @@ REG_THREAD_STATE = 0x034
 REG_RESULT_LEVEL = 0x054
 REG_RESULT_DROPS = 0x058
 REG_IRQ_EN = 0x050
+REG_PD_CLIP = 0x068
 ACTIVE_STATES = (1, 2, 3)
 
 
@@ -250,7 +251,8 @@ def expected_irq(case, summary):
     groups = [faults["lane_late"] or faults["lane_collision"],
               faults["ro_late"] or faults["ro_collision"],
               any(faults["thread"].values()),
-              summary.get("stream", {}).get("overflow", False)]
+              summary.get("stream", {}).get("overflow", False),
+              faults.get("pd_clip")]
     return int(any(bool(g) and (enable >> k) & 1 for k, g in enumerate(groups)))
 
 
@@ -340,6 +342,8 @@ def compare_faults(case, summary, work):
     check("THREAD_FAULT", REG_THREAD_FAULT, threads | threads << 8,
           mask(illegal) | mask(overflow, 8))
     check("MISC_FAULT.SHARE_REFUSED", REG_MISC_FAULT, 0x1, 0)
+    open_clip = mask(summary.get("pd_clip_open", []))
+    check("PD_CLIP", REG_PD_CLIP, lanes & ~open_clip, mask(faults["pd_clip"]) & ~open_clip)
     compare_stream(case, summary, regs, differences)
     compare_reads(case, summary, work, differences)
     states = summary["thread_states"]

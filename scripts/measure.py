@@ -400,7 +400,7 @@ def purity(out):
                 raise Unmeasured(f"lane {lane}: DAC word {PURITY_START + w} not captured")
             captured += word_samples(word)
         captured = np.array(captured, dtype=float)
-        reference = ideal.lane_output(model, lane, PURITY_START, words)
+        reference = ideal.dac_output(model, lane, PURITY_START, words)
         if not np.any(captured) or not np.any(reference):
             raise Unmeasured(f"lane {lane}: no tone captured")
         sfdr = ideal.sfdr_dbc(captured)

@@ -78,3 +78,24 @@ def predistort(x, taps, sources=()):
         for k, gk in enumerate(g):
             y += gk * ahead(a, 1 - k)
     return y / (1 << 14)
+
+
+def dac_output(model, lane_index, first_cycle, count):
+    """The lane's words on dac_data_o in double precision: the ideal mixer
+    output through the set in force over the whole span. A commit inside
+    the span is not modelled here."""
+    import pd
+
+    commits = model.pd_regs.active_sets()
+    # a word on dac_data_o in cycle c uses the set of the commit acting by c - 4
+    inside = [k for k in commits[lane_index] if first_cycle - 4 < k <= first_cycle + count - 4]
+    if inside:
+        raise ValueError(f"lane {lane_index} commits in cycle {inside[0]}, inside the span")
+    acting = [k for k in commits[lane_index] if k <= first_cycle - 4]
+    coef = commits[lane_index][max(acting)] if acting else pd.identity()
+    pad = 2
+    x = lane_output(model, lane_index, first_cycle - pad, count + 2 * pad)
+    sources = [(lane_output(model, s.lane, first_cycle - pad, count + 2 * pad), s.taps)
+               for s in coef.sources if s.enable and s.lane < model.n_out]
+    y = predistort(x, coef.taps, sources)
+    return y[8 * pad:8 * (pad + count)]

@@ -11,11 +11,23 @@ import adc  # noqa: E402
 import datapath as dp  # noqa: E402
 import ideal  # noqa: E402
 import pd  # noqa: E402
+import pd_regs  # noqa: E402
 import sched  # noqa: E402
 import stream  # noqa: E402
 import tmg_asm  # noqa: E402
 import timeline  # noqa: E402
 import tmg_model  # noqa: E402
+
+
+# an output lane's time runs this far ahead of the timebase, so an entry
+# moved by it keeps its lane cycles and its DAC words come 5 cycles later
+AHEAD = tmg_model.LANE_AHEAD
+DELAY = pd.LATENCY
+
+
+def set_loads(model, loads):
+    model.timeline = timeline.Timeline(loads)
+    model.lane_timeline = timeline.Timeline(loads, AHEAD)
 
 
 def empty_model():
@@ -141,7 +153,8 @@ def test_slot_end_and_start_in_one_word():
 
 
 def test_third_pulse_collision():
-    model, lane = run_lane([play(0, 0, length=800), play(8, 1, length=200), play(100, 2)])
+    model, lane = run_lane([play(AHEAD, 0, length=800), play(AHEAD + 8, 1, length=200),
+                            play(AHEAD + 100, 2)])
     assert len(lane.pulses) == 2
     assert lane.faults["COLLISION"] and lane.fault_cycles == [12]
     assert model.muted(lane, 12) and not model.muted(lane, 11)
@@ -177,9 +190,10 @@ def test_single_pulse_output():
     model.run_cycle = 0
     model.start_threads()
     lane = model.out_lanes[0]
-    lane.entries = [play(11, 0, length=4, amp=32767)]
+    lane.entries = [play(AHEAD + 11, 0, length=4, amp=32767)]
     model.process_output(lane)
-    words = model.dac(0, 3)[0]
+    assert not model.dac(0, 3)[0].any()
+    words = model.dac(DELAY, 3)[0]
     u = (16384 * 32767 + (1 << 14)) >> 15
     expected = [0] * 11 + [(u * 131071 + (1 << 16)) >> 17] * 4 + [0] * 9
     assert list(words.ravel()) == expected
@@ -504,7 +518,7 @@ def test_purity_case():
     with open(path) as handle:
         model = run_text(handle.read())
     y = model.dac(128, 8192)[0].ravel()
-    assert ideal.error_rms(y, ideal.lane_output(model, 0, 128, 8192)) < 1.5
+    assert ideal.error_rms(y, ideal.dac_output(model, 0, 128, 8192)) < 1.5
     assert ideal.sfdr_dbc(y) >= 90
 
 
@@ -514,12 +528,14 @@ def test_bank_swap_judged_from_computed_word():
         model.regs[0x02C] = 1
         model.timed_writes = [{"addr": 0x02C, "value": 0, "cycle": write_cycle}]
         lane = model.out_lanes[0]
-        lane.entries = [play(8 * 300, 0, length=64), play(8 * 320, 1, length=64, frame=1),
-                        play(8 * 340, 2, length=64, frame=2)]
+        lane.entries = [play(8 * 300 + AHEAD, 0, length=64),
+                        play(8 * 320 + AHEAD, 1, length=64, frame=1),
+                        play(8 * 340 + AHEAD, 2, length=64, frame=2)]
         model.process_output(lane)
         swaps = [line[2] for line in model.log if line[0] == "bank"]
         return [p["bank"] for p in lane.pulses], swaps
-    # acts in 311, judged from 319, where a pulse starts in the next word
+    # acts in 311, judged from the mixer word of 319, where a pulse starts in
+    # the next word
     assert banks(310) == ([1, 1, 0], [328])
     assert banks(300) == ([1, 0, 0], [309])
     assert banks(298) == ([1, 0, 0], [308])
@@ -632,9 +648,9 @@ def test_load_now_with_arm_and_sync():
 
 def load_model(loads, entries):
     model = empty_model()
-    model.timeline = timeline.Timeline(loads)
+    set_loads(model, loads)
     lane = model.out_lanes[0]
-    lane.entries = entries
+    lane.entries = [dict(e, t=e["t"] + AHEAD) for e in entries]
     model.process_output(lane)
     return model, lane
 
@@ -658,23 +674,24 @@ def test_queue_release_across_wrap():
     top = 1 << 48
     entries = [play(40, 0, length=16), play(top - 120, 1, length=16, frame=1)]
     model, lane = load_model([(-1000, top - 8 * 1100)], entries)
-    # the timebase wraps in cycle 100
-    assert [e["cycle"] for e in entries] == [89, 69]
-    assert not any(e["late"] for e in entries)
+    # the lane's time wraps in cycle 95
+    assert [e["cycle"] for e in lane.entries] == [89, 69]
+    assert not any(e["late"] for e in lane.entries)
     assert [p["first_cycle"] for p in lane.pulses] == [85, 105]
 
 
 def test_pulse_cut_at_load():
     model = empty_model()
     model.wave[(0, 0)] = np.full(4096, 16384, dtype=np.int64)
-    model.timeline = timeline.Timeline([(60, 8 * 400)])
+    set_loads(model, [(60, 8 * 400)])
     lane = model.out_lanes[0]
     # playing at the load, starting in the lag words, and starting after them
-    lane.entries = [play(8 * 50, 0, length=400), play(8 * 65, 1, length=100, frame=1),
-                    play(8 * 69, 2, length=40, frame=2)]
+    lane.entries = [play(8 * 50 + AHEAD, 0, length=400),
+                    play(8 * 65 + AHEAD, 1, length=100, frame=1),
+                    play(8 * 69 + AHEAD, 2, length=40, frame=2)]
     model.process_output(lane)
     assert [p["seq"] for p in lane.pulses] == [0, 1]
-    words = model.dac(40, 40)[0]
+    words = model.dac(40 + DELAY, 40)[0]
     assert all(words[60 - 40 + k].any() for k in range(9))
     assert not words[69 - 40:].any()
     assert not lane.faults["COLLISION"]
@@ -684,9 +701,10 @@ def test_pulse_cut_at_load():
 def sounding_load_model(late):
     model = empty_model()
     model.wave[(0, 0)] = np.full(4096, 16384, dtype=np.int64)
-    model.timeline = timeline.Timeline([(60, 8 * 400)])
+    set_loads(model, [(60, 8 * 400)])
     lane = model.out_lanes[0]
-    lane.entries = [play(8 * 50, 0, length=400), entry("vz", late, 1, frame=1, step=1 << 30)]
+    lane.entries = [play(8 * 50 + AHEAD, 0, length=400),
+                    entry("vz", late + AHEAD, 1, frame=1, step=1 << 30)]
     model.process_output(lane)
     return model, lane
 
@@ -695,10 +713,10 @@ def test_forward_load_late_mutes_computed_words():
     # the vz at word 90 was due in cycle 74 and leaves late in the load cycle
     model, lane = sounding_load_model(8 * 90)
     assert lane.entries[1]["late"] and lane.entries[1]["cycle"] == 60
-    words = model.dac(58, 14)[0]
+    words = model.dac(58 + DELAY, 14)[0]
     assert words[:4].any(axis=1).all() and not words[4:].any()
     assert sorted(lane.fault_raised["LATE"]) == [62, 69]
-    assert model.load_mutes() == [{"lane": 0, "load": 60, "muted": 62, "silenced": 62}]
+    assert model.load_mutes() == [{"lane": 0, "load": 60, "muted": 67, "silenced": 67}]
 
 
 def test_forward_load_late_ignores_new_word():
@@ -713,13 +731,13 @@ def test_backlog_late_mutes_before_its_word():
     model = empty_model()
     model.wave[(0, 0)] = np.full(4096, 16384, dtype=np.int64)
     lane = model.out_lanes[0]
-    lane.entries = [play(8 * 80, 0, length=400)]
-    lane.entries += [entry("vz", 8 * 100, 1 + k, frame=1, step=1) for k in range(10)]
+    lane.entries = [play(8 * 80 + AHEAD, 0, length=400)]
+    lane.entries += [entry("vz", 8 * 100 + AHEAD, 1 + k, frame=1, step=1) for k in range(10)]
     model.process_output(lane)
     late = [e["cycle"] for e in lane.entries if e["late"]]
     assert late == [88, 88]
     assert lane.fault_raised["LATE"] == [90, 90]
-    words = model.dac(88, 4)[0]
+    words = model.dac(88 + DELAY, 4)[0]
     assert words[:2].any(axis=1).all() and not words[2:].any()
     assert model.load_mutes() == []
 
@@ -1193,6 +1211,113 @@ def test_pd_matches_double_precision():
     y = out[0, 5:].reshape(-1)
     error = y[80:2000] - exact[80:2000]
     assert not clip.any() and np.max(np.abs(error)) <= 0.5
+
+
+# output lanes through the predistorter
+
+def test_output_lead_and_readout_lead():
+    # dispatched at X = 0, inserted in cycle 2: on time at W - X = 192 on an
+    # output lane and 152 on a readout lane, late one word earlier
+    model = empty_model()
+    for lane, lead, base in ((0, 21, 0), (8, 16, 0)):
+        queue = model.queue_timeline(lane)
+        for words, late in ((lead + 3, False), (lead + 2, True)):
+            t = 8 * words
+            margin = tmg_model.time_diff(tmg_model.due_time(t), queue.timebase(2)) // 8 - 1
+            assert (margin < 0) == late
+
+
+def test_release_cycle_of_output_entry():
+    model = empty_model()
+    lane = model.out_lanes[0]
+    lane.entries = [dict(play(8 * 300, 0), insert=10)]
+    model.process_output(lane)
+    assert lane.entries[0]["cycle"] == 300 - 21 and not lane.entries[0]["late"]
+    assert lane.pulses[0]["first_cycle"] == 300 - DELAY
+
+
+def pd_case(regs, entries_at=8 * 300, level=16384):
+    case = {"cycles": 400, "imem": [], "build": {"n_out": 2, "n_ro": 1, "n_thr": 4},
+            "regs": [{"addr": 0x028, "value": 0x3}] + regs}
+    model = tmg_model.Model(case)
+    model.wave[(0, 0)] = np.full(4096, level, dtype=np.int64)
+    model.wave[(1, 0)] = np.full(4096, 12000, dtype=np.int64)
+    for k, lane in enumerate(model.out_lanes):
+        lane.entries = [dict(play(entries_at, 0, length=64), lane=k, insert=10)]
+        model.process_output(lane)
+    return model
+
+
+def test_identity_passes_mixer_words_five_cycles_later():
+    model = pd_case([])
+    mixer = model.lane_samples(model.out_lanes[0], 0, 400)
+    words = model.dac()[0]
+    assert mixer[295:303].any(axis=1).all() and not mixer[303:].any()
+    assert np.array_equal(words[DELAY:], mixer[:-DELAY]) and not words[:DELAY].any()
+
+
+def test_setup_commit_filters_every_word():
+    taps = [0] * 16
+    taps[4], taps[5] = 0x2000, 0x1000
+    regs = [{"addr": 0x408, "value": 0x1000_2000}, {"addr": 0x064, "value": 1}]
+    model = pd_case(regs)
+    mixer = [model.lane_samples(lane, 0, 400) for lane in model.out_lanes]
+    zero = [model.lane_zero(lane, 400) for lane in model.out_lanes]
+    commits = {0: {0: pd.CoefSet(taps)}, 1: {}}
+    want, _, _, _ = pd.run(mixer, zero, np.zeros(400, dtype=bool), commits, n_out=2)
+    got = model.dac()
+    assert np.array_equal(got[0], want[0]) and got[0].any()
+    assert np.array_equal(got[1][DELAY:], mixer[1][:-DELAY])
+
+
+def test_timed_commit_boundary():
+    # handshake in h = 299 acts in k = 300, and the word of cycle k + 4 is the first filtered
+    regs = [{"addr": 0x408, "value": 0x0000_2000},
+            {"addr": 0x064, "value": 1, "cycle": 299}]
+    model = pd_case(regs, entries_at=8 * 290)
+    mixer = model.lane_samples(model.out_lanes[0], 0, 400)
+    words = model.dac()[0]
+    assert np.array_equal(words[303], mixer[298])
+    half = (mixer[299] + (1 << 0)) >> 1
+    assert np.array_equal(words[304], half)
+
+
+def test_clip_sets_pd_clip_and_irq_group():
+    regs = [{"addr": 0x408, "value": 0x0000_7FFF}, {"addr": 0x064, "value": 1}]
+    model = pd_case(regs, level=32000)
+    assert model.faults()["pd_clip"] == [0]
+    regs.append({"addr": 0x068, "value": 1, "cycle": 390})
+    model = pd_case(regs, level=32000)
+    assert model.faults()["pd_clip"] == []
+    regs[-1]["cycle"] = 300
+    model = pd_case(regs, level=32000)
+    assert model.faults()["pd_clip"] == [0] and model.pd_clip()[1] == [0]
+
+
+def test_pd_register_map():
+    writes = [{"addr": 0x420, "value": 0x100},
+              {"addr": 0x420, "value": 0x101},
+              {"addr": 0x460, "value": 0x100, "cycle": 20},
+              {"addr": 0x430, "value": 0x002, "cycle": 22},
+              {"addr": 0x42C, "value": 1, "cycle": 24},
+              {"addr": 0x480, "value": 1, "cycle": 26},
+              {"addr": 0x400, "value": 0x1234_5678, "cycle": 28}]
+    regs = pd_regs.PdRegisters(writes, 2)
+    assert [w["resp"] for w in regs.write_responses()] == [
+        pd_regs.SLVERR, pd_regs.OKAY, pd_regs.OKAY, pd_regs.OKAY,
+        pd_regs.DECERR, pd_regs.DECERR, pd_regs.OKAY]
+    assert regs.readback(0x420, 0) == (0x101, pd_regs.OKAY)
+    assert regs.readback(0x460, 20) == (0, pd_regs.OKAY)
+    assert regs.readback(0x460, 21) == (0x100, pd_regs.OKAY)
+    assert regs.readback(0x430, 40) == (0x002, pd_regs.OKAY)
+    assert regs.readback(0x408, 0) == (0x4000, pd_regs.OKAY)
+    assert regs.readback(0x448, 0) == (0x4000, pd_regs.OKAY)
+    assert regs.readback(0x400, 28) == (0, pd_regs.OKAY)
+    assert regs.readback(0x400, 29) == (0x1234_5678, pd_regs.OKAY)
+    assert regs.readback(0x43C, 0) == (0, pd_regs.DECERR)
+    assert regs.readback(0x064, 0) == (0, pd_regs.OKAY)
+    assert all(pd_regs.coef_set(pd_regs.reset_shadow(2), k).taps == pd.identity().taps
+               for k in range(2))
 
 
 def main():

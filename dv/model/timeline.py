@@ -33,11 +33,11 @@ class Timeline:
     next one, the first from before cycle 0, and within it the timebase has
     an unwrapped value that keeps counting past 2^48."""
 
-    def __init__(self, loads=()):
+    def __init__(self, loads=(), offset=0):
         self.starts = [0]
-        self.values = [0]
+        self.values = [offset]
         for cycle, value in sorted(loads):
-            value = word_of(value)
+            value = word_of(value) + offset
             if cycle == self.starts[-1]:
                 self.values[-1] = value
             else:
@@ -45,7 +45,7 @@ class Timeline:
                 self.values.append(value)
 
     @classmethod
-    def from_case(cls, writes, syncs=()):
+    def from_case(cls, writes, syncs=(), offset=0):
         """Loads from the case's timed register writes (handshake cycles) and
         its sync_i pulses (cycles in which sync_i is high). A TB_CTRL write
         acts in the cycle after its handshake, a TB_LOAD write stands from
@@ -82,7 +82,7 @@ class Timeline:
                     value = (value & ~0xFFFFFFFF) | (write["value"] & 0xFFFFFFFF)
                 else:
                     value = (value & 0xFFFFFFFF) | ((write["value"] & 0xFFFF) << 32)
-        return cls(loads)
+        return cls(loads, offset)
 
     def segment(self, cycle):
         return max(bisect.bisect_right(self.starts, cycle) - 1, 0)

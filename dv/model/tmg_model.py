@@ -12,8 +12,17 @@ the timebase of every cycle through the case's timebase loads. Between two
 loads the timebase is taken unwrapped, so a segment that crosses 2^48 is
 one straight run.
 
+Output lanes run their queue, frames, slots and mixer on their own time,
+the timebase plus 40 samples, so they release entries 21 cycles ahead of
+their words and the mixer word of cycle c leaves the predistorter on
+dac_data_o in cycle c + 5. Mutes, unmutes, LANE_EN, bank swaps, bank
+refusals and the cut of a load are judged on mixer words. Readout lanes
+and timers keep the timebase and the lead of 16 cycles.
+
 What it decides exactly:
-  * every DAC sample of every output lane, given the accepted entries;
+  * every DAC sample of every output lane, given the accepted entries,
+    through the predistorter with the active set of each word from the
+    PD_COMMIT cycles, and PD_CLIP;
   * frame state, closed-form phases, retunes, slot allocation per sample,
     the change count per slot and word, the spacing rule and COLLISION;
   * bank swaps at the first idle word, mute and unmute at idle words;
@@ -25,7 +34,7 @@ What it decides exactly:
   * queue release with two entries per cycle and the R + 3 slack rule,
     judged in every cycle against that cycle's timebase, for entries that
     were inserted on time, and the mute of such an entry when it leaves
-    late, from the word of the second cycle after it leaves;
+    late, from the mixer word of the second cycle after it leaves;
   * timebase loads: entries still queued wait or turn late against the new
     timebase, timers fire on it, and pulses and windows released before
     the load cycle are cut or dropped at it, which raises the lane's LATE;
@@ -75,7 +84,9 @@ its abort clear of them. A RUN after the abort is not modelled.
 The result FIFO and the stream are modelled in stream.py when the case
 gives its TREADY pattern, and otherwise the stream is taken as always ready.
 
-What it does not model: the AXI ports and their responses, and share
+What it does not model: the AXI ports and their responses (the
+predistorter's register responses and read-back are given by pd_regs),
+the predistorter's clock gate at the top level, and share
 scheduling inside the thread model (see Scheduler for the share rule on its
 own). Instruction memory that the case does not load has no content that
 the manual gives, so a thread that reaches such a bundle stops the model
@@ -88,6 +99,8 @@ import sys
 
 import numpy as np
 
+import pd
+import pd_regs
 import stream
 from datapath import (PHASE_MASK, TIME_MASK, frame_phase, interpolate, mix_sum, nco,
                       demod_word, discriminate, sat, scale, signed)
@@ -95,6 +108,9 @@ from timeline import LOAD_LAG, Timeline, time_diff, word_of
 
 RESULT_DELAY = 14
 RELEASE_LEAD = 16
+# an output lane runs its queue and mixer this many samples ahead of the
+# timebase, so that its words reach dac_data_o through the predistorter on time
+LANE_AHEAD = 8 * pd.LATENCY
 SLACK = 3
 INSERT_DELAY = 2
 TRIGGER_DELAY = 2
@@ -259,6 +275,8 @@ class Model:
         self.adc = adc_record if adc_record is not None else {}
         self.triggers = case.get("triggers", [])
         self.timeline = Timeline.from_case(case.get("regs", []), case.get("syncs", []))
+        self.lane_timeline = Timeline.from_case(case.get("regs", []), case.get("syncs", []),
+                                                LANE_AHEAD)
         self.regs = {}
         self.timed_writes = []
         self.reads = case.get("reads", [])
@@ -267,6 +285,8 @@ class Model:
                 self.timed_writes.append(write)
             else:
                 self.regs[write["addr"]] = write["value"]
+        self.pd_regs = pd_regs.PdRegisters(case.get("regs", []), self.n_out)
+        self.clips = None
         self.log = []
         self.records = []
         self.branches = []
@@ -513,7 +533,8 @@ class Model:
         thread.seq += 1
         insert = dispatch + INSERT_DELAY
         entry["insert"] = insert
-        entry["margin"] = time_diff(due_time(t), self.timeline.timebase(insert)) // 8 - 1
+        queue_time = self.queue_timeline(b.lane)
+        entry["margin"] = time_diff(due_time(t), queue_time.timebase(insert)) // 8 - 1
         on_time = entry["margin"] >= 0
         entry["margin"] -= self.drift(thread, dispatch)
         if name == "timer":
@@ -851,11 +872,16 @@ class Model:
             return False
         return None
 
+    def queue_timeline(self, lane_index):
+        """Output lanes judge their queues on their own time, readout lanes
+        and timers on the timebase."""
+        return self.lane_timeline if lane_index < 8 else self.timeline
+
     def release(self, entries):
-        """Queue of one lane, cycle by cycle against the timeline. Sets each
-        entry's cycle (released, or found late), its late flag and the order
-        in which it left."""
-        timeline = self.timeline
+        """Queue of one output lane, cycle by cycle against the lane's time.
+        Sets each entry's cycle (released, or found late), its late flag and
+        the order in which it left."""
+        timeline = self.lane_timeline
         waiting = sorted(entries, key=lambda e: e["insert"])
         queue = []
         order = 0
@@ -900,7 +926,7 @@ class Model:
                 cycle = max(min(following), cycle + 1)
 
     def process_output(self, lane):
-        timeline = self.timeline
+        timeline = self.lane_timeline
         self.release(lane.entries)
         entries = sorted((e for e in lane.entries if not self.aborted(e["cycle"])),
                          key=lambda e: (e["cycle"], e["order"]))
@@ -1015,7 +1041,7 @@ class Model:
     def load_late(self, lane, seg):
         """A load that cuts a pulse of the lane raises LATE in L + 8, and the
         lane mutes from the word of L + 9."""
-        cycle = self.timeline.cycle_of(self.timeline.cut(seg), seg)
+        cycle = self.lane_timeline.cycle_of(self.lane_timeline.cut(seg), seg)
         if cycle in lane.fault_raised["LATE"] or self.aborted(cycle):
             return
         self.effect(cycle, cycle, f"lane {lane.index} LATE at a load")
@@ -1037,7 +1063,9 @@ class Model:
         self.log.append(("collision", lane.index, cycle, why, entry and entry["thread"]))
 
     def lane_samples(self, lane, first_cycle, count, mute=True):
-        timeline = self.timeline
+        """Mixer words of cycles first_cycle on, after mute, LANE_EN and
+        abort."""
+        timeline = self.lane_timeline
         total = np.zeros(8 * count, dtype=np.int64)
         for seg in range(timeline.output_segment(first_cycle),
                          timeline.output_segment(first_cycle + count - 1) + 1):
@@ -1096,8 +1124,8 @@ class Model:
 
     def load_mutes(self):
         """Mutes by entries that a forward load made late which fall in the
-        words computed before the load, each with the first word that the
-        mute silences."""
+        words computed before the load, each with the first word on
+        dac_data_o that the mute silences."""
         found = []
         for lane in self.out_lanes:
             if not (self.reg(REG_LANE_EN) >> lane.index) & 1:
@@ -1113,17 +1141,49 @@ class Model:
                 words = self.lane_samples(lane, muted, last - muted + 1, mute=False)
                 sounding = [muted + k for k, word in enumerate(words) if word.any()]
                 if sounding and self.muted(lane, sounding[0]):
-                    found.append({"lane": lane.index, "load": load, "muted": muted,
-                                  "silenced": sounding[0]})
+                    found.append({"lane": lane.index, "load": load,
+                                  "muted": muted + pd.LATENCY,
+                                  "silenced": sounding[0] + pd.LATENCY})
         return found
 
     def timebases(self, first_cycle=0, count=None):
         count = self.cycles - first_cycle if count is None else count
         return [self.timeline.timebase(c) for c in range(first_cycle, first_cycle + count)]
 
+    def lane_zero(self, lane, count):
+        """Mixer words of cycles 0 to count - 1 that mute or LANE_EN zero."""
+        if not (self.reg(REG_LANE_EN) >> lane.index) & 1:
+            return np.ones(count, dtype=bool)
+        return np.array([self.muted(lane, c) for c in range(count)], dtype=bool)
+
     def dac(self, first_cycle=0, count=None):
+        """Words on dac_data_o: every lane's mixer stream through its
+        predistorter, 5 cycles later. A lane whose active set stays the
+        identity passes its mixer words through unchanged."""
         count = self.cycles - first_cycle if count is None else count
-        return {lane.index: self.lane_samples(lane, first_cycle, count) for lane in self.out_lanes}
+        last = first_cycle + count
+        mixer = {lane.index: self.lane_samples(lane, 0, last) for lane in self.out_lanes}
+        commits = self.pd_regs.active_sets()
+        plain = [lane for lane in range(self.n_out)
+                 if all(is_identity(c) for c in commits[lane].values())]
+        out = {}
+        self.clips = {}
+        for lane in plain:
+            words = np.zeros((last, 8), dtype=np.int64)
+            words[pd.LATENCY:] = mixer[lane][:last - pd.LATENCY]
+            out[lane] = words
+        if len(plain) < self.n_out:
+            zero = [self.lane_zero(lane, last) for lane in self.out_lanes]
+            filtered, clip, _, _ = pd.run([mixer[k] for k in range(self.n_out)], zero,
+                                          np.zeros(last, dtype=bool), commits, n_out=self.n_out)
+            for lane in range(self.n_out):
+                if lane not in plain:
+                    out[lane] = filtered[lane]
+                self.clips[lane] = [c for c in range(last) if clip[lane][c]]
+        for lane in out:
+            self.silence_after_abort(out[lane], 0)
+            out[lane] = out[lane][first_cycle:last]
+        return out
 
     def lane_fault_set(self, lane, kind):
         """A lane fault bit stays set when it was raised after the last write of one that clears it."""
@@ -1144,7 +1204,15 @@ class Model:
             "ro_late": [k for k, l in enumerate(self.ro_lanes) if l.faults["LATE"]],
             "ro_collision": [k for k, l in enumerate(self.ro_lanes) if l.faults["COLLISION"]],
             "thread": {k: sorted(v) for k, v in self.thread_faults.items()},
+            "pd_clip": [k for k in range(self.n_out) if (self.pd_clip()[0] >> k) & 1],
         }
+
+    def pd_clip(self):
+        """PD_CLIP at the end of the case, and the lanes whose bit a clip
+        next to a clear leaves open."""
+        if self.clips is None:
+            self.dac()
+        return self.pd_regs.clip_bits(self.clips)
 
     def thread_states(self):
         return [t.state for t in self.threads]
@@ -1421,6 +1489,11 @@ def first_idle_cycle(pulses, cycle):
     return cycle
 
 
+def is_identity(coef):
+    reference = pd.identity()
+    return coef.taps == reference.taps and not any(s.enable for s in coef.sources)
+
+
 def latest_time(times):
     latest = times[0]
     for t in times[1:]:
@@ -1511,7 +1584,8 @@ def main(argv):
                    "thread_states": model.thread_states(), "min_margin": model.min_margin(),
                    "abort": model.abort, "free_words": model.free_words(),
                    "effects": sorted(model.effects), "illegal": model.illegal_bundles(),
-                   "load_mutes": model.load_mutes()}
+                   "load_mutes": model.load_mutes(), "pd_clip_open": model.pd_clip()[1],
+                   "pd_writes": model.pd_regs.write_responses()}
         if delivery is not None:
             summary["stream"] = {
                 "drops": delivery["drops"], "overflow": delivery["overflow"],

@@ -606,7 +606,7 @@ module tb
     longint when;
   } reg_write_t;
 
-  logic [15:0] status_regs[9] = '{
+  logic [15:0] status_regs[10] = '{
       REG_STATUS,
       REG_LANE_FAULT,
       REG_RO_FAULT,
@@ -615,7 +615,8 @@ module tb
       REG_THREAD_STATE,
       REG_RESULT_LEVEL,
       REG_RESULT_DROPS,
-      REG_BANK_STATUS
+      REG_BANK_STATUS,
+      REG_PD_CLIP
   };
 
   reg_write_t case_writes[$];
