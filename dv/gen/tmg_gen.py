@@ -695,8 +695,8 @@ class Generator:
         if moved <= 0:
             return True
         for lane in self.lanes:
-            late = any(a <= 8 * (at + moved + 24) and b >= 8 * (at + 16) for a, b in lane.busy)
-            sounding = any(a <= 8 * (at + 10) and b >= 8 * (at - 2) for a, b in lane.busy)
+            late = any(a <= 8 * (at + moved + 29) and b >= 8 * (at + 21) for a, b in lane.busy)
+            sounding = any(a <= 8 * (at + 15) and b >= 8 * (at + 3) for a, b in lane.busy)
             if late and sounding:
                 return False
         return True
@@ -714,12 +714,12 @@ class Generator:
             if b // 8 - a // 8 < 2:
                 continue
             at = rng.randint(a // 8 - 4, b // 8 - 2)
-            targets = [w for w in lane.words if at + 17 <= w <= at + high - 10]
+            targets = [w for w in lane.words if at + 22 <= w <= at + high - 15]
             if at < floor or at > last or not targets:
                 continue
             # the entry is at least 3 cycles late in the load cycle
             word = rng.choice(targets)
-            need = max(low, word - at - 10)
+            need = max(low, word - at - 15)
             moved = rng.randint(need, min(high, need + 80))
             band = (at - 40, at + moved + 40)
             if all(band[1] < c or band[0] > d for c, d in blocked):
@@ -923,7 +923,7 @@ class Generator:
                 lines.append(f"load {value:#x} at {cycle}")
                 used |= {cycle - 14, cycle - 8, cycle - 2}
             self.case_marks.append(("load_backward" if moved < 0 else "load_forward", cycle, -1))
-            self.case_marks.append(("load_cut", cycle + 8, -1))
+            self.case_marks.append(("load_cut", cycle + 13, -1))
             if rng.random() < self.knobs["load_clear"]:
                 clears.append((cycle + rng.randint(24, 60), 0x040, late_bits))
         return lines, used, clears
