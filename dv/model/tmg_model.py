@@ -1207,6 +1207,27 @@ class Model:
             "pd_clip": [k for k in range(self.n_out) if (self.pd_clip()[0] >> k) & 1],
         }
 
+    def pd_reads(self):
+        """Expected predistorter register reads of the case. A PD_CLIP read
+        next to a clip is left out, since the manual gives no cycle in which
+        a clipped word sets its bit."""
+        self.pd_clip()
+        expected = []
+        for read in self.reads:
+            if read["addr"] == pd_regs.REG_PD_CLIP:
+                bits, open_lanes = self.pd_regs.clip_bits(self.clips, read["cycle"])
+                near = [lane for lane, cycles in self.clips.items()
+                        if any(abs(c - read["cycle"]) <= pd_regs.CLIP_GUARD for c in cycles)]
+                if near or open_lanes:
+                    self.log.append(("pd_clip_read_open", read["cycle"], near or open_lanes))
+                    continue
+                expected.append(dict(read, value=bits, mask=(1 << self.n_out) - 1, resp=0))
+                continue
+            answer = self.pd_regs.readback(read["addr"], read["cycle"])
+            if answer is not None:
+                expected.append(dict(read, value=answer[0], mask=0xFFFFFFFF, resp=answer[1]))
+        return expected
+
     def pd_clip(self):
         """PD_CLIP at the end of the case, and the lanes whose bit a clip
         next to a clear leaves open."""
@@ -1584,8 +1605,11 @@ def main(argv):
                    "thread_states": model.thread_states(), "min_margin": model.min_margin(),
                    "abort": model.abort, "free_words": model.free_words(),
                    "effects": sorted(model.effects), "illegal": model.illegal_bundles(),
-                   "load_mutes": model.load_mutes(), "pd_clip_open": model.pd_clip()[1],
-                   "pd_writes": model.pd_regs.write_responses()}
+                   "load_mutes": model.load_mutes(), "pd_clip": model.faults()["pd_clip"],
+                   "pd_clip_open": model.pd_clip()[1],
+                   "write_responses": [w for w in model.pd_regs.write_responses()
+                                       if w["cycle"] is not None],
+                   "reads": model.pd_reads()}
         if delivery is not None:
             summary["stream"] = {
                 "drops": delivery["drops"], "overflow": delivery["overflow"],
