@@ -459,7 +459,10 @@ thread out of it.
 
 Insertion is ``INSERT_DELAY`` = 2 cycles after dispatch. An entry with time
 t has word W and release cycle R, the cycle in which ``timebase_o`` equals
-W - 128 (16 cycles before its word). The queue releases nothing before R.
+W - 168 (21 cycles before its word) on an output lane and W - 128 (16 cycles
+before it) on a readout lane. Output lanes lead by 5 cycles more because
+their words pass through the predistorter (see Predistortion). The queue
+releases nothing before R.
 From R on it releases up to two head entries per cycle, in queue order. An
 entry whose release cycle has come therefore waits behind a head whose
 release cycle has not, which a timebase load can bring about. The release
@@ -468,9 +471,10 @@ release cycle, or is still in the queue after cycle R + 3. Late entries
 leave the queue through the same two release places per cycle. A timed
 operation dispatched in the cycle in which ``timebase_o`` equals X is
 therefore on time when W - X, read by the rule of the Time section, is at
-least 152, and late otherwise, provided that the queue is not backed up and
-no load comes between. Up to 2(n + 3) entries can fall in any n
-consecutive words of one lane and all be released on time.
+least 192 on an output lane or 152 on a readout lane, and late otherwise,
+provided that the queue is not backed up and no load comes between. Up to
+2(n + 3) entries can fall in any n consecutive words of one lane and all be
+released on time.
 
 A late entry is dropped, sets the lane's ``LATE`` fault and mutes the lane,
 except that a late frame operation still updates its frame. It retunes no
@@ -523,7 +527,7 @@ processes its entries in queue order. A ``play`` takes the lowest-numbered
 slot that is free at sample t, where a slot whose previous pulse ends
 before sample t is free. A slot is busy from the pulse's first sample
 through its last, t + N - 1. A slot forgets its pulse in the first cycle
-in which that last sample is before ``timebase_o``. No slot rule below can
+in which that last sample is before ``timebase_o`` + 40. No slot rule below can
 involve a forgotten pulse for an entry that is on time, so this only keeps
 a pulse more than 2^47 samples old from counting as busy again.
 
@@ -557,16 +561,17 @@ Bank 0 is active after reset, so software loads bank 1 first and selects
 it, after which bank 0 can be loaded. The host selects a bank by writing
 ``BANK_SEL``, and the request acts from the cycle after the write's
 handshake. When the request differs from the active bank, a swap is
-pending. The lane computes a word eight cycles before it reaches
-``dac_data_o``, so a request that acts in cycle r is first judged on the
-word output in cycle r + 8, and the words output before it keep the bank
-they were computed with. The swap takes effect at the first word from that
+pending. The lane computes a word 13 cycles before it reaches
+``dac_data_o`` (8 cycles to its mixer and 5 through the predistorter), so a
+request that acts in cycle r is first judged on the word output in cycle
+r + 13, and the words output before it keep the bank they were computed
+with. The swap takes effect at the first word from that
 one on in which both slots of the lane are idle in all eight samples and no
 pulse starts in the next two words. A pulse always reads the bank that was
 active at its first sample.
 
-A swap whose word is on ``dac_data_o`` in cycle S is made in cycle S - 8,
-when the lane computes that word. From cycle S - 7 on, ``BANK_STATUS`` shows
+A swap whose word is on ``dac_data_o`` in cycle S is made in cycle S - 13,
+when the lane computes that word. From cycle S - 12 on, ``BANK_STATUS`` shows
 the new bank with no swap pending (for a read whose address handshake is in
 that cycle or later), and waveform beats that access the old bank in that
 cycle or later are taken (see Host memory port for the access cycle).
@@ -603,8 +608,11 @@ NCO(theta) as below. The lane output is
 
    y(s) = sat16((sum over busy slots of (u_I x cos - u_Q x sin) + 2^16) >> 17)
 
-and y(s) = 0 when no slot is busy. ``dac_data_o`` carries zero while the
-lane is muted or its ``LANE_EN`` bit is clear.
+and y(s) = 0 when no slot is busy. This is the lane's mixer output. The
+mixer word is zero while the lane is muted or its ``LANE_EN`` bit is clear,
+and it reaches ``dac_data_o`` through the predistorter 5 cycles after the
+mixer (see Predistortion). Mutes and ``LANE_EN`` act on mixer words, so
+they show on ``dac_data_o`` 5 cycles after they act.
 
 NCO
 ---
@@ -671,8 +679,8 @@ the output register stay on the free clock.
        cycle after the last
 
 An idle lane therefore clocks none of these groups. In the lane synthesized
-alone (``make synth UNIT=lane``), 16,176 of its 28,737 flops are behind the
-five gates. The NCO takes five cycles
+alone (``make synth UNIT=lane``) without its predistorter, 16,176 of its
+28,737 flops are behind the five gates. The NCO takes five cycles
 (``NCO_LAT``), the envelope five (``ENV_LAT``) and the mixer two
 (``MIX_LAT``).
 
@@ -690,52 +698,58 @@ Mute, faults and unmute
 ``LATE`` and ``COLLISION`` are sticky. A collision mutes the lane from the
 word of the offending entry. A late entry raises ``LATE`` in the cycle after
 it leaves the queue, so ``LANE_FAULT`` shows it from the second cycle after
-it leaves, and the lane mutes from the word output in that cycle. This can
-come before the late entry's own word, and then also silences the words of
-earlier pulses up to it. Writing one to a lane's fault bits clears them. The
-lane then unmutes at the first word in which no fault bit is set and both
-slots are idle in all eight samples, so the DAC never receives a pulse from
-its middle. While muted the lane keeps processing its queue, so frames,
+it leaves, and the lane mutes from the mixer word of that cycle, which is
+on ``dac_data_o`` 5 cycles later. This can come before the late entry's own
+word, and then also silences the words of earlier pulses up to it. Writing
+one to a lane's fault bits clears them. The lane then unmutes at the first
+mixer word in which no fault bit is set and both slots are idle in all
+eight samples, so the DAC never receives a pulse from its middle. While muted the lane keeps processing its queue, so frames,
 slots and banks stay in step.
 
 Timebase loads on an output lane
 --------------------------------
 
-Let L be the load cycle. The words on ``dac_data_o`` in cycles L to L + 8
-were computed before the load. They are exactly the words the lane would
-have output without it, with every pulse start, retune and pulse end that
-falls in them, except for a mute. A queued entry that a forward load makes
-late leaves the queue in the load cycle or later, and the lane then mutes
-as given in Mute, faults and unmute, from the word of the second cycle after
-it leaves, which can be one of these words.
+Let L be the load cycle. The words on ``dac_data_o`` in cycles L to L + 13
+were computed before the load, those of L + 5 to L + 13 as the mixer words
+of cycles L to L + 8. They are exactly the words the lane would have output
+without it, with every pulse start, retune and pulse end that falls in
+them, except for a mute. A queued entry that a forward load makes late
+leaves the queue in the load cycle or later, and the lane then mutes as
+given in Mute, faults and unmute, from the mixer word of the second cycle
+after it leaves, which can be one of these words.
 
 The word of an entry is placed in a cycle by the count under which the
 entry was released: it is output in the cycle in which that count would
 have shown the word on ``timebase_o``. For a single load the word of cycle
-L + 9 in the old count is T + 72, where T is the value that ``timebase_o``
-would have shown in cycle L, which is its value in cycle L - 1 plus 8.
+L + 14 in the old count is T + 112, where T is the value that
+``timebase_o`` would have shown in cycle L, which is its value in cycle
+L - 1 plus 8.
 
-From cycle L + 9 on the lane plays only pulses released in or after
-cycle L. Every pulse released before L is cut after the word of cycle
-L + 8. A pulse that is still playing then stops, and a released ``play``
-whose first sample falls in cycle L + 9 or later never starts. The lane
-therefore outputs zero from cycle L + 9 until a pulse released in or after
-L starts. Such a pulse is on time only from the word of cycle L + 13 on,
-so the words of cycles L + 9 to L + 12 are always zero. Loads that follow
-each other closely cut in the same way, each the pulses released before
-it, so a pulse plays at most up to cycle L + 8 of the first load after its
-release.
+From the word of cycle L + 14 on the lane plays only pulses released in or
+after cycle L. Every pulse released before L is cut after the word of cycle
+L + 13. A pulse that is still playing then stops, and a released ``play``
+whose first sample falls in cycle L + 14 or later never starts. The mixer
+words from that of cycle L + 14 are therefore zero until a pulse released in
+or after L starts. Such a pulse is on time only from the word of cycle
+L + 18 on, so the mixer words of cycles L + 14 to L + 17 are always zero.
+On ``dac_data_o`` the words of cycles L + 14 and L + 15 can still carry the
+predistorter's response to the words before the cut, unless the lane is
+muted, and the word of L + 17 the pre-cursor response to a pulse that
+starts in the word of L + 18. Loads that follow each other closely cut in
+the same way, each the pulses released before it, so a pulse plays at most
+up to the word of cycle L + 13 of the first load after its release.
 
-An entry released before L whose word falls in cycle L + 9 or later raises
+An entry released before L whose word falls in cycle L + 14 or later raises
 no ``COLLISION``. Its ``play`` takes no slot, and its frame operation
 retunes no slot but still updates its frame. Entries released before L
 with earlier words are processed as without the load, ``COLLISION``
 included. A load sets the lane's ``LATE`` fault when it cuts a pulse that
-is still playing in cycle L + 9 or has not started by then, or an entry
-whose ``COLLISION`` it suppresses. The fault is raised in cycle L + 8, so
-``LANE_FAULT`` shows it from cycle L + 9 and the lane mutes from the word
-of that cycle, the first word cut. A late entry raises ``LATE`` in the cycle
-after it leaves the queue, as without a load.
+is still playing in the word of cycle L + 14 or has not started by then, or
+an entry whose ``COLLISION`` it suppresses. The fault is raised in cycle
+L + 8, so ``LANE_FAULT`` shows it from cycle L + 9 and the lane mutes from
+the mixer word of that cycle, which is the word on ``dac_data_o`` in cycle
+L + 14, the first word cut. A late entry raises ``LATE`` in the cycle after
+it leaves the queue, as without a load.
 
 Entries released in or after L find both slots free. Slot choice, change
 counts, the envelope spacing rule and retunes take only pulses released in
@@ -744,18 +758,14 @@ operations released before L apply before every entry released from L on,
 and the phase of a sample after the load follows the formula of Frames
 with the stored t_ref.
 
-Bank swaps are judged on the words of cycles L to L + 8 as without the load,
-so a pulse that the load cuts still holds a pending swap on such a word when
-it plays in that word or would start in one of the next two. From the word
-of cycle L + 9 on, no pulse released before L holds a swap, and a swap that
-is pending at that word takes effect there.
+Bank swaps are judged on the words of cycles L to L + 13 as without the
+load, so a pulse that the load cuts still holds a pending swap on such a
+word when it plays in that word or would start in one of the next two. From
+the word of cycle L + 14 on, no pulse released before L holds a swap, and a
+swap that is pending at that word takes effect there.
 
 Predistortion
 =============
-
-The predistorter is built and tested as a unit and is not yet part of the
-output lanes, so the release lead, the register map and ``dac_data_o``
-behave as the rest of this manual gives until it joins them.
 
 Each output lane has a predistorter (``tmg_pd``) between its mixer and its
 DAC port. It corrects the lane's own line response with a 16-tap FIR over
@@ -818,12 +828,9 @@ the coefficients. The own stream waits one word for its pre-cursor samples,
 a source word comes one cycle later again through the crossbar's register,
 and products, sum, rounding, saturation and the zeroing take three more.
 
-Output lanes therefore release their entries 16 + 5 = 21 cycles ahead of
-their words, and readout lanes keep 16. The late rule of Lane queues and the
-on-time rule follow the lane's lead. The shortest delay after M becomes
-42 + 5 = 47 cycles, because the last of eight wakes that each run ``wait``
-and ``brr`` is inserted 25 cycles after M and a delay of 46 would insert it
-in its release cycle, so programs use M + 47 words or more.
+Output lanes therefore release their entries 5 cycles earlier than
+readout lanes (see Lane queues), and the shortest delay after M grows by 5
+cycles (see Feedback latency).
 
 Coefficient sets
 ----------------
@@ -895,7 +902,6 @@ address                      name           type  fields
 0x064                        ``PD_COMMIT``  WO    [N_OUT-1:0] write one to commit lane L's shadow
                                                   set, reads zero
 0x068                        ``PD_CLIP``    W1C   [N_OUT-1:0] CLIP of lane L, sticky
-0x050                        ``IRQ_EN``     RW    [4] CLIP, beside the bits of Registers
 0x400 + 64L + 4k, k = 0 to 7 ``PD_TAP``     RW    [15:0] h(2k), [31:16] h(2k+1)
 0x420 + 64L                  ``PD_SRC1``    RW    [3:0] LANE, [8] ENABLE of source 1
 0x424 + 64L                  ``PD_XT1_LO``  RW    [15:0] g1_0, [31:16] g1_1
@@ -924,10 +930,18 @@ Shadow write and commit                         a commit copies every shadow wri
                                                 its own and none after it
 Refused shadow write before a commit            the register is unchanged and the commit copies it unchanged
 Commit of several lanes in one write            all of them change at the same word
+Shadow write in the cycle of its commit         cannot happen, because the port takes one write every second
+                                                cycle, so a shadow write whose handshake follows the commit's
+                                                goes to the next commit
 Commit while the lane is muted or disabled      the new set and any history boundary apply from the commit's
                                                 word, and the muted words stay zero
+Commit in the cycle in which a mute acts        the commit takes effect at its word as usual, and the words that
+                                                the mute zeroes stay zero
 Commit and abort                                they act in different cycles, and the abort neither undoes nor
                                                 delays the commit
+Commit and fault clear                          they act in different cycles and are independent. The unmute
+                                                acts on the mixer words and shows on ``dac_data_o`` 5 cycles
+                                                later
 Two lanes naming each other                     allowed, as are both sources of a lane naming one lane
 Source naming a muted, disabled or idle lane    its samples are zero
 Clip in the cycle in which its clear acts       ``CLIP`` stays set
@@ -1217,7 +1231,8 @@ address            name              type  fields
 0x044              ``RO_FAULT``      W1C   [1:0] LATE, [9:8] COLLISION
 0x048              ``THREAD_FAULT``  W1C   [7:0] ILLEGAL, [15:8] EVENT_OVERFLOW
 0x04C              ``MISC_FAULT``    W1C   [0] SHARE_REFUSED, [1] RESULT_OVERFLOW
-0x050              ``IRQ_EN``        RW    [0] lane, [1] readout, [2] thread, [3] misc
+0x050              ``IRQ_EN``        RW    [0] lane, [1] readout, [2] thread, [3] misc,
+                                           [4] predistorter clip
 0x054              ``RESULT_LEVEL``  RO    records in the FIFO, not counting one offered
                                            on the stream
 0x058              ``RESULT_DROPS``  RO    records dropped, saturating
@@ -1231,7 +1246,8 @@ address            name              type  fields
 0x218 + 256R + 16k ``DISC_TH``       RW    THRESH of tone k
 ================== ================= ===== =====================================================
 
-All RW registers are zero after reset. The port takes a write in a cycle
+All RW registers are zero after reset, except the predistorter's main taps
+(see Predistorter registers). The port takes a write in a cycle
 in which ``AWVALID`` and ``WVALID`` are both high, and raises ``AWREADY``
 and ``WREADY`` together in that cycle, the write handshake. A read returns
 the registers as they stand in the cycle of its address handshake, and
@@ -1248,7 +1264,7 @@ write                                                    effect
 ``CTRL``, ``TB_CTRL``                                    acts in h + 1
 ``THREAD_FAULT`` and ``SHARE_REFUSED`` clears            act in h, and the bits read zero from h + 1
 ``LANE_FAULT``, ``RO_FAULT``, ``RESULT_OVERFLOW`` clears act in h + 1, and the bits read zero from h + 2
-``LANE_EN``                                              reads back from h + 1 and gates the DAC words from h + 2
+``LANE_EN``                                              reads back from h + 1 and gates the mixer words from h + 2, so the DAC words from h + 7
 other RW registers                                       read back from h + 1
 ======================================================== ========================================================
 
@@ -1334,13 +1350,14 @@ conditional pulse is on ``dac_data_o``. A result reaches the thread pipeline
 14 cycles after its last ADC word. A woken thread with share left in the
 window (c < s at the wake) issues its timed operation within 4 cycles, the
 insert follows 2 cycles later, and the entry must be inserted at least one
-cycle before its release cycle, 16 cycles before its word. The shortest
-on-time delay after M is therefore 37 cycles (M + 296 samples) for one woken
-thread and 41 cycles (M + 328 samples) for the last of eight simultaneous
-wakes whose threads each resolve a ``brr``, taken or not, since a ``brr``
-target is read before the result arrives (see Scheduling). A thread that
-runs ``wait`` and then ``brr`` completes them in consecutive cycles, so the
-last of eight such wakes needs 42 cycles. Programs use M + 42 words or more.
+cycle before its release cycle, 21 cycles before its word on an output
+lane. The shortest on-time delay after M is therefore 42 cycles (M + 336
+samples) for one woken thread and 46 cycles (M + 368 samples) for the last
+of eight simultaneous wakes whose threads each resolve a ``brr``, taken or
+not, since a ``brr`` target is read before the result arrives (see
+Scheduling). A thread that runs ``wait`` and then ``brr`` completes them in
+consecutive cycles, so the last of eight such wakes is inserted 25 cycles
+after M and needs 47 cycles. Programs use M + 47 words or more.
 
 Known limits
 ============
@@ -1362,8 +1379,9 @@ Known limits
   thread that uses both.
 * A late entry is dropped, never slipped.
 * The time-order rule cannot order times 2^47 or more samples apart. A
-  timed operation whose word lies 2^47 to 2^47 + 144 samples after its
-  dispatch is called late by the on-time rule but waits in the queue, a
+  timed operation whose word lies 2^47 to 2^47 + 184 samples after its
+  dispatch on an output lane, or to 2^47 + 144 samples on a readout lane, is
+  called late by the on-time rule but waits in the queue, a
   load by about 2^47 samples can leave a late entry queued behind a head
   that is not due for hours, and the latest of three event times spread
   around the whole range is not defined. Programs and loads that keep every
