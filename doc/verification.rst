@@ -317,8 +317,9 @@ that are silent in the words computed before it. With probability
 sounds. It acts in a cycle L in which a lane plays a pulse released before
 L, and it moves the timebase past the word of a later entry of that lane by
 at least 3 cycles of slack. That entry leaves the queue late in cycle L, and
-the model mutes the lane from the word of cycle L + 2, as the interface
-manual gives for every late entry (Mute, faults and unmute). The ``load``
+the model mutes the lane from the mixer word of cycle L + 2, which is on
+``dac_data_o`` in cycle L + 7, as the interface manual gives for every late
+entry (Mute, faults and unmute). The ``load``
 tag also sets ``windows`` to 1 to 3, ``span_words`` to 700 to 1,200, the
 three waiter probabilities to 0.4, 0.4 and 0.3, which leaves room for the
 loads, and ``load_sounding`` to 0.5. With ``load_sounding`` at 0 a program
@@ -625,8 +626,8 @@ gives the outcome of the latest run of that test.
      - top case ``equal_time``, ``dv/unit/frame``
      - passes
    * - Eight tones waking eight threads in one cycle
-     - top cases ``wake_eight`` (M + 41 words) and ``wake_eight_wait``
-       (every thread runs ``wait`` first, M + 42 words)
+     - top cases ``wake_eight`` (M + 46 words) and ``wake_eight_wait``
+       (every thread runs ``wait`` first, M + 47 words)
      - passes
    * - Back-to-back acquisitions, and a ``wait`` loop over results
      - top cases ``acquire_pair``, ``wait_loop``, ``example_shots``
@@ -656,15 +657,15 @@ gives the outcome of the latest run of that test.
    * - Predistorter sample rule, rounding, saturation of both signs and
        clip flag, the zeroing of muted words and of source samples under
        them, the commit boundary and the history clear of a moved source,
-       reset and abort in mid-traffic, the gate's drain (unit only, not yet
-       in the lanes)
+       reset and abort in mid-traffic, the gate's drain
      - ``dv/unit/pd``, the model's checks ``test_pd_*``
      - passes on seeds 1 to 24 (see Predistorter)
 
 Predistorter
 ============
 
-The predistorter is tested as a unit ahead of its place in the lanes.
+The predistorter is tested as a unit and, through the top-level model, in
+the lanes (see Predistorter in the model).
 ``dv/unit/pd`` builds three lanes, each a ``tmg_pd``, around one ``tmg_xt``,
 wired as the lanes and the top will wire them, with the bound checkers of
 both units. The testbench stands in for the mixers and the host. It drives
@@ -741,6 +742,89 @@ SEED    seeds    words and flags  closed-gate cycles  mismatches result
 17      17 to 20 21,054           783                 0          pass
 21      21 to 24 20,991           728                 0          pass
 ======= ======== ================ =================== ========== ======
+
+Predistorter in the model
+-------------------------
+
+The top-level model runs each output lane's queue, frames, slots and mixer
+on the lane's own time, which is the timebase plus 40 samples and takes
+every timebase load shifted by 40. The lane therefore releases an entry
+when ``timebase_o`` shows W - 168, and the margin of an output entry is
+taken against that cycle. Readout lanes and timers keep the timebase and
+release at W - 128. Because the lane's own time runs ahead, every rule that
+the manual states in lane cycles stays as it was in the model's code: the
+mute from the second cycle after a late entry leaves, the unmute at an
+idle word, bank requests judged from r + 8 and refused from the swap cycle
+less 7, the load's ``LATE`` in L + 8 and its cut after L + 8. Each of these
+cycles is a mixer cycle, and its word reaches ``dac_data_o`` 5 cycles
+later, which gives the manual's r + 13, S - 13 and L + 13. ``load_mutes``
+reports the first silenced word in ``dac_data_o`` cycles.
+
+The DAC words are the mixer streams of all lanes run through
+``dv/model/pd.py``, with each lane's mute and ``LANE_EN`` as its zero flags.
+``dv/model/pd_regs.py`` holds the predistorter's registers: the reset shadow
+sets, SLVERR for a source that names its own lane or one outside the build,
+DECERR for offsets 0x2C and 0x3C and for lanes outside the build, read-back
+from h + 1, and the commits. The case's setup writes come first, in file
+order, and a setup commit sets the active set from case cycle 0. A timed
+commit with its handshake in h is passed to the unit model as acting in
+h + 1, so its words are those on ``dac_data_o`` from h + 5. A lane whose
+active set is the identity throughout passes its mixer words through
+unchanged, 5 cycles later. The manual gives no cycle in which a clipped
+word sets ``CLIP``, so the model takes the cycle of the word on
+``dac_data_o``, and leaves open a lane's final bit, and any ``PD_CLIP``
+read, within 6 cycles of a clip. ``expected.json`` carries ``pd_clip``,
+``write_responses`` of the timed predistorter writes and the expected
+``reads`` of predistorter registers. ``dv/run_case.py`` checks ``PD_CLIP``,
+which the testbench reads with the other status registers at the end, and
+``irq_o`` with ``IRQ_EN`` bit 4. The purity figure is taken against
+``ideal.dac_output``, the double-precision mixer output through the set in
+force, which is the mixer output itself under the identity.
+
+The model's checks for the integration (``test_model.py``) give the two
+leads at their on-time bounds, the release cycle of an output entry, the
+identity passing mixer words 5 cycles later, a setup commit and a timed
+commit against the unit model, ``PD_CLIP`` with a clear after the clip,
+before it and next to it, and the register map's responses and read-back.
+The load, bank and mute checks were moved by 40 samples so that each keeps
+its lane cycles, and their DAC words are read 5 cycles later.
+
+Under the identity sets the model gives every existing case the same DAC
+words in the same cycles as before, since each word still leaves at its
+time. Seven cases changed only for the lead, each so that it keeps its
+corner.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - case
+     - change and reason
+   * - ``wake_eight``
+     - plays at M + 46 instead of M + 41, the shortest delay for eight
+       wakes that resolve a result branch. At M + 41 threads 3 to 7 are late.
+   * - ``wake_eight_wait``
+     - plays at M + 47 instead of M + 42, the shortest delay of the manual.
+       At M + 42 threads 4 to 7 are late.
+   * - ``load_jumps``
+     - every output entry 5 words later (``tabs`` and the M offsets), the
+       timers unchanged, so each entry is released in the same cycle and
+       falls on the same side of each load and cut as before. At the old
+       times the L0 and L1 plays and two frames were released before the
+       backward load, and the late and cut entries of L3 to L7 moved.
+   * - ``load_small``
+     - the second L0 play at word 326 instead of 321, so that it is still
+       released after the sync load and waits for the new count.
+   * - ``load_twice``
+     - the L1 and L2 plays 5 words later, so that the first of each is
+       still released between the two loads and cut, and the second
+       waits for the second count.
+   * - ``bank_swap_idle``, ``bank_swap_near``
+     - the ``BANK_SEL`` write in cycle 305 instead of 310, so that the
+       request is again first judged on the word of cycle 319.
+   * - ``late_backlog``, ``load_late_sounding``, ``load_window``
+     - comments only. The release and cut cycles move together, so their
+       outcome is the same.
 
 Worth on a modelled line
 ------------------------
@@ -852,9 +936,7 @@ tones       crosstalk      0.196 LSB rms         0.174 LSB rms         0.291 LSB
 The pulses' figures are taken over their silent gaps too, which lowers
 their rounding rms. The line and the coupling path are models with the
 parameters above, not measurements of a cable, and only one of each was
-measured. The stimuli were not played through ``tmg_top``, since the
-predistorter is not yet in the lanes. That the RTL matches the bit-exact
-model is shown by ``dv/unit/pd`` alone.
+measured. The stimuli were not played through ``tmg_top``.
 
 Timer and timebase requests
 ---------------------------
