@@ -1294,6 +1294,17 @@ def test_clip_sets_pd_clip_and_irq_group():
     assert model.faults()["pd_clip"] == [0] and model.pd_clip()[1] == [0]
 
 
+def test_lane_en_write_gates_mixer_words():
+    # handshake in 298: mixer words from 300 are zero, dac_data_o from 305
+    regs = [{"addr": 0x028, "value": 0x2, "cycle": 298}]
+    model = pd_case(regs)
+    mixer = model.lane_samples(model.out_lanes[0], 0, 400)
+    words = model.dac()[0]
+    assert mixer[299].any() and not mixer[300:].any()
+    assert words[304].any() and not words[305:].any()
+    assert model.lane_zero(model.out_lanes[0], 400)[300]
+
+
 def test_pd_register_map():
     writes = [{"addr": 0x420, "value": 0x100},
               {"addr": 0x420, "value": 0x101},

@@ -1099,9 +1099,19 @@ class Model:
         for w in range(count if mute else 0):
             if self.muted(lane, first_cycle + w):
                 out[w] = 0
-        if not (self.reg(REG_LANE_EN) >> lane.index) & 1:
-            out[:] = 0
+        for w in range(count):
+            if not self.lane_enabled(lane, first_cycle + w):
+                out[w] = 0
         return out
+
+    def lane_enabled(self, lane, cycle):
+        """LANE_EN gates the mixer words from the second cycle after its
+        write handshake."""
+        value = self.reg(REG_LANE_EN)
+        for write in sorted(self.timed_writes, key=lambda w: w["cycle"]):
+            if write["addr"] == REG_LANE_EN and write["cycle"] + 2 <= cycle:
+                value = write["value"]
+        return bool((value >> lane.index) & 1)
 
     def muted(self, lane, cycle):
         """Muted from a fault until every raised bit is cleared by a write of
@@ -1128,8 +1138,6 @@ class Model:
         dac_data_o that the mute silences."""
         found = []
         for lane in self.out_lanes:
-            if not (self.reg(REG_LANE_EN) >> lane.index) & 1:
-                continue
             first = {}
             for seg, muted in lane.load_mutes:
                 first[seg] = min(muted, first.get(seg, muted))
@@ -1140,6 +1148,7 @@ class Model:
                     continue
                 words = self.lane_samples(lane, muted, last - muted + 1, mute=False)
                 sounding = [muted + k for k, word in enumerate(words) if word.any()]
+                sounding = [c for c in sounding if self.lane_enabled(lane, c)]
                 if sounding and self.muted(lane, sounding[0]):
                     found.append({"lane": lane.index, "load": load,
                                   "muted": muted + pd.LATENCY,
@@ -1152,9 +1161,8 @@ class Model:
 
     def lane_zero(self, lane, count):
         """Mixer words of cycles 0 to count - 1 that mute or LANE_EN zero."""
-        if not (self.reg(REG_LANE_EN) >> lane.index) & 1:
-            return np.ones(count, dtype=bool)
-        return np.array([self.muted(lane, c) for c in range(count)], dtype=bool)
+        return np.array([self.muted(lane, c) or not self.lane_enabled(lane, c)
+                         for c in range(count)], dtype=bool)
 
     def dac(self, first_cycle=0, count=None):
         """Words on dac_data_o: every lane's mixer stream through its
