@@ -146,6 +146,8 @@ class PdRegisters:
             last_clear = max(clears) if clears else None
             if any(last_clear is None or c > last_clear for c in seen):
                 bits |= 1 << lane
-            if last_clear is not None and any(abs(c - last_clear) <= CLIP_GUARD for c in seen):
+            # a clip well after the clear sets the bit whatever the cycle of one near it
+            near = last_clear is not None and any(abs(c - last_clear) <= CLIP_GUARD for c in seen)
+            if near and not any(c > last_clear + CLIP_GUARD for c in seen):
                 open_lanes.append(lane)
         return bits, open_lanes
