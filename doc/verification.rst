@@ -762,6 +762,8 @@ reports the first silenced word in ``dac_data_o`` cycles.
 
 The DAC words are the mixer streams of all lanes run through
 ``dv/model/pd.py``, with each lane's mute and ``LANE_EN`` as its zero flags.
+A ``LANE_EN`` write in mid-run gates the mixer words from the second cycle
+after its handshake.
 ``dv/model/pd_regs.py`` holds the predistorter's registers: the reset shadow
 sets, SLVERR for a source that names its own lane or one outside the build,
 DECERR for offsets 0x2C and 0x3C and for lanes outside the build, read-back
@@ -772,8 +774,9 @@ h + 1, so its words are those on ``dac_data_o`` from h + 5. A lane whose
 active set is the identity throughout passes its mixer words through
 unchanged, 5 cycles later. The manual gives no cycle in which a clipped
 word sets ``CLIP``, so the model takes the cycle of the word on
-``dac_data_o``, and leaves open a lane's final bit, and any ``PD_CLIP``
-read, within 6 cycles of a clip. ``expected.json`` carries ``pd_clip``,
+``dac_data_o``. It leaves a lane's bit open when every clip after the last
+clear lies within 6 cycles of it, and it gives no value for a ``PD_CLIP``
+read within 6 cycles of a clip. ``expected.json`` carries ``pd_clip``,
 ``write_responses`` of the timed predistorter writes and the expected
 ``reads`` of predistorter registers. ``dv/run_case.py`` checks ``PD_CLIP``,
 which the testbench reads with the other status registers at the end, and
@@ -783,8 +786,8 @@ force, which is the mixer output itself under the identity.
 
 The model's checks for the integration (``test_model.py``) give the two
 leads at their on-time bounds, the release cycle of an output entry, the
-identity passing mixer words 5 cycles later, a setup commit and a timed
-commit against the unit model, ``PD_CLIP`` with a clear after the clip,
+identity passing mixer words 5 cycles later, a ``LANE_EN`` write in
+mid-run, a setup commit and a timed commit against the unit model, ``PD_CLIP`` with a clear after the clip,
 before it and next to it, and the register map's responses and read-back.
 The load, bank and mute checks were moved by 40 samples so that each keeps
 its lane cycles, and their DAC words are read 5 cycles later.
