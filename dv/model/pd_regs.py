@@ -1,13 +1,9 @@
-"""Predistorter registers of the host port: shadow sets, commits, CLIP and
-the write and read responses, from the case's register writes."""
-
 import pd
 
 OKAY = 0
 SLVERR = 2
 DECERR = 3
 
-REG_IRQ_EN = 0x050
 REG_PD_COMMIT = 0x064
 REG_PD_CLIP = 0x068
 PD_BASE = 0x400
@@ -16,12 +12,11 @@ TAP_WORDS = 8
 SRC_OFFSETS = (0x20, 0x30)
 XT_OFFSETS = ((0x24, 0x28), (0x34, 0x38))
 RESERVED_OFFSETS = (0x2C, 0x3C)
-IRQ_CLIP = 4
 # a clip whose word is this close to a PD_CLIP clear may fall on either side
 CLIP_GUARD = 6
 
 
-def decode(addr, n_out):
+def decode(addr):
     """(lane, offset) of a predistorter register, or None when addr lies
     outside the predistorter block."""
     if not PD_BASE <= addr < PD_BASE + 8 * PD_STRIDE:
@@ -73,7 +68,6 @@ class PdRegisters:
         self.history = []
         self.commits = {lane: {} for lane in range(n_out)}
         self.clip_clears = {lane: [] for lane in range(n_out)}
-        self.irq_enable = 0
         self.responses = []
         setup = [w for w in writes if "cycle" not in w]
         timed = sorted((w for w in writes if "cycle" in w), key=lambda w: w["cycle"])
@@ -82,9 +76,6 @@ class PdRegisters:
 
     def write(self, write):
         addr, value, cycle = write["addr"], write["value"] & 0xFFFFFFFF, write.get("cycle")
-        if addr == REG_IRQ_EN:
-            self.irq_enable = value
-            return None
         if addr == REG_PD_COMMIT:
             acts = 0 if cycle is None else cycle + 1
             for lane in range(self.n_out):
@@ -96,7 +87,7 @@ class PdRegisters:
                 if (value >> lane) & 1:
                     self.clip_clears[lane].append(-1 if cycle is None else cycle + 1)
             return (addr, cycle, OKAY)
-        place = decode(addr, self.n_out)
+        place = decode(addr)
         if place is None:
             return None
         lane, offset = place
@@ -120,7 +111,7 @@ class PdRegisters:
         is left to clip_bits."""
         if addr == REG_PD_COMMIT:
             return 0, OKAY
-        place = decode(addr, self.n_out)
+        place = decode(addr)
         if place is None:
             return None
         lane, offset = place
@@ -133,6 +124,8 @@ class PdRegisters:
         return value, OKAY
 
     def active_sets(self):
+        """Per lane, the set copied by each commit, keyed by the cycle in
+        which the commit acts."""
         return self.commits
 
     def clip_bits(self, clips, cycle=None):
