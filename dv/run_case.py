@@ -25,6 +25,11 @@ REG_THREAD_STATE = 0x034
 REG_RESULT_LEVEL = 0x054
 REG_RESULT_DROPS = 0x058
 REG_IRQ_EN = 0x050
+REG_PD_COMMIT = 0x064
+REG_PD_CLIP = 0x068
+PD_FIRST = 0x400
+PD_LAST = 0x5FC
+IRQ_CLIP = 4
 ACTIVE_STATES = (1, 2, 3)
 
 
@@ -137,7 +142,7 @@ def write_stimulus(case, expected, stim):
     with open(os.path.join(stim, "regs.txt"), "w") as handle:
         for write in case["regs"]:
             handle.write(f"{write['addr']:04x} {write['value'] & 0xFFFFFFFF:08x} "
-                         f"{write.get('cycle', -1)}\n")
+                         f"{write.get('cycle', -1)} {write.get('resp', 0)}\n")
     with open(os.path.join(stim, "trig.txt"), "w") as handle:
         for trigger in case.get("triggers", []):
             handle.write(f"{trigger['input']} {trigger['cycle']}\n")
@@ -176,7 +181,9 @@ def dac_seen(work):
     return seen
 
 
-def compare_dac(case, expected, work):
+def compare_dac(case, expected, work, free=()):
+    """Every word but those of the span free, which the manual leaves open
+    after an abort."""
     differences = []
     seen = dac_seen(work)
     timebase = read_hex(os.path.join(expected, "timebase.hex"))
@@ -185,6 +192,8 @@ def compare_dac(case, expected, work):
         if not os.path.exists(path):
             raise CaseError(f"expected file {path} missing")
         for k, word in enumerate(read_hex(path)):
+            if free and free[0] <= k <= free[1]:
+                continue
             got, time = seen.get((lane, k), (None, None))
             if got != word or time != timebase[k]:
                 differences.append((k, lane, word, got, time))
@@ -250,7 +259,8 @@ def expected_irq(case, summary):
     groups = [faults["lane_late"] or faults["lane_collision"],
               faults["ro_late"] or faults["ro_collision"],
               any(faults["thread"].values()),
-              summary.get("stream", {}).get("overflow", False)]
+              summary.get("stream", {}).get("overflow", False),
+              summary.get("pd_clip")]
     return int(any(bool(g) and (enable >> k) & 1 for k, g in enumerate(groups)))
 
 
@@ -280,7 +290,8 @@ def compare_reads(case, summary, work, differences):
     reads = case.get("reads", [])
     if not reads:
         return
-    expected = {(r["addr"], r["cycle"]): r for r in summary.get("stream", {}).get("reads", [])}
+    expected = {(r["addr"], r["cycle"]): r for r in summary.get("stream", {}).get("reads", [])
+                + summary.get("reads", [])}
     seen = {}
     path = os.path.join(work, "reads_seen.txt")
     if os.path.exists(path):
@@ -302,6 +313,33 @@ def compare_reads(case, summary, work, differences):
         elif got[0][0] & want["mask"] != want["value"]:
             differences.append(f"{name}: expected {want['value']:08x}, "
                                f"seen {got[0][0] & want['mask']:08x}")
+
+
+def uses_predistorter(case):
+    return any(w["addr"] in (REG_PD_COMMIT, REG_PD_CLIP) or PD_FIRST <= w["addr"] <= PD_LAST
+               or (w["addr"] == REG_IRQ_EN and (w["value"] >> IRQ_CLIP) & 1)
+               for w in case["regs"])
+
+
+def compare_responses(case, summary, differences):
+    """The response that a case expects of a timed write against the model's.
+    The testbench checks the case's own against the design."""
+    given = summary.get("write_responses")
+    if given is None:
+        if any("resp" in w for w in case["regs"]):
+            differences.append("write responses: the model gives none")
+        return
+    model = {(w["addr"], w["cycle"]): w["resp"] for w in given}
+    for write in case["regs"]:
+        if "cycle" not in write:
+            continue
+        want = model.get((write["addr"], write["cycle"]))
+        if want is None:
+            differences.append(f"write {write['addr']:03x} at cycle {write['cycle']}: "
+                               "the model gives no response")
+        elif want != write.get("resp", 0):
+            differences.append(f"write {write['addr']:03x} at cycle {write['cycle']}: the case "
+                               f"expects response {write.get('resp', 0)}, the model gives {want}")
 
 
 def compare_faults(case, summary, work):
@@ -340,6 +378,11 @@ def compare_faults(case, summary, work):
     check("THREAD_FAULT", REG_THREAD_FAULT, threads | threads << 8,
           mask(illegal) | mask(overflow, 8))
     check("MISC_FAULT.SHARE_REFUSED", REG_MISC_FAULT, 0x1, 0)
+    if "pd_clip" in summary:
+        check("PD_CLIP", REG_PD_CLIP, lanes, mask(summary["pd_clip"]))
+    elif uses_predistorter(case):
+        differences.append("PD_CLIP: the model gives no value for it")
+    compare_responses(case, summary, differences)
     compare_stream(case, summary, regs, differences)
     compare_reads(case, summary, work, differences)
     states = summary["thread_states"]
@@ -393,7 +436,7 @@ def run_case(args):
     if not os.path.exists(os.path.join(work, "regs_seen.txt")):
         raise CaseError(f"simulation ended early (exit {status}), see {log}\n{tail(log)}")
 
-    dac = compare_dac(case, expected, work)
+    dac = compare_dac(case, expected, work, summary.get("free_words") or ())
     records, want, got = compare_records(expected, work)
     branches, branch_lines = compare_branches(summary, got)
     faults = compare_faults(case, summary, work)

@@ -25,11 +25,25 @@ REG_BANK_SEL = 0x02C
 REG_TB_LOAD_LO = 0x010
 REG_TB_LOAD_HI = 0x014
 REG_TB_CTRL = 0x018
+REG_IRQ_EN = 0x050
+REG_PD_COMMIT = 0x064
+REG_PD_CLIP = 0x068
+PD_BASE = 0x400
+PD_LANE_STRIDE = 64
+PD_SOURCE = {"src1": 0x20, "src2": 0x30}
+PD_TAPS = 16
+PD_SOURCE_TAPS = 4
+PD_ENABLE_BIT = 8
+IRQ_GROUPS = {"lane": 0, "readout": 1, "thread": 2, "misc": 3, "clip": 4}
+RESPONSES = {"okay": 0, "slverr": 2, "decerr": 3}
 TB_LOAD_NOW = 1
 TB_ARM_SYNC = 2
 TIME_MASK = (1 << 48) - 1
-# a timed write takes a few cycles to its response, so writes stand apart
+# a timed write takes a few cycles to its response, so writes stand apart.
+# The testbench can place a write three cycles after the previous handshake
+# at the earliest, and multi-write directives step by WRITE_SPACING.
 WRITE_SPACING = 6
+WRITE_GAP = 3
 WAVE_BASE = 0x0010_0000
 WEIGHT_BASE = 0x0020_0000
 FRAC_BITS = 40
@@ -65,6 +79,23 @@ def q15(value):
     if isinstance(value, int) and abs(value) > 1:
         return value
     return max(-32768, min(32767, round(value * 32768)))
+
+
+def q2_14(text):
+    """A coefficient as a decimal (1.0 is 0x4000) or as its 16-bit integer."""
+    value = number(text)
+    if isinstance(value, float):
+        value = round(value * (1 << 14))
+    if not -32768 <= value <= 65535:
+        raise AsmError(f"coefficient {text} does not fit in 16 bits")
+    return value & 0xFFFF
+
+
+def lane_mask(text):
+    mask = 0
+    for part in text.split(","):
+        mask |= 1 << out_lane(part)
+    return mask
 
 
 def freq_word(mhz):
@@ -327,11 +358,122 @@ class Assembler:
         lane = out_lane(args[0])
         self.bank_select = (self.bank_select or 0) & ~(1 << lane) | (int(args[1]) << lane)
 
+    # write ADDR VALUE [at CYCLE] [expect RESPONSE]
     def directive_write(self, args):
+        rest, at, response = self.timing(args[2:])
+        if rest:
+            raise AsmError(f"unexpected {rest[0]}")
         write = {"addr": int(args[0], 0), "value": int(args[1], 0)}
-        if len(args) > 3 and args[2] == "at":
-            write["cycle"] = int(args[3])
+        if at is not None:
+            write["cycle"] = at
+        if response != "okay":
+            if at is None:
+                raise AsmError("a write with an expected response needs a cycle")
+            write["resp"] = RESPONSES[response]
         self.timed_writes.append(write)
+
+    # a register write before the run, or at a cycle with its expected response
+    def host_register(self, address, value, at=None, response="okay"):
+        if at is None:
+            if response != "okay":
+                raise AsmError("a write with an expected response needs a cycle")
+            self.regs.append((address, value & 0xFFFFFFFF))
+            return
+        write = {"addr": address, "value": value & 0xFFFFFFFF, "cycle": at}
+        if response != "okay":
+            write["resp"] = RESPONSES[response]
+        self.timed_writes.append(write)
+
+    def timing(self, args):
+        """Pulls "at CYCLE" and "expect RESPONSE" out of a directive's words."""
+        at, response, rest = None, "okay", []
+        k = 0
+        while k < len(args):
+            if args[k] == "at":
+                at = int(args[k + 1])
+                k += 2
+            elif args[k] == "expect":
+                response = args[k + 1].lower()
+                if response not in RESPONSES:
+                    raise AsmError(f"unknown response {args[k + 1]}")
+                k += 2
+            else:
+                rest.append(args[k])
+                k += 1
+        return rest, at, response
+
+    # pd L1 taps V0 ... V15, or pd L1 taps h4=V h5=V: the lane's own taps,
+    # the missing ones zero, and with "at CYCLE" one write a pair of taps,
+    # WRITE_SPACING apart. A value with a point is Q2.14 (1.0 is 0x4000), an
+    # integer is the register's 16 bits.
+    # pd L1 src1 lane L0 on g V0 V1 V2 V3: source 1 (or src2), with any of
+    # its lane, its enable (on or off) and its four taps.
+    # pd commit L0,L1 / pd clip clear L0 / pd clip read, each "at CYCLE".
+    def directive_pd(self, args):
+        args, at, response = self.timing(args)
+        step = lambda k: None if at is None else at + k * WRITE_SPACING
+        if args[0] == "commit":
+            self.host_register(REG_PD_COMMIT, lane_mask(args[1]), at, response)
+            return
+        if args[0] == "clip":
+            if args[1] == "read":
+                if at is None:
+                    raise AsmError("a read needs a cycle")
+                self.reads.append({"addr": REG_PD_CLIP, "cycle": at})
+            elif args[1] == "clear":
+                self.host_register(REG_PD_CLIP, lane_mask(args[2]), at, response)
+            else:
+                raise AsmError("want pd clip read or pd clip clear LANES")
+            return
+        lane = out_lane(args[0])
+        base = PD_BASE + PD_LANE_STRIDE * lane
+        if args[1] == "taps":
+            taps = [0] * PD_TAPS
+            for k, text in enumerate(args[2:]):
+                index, _, value = text.rpartition("=")
+                index = int(index.lstrip("h")) if index else k
+                if index >= PD_TAPS:
+                    raise AsmError(f"a lane has {PD_TAPS} own taps")
+                taps[index] = q2_14(value)
+            for k in range(PD_TAPS // 2):
+                self.host_register(base + 4 * k, taps[2 * k] | taps[2 * k + 1] << 16, step(k),
+                                   response)
+            return
+        if args[1] not in PD_SOURCE:
+            raise AsmError("want pd LANE taps ... or pd LANE src1|src2 ...")
+        base += PD_SOURCE[args[1]]
+        params, taps, enable = {}, None, None
+        rest = args[2:]
+        k = 0
+        while k < len(rest):
+            if rest[k] in ("on", "off"):
+                enable = rest[k] == "on"
+                k += 1
+            elif rest[k] == "lane":
+                params["lane"] = out_lane(rest[k + 1])
+                k += 2
+            elif rest[k] == "g":
+                taps = [q2_14(v) for v in rest[k + 1:k + 1 + PD_SOURCE_TAPS]]
+                if len(taps) != PD_SOURCE_TAPS:
+                    raise AsmError(f"a source has {PD_SOURCE_TAPS} taps")
+                k += 1 + PD_SOURCE_TAPS
+            else:
+                raise AsmError(f"unexpected {rest[k]}")
+        writes = []
+        if enable is not None or "lane" in params:
+            writes.append((base, params.get("lane", 0) | int(bool(enable)) << PD_ENABLE_BIT))
+        if taps is not None:
+            writes += [(base + 4, taps[0] | taps[1] << 16), (base + 8, taps[2] | taps[3] << 16)]
+        for k, (address, value) in enumerate(writes):
+            self.host_register(address, value, step(k), response)
+
+    # irq clip lane ...: IRQ_EN with the groups named
+    def directive_irq(self, args):
+        args, at, response = self.timing(args)
+        value = 0
+        for name in args:
+            value |= 1 << IRQ_GROUPS[name]
+        self.host_register(REG_IRQ_EN, value, at, response)
 
     # load VALUE at CYCLE, or load VALUE on sync at CYCLE arm CYCLE. CYCLE is
     # the load cycle, the first in which timebase_o shows VALUE. A negative
@@ -608,9 +750,9 @@ class Assembler:
         timed = [{"addr": REG_CTRL, "value": 1, "cycle": self.run_cycle - 1}] + self.timed_writes
         timed.sort(key=lambda w: w["cycle"])
         for before, after in zip(timed, timed[1:]):
-            if after["cycle"] - before["cycle"] < WRITE_SPACING:
+            if after["cycle"] - before["cycle"] < WRITE_GAP:
                 raise AsmError(f"timed writes at cycles {before['cycle']} and {after['cycle']}"
-                               f" are closer than {WRITE_SPACING} cycles")
+                               f" are closer than {WRITE_GAP} cycles")
         writes += timed
         return {
             "build": self.build,

@@ -580,16 +580,18 @@ module tb
   endtask
 
   // a write whose handshake falls in case cycle target
-  task automatic timed_write(logic [15:0] addr, logic [31:0] data, longint target);
+  task automatic timed_write(logic [15:0] addr, logic [31:0] data, longint target,
+                             logic [1:0] expected = OKAY);
     logic [1:0] resp;
     longint start = target - 1 - lite_write_latency;
     if (start < 0 || case_cycle_now() > start) begin
       fail($sformatf("timed write %03h for cycle %0d comes too late", addr, target));
       return;
     end
-    do @(posedge clk); while (case_cycle_now() != start);
+    // a write two cycles after the previous handshake starts at once
+    while (case_cycle_now() != start) @(posedge clk);
     lite_write(addr, data, resp);
-    expect_resp($sformatf("timed register write %03h", addr), resp, OKAY);
+    expect_resp($sformatf("timed register write %03h", addr), resp, expected);
     if (lite_write_cycle != target)
       $display(
           "WARNING: timed write %03h for cycle %0d took its handshake at cycle %0d",
@@ -604,9 +606,10 @@ module tb
     logic [15:0] addr;
     logic [31:0] data;
     longint when;
+    logic [1:0] resp;
   } reg_write_t;
 
-  logic [15:0] status_regs[9] = '{
+  logic [15:0] status_regs[10] = '{
       REG_STATUS,
       REG_LANE_FAULT,
       REG_RO_FAULT,
@@ -615,7 +618,8 @@ module tb
       REG_THREAD_STATE,
       REG_RESULT_LEVEL,
       REG_RESULT_DROPS,
-      REG_BANK_STATUS
+      REG_BANK_STATUS,
+      REG_PD_CLIP
   };
 
   reg_write_t case_writes[$];
@@ -669,8 +673,8 @@ module tb
         fd
     )) begin
       reg_write_t write;
-      count = $fscanf(fd, "%h %h %d\n", write.addr, write.data, write.when);
-      if (count != 3) break;
+      count = $fscanf(fd, "%h %h %d %d\n", write.addr, write.data, write.when, write.resp);
+      if (count != 4) break;
       case_writes.push_back(write);
     end
     $fclose(fd);
@@ -811,7 +815,8 @@ module tb
     join_none
     foreach (case_writes[k])
       if (case_writes[k].when >= 0)
-        timed_write(case_writes[k].addr, case_writes[k].data, case_writes[k].when);
+        timed_write(case_writes[k].addr, case_writes[k].data, case_writes[k].when,
+                    case_writes[k].resp);
     while (dac_capture) @(posedge clk);
 
     // drain the stream, then read the status
@@ -1109,7 +1114,8 @@ module tb
     join_none
     foreach (case_writes[k])
       if (case_writes[k].when >= 0 && case_writes[k].when < limit - 16)
-        timed_write(case_writes[k].addr, case_writes[k].data, case_writes[k].when);
+        timed_write(case_writes[k].addr, case_writes[k].data, case_writes[k].when,
+                    case_writes[k].resp);
 
     case (cut_kind)
       CUT_ABORT: begin
