@@ -8,6 +8,8 @@ import shutil
 import subprocess
 import sys
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "gen"))
+
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 ENCODER = os.path.join(ROOT, "dv", "encoder", "tmg_asm.py")
 MODEL = os.path.join(ROOT, "dv", "model", "tmg_model.py")
@@ -458,6 +460,11 @@ def run_case(args):
     return not failed
 
 
+def cut_case(path):
+    with open(path) as handle:
+        return re.search(r"^cut (reset|abort) at \d+\s*$", handle.read(), re.M) is not None
+
+
 def run_directed(args):
     name = args.directed
     if name not in directed_tests():
@@ -499,6 +506,13 @@ def main(argv):
     try:
         if args.directed:
             ok = run_directed(args)
+        elif args.case and cut_case(args.case):
+            # a program cut by reset or abort runs through the plan of the
+            # random seeds, which the encoder does not read
+            import run_seed
+            forward = [args.case, "--files", args.files] + (["--out", args.out] if args.out else []) \
+                + (["--verilator"] if args.verilator else [])
+            return run_seed.main(forward)
         elif args.case:
             ok = run_case(args)
         else:

@@ -505,6 +505,18 @@ def main(argv):
             match = re.search(r"^build (\w+)", first_text, re.M)
             build_name, number, cut_kind = match.group(1) if match else "large", 1, "none"
             first_plan = {"marks": [], "c0": 0, "cycles": 0}
+            # cut reset|abort at CYCLE, and the program after the line next
+            # runs on the block as the cut leaves it
+            written_cut = re.search(r"^cut (reset|abort) at (\d+)\s*$", first_text, re.M)
+            second_text = None
+            if written_cut:
+                cut_kind, args.cut = written_cut.group(1), int(written_cut.group(2))
+                first_text, _, second_text = re.sub(r"^cut .*$", "", first_text,
+                                                    flags=re.M).partition("\nnext\n")
+                if not second_text.strip():
+                    raise CaseError(f"{args.name}: a cut program needs a next program")
+                if match and f"build {build_name}" not in second_text:
+                    second_text = f"build {build_name}\n" + second_text
             label = os.path.splitext(os.path.basename(args.name))[0]
         else:
             build_name, number, cut_kind = parse_name(args.name)
@@ -534,7 +546,7 @@ def main(argv):
             dac = [read_dac(os.path.join(parts[0]["expected"], f"dac{lane}.hex"))
                    for lane in range(build["n_out"])]
             playing = [c for c in span if any(c < len(words) and words[c] for words in dac)]
-            cut = rng.choice(playing or list(span))
+            cut = rng.choice(playing or list(span)) if playing or span else None
             if args.cut is not None:
                 cut = args.cut
                 if cut_kind == "abort" and not abort_clear(cut, parts[0]["summary"]):
@@ -545,8 +557,11 @@ def main(argv):
                 parts[0] = prepare_abort(parts[0], cut, build, args.name)
             # an abort keeps the active banks, so the next program loads the other one
             bank = 0 if cut_kind == "abort" else 1
-            text, plan = Generator(f"{build_name}-{number}-1", build_name, knobs,
-                                   bank=bank).generate()
+            if args.name.endswith(".tmg"):
+                text, plan = second_text, {"marks": [], "c0": 0, "cycles": 0}
+            else:
+                text, plan = Generator(f"{build_name}-{number}-1", build_name, knobs,
+                                       bank=bank).generate()
             parts.append(prepare(work, "program1", text, plan, build))
 
         plan_file = os.path.join(work, "plan.txt")
@@ -555,8 +570,12 @@ def main(argv):
                 kind = CUTS[cut_kind] if k == 0 else 0
                 handle.write(f"{part['stim']} {part['folder']} {part['case']['cycles']} {kind} "
                              f"{cut if k == 0 else 0}\n")
+        # the first register access after a reset also reads the reset set
+        # of the predistorter, where the program uses it
+        first_access = ["+pd_first_access"] if cut_kind == "reset" and any(
+            run_case.uses_predistorter(part["case"]) for part in parts) else []
         status, errors, warnings, log = run_case.simulate(
-            args, build, [f"+plan={plan_file}", f"+stream_seed={number}"], work)
+            args, build, [f"+plan={plan_file}", f"+stream_seed={number}"] + first_access, work)
         for line in warnings:
             print(line)
         failed = status != 0 or bool(errors)

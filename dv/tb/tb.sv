@@ -1132,6 +1132,12 @@ module tb
         @(posedge clk);
         cut_reset_now = 1'b0;
         reset_block(4 + int'(cut_cycle % 13));
+        // the reset loads the identity set, h4 = 1.0 in lane 0's third tap register
+        if ($test$plusargs("pd_first_access")) begin
+          logic [31:0] taps;
+          reg_read(REG_PD_TAP_H4, taps);
+          expect_value("PD_TAP of lane 0 in the first read after reset", taps, 32'h0000_4000);
+        end
         wait_cycles(15);
         dac_zero_check = 1'b1;
       end

@@ -48,6 +48,7 @@ package tmg_tb_pkg;
   localparam logic [15:0] REG_SHARE_SUM = 16'h05C;
   localparam logic [15:0] REG_PD_COMMIT = 16'h064;
   localparam logic [15:0] REG_PD_CLIP = 16'h068;
+  localparam logic [15:0] REG_PD_TAP_H4 = 16'h408;
   localparam logic [31:0] ID_VALUE = 32'h544D_4701;
 
   localparam logic [31:0] CTRL_RUN = 32'h1;
