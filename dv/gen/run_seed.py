@@ -33,8 +33,9 @@ MARKS = ["pair", "retune", "equal_time", "offset7", "interp16", "late", "collisi
          "host_wave_done", "host_wave_refused", "host_weight_done", "host_weight_refused",
          "result_overflow", "illegal",
          "host_imem_refused", "host_run_edge", "host_abort_edge", "host_bank_sel_edge",
-         "load_mute"]
-LANE_MARKS = ("pair", "retune", "equal_time", "offset7", "interp16", "reaction")
+         "load_mute", "pd_commit_mid", "pd_source_move", "pd_clip"]
+LANE_MARKS = ("pair", "retune", "equal_time", "offset7", "interp16", "reaction",
+              "pd_commit_mid")
 
 # records of a cut program that must have left the stream before the cut
 STREAM_DRAIN = 64
@@ -111,6 +112,8 @@ def marks_of(plan, summary, expected, n_out):
                 continue
             name, cycle = "late", plan["c0"]
         if name == "collision" and not faults["lane_collision"]:
+            continue
+        if name == "pd_clip" and not summary.get("pd_clip"):
             continue
         if name == "overlap_window" and not faults["ro_collision"]:
             continue

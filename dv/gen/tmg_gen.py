@@ -62,6 +62,11 @@ KNOBS = {
     "illegal": 0,                # illegal bundle, per player thread
     "illegal_shadow": 0,         # illegal bundle on a mispredicted path, per player
     "reserved_bits": 0,          # reserved bits set in a timed operation's bundle
+    "pd": 0,                     # predistorter sets, sources and commits in the program
+    "pd_commits": (1, 3),        # commits in mid-run, each in the middle of a pulse
+    "pd_source": 0.5,            # a crosstalk source enabled, per source
+    "pd_move": 0.6,              # a mid-run commit moves an enabled source to another lane
+    "pd_clip": 0.3,              # a lane with a gain near 2 that clips
 }
 
 # knobs that a tag in a seed's name sets, as in large-200-overflow
@@ -72,6 +77,7 @@ PROFILES = {
              "host_imem": 1.0, "host_bank_sel": 0.8},
     "overflow": {"stream_stall": 1.0, "windows": (12, 16), "all_tones": 0.8, "irq_enable": 0.7},
     "illegal": {"illegal": 0.6, "illegal_shadow": 0.4, "reserved_bits": 0.3, "irq_enable": 0.7},
+    "pd": {"pd": 1.0},
 }
 
 IMEM_BASE = 0x0000_0000
@@ -81,7 +87,10 @@ WEIGHT_BASE = 0x0020_0000
 FREE_WEIGHT_ROW = 128
 
 SPACING = 32
-ENTRY_GAP = 40            # samples between reserved intervals of one lane
+ENTRY_GAP = 40
+PD_TAPS = 16
+PD_WRITE_GAP = 12         # cycles between the predistorter's register writes
+PD_BOUNDARY = 5           # a commit's first word is on the DAC 5 cycles after its handshake            # samples between reserved intervals of one lane
 REACTION_MIN = 48         # words after M
 
 
@@ -1000,6 +1009,7 @@ class Generator:
             out.append(f"write {address:#05x} {value:#x} at {cycle}")
             if self.bank_sel and address == 0x02C and value == self.bank_sel["value"]:
                 self.bank_sel_bursts(cycle)
+        out += self.plan_pd(c0, used)
         out += load_lines
         out += [line for _, line in sorted(self.host_lines)]
         out += [f"host readback {address:#010x} {beats}" for address, beats in self.readback]
@@ -1023,6 +1033,97 @@ class Generator:
         marks += self.case_marks
         return "\n".join(out) + "\n", {"c0": c0, "dispatch_bound": dispatch_bound,
                                         "cycles": cycles, "marks": marks}
+
+    # predistorter, drawn from its own stream so that programs without it
+    # stay as they were. Sets are written before the run and committed, and
+    # each mid-run commit rewrites some of a lane's shadow set in the middle
+    # of one of its pulses.
+    def plan_pd(self, c0, used):
+        if not self.knobs["pd"]:
+            return []
+        rng = random.Random(f"{self.seed}-pd")
+        if rng.random() >= self.knobs["pd"]:
+            return []
+        lines = []
+        sources = {}
+        for lane in range(self.n_out):
+            sources[lane] = []
+            for index in (1, 2):
+                others = [k for k in range(self.n_out) if k != lane]
+                if rng.random() < self.knobs["pd_source"]:
+                    other = rng.choice(others)
+                    sources[lane].append((index, other))
+                    lines.append(f"pd L{lane} src{index} lane L{other} on g "
+                                 + " ".join(self.pd_value(rng, 0.4) for _ in range(4)))
+            lines.append(f"pd L{lane} taps " + " ".join(self.pd_taps(rng, lane)))
+        clipping = [lane for lane in self.lane_enable if rng.random() < self.knobs["pd_clip"]]
+        for lane in clipping:
+            lines.append(f"pd L{lane} taps h4=1.95 h5=0.4")
+        if clipping:
+            lines.append("irq clip lane")
+            self.marks.append(("pd_clip", 0, -1))
+        lines.append("pd commit " + ",".join(f"L{k}" for k in range(self.n_out)))
+
+        # commits in the middle of a pulse
+        taken = set(used)
+        wanted = rng.randint(*self.knobs["pd_commits"])
+        placed = 0
+        for _ in range(6 * wanted):
+            if placed == wanted:
+                break
+            lane = self.lanes[rng.choice(self.lane_enable)]
+            if not lane.busy:
+                continue
+            first, last = rng.choice(lane.busy)
+            if last - first < 64:
+                continue
+            commit = c0 + self.case_cycle(rng.randint(first + 24, last - 24) // 8) - PD_BOUNDARY
+            writes = []
+            if rng.random() < 0.7:
+                taps = self.pd_taps(rng, lane.index)
+                writes += [f"pd L{lane.index} taps {' '.join(taps)}"]
+            move = None
+            if sources[lane.index] and rng.random() < self.knobs["pd_move"]:
+                index, old = rng.choice(sources[lane.index])
+                choices = [k for k in range(self.n_out) if k not in (lane.index, old)]
+                if choices:
+                    move = (index, rng.choice(choices))
+                    writes.append(f"pd L{lane.index} src{index} lane L{move[1]} on")
+            elif rng.random() < 0.5:
+                index = rng.choice((1, 2))
+                writes.append(f"pd L{lane.index} src{index} g "
+                              + " ".join(self.pd_value(rng, 0.4) for _ in range(4)))
+            count = sum(8 if " taps " in w else 1 if " lane " in w else 2 for w in writes)
+            start = commit - PD_WRITE_GAP * (count + 1)
+            span = range(start - 12, commit + 13)
+            if start < self.run_cycle + 24 or any(c in taken for c in span):
+                continue
+            taken |= set(span)
+            cycle = start
+            for write in writes:
+                step = 8 if " taps " in write else 1 if " lane " in write else 2
+                # the directive steps its writes by the encoder's spacing of 6
+                lines.append(f"{write} at {cycle}")
+                cycle += PD_WRITE_GAP * step
+            lines.append(f"pd commit L{lane.index} at {commit}")
+            placed += 1
+            if move:
+                sources[lane.index] = [s for s in sources[lane.index] if s[0] != move[0]] + [move]
+                self.case_marks.append(("pd_source_move", commit + PD_BOUNDARY, -1))
+            self.case_marks.append(("pd_commit_mid", commit + PD_BOUNDARY, lane.index))
+        used |= taken
+        return lines
+
+    @staticmethod
+    def pd_value(rng, limit):
+        return f"{rng.uniform(-limit, limit):.4f}"
+
+    def pd_taps(self, rng, lane):
+        """A main tap near one and a few small taps on either side of it."""
+        taps = [f"h4={rng.uniform(0.6, 1.1):.4f}"]
+        for index in rng.sample([k for k in range(PD_TAPS) if k != 4], rng.randint(0, 6)):
+            taps.append(f"h{index}={self.pd_value(rng, 0.15)}")
+        return taps
 
     # result stream stalls that fill the FIFO, placed between result batches
     # so that the FIFO is empty when a stall starts and drains before the next

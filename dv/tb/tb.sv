@@ -916,6 +916,9 @@ module tb
   c_random_host_bank_sel_edge : cover property (@(posedge clk)
       mark_seen[MARK_HOST_BANK_SEL_EDGE]);
   c_random_load_mute : cover property (@(posedge clk) mark_seen[MARK_LOAD_MUTE]);
+  c_random_pd_commit_mid : cover property (@(posedge clk) mark_seen[MARK_PD_COMMIT_MID]);
+  c_random_pd_source_move : cover property (@(posedge clk) mark_seen[MARK_PD_SOURCE_MOVE]);
+  c_random_pd_clip : cover property (@(posedge clk) mark_seen[MARK_PD_CLIP]);
 
   task automatic load_marks(string stim);
     integer fd;

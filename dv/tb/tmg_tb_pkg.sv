@@ -207,6 +207,9 @@ package tmg_tb_pkg;
     MARK_HOST_ABORT_EDGE,
     MARK_HOST_BANK_SEL_EDGE,
     MARK_LOAD_MUTE,
+    MARK_PD_COMMIT_MID,
+    MARK_PD_SOURCE_MOVE,
+    MARK_PD_CLIP,
     MARK_KINDS
   } mark_kind_t;
 
