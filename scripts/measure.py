@@ -121,20 +121,26 @@ def busy_case(delays, period, window=24, first=300):
     return "\n".join(text) + "\n"
 
 
-def wake_case(delays, period, window=40, first=300):
+def wake_case(delays, period, window=40, first=300, wait_all=False):
     """One window on tones 0 to 7 wakes threads 0 to 7 in one cycle, shot by
-    shot; thread k plays on lane k at M + D after its result branch."""
+    shot; thread k plays on lane k at M + D after its result branch. With
+    wait_all, thread 0 takes its own result as an event and runs wait before
+    its branch like the others, which is the slowest of eight wakes."""
     lanes = range(8)
     text = feedback_header(lanes, lanes, window)
     text += [f"run {first + period * len(delays) + 200}",
              f"shot r0 at {first} state 0xff",
-             "thread t0 share 8/64", "        tabs 256"]
+             "thread t0 share 8/64" + (" wake on r0.t0" if wait_all else ""),
+             "        tabs 256"]
     text += [f"        frame r0.t{k} freq {25 * (k + 1)} MHz phase 0 at T+{k}" for k in lanes]
     text += ["        frame L0.f0 freq 100 MHz phase 0 at T+0",
              f"        tabs {first}", f"        mov r4 {8 * delays[0]}",
              f"        mov r5 {len(delays)}",
-             f"again0: acquire r0 tones 0-7 weights w0 at T+0 len {window} nowake",
-             "        br r0.t0 == 1 -> play0",
+             f"again0: acquire r0 tones 0-7 weights w0 at T+0 len {window}"
+             + ("" if wait_all else " nowake")]
+    if wait_all:
+        text.append("        wait")
+    text += ["        br r0.t0 == 1 -> play0",
              "        play L0.f0 env flat amp 0.3 at M+r4", "        jmp next0",
              "play0:  play L0.f0 env flat amp 0.9 at M+r4",
              "next0:  sub r4 r4 8", f"        tadd {period}", "        sub r5 r5 1",
@@ -274,6 +280,8 @@ def sweep_phases(phases):
 
 FEEDBACK_TITLES = {"busy": "feedback with all eight threads busy",
                    "wake8": "feedback for the last of eight simultaneous wakes",
+                   "wake8wait": "feedback for the last of eight simultaneous wakes that each "
+                                "run wait and brr",
                    "spent": "feedback of a woken thread without share, shares summing to 56",
                    "spent-full": "feedback of a woken thread that has spent its share, shares "
                                  "summing to 64"}
@@ -327,10 +335,12 @@ def feedback(out):
     delays = list(range(64, 23, -1))
     ok, figures = measure_feedback(out, {
         "busy": (busy_case(delays, period), delays, sweep_busy),
-        "wake8": (wake_case(delays, period), delays, sweep_wake8)})
+        "wake8": (wake_case(delays, period), delays, sweep_wake8),
+        "wake8wait": (wake_case(delays, period, wait_all=True), delays, sweep_wake8)})
     print(f"figure: {figures.get('busy', 'none')} cycles with every thread busy, "
-          f"{figures.get('wake8', 'none')} for the last of eight simultaneous wakes "
-          f"(target at most {FEEDBACK_TARGET})")
+          f"{figures.get('wake8', 'none')} for the last of eight simultaneous wakes, "
+          f"{figures.get('wake8wait', 'none')} for the last of eight that each run wait "
+          f"and brr (target at most {FEEDBACK_TARGET})")
     return ok
 
 
