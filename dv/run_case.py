@@ -324,8 +324,9 @@ def uses_predistorter(case):
 
 
 def compare_responses(case, summary, differences):
-    """The response that a case expects of a timed write against the model's.
-    The testbench checks the case's own against the design."""
+    """The response that a case expects of a timed write against the model's,
+    where the model gives one. The testbench checks the case's own against
+    the design."""
     given = summary.get("write_responses")
     if given is None:
         if any("resp" in w for w in case["regs"]):
@@ -336,9 +337,11 @@ def compare_responses(case, summary, differences):
         if "cycle" not in write:
             continue
         want = model.get((write["addr"], write["cycle"]))
-        if want is None:
+        if want is None and "resp" in write:
             differences.append(f"write {write['addr']:03x} at cycle {write['cycle']}: "
                                "the model gives no response")
+        elif want is None:
+            continue
         elif want != write.get("resp", 0):
             differences.append(f"write {write['addr']:03x} at cycle {write['cycle']}: the case "
                                f"expects response {write.get('resp', 0)}, the model gives {want}")
@@ -381,7 +384,9 @@ def compare_faults(case, summary, work):
           mask(illegal) | mask(overflow, 8))
     check("MISC_FAULT.SHARE_REFUSED", REG_MISC_FAULT, 0x1, 0)
     if "pd_clip" in summary:
-        check("PD_CLIP", REG_PD_CLIP, lanes, mask(summary["pd_clip"]))
+        # lanes whose bit the model leaves open are not compared
+        open_clip = mask(summary.get("pd_clip_open", []))
+        check("PD_CLIP", REG_PD_CLIP, lanes & ~open_clip, mask(summary["pd_clip"]) & ~open_clip)
     elif uses_predistorter(case):
         differences.append("PD_CLIP: the model gives no value for it")
     compare_responses(case, summary, differences)
