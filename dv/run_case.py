@@ -310,8 +310,9 @@ def compare_reads(case, summary, work, differences):
             differences.append(f"{name}: the model gives no value for it")
         elif not got:
             differences.append(f"{name}: no read with its handshake in that cycle")
-        elif got[0][1] != 0:
-            differences.append(f"{name}: read response {got[0][1]}")
+        elif got[0][1] != want.get("resp", 0):
+            differences.append(f"{name}: expected response {want.get('resp', 0)}, "
+                               f"seen {got[0][1]}")
         elif got[0][0] & want["mask"] != want["value"]:
             differences.append(f"{name}: expected {want['value']:08x}, "
                                f"seen {got[0][0] & want['mask']:08x}")

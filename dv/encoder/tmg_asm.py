@@ -44,6 +44,8 @@ TIME_MASK = (1 << 48) - 1
 # at the earliest, and multi-write directives step by WRITE_SPACING.
 WRITE_SPACING = 6
 WRITE_GAP = 3
+# and a read four cycles after the previous read's handshake
+READ_GAP = 4
 WAVE_BASE = 0x0010_0000
 WEIGHT_BASE = 0x0020_0000
 FRAC_BITS = 40
@@ -754,6 +756,11 @@ class Assembler:
                 raise AsmError(f"timed writes at cycles {before['cycle']} and {after['cycle']}"
                                f" are closer than {WRITE_GAP} cycles")
         writes += timed
+        reads = sorted(read["cycle"] for read in self.reads)
+        for before, after in zip(reads, reads[1:]):
+            if after - before < READ_GAP:
+                raise AsmError(f"timed reads at cycles {before} and {after} are closer than "
+                               f"{READ_GAP} cycles")
         return {
             "build": self.build,
             "run_cycle": self.run_cycle,
