@@ -573,10 +573,10 @@ def main(argv):
                 kind = CUTS[cut_kind] if k == 0 else 0
                 handle.write(f"{part['stim']} {part['folder']} {part['case']['cycles']} {kind} "
                              f"{cut if k == 0 else 0}\n")
-        # the first register access after a reset also reads the reset set
-        # of the predistorter, where the program uses it
-        first_access = ["+pd_first_access"] if cut_kind == "reset" and any(
-            run_case.uses_predistorter(part["case"]) for part in parts) else []
+        # where a program uses the predistorter, the first access after a
+        # reset reads its reset set, and an abort is followed by the identity
+        first_access = ["+pd"] if any(run_case.uses_predistorter(part["case"])
+                                      for part in parts) else []
         status, errors, warnings, log = run_case.simulate(
             args, build, [f"+plan={plan_file}", f"+stream_seed={number}"] + first_access, work)
         for line in warnings:

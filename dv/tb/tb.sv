@@ -1086,6 +1086,17 @@ module tb
       reg_write(REG_THREAD_FAULT, '1);
       reg_write(REG_MISC_FAULT, '1);
       reg_write(REG_IRQ_EN, '0);
+      // the predistorter's sets and CLIP survive the abort too, so every lane
+      // gets the identity back, committed, as the next program expects
+      if ($test$plusargs("pd")) begin
+        for (int lane = 0; lane < N_OUT; lane++)
+          for (int offset = 0; offset < PD_LANE_STRIDE; offset += 4)
+            if (offset != PD_GAP_1 && offset != PD_GAP_2)
+              reg_write(16'(REG_PD_TAP + PD_LANE_STRIDE * lane + offset),
+                        offset == PD_MAIN_TAP ? PD_UNITY : '0);
+        reg_write(REG_PD_COMMIT, (32'd1 << N_OUT) - 1);
+        reg_write(REG_PD_CLIP, '1);
+      end
     end
     dac_zero_check = 1'b1;
 
@@ -1136,7 +1147,7 @@ module tb
         cut_reset_now = 1'b0;
         reset_block(4 + int'(cut_cycle % 13));
         // the reset loads the identity set, h4 = 1.0 in lane 0's third tap register
-        if ($test$plusargs("pd_first_access")) begin
+        if ($test$plusargs("pd")) begin
           logic [31:0] taps;
           reg_read(REG_PD_TAP_H4, taps);
           expect_value("PD_TAP of lane 0 in the first read after reset", taps, 32'h0000_4000);

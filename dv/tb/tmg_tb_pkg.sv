@@ -49,6 +49,12 @@ package tmg_tb_pkg;
   localparam logic [15:0] REG_PD_COMMIT = 16'h064;
   localparam logic [15:0] REG_PD_CLIP = 16'h068;
   localparam logic [15:0] REG_PD_TAP_H4 = 16'h408;
+  localparam int REG_PD_TAP = 'h400;
+  localparam int PD_LANE_STRIDE = 64;
+  localparam int PD_MAIN_TAP = 'h08;
+  localparam int PD_GAP_1 = 'h2C;
+  localparam int PD_GAP_2 = 'h3C;
+  localparam logic [31:0] PD_UNITY = 32'h0000_4000;
   localparam logic [31:0] ID_VALUE = 32'h544D_4701;
 
   localparam logic [31:0] CTRL_RUN = 32'h1;
