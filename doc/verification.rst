@@ -178,6 +178,31 @@ Two more tags add error cases, each with the knobs of its profile (as in
   [113:112] and the payload bits that their operation does not list), which
   must be ignored.
 
+The ``pd`` tag (as in ``large-601-pd``) sets the knob ``pd``, with which a
+program uses the predistorter. Before the run the host writes every lane's
+own taps (a main tap h4 of 0.6 to 1.1 and up to six other taps within
+±0.15), enables each of the two sources with probability ``pd_source`` on
+another lane of the build with four taps within ±0.4, gives each enabled
+lane a gain of 1.95 at h4 with probability ``pd_clip`` and then sets
+``IRQ_EN`` bit 4 too, and commits every lane. One to three commits
+(``pd_commits``) then fall in the middle of a pulse of an enabled lane, so
+that the pulse plays its first words under the old set and the rest under
+the new one. Each rewrites the lane's own taps, or with probability
+``pd_move`` moves an enabled source to a third lane, or else rewrites a
+source's taps, and its writes stand at least 12 cycles from every other
+register write. Every word is compared with the model. With ``pd`` at 0 a
+program is the same as before the knob existed, because these writes are
+drawn from a random stream of their own. The first program of all 120
+seeds listed before the knob was generated with and without the change and
+was the same, text and plan, and the first programs of ``large-1``,
+``large-300-load``, ``small-400-host`` and ``large-210-illegal`` were
+encoded the same by the encoder before and after its predistorter
+directives. When a program uses the predistorter, the testbench also reads
+lane 0's ``PD_TAP`` at 0x408 as the first access after a reset cut and
+expects the identity (0x0000_4000), and after an abort cut it writes the
+identity into every lane, commits it and clears ``PD_CLIP``, since the
+abort keeps both sets and the bits.
+
 Both tags write ``IRQ_EN`` with random groups in most programs, and
 ``irq_o`` is compared at the end of the run.
 
@@ -631,9 +656,12 @@ gives the outcome of the latest run of that test.
    * - Back-to-back acquisitions, and a ``wait`` loop over results
      - top cases ``acquire_pair``, ``wait_loop``, ``example_shots``
      - passes
-   * - Feedback within 48 cycles
+   * - Feedback within 48 cycles, also for the last of eight wakes that
+       each run ``wait`` and ``brr``
      - ``make feedback``
      - 34 cycles with seven threads busy, 41 for the last of eight wakes
+       (release 1.0). The eight-wake ``wait`` and ``brr`` program was added
+       later (see Predistorter at the top level)
    * - Feedback of a woken thread with c = s beside seven busy threads of
        8/64, thread 7 without share (shares summing to 56) or spending its
        share of 8 on a burst after a timer wake (summing to 64), each delay
@@ -660,6 +688,12 @@ gives the outcome of the latest run of that test.
        in the lanes)
      - ``dv/unit/pd``, the model's checks ``test_pd_*``
      - passes on seeds 1 to 24 (see Predistorter)
+   * - Predistorter in the lanes: the sample rule behind the mixers, sources
+       of muted, disabled and cancelling lanes, commits in mid-pulse, moved
+       sources, refused sources, ``CLIP`` and its interrupt, abort and reset
+       in mid-traffic, and the eight-wake program at M + 47
+     - top cases ``pd_*``, random seeds tagged ``pd``, ``make feedback``
+     - see Predistorter at the top level
 
 Predistorter
 ============
@@ -856,6 +890,67 @@ measured. The stimuli were not played through ``tmg_top``, since the
 predistorter is not yet in the lanes. That the RTL matches the bit-exact
 model is shown by ``dv/unit/pd`` alone.
 
+Predistorter at the top level
+-----------------------------
+
+The top-level cases ``pd_*`` set the predistorter through the encoder's
+``pd`` and ``irq`` directives, which write its registers before the run or
+at a given cycle (``pd L1 taps h4=0.9 h5=0.1``, ``pd L0 src1 lane L1 on g
+0.02 -0.3 0.1 0``, ``pd commit L0,L1 at 420``, ``pd clip clear L1``,
+``pd clip read at 364``, ``irq clip``). A coefficient with a point is Q2.14,
+an integer is the register's 16 bits. A timed write can name its expected
+response (``expect slverr``), which the testbench checks on the port and
+``dv/run_case.py`` compares with the model's. Timed writes stand at least
+3 cycles apart and timed reads 4, the closest the testbench drives them,
+so no shadow write can share the cycle of its commit on the one write
+channel, and ``pd_shadow_commit`` writes 3 cycles before and after the
+commit's handshake instead. Every case compares every DAC word with the
+model, ``PD_CLIP`` and ``irq_o`` at the end, the write responses and the
+register reads that the model gives. ``pd_reset`` is cut by ``rst_n`` and
+runs a second program through the random seeds' plan.
+
+=========================== ==============================================================
+case                        what it sets up
+=========================== ==============================================================
+``pd_fir_offset7``          a 16-tap own filter with four pre-cursor taps on pulses at
+                            sample offset 7 that straddle words
+``pd_cancel_pair``          two playing lanes that name each other and cancel each other
+``pd_aggressor_mute``       an aggressor muted in mid-pulse by its ninth entry in one word
+                            (late by the release slack), one victim cancelling it and one
+                            taking it through both sources
+``pd_victim_off``           a disabled and a muted victim of a playing aggressor, with
+                            gains that would clip, both silent and never clipped
+``pd_disabled_small``       the small build with lane 1 disabled and lane 0 as its source
+``pd_flat_top``             flat-top pulses under the identity, so that no word repeats
+                            after the last nonzero one
+``pd_commit_mid``           commits before the run and in mid-pulse, of own taps, of a
+                            source's taps only, and of three lanes in one write
+``pd_commit_move``          a source moved between two playing lanes and a second source
+                            enabled in the same commit
+``pd_commit_disabled``      a commit that moves a source while the lane is disabled by
+                            ``LANE_EN`` in mid-pulse, then enabled again
+``pd_commit_load``          a commit whose boundary word is computed before a forward
+                            timebase load
+``pd_shadow_commit``        shadow writes 3 cycles before and after a commit's handshake
+``pd_refused_source``       sources naming the lane itself, lanes 8 and 15, and the lane
+                            itself with ``ENABLE`` clear, a DECERR offset, then a commit
+``pd_refused_small``        the small build's lane 2 as a source and as a register block
+``pd_clip``                 clips of both signs with ``IRQ_EN`` bit 4, a clear while
+                            clipping and one after it, and a muted lane that would clip
+``pd_abort``                an abort while two lanes play through a non-identity set, a
+                            read in the cycle in which it acts, a write and a commit right
+                            after it
+``pd_reset``                ``rst_n`` while two lanes play and clip, then the first read
+                            and a second program under the identity
+``pd_wake_eight``           the eight-wake ``wait`` and ``brr`` program at M + 47, one
+                            lane with a non-identity set
+=========================== ==============================================================
+
+``make feedback`` also runs the eight-wake program in which every thread,
+thread 0 included, runs ``wait`` and then ``brr`` (``wake8wait``), beside
+the busy single wake and the eight wakes with thread 0 on ``brr`` alone, and
+holds all three to the requirements' 48 cycles.
+
 Timer and timebase requests
 ---------------------------
 
@@ -980,6 +1075,11 @@ counted.
        mute and silent with it (hit when the design's word is zero too)
      - testbench ``c_random_load_mute``
      - seeds tagged ``load``
+   * - Random programs: a commit in the middle of a sounding pulse, a commit
+       that moves an enabled source to another lane, and a lane that clips
+     - testbench ``c_random_pd_commit_mid``, ``c_random_pd_source_move``,
+       ``c_random_pd_clip``
+     - seeds tagged ``pd``
    * - Random programs: host bursts to the waveform banks and the weights,
        done and refused
      - testbench ``c_random_host_wave_done``, ``c_random_host_wave_refused``,
