@@ -951,6 +951,20 @@ thread 0 included, runs ``wait`` and then ``brr`` (``wake8wait``), beside
 the busy single wake and the eight wakes with thread 0 on ``brr`` alone, and
 holds all three to the requirements' 48 cycles.
 
+The 18 cases and the nine seeds tagged ``pd`` of ``dv/tests/random_seeds.txt``
+were run in the simulator on a merge of these tests with the predistorter's
+RTL in the lanes (commit 3b69ff9) and its model (commit ecf4aae). 16 cases
+and all nine seeds passed, and eight more ``pd`` seeds (610 to 614 of the
+large build, 610 to 612 of the small one) passed on an earlier merge.
+``pd_clip`` and ``pd_commit_disabled`` fail because the model gives no
+expected value for one ``PD_CLIP`` read and for mid-run ``LANE_EN``
+writes, as listed in ``dv/known_failing.txt``. On the same merge ``make
+feedback`` measured 39 cycles for the busy single wake, 46 for eight wakes
+and 47 for eight wakes that each run ``wait`` and ``brr`` (M + 47 on time,
+M + 46 late). Without the predistorter (release 1.0 RTL) the last figure
+was 42. No coverage, mutant, lint or synthesis run was made with these
+tests.
+
 Timer and timebase requests
 ---------------------------
 
