@@ -921,6 +921,8 @@ case                        what it sets up
 ``pd_victim_off``           a disabled and a muted victim of a playing aggressor, with
                             gains that would clip, both silent and never clipped
 ``pd_disabled_small``       the small build with lane 1 disabled and lane 0 as its source
+``pd_victim_mute_mid``      a victim that cancels a playing lane muted in mid-pulse by a
+                            late entry, and a source on a lane left out of ``LANE_EN``
 ``pd_flat_top``             flat-top pulses under the identity, so that no word repeats
                             after the last nonzero one
 ``pd_commit_mid``           commits before the run and in mid-pulse, of own taps, of a
