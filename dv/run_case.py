@@ -8,6 +8,8 @@ import shutil
 import subprocess
 import sys
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "gen"))
+
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 ENCODER = os.path.join(ROOT, "dv", "encoder", "tmg_asm.py")
 MODEL = os.path.join(ROOT, "dv", "model", "tmg_model.py")
@@ -25,7 +27,11 @@ REG_THREAD_STATE = 0x034
 REG_RESULT_LEVEL = 0x054
 REG_RESULT_DROPS = 0x058
 REG_IRQ_EN = 0x050
+REG_PD_COMMIT = 0x064
 REG_PD_CLIP = 0x068
+PD_FIRST = 0x400
+PD_LAST = 0x5FC
+IRQ_CLIP = 4
 ACTIVE_STATES = (1, 2, 3)
 # a case cut by an abort or a reset: "abort at CYCLE" or "reset at CYCLE" in
 # its program, and the program that runs after the cut below a line "after
@@ -151,7 +157,7 @@ def write_stimulus(case, expected, stim):
     with open(os.path.join(stim, "regs.txt"), "w") as handle:
         for write in case["regs"]:
             handle.write(f"{write['addr']:04x} {write['value'] & 0xFFFFFFFF:08x} "
-                         f"{write.get('cycle', -1)}\n")
+                         f"{write.get('cycle', -1)} {write.get('resp', 0)}\n")
     with open(os.path.join(stim, "trig.txt"), "w") as handle:
         for trigger in case.get("triggers", []):
             handle.write(f"{trigger['input']} {trigger['cycle']}\n")
@@ -191,6 +197,8 @@ def dac_seen(work):
 
 
 def compare_dac(case, expected, work, free=(), cut=None):
+    """Every word but those of the span free, which the manual leaves open
+    after an abort, and those from a reset cut on."""
     differences = []
     seen = dac_seen(work)
     timebase = read_hex(os.path.join(expected, "timebase.hex"))
@@ -269,7 +277,7 @@ def expected_irq(case, summary):
               faults["ro_late"] or faults["ro_collision"],
               any(faults["thread"].values()),
               summary.get("stream", {}).get("overflow", False),
-              faults.get("pd_clip")]
+              summary.get("pd_clip")]
     return int(any(bool(g) and (enable >> k) & 1 for k, g in enumerate(groups)))
 
 
@@ -299,7 +307,8 @@ def compare_reads(case, summary, work, differences):
     reads = case.get("reads", [])
     if not reads:
         return
-    expected = {(r["addr"], r["cycle"]): r for r in summary.get("stream", {}).get("reads", [])}
+    expected = {(r["addr"], r["cycle"]): r for r in summary.get("stream", {}).get("reads", [])
+                + summary.get("reads", [])}
     seen = {}
     path = os.path.join(work, "reads_seen.txt")
     if os.path.exists(path):
@@ -316,11 +325,42 @@ def compare_reads(case, summary, work, differences):
             differences.append(f"{name}: the model gives no value for it")
         elif not got:
             differences.append(f"{name}: no read with its handshake in that cycle")
-        elif got[0][1] != 0:
-            differences.append(f"{name}: read response {got[0][1]}")
+        elif got[0][1] != want.get("resp", 0):
+            differences.append(f"{name}: expected response {want.get('resp', 0)}, "
+                               f"seen {got[0][1]}")
         elif got[0][0] & want["mask"] != want["value"]:
             differences.append(f"{name}: expected {want['value']:08x}, "
                                f"seen {got[0][0] & want['mask']:08x}")
+
+
+def uses_predistorter(case):
+    return any(w["addr"] in (REG_PD_COMMIT, REG_PD_CLIP) or PD_FIRST <= w["addr"] <= PD_LAST
+               or (w["addr"] == REG_IRQ_EN and (w["value"] >> IRQ_CLIP) & 1)
+               for w in case["regs"])
+
+
+def compare_responses(case, summary, differences):
+    """The response that a case expects of a timed write against the model's,
+    where the model gives one. The testbench checks the case's own against
+    the design."""
+    given = summary.get("write_responses")
+    if given is None:
+        if any("resp" in w for w in case["regs"]):
+            differences.append("write responses: the model gives none")
+        return
+    model = {(w["addr"], w["cycle"]): w["resp"] for w in given}
+    for write in case["regs"]:
+        if "cycle" not in write:
+            continue
+        want = model.get((write["addr"], write["cycle"]))
+        if want is None and "resp" in write:
+            differences.append(f"write {write['addr']:03x} at cycle {write['cycle']}: "
+                               "the model gives no response")
+        elif want is None:
+            continue
+        elif want != write.get("resp", 0):
+            differences.append(f"write {write['addr']:03x} at cycle {write['cycle']}: the case "
+                               f"expects response {write.get('resp', 0)}, the model gives {want}")
 
 
 def compare_faults(case, summary, work):
@@ -359,8 +399,13 @@ def compare_faults(case, summary, work):
     check("THREAD_FAULT", REG_THREAD_FAULT, threads | threads << 8,
           mask(illegal) | mask(overflow, 8))
     check("MISC_FAULT.SHARE_REFUSED", REG_MISC_FAULT, 0x1, 0)
-    open_clip = mask(summary.get("pd_clip_open", []))
-    check("PD_CLIP", REG_PD_CLIP, lanes & ~open_clip, mask(faults["pd_clip"]) & ~open_clip)
+    if "pd_clip" in summary:
+        # lanes whose bit the model leaves open are not compared
+        open_clip = mask(summary.get("pd_clip_open", []))
+        check("PD_CLIP", REG_PD_CLIP, lanes & ~open_clip, mask(summary["pd_clip"]) & ~open_clip)
+    elif uses_predistorter(case):
+        differences.append("PD_CLIP: the model gives no value for it")
+    compare_responses(case, summary, differences)
     compare_stream(case, summary, regs, differences)
     compare_reads(case, summary, work, differences)
     states = summary["thread_states"]
@@ -574,7 +619,7 @@ def run_case(args):
     if not os.path.exists(os.path.join(work, "regs_seen.txt")):
         raise CaseError(f"simulation ended early (exit {status}), see {log}\n{tail(log)}")
 
-    dac = compare_dac(case, expected, work)
+    dac = compare_dac(case, expected, work, summary.get("free_words") or ())
     records, want, got = compare_records(expected, work)
     branches, branch_lines = compare_branches(summary, got)
     faults = compare_faults(case, summary, work)
@@ -594,6 +639,11 @@ def run_case(args):
     if status != 0:
         print(f"simulator exit status {status}, see {log}")
     return not failed
+
+
+def cut_case(path):
+    with open(path) as handle:
+        return re.search(r"^cut (reset|abort) at \d+\s*$", handle.read(), re.M) is not None
 
 
 def run_directed(args):
@@ -637,6 +687,13 @@ def main(argv):
     try:
         if args.directed:
             ok = run_directed(args)
+        elif args.case and cut_case(args.case):
+            # a program cut by reset or abort runs through the plan of the
+            # random seeds, which the encoder does not read
+            import run_seed
+            forward = [args.case, "--files", args.files] + (["--out", args.out] if args.out else []) \
+                + (["--verilator"] if args.verilator else [])
+            return run_seed.main(forward)
         elif args.case:
             ok = run_case(args)
         else:

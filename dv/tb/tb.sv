@@ -580,16 +580,18 @@ module tb
   endtask
 
   // a write whose handshake falls in case cycle target
-  task automatic timed_write(logic [15:0] addr, logic [31:0] data, longint target);
+  task automatic timed_write(logic [15:0] addr, logic [31:0] data, longint target,
+                             logic [1:0] expected = OKAY);
     logic [1:0] resp;
     longint start = target - 1 - lite_write_latency;
     if (start < 0 || case_cycle_now() > start) begin
       fail($sformatf("timed write %03h for cycle %0d comes too late", addr, target));
       return;
     end
-    do @(posedge clk); while (case_cycle_now() != start);
+    // a write two cycles after the previous handshake starts at once
+    while (case_cycle_now() != start) @(posedge clk);
     lite_write(addr, data, resp);
-    expect_resp($sformatf("timed register write %03h", addr), resp, OKAY);
+    expect_resp($sformatf("timed register write %03h", addr), resp, expected);
     if (lite_write_cycle != target)
       $display(
           "WARNING: timed write %03h for cycle %0d took its handshake at cycle %0d",
@@ -604,6 +606,7 @@ module tb
     logic [15:0] addr;
     logic [31:0] data;
     longint when;
+    logic [1:0] resp;
   } reg_write_t;
 
   logic [15:0] status_regs[10] = '{
@@ -670,8 +673,8 @@ module tb
         fd
     )) begin
       reg_write_t write;
-      count = $fscanf(fd, "%h %h %d\n", write.addr, write.data, write.when);
-      if (count != 3) break;
+      count = $fscanf(fd, "%h %h %d %d\n", write.addr, write.data, write.when, write.resp);
+      if (count != 4) break;
       case_writes.push_back(write);
     end
     $fclose(fd);
@@ -812,7 +815,8 @@ module tb
     join_none
     foreach (case_writes[k])
       if (case_writes[k].when >= 0)
-        timed_write(case_writes[k].addr, case_writes[k].data, case_writes[k].when);
+        timed_write(case_writes[k].addr, case_writes[k].data, case_writes[k].when,
+                    case_writes[k].resp);
     while (dac_capture) @(posedge clk);
 
     // drain the stream, then read the status
@@ -912,6 +916,9 @@ module tb
   c_random_host_bank_sel_edge : cover property (@(posedge clk)
       mark_seen[MARK_HOST_BANK_SEL_EDGE]);
   c_random_load_mute : cover property (@(posedge clk) mark_seen[MARK_LOAD_MUTE]);
+  c_random_pd_commit_mid : cover property (@(posedge clk) mark_seen[MARK_PD_COMMIT_MID]);
+  c_random_pd_source_move : cover property (@(posedge clk) mark_seen[MARK_PD_SOURCE_MOVE]);
+  c_random_pd_clip : cover property (@(posedge clk) mark_seen[MARK_PD_CLIP]);
 
   task automatic load_marks(string stim);
     integer fd;
@@ -1079,6 +1086,17 @@ module tb
       reg_write(REG_THREAD_FAULT, '1);
       reg_write(REG_MISC_FAULT, '1);
       reg_write(REG_IRQ_EN, '0);
+      // the predistorter's sets and CLIP survive the abort too, so every lane
+      // gets the identity back, committed, as the next program expects
+      if ($test$plusargs("pd")) begin
+        for (int lane = 0; lane < N_OUT; lane++)
+          for (int offset = 0; offset < PD_LANE_STRIDE; offset += 4)
+            if (offset != PD_GAP_1 && offset != PD_GAP_2)
+              reg_write(16'(REG_PD_TAP + PD_LANE_STRIDE * lane + offset),
+                        offset == PD_MAIN_TAP ? PD_UNITY : '0);
+        reg_write(REG_PD_COMMIT, (32'd1 << N_OUT) - 1);
+        reg_write(REG_PD_CLIP, '1);
+      end
     end
     dac_zero_check = 1'b1;
 
@@ -1110,7 +1128,8 @@ module tb
     join_none
     foreach (case_writes[k])
       if (case_writes[k].when >= 0 && case_writes[k].when < limit - 16)
-        timed_write(case_writes[k].addr, case_writes[k].data, case_writes[k].when);
+        timed_write(case_writes[k].addr, case_writes[k].data, case_writes[k].when,
+                    case_writes[k].resp);
 
     case (cut_kind)
       CUT_ABORT: begin
@@ -1127,6 +1146,12 @@ module tb
         @(posedge clk);
         cut_reset_now = 1'b0;
         reset_block(4 + int'(cut_cycle % 13));
+        // the reset loads the identity set, h4 = 1.0 in lane 0's third tap register
+        if ($test$plusargs("pd")) begin
+          logic [31:0] taps;
+          reg_read(REG_PD_TAP_H4, taps);
+          expect_value("PD_TAP of lane 0 in the first read after reset", taps, 32'h0000_4000);
+        end
         wait_cycles(15);
         dac_zero_check = 1'b1;
       end
