@@ -1227,8 +1227,10 @@ Registers
 All registers are 32 bits at 4-byte aligned addresses. A register access
 with a ``WSTRB`` other than all ones, or a write to a read-only register,
 gets SLVERR and changes nothing. An address that is not listed, or that
-names a thread or readout lane not in the build, gets DECERR and reads
-zero. Reserved bits read zero.
+names a thread, an output lane or a readout lane not in the build, gets
+DECERR and reads zero. The readout lane registers below are those of
+R = 0 and 1, and the predistorter registers of Predistortion follow them.
+Reserved bits read zero.
 
 ================== ================= ===== =====================================================
 address            name              type  fields

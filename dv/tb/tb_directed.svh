@@ -37,9 +37,15 @@ task automatic test_axi_decerr();
   lite_absent.push_back(reg_thread_start(N_THR));
   lite_absent.push_back(reg_thread_share(N_THR));
   lite_absent.push_back(reg_thread_wake(N_THR));
-  lite_absent.push_back(reg_ro_shift(N_RO));
-  lite_absent.push_back(reg_disc(N_RO, 0, 0));
+  // the predistorter registers follow the readout lanes of the largest build
+  if (N_RO < tmg_pkg::MAX_RO_LANES) begin
+    lite_absent.push_back(reg_ro_shift(N_RO));
+    lite_absent.push_back(reg_disc(N_RO, 0, 0));
+  end
   lite_absent.push_back(reg_disc(N_RO - 1, 7, 3));
+  lite_absent.push_back(16'(REG_PD_TAP + PD_LANE_STRIDE * N_OUT));
+  lite_absent.push_back(16'(REG_PD_TAP + PD_GAP_1));
+  lite_absent.push_back(16'(REG_PD_TAP + PD_LANE_STRIDE * (N_OUT - 1) + PD_GAP_2));
   foreach (lite_absent[k]) begin
     reg_read(lite_absent[k], value, DECERR);
     expect_value($sformatf("read of absent register %03h", lite_absent[k]), value, '0);
