@@ -413,7 +413,7 @@ $(COV_DIR)/top.clean: FORCE
 # mutants. dv/mutants/table.csv holds the faults, drawn once by
 # scripts/mutants.py draw. the rows of the units listed here are run, each on
 # its own copy of the tree, against the test named in its row.
-MUTANT_UNITS ?= env exec fb fetch frame host lane mix nco ro sched tq
+MUTANT_UNITS ?= env exec fb fetch frame host lane mix nco pd ro sched tq xt
 MUTANT_TIMEOUT ?= 600
 
 .PHONY: mutants

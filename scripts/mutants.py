@@ -144,7 +144,13 @@ def unit_of(path):
     return os.path.basename(path)[4:-3].split("_")[0]
 
 
+# units tested in another unit's testbench
+SHARED_TESTS = {"xt": "unit/pd"}
+
+
 def test_of(unit):
+    if unit in SHARED_TESTS:
+        return SHARED_TESTS[unit]
     return f"unit/{unit}" if os.path.exists(os.path.join(ROOT, "dv/unit", unit, "tb.f")) else "case/chain"
 
 
@@ -236,6 +242,8 @@ def draw(args):
     for path in sorted(glob.glob(os.path.join(ROOT, "rtl", "tmg_*.sv"))):
         name = os.path.basename(path)[:-3]
         if name in NOT_DRAWN or name.endswith("_chk"):
+            continue
+        if args.modules and name not in args.modules.split():
             continue
         with open(path) as handle:
             for number, line in enumerate(handle, 1):
@@ -354,6 +362,7 @@ def main():
     parser.add_argument("--control", type=int, default=15, help="control lines to draw")
     parser.add_argument("--data", type=int, default=15, help="datapath lines to draw")
     parser.add_argument("--add", action="store_true", help="add rows to an existing table")
+    parser.add_argument("--modules", default="", help="draw only from these modules")
     parser.add_argument("--timeout", type=int, default=600, help="wall-clock seconds per run")
     parser.add_argument("--jobs", type=int, default=0)
     args = parser.parse_args()
