@@ -8,7 +8,9 @@ through the plan later. A third review took the later changes to the plan:
 modular time and the 48-bit wrap, timebase loads, clock gating of the lane
 datapaths and the memory port at one beat per cycle. A fourth review took
 the dispatch of woken threads that have used their share and the clock
-gates of the memories. Each row gives the failing case, its severity, the
+gates of the memories. A fifth review took the predistorter and its
+crossbar (the architecture's Predistortion section) before their design
+began. Each row gives the failing case, its severity, the
 change made, and the tests or runs that check it.
 
 First review
@@ -319,3 +321,60 @@ fault was found in them beyond the reset case in the table.
      - The manual states that such a write leaves the addressed word
        undefined and that earlier writes are kept.
      - directed test ``reset_burst``
+
+Fifth review
+============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - failing case
+     - severity
+     - fix
+     - checked by
+   * - A flat-top pulse with identity taps ends with word L. A gate keyed to
+       the taps stops once they hold zero, while the output register still
+       holds word L, so the DAC repeats it. The same follows an abort, and
+       after a reset the enable comes from unreset data.
+     - high
+     - The gate's enable is a counter loaded with the full depth (7) by any
+       nonzero own word, any nonzero source word after the crossbar, reset
+       and abort, so every gated register holds zero when the clock stops.
+     - case ``pd_flat_top``, the predistorter's checker (gate closed only
+       with every gated register at zero), ``dv/unit/pd`` (gate drain after
+       a one-word pulse)
+   * - Eight threads each run ``wait``, ``brr`` and a play at M + 41 + D.
+       The eighth play is inserted at M + 25, its release cycle, so it is
+       late.
+     - medium
+     - The shortest delay after M is 42 + D, 47 cycles, and ``make
+       feedback`` measures the eight-wake ``wait`` and ``brr`` program.
+     - case ``pd_wake_eight`` and ``wake_eight_wait`` at M + 47, ``make
+       feedback`` (47 cycles against the target of 48)
+   * - Lane 1 is disabled, its source is lane 0, and lane 0 plays. About
+       1,500 flops toggle in lane 1's predistorter for a zeroed output.
+     - medium
+     - A muted or disabled word counts as zero on every input of its lane's
+       predistorter, so the counter runs out and the gate stays closed. An
+       idle lane is one whose slots are idle and whose sources are off or
+       idle.
+     - case ``pd_disabled_small``, case ``pd_victim_off``, ``dv/unit/pd``
+       (zero-flagged words, closed-gate cycles)
+   * - Lane 0 takes a LATE fault at word c while lane 1 cancels it. A mute
+       after the sum zeroes lane 0's DAC from c, but its mixer words c to
+       c + D - 1 still reach lane 1.
+     - low
+     - Mute and ``LANE_EN`` act once, at the mixer, and the zeroing after
+       the sum is that mute delayed by D, so an aggressor's DAC words and
+       its victims' inputs stop at the same word.
+     - case ``pd_aggressor_mute``
+   * - Lane 0's source 1 moves from lane 1 to lane 2 while both play. The
+       first word with the new set needs lane 2's words around it, which
+       the crossbar carried from lane 1.
+     - low
+     - A commit that changes a source's lane or enable clears that source's
+       history at the boundary, the crossbar registers every lane's word
+       before its selects, and the manual states the boundary.
+     - case ``pd_commit_move``, ``dv/unit/pd`` (commits that move sources
+       between playing lanes)
