@@ -881,7 +881,9 @@ Clipping
 A clipped sample in a word that is neither muted nor disabled sets the
 lane's bit in ``PD_CLIP``. ``CLIP`` is sticky, raises ``irq_o`` through
 ``IRQ_EN`` bit 4 as the fault groups do, and neither mutes the lane nor
-counts as a fault.
+counts as a fault. When the clipped word is on ``dac_data_o`` in cycle c,
+``PD_CLIP`` reads the bit from cycle c + 1, and ``irq_o`` rises in
+cycle c + 2.
 
 Reset and abort of the predistorter
 -----------------------------------
