@@ -53,6 +53,12 @@ export MAX_ROUTING_LAYER = M5
 export PDN_TCL = $(TMG_ROOT)/syn/pdn_block.tcl
 export IO_PLACER_H = M4
 export IO_PLACER_V = M5
+
+# every branch behind a clock gate is balanced against the ungated registers,
+# so that the block ports, timed from an ungated register, hold for the gated
+# ones too. the list replaces the flow's own, whose two options it repeats.
+# CTS_TOOL_ARGS adds the router's own options for the blocks' trees.
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -balance_levels $(CTS_TOOL_ARGS)
 endif
 
 # the small build's top places two lanes and one readout lane from the
