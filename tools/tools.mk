@@ -46,6 +46,11 @@ PNR_EXE := laypnr
 PNR = $(MAKE) -j1 -C $(2) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	DESIGN_NAME=$(3) OPENROAD_EXE=$$(command -v $(PNR_EXE)) SYNTH_NETLIST_FILES=$(abspath $(1))
 
+# skew limit of the lane and readout lane trees, an option of laypnr's own
+# clock_tree_synthesis. without one the trees ended at 439 and 355 ps of
+# skew across their clock gates, and tmg_fetch with 60 ps ended at 41 ps.
+PNR_BLOCK_CTS_ARGS := -max_skew 60
+
 # equivalence of a routed netlist with its RTL, $(1) synthesis folder,
 # $(2) layout folder, $(3) top module, $(4) modules kept as black boxes
 EQUIV_EXE := eqcheck
