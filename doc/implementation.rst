@@ -100,6 +100,11 @@ timed through the blocks' models at both corners.
    * - pins
      - Block pins are placed on M4 and M5 at the block edge, where the top
        reaches them on the same layers.
+   * - block clock trees
+     - Each block's tree is balanced across its clock gates, so that the
+       registers behind a gate take the clock at the latency of the
+       ungated ones, within a skew limit of 60 ps (``CTS_ARGS`` in
+       ``syn/config.mk`` and the tools' setting ``PNR_BLOCK_CTS_ARGS``).
    * - utilization
      - The blocks are placed at 30%, because four routing layers carry
        about three quarters of what six carry. The top is placed at 55%,
@@ -142,6 +147,13 @@ Constraints
    * - output delay, max and min
      - 625 ps, -20 ps
      -
+   * - port delays of ``tmg_lane`` and ``tmg_ro``
+     - as above, minimum input delay 30 ps
+     - counted from the clock at one ungated register of the block
+       (``lane_timebase_q``, ``fault_late_q``), at each corner, because
+       the registers across a block port take the clock as late as the
+       block's own. 30 ps is just under the shortest clock-to-output of
+       a register at the fast corner (32 ps).
    * - ``rst_n``
      - false path
      - asserted asynchronously, released by the reset synchronizer
@@ -149,9 +161,12 @@ Constraints
      - false path
      - asynchronous, enters through two-flop synchronizers
 
-The unit runs use the same figures at the unit ports. A unit input that
-comes from a flop of another unit therefore has 625 ps less than a full
-cycle, which is pessimistic for registered inputs.
+The other unit runs use the same figures at the unit ports, counted from
+the ideal clock edge. A unit input that comes from a flop of another unit
+therefore has 625 ps less than a full cycle, which is pessimistic for
+registered inputs. The register names of the two blocks are those of their
+synthesized netlists, and the layout stops with an error if either is
+missing.
 
 Results
 =======
@@ -468,7 +483,119 @@ therefore leaves each input path several hundred picoseconds short of
 hold. The path from the lane's ``host_tb_value_i[30]`` runs through 46
 hold buffers. A run of ``tmg_fetch`` with a skew limit of 60 ps on its tree
 (``CTS_ARGS``) ended with a skew of 41 ps and 5,126 hold buffers instead of
-6,008. Neither change has been made in the blocks.
+6,008. Both changes are made in the runs of Block clock trees below.
+
+Block clock trees
+~~~~~~~~~~~~~~~~~
+
+The skew of the blocks' trees lies at the memory macros, not at the clock
+gates of the logic. A tree built on the placed lane of the first attempt
+below with the release's tree settings, by a script of the tree step alone
+and not by make, took the clock to the registers at 793 to 815 ps, those
+behind a clock gate and the ungated ones alike, but to the 32 envelope
+memory macros behind their row gates at 472 to 801 ps (skew 343 ps). On
+the readout lane the registers were at 765 to 793 ps and the eight weight
+memory macros at 350 to 467 ps (skew 444 ps). Each bit read from such a
+macro into a register was therefore padded for hold by up to the
+difference. The integrated clock gates themselves take the clock earlier
+than their registers, as they must, and reports of skew that include them
+show a larger figure.
+
+Two settings are made for the blocks alone. The tree is built with a skew
+limit of 60 ps, which takes in the macro pins, and with the option that
+balances each branch behind a gate against the rest of the tree. The
+ports are timed from the clock at one ungated register of the block
+(Constraints), so that an input driven by a register at the same depth of
+tree needs no hold padding.
+
+The first attempt was laid out from commit 6f8e45b by ``make
+pnr-tmg_lane`` and ``make pnr-tmg_ro``, one after the other. The release
+figures are those of commit 9f55fb3 above, whose RTL has fewer clock gates.
+Skew and latency are those of the tree step itself, before any repair, over
+every register and macro clock pin. Hold buffers are those that the repairs
+after the tree, after global routing and after detailed routing inserted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - ``tmg_lane``, release
+     - ``tmg_lane``, first attempt
+     - ``tmg_ro``, release
+     - ``tmg_ro``, first attempt
+   * - skew (ps)
+     - 439.1
+     - 22.8
+     - 354.5
+     - 21.1
+   * - clock latency (ps)
+     - 503.1 to 942.3
+     - 614.7 to 637.6
+     - 467.3 to 821.8
+     - 647.3 to 668.4
+   * - tree depth (cells)
+     - 15 to 27
+     - 14 to 17
+     - 11 to 22
+     - 15 to 20
+   * - hold buffers
+     - 65,551
+     - 11,762
+     - 88,982
+     - 29,039
+   * - standard cells
+     - 404,243
+     - 358,657
+     - 529,383
+     - 466,411
+   * - hold buffers in the standard cells
+     - 16.2%
+     - 3.3%
+     - 16.8%
+     - 6.2%
+   * - setup, WC (ps)
+     - +355.4
+     - +386.6
+     - +224.3
+     - +484.3
+   * - hold, WC (ps)
+     - +41.7
+     - +55.3
+     - +59.8
+     - +38.5
+   * - setup, BC (ps)
+     - +1,191.1
+     - +1,476.0
+     - +1,465.4
+     - +1,515.2
+   * - hold, BC (ps)
+     - +36.3
+     - +34.7
+     - +33.2
+     - +27.3
+   * - DRC, unrouted, slew, capacitance, fanout
+     - 0
+     - 0
+     - 0
+     - 0
+   * - equivalence
+     - equal
+     - equal (10 checks)
+     - equal
+     - equal (5 checks)
+
+Both blocks of the first attempt pass every check of their runs. Of the
+readout lane's 29,039 hold buffers, 27,836 came from the repair after the
+tree, which found 26,853 endpoints under the 40 ps of hold kept in hand
+(``HOLD_SLACK_MARGIN``) but only a few that failed hold, by 6.4 ps at
+worst, all at data inputs of the weight memory macros. The lane's repair
+after the tree found 11,070 endpoints under the margin, the worst at
+-23.4 ps, also at memory data inputs. The timing models now ask for inputs
+to be held up to 563 ps (lane) and 593 ps (readout lane) after the clock
+edge at the block pin, which is the latency of the block's tree. Their
+largest setup time at an input fell from the 2,098 ps of the release to
+1,512 ps in the lane (``exec_tq_entry_i[98]``) and 1,335 ps in the readout
+lane (``host_tb_value_i[6]``), both in the slow corner model.
 
 Small build
 ~~~~~~~~~~~
