@@ -61,6 +61,13 @@ export IO_PLACER_V = M5
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -balance_levels $(CTS_TOOL_ARGS)
 endif
 
+# the readout lane keeps 10 ps of hold in hand. with 40 ps the repair after
+# the clock tree padded 26,853 of its endpoints with 27,836 hold buffers,
+# although the worst of them that failed hold missed by 6 ps.
+ifeq ($(DESIGN_NAME),tmg_ro)
+export HOLD_SLACK_MARGIN = 10
+endif
+
 # the small build's top places two lanes and one readout lane from the
 # abstracts and timing models of their own layouts, found in BLOCK_DIR
 ifeq ($(DESIGN_NAME),tmg_top)
