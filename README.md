@@ -12,7 +12,8 @@ latency.
 ```
  AXI4-Lite ──┐                                          ┌─> tmg_lane x N_OUT ──> dac_data_o
  AXI4 (128) ─┤ tmg_host ── memory load ports            │   (tmg_tq, tmg_frame, 2x tmg_nco,
- sync_i ─────┘    │ registers, timebase                 │    tmg_env, tmg_mix)
+ sync_i ─────┘    │ registers, timebase                 │    tmg_env, tmg_mix, tmg_pd)
+                  │                                     │   tmg_xt: mixer words between lanes
                   v                                     │
   tmg_fetch ──> tmg_sched ──> tmg_exec ── timed inserts ┤
      ^  redirect   ^  events     │  ^ M                 └─> tmg_ro x N_RO <── adc_data_i
@@ -24,18 +25,22 @@ latency.
 ## Status
 
 Commit 9f55fb3 is release 1.0 of tmg. It holds the large and the small
-build with every feature listed below, and no data corruption or hang is
-known. Every release check passed on that commit: `bash .ci/run` on a
-clean clone (lint, test, elab, coverage, formal and mutants), `make pnr` as
-one command, `make synth`, `make synth-small`, `make netlist` and `make
-power`. The measured results below are of that commit. Missed targets and
-other limits are listed under Known issues, each with its figure. A thread
-with share 0 that waits while the other shares sum to 64 is not counted as
-a hang, because it follows from the share table that software writes and
-ends when the other threads leave it a slot. Later commits change the
-documents, the README and a comment of the register header, add the
-predistortion widths to the package, and correct the reference model and
-the encoder to the interface manual, with six new top-level cases.
+build with every feature of that release, and every release check passed
+on it: `bash .ci/run` on a clean clone, `make pnr` as one command, `make
+synth`, `make synth-small`, `make netlist` and `make power`.
+
+Since the release, the register banks that an idle lane still clocked
+(queue entries, the frame unit's banks, the envelope slots' control, the
+lane's output register and the readout lane's word control) sit behind
+clock gates, and `make power` measures the readout lane too. The blocks'
+clock trees are balanced across their gates, with their ports timed from
+their own trees. The predistorter of the requirements' later work
+(per-lane predistortion for line response and crosstalk) is built into
+every output lane with its crossbar and registers, and passes the tests
+below, but its synthesis, layout, equivalence and power runs have not been
+made, so it is not yet a release. The measured results name the commit and
+the make target of each figure. Missed targets and other limits are listed
+under Known issues.
 
 ## Builds
 
@@ -70,12 +75,18 @@ every datapath format are specified in the interface manual
   envelope interpolation by 1 to 16 and double-buffered waveform banks.
 - Readout of eight tones per lane with weighted integration, a linear
   discriminator per tone, result branches and a result stream.
-- Clock gates on the NCO, envelope and mixer registers of every output
-  lane, on the tone datapaths of every readout lane and on every memory.
-  The gated registers of an idle lane take no clock, and a memory is
-  clocked only in cycles with a read or a write.
+- Clock gates on the queue entries, frame banks, NCO, envelope, mixer and
+  predistorter registers of every output lane, on the queue, frame banks,
+  tone datapaths and word control of every readout lane, and on every
+  memory. An idle lane clocks only its timebase copies and a few hundred
+  flags, and a memory is clocked only in cycles with a read or a write.
 - An AXI4 memory port that streams write and read bursts at one beat per
   cycle into the instruction, waveform and weight memories.
+- Predistortion in every output lane: a 16-tap FIR with four pre-cursor
+  taps over the lane's own samples and two 4-tap crosstalk terms over the
+  mixer words of two other lanes, with coefficient sets committed at an
+  exact word, a sticky clip flag, and a fixed latency of 5 cycles, so
+  output lanes release their entries 21 cycles ahead of their words.
 
 ## Running the tests
 
@@ -199,13 +210,14 @@ Power.
   because the stand-alone timing tool did not finish one report on the flat
   lane netlist in 40 minutes. The memories are fakeram macros. Their clock
   gates leave an idle lane no memory clock, but the library's leakage of the
-  32 macros, 4.12 mW, is 45% of the idle lane's 9.21 mW, and no clock gate
+  32 macros, 4.12 mW, is 94% of the idle lane's 4.37 mW, and no clock gate
   removes it. In the idle readout lane, the leakage of its eight weight
-  macros, 1.03 mW, is 72% of its 1.44 mW (commit 8c61644). A figure per
+  macros, 1.03 mW, is 72% of its 1.44 mW (commit 258c8f2). A figure per
   qubit needs the real memories' library.
-- The elaboration check warns on the 85 registers in each build whose values
-  reach a clock-gate enable, because the gate is a black box to it. The
-  check still passes, and simulation with the gates is bit-exact.
+- The elaboration check warns on the registers in each build whose values
+  reach a clock-gate enable (about 150 lines a build), because the gate is
+  a black box to it. The check still passes, and simulation with the gates
+  is bit-exact.
 - Queue order is exact only while the queued times lie within 2^46 samples
   of one another. Times 2^47 or more apart cannot be ordered, and loads of
   about 2^47 samples can leave a late entry behind a head that is not due
@@ -243,19 +255,34 @@ Power.
   the model.
 - Internal signal names follow the house form of source, destination,
   meaning and stage suffix only in part. Ports follow it.
-- An idle lane's queue and timebase copy still take the free clock and
-  toggle about 5 flops a cycle. The queue's entries, the frame unit's
-  pending buffer, frame state and phase pipeline, and in a readout lane the
-  tone unit's pipeline, still take the free clock. Their clock pins are most
-  of the idle lane's 5.03 mW of sequential power (`make power`). On
-  commit 8c61644, with more clock gates, the idle lane draws 0.25 mW of
-  sequential power and the idle readout lane 0.31 mW, and both still toggle
-  copies of the timebase, 5.25 and 3.25 flops a cycle (`make power`).
-- One of the 30 mutants is waived as equivalent without a proof (row 02 of
-  `dv/mutants/table.csv` gives the reason). After rows were replaced, 16
-  rows are on control lines and 14 on datapath lines.
+- An idle lane still toggles copies of the timebase, 5.25 flops a cycle in
+  the output lane and 3.25 in the readout lane, and clocks its queue limits
+  and a few hundred flags on the free clock (`make power`, commit 258c8f2).
+  The readout lane's two drop registers (156 flops) load in every cycle on
+  the free clock, because the drops that a timebase load cuts are formed
+  from the load strobe, which is combinational from `sync_i` and is kept
+  out of every gate enable.
+- One of the 34 mutants is waived as equivalent without a proof (row 02 of
+  `dv/mutants/table.csv` gives the reason). After rows were replaced, 16 of
+  the first 30 rows are on control lines and 14 on datapath lines.
 - Fetch weights its arbitration by share only coarsely. Among threads with
   equal window levels, those with a nonzero share go first.
-- The requirements' later work is not part of release 1.0: predistortion,
-  baseband flux lanes, the link that shares results between chips, full-rate
-  matched-filter readout and chirped frames are not built.
+- The predistorter is not closed: the lane with it has not been
+  synthesized (`make synth-tmg_lane`) or laid out (`make pnr`), the large
+  build has not been synthesized with it (`make synth`, about 4 million
+  cells against 3.1 million), no equivalence check has run on it, and `make
+  power` has not measured a lane with it. Synthesized alone, `tmg_pd` meets
+  320 MHz in the layout estimate by 5 ps, so the lane's estimate may miss.
+  The power figures above are of lanes without it (commit 258c8f2).
+- The model leaves a `PD_CLIP` read within six cycles of a clip in its lane
+  unchecked, where the interface manual gives the exact cycle. The register
+  port takes one write every second cycle and the testbench places its
+  writes at least three cycles apart, so a shadow write in the cycle of its
+  commit, or a write in the second cycle after an abort, is not driven.
+- Inside the lanes, the predistorter's checker does not assert that an
+  enabled source never names its own lane, because one lane block serves
+  every lane. The host's checker asserts it on every shadow set that a
+  commit copies.
+- The rest of the requirements' later work is not built: baseband flux
+  lanes, the link that shares results between chips, full-rate
+  matched-filter readout and chirped frames.
