@@ -2008,8 +2008,9 @@ Synthesis of the unit
 
 ``tmg_pd`` was synthesized alone at commit 50b3778 with the script,
 constraints and slow-corner cells of the unit runs, from the large build's
-file list with the unit added, since the unit is not yet part of it. The
-run took 10 s and peaked at 0.64 GB.
+file list with the unit added, before the lane instantiated it. The run
+took 10 s and peaked at 0.64 GB. The lane with the predistorter has not
+been synthesized.
 
 .. list-table::
    :header-rows: 1

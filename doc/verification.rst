@@ -588,8 +588,8 @@ gives the outcome of the latest run of that test.
          first cycle after it
        * an abort with entries in all four groups, an insert in the abort
          cycle and one in the next cycle
-     - testbench passes (seeds 1 to 7) and the four proofs pass, not yet
-       run at the top level
+     - testbench passes (seeds 1 to 7) and the four proofs pass, and the
+       gate checks run in every top-level test
    * - Frame state, closed-form phase, ``freq``, ``phase`` and ``vz``
      - ``dv/unit/frame``, proofs ``frame@prove``, ``frame@bmc``
      - testbench passes, both proofs pass
