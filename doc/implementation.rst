@@ -491,8 +491,9 @@ Block clock trees
 The skew of the blocks' trees lies at the memory macros, not at the clock
 gates of the logic. A tree built on the placed lane of the first attempt
 below with the release's tree settings, by a script of the tree step alone
-and not by make, took the clock to the registers at 793 to 815 ps, those
-behind a clock gate and the ungated ones alike, but to the 32 envelope
+at the slow corner and not by make, took the clock to the registers at 793
+to 815 ps, those behind a clock gate and the ungated ones alike, but to
+the 32 envelope
 memory macros behind their row gates at 472 to 801 ps (skew 343 ps). On
 the readout lane the registers were at 765 to 793 ps and the eight weight
 memory macros at 350 to 467 ps (skew 444 ps). Each bit read from such a
@@ -596,6 +597,63 @@ edge at the block pin, which is the latency of the block's tree. Their
 largest setup time at an input fell from the 2,098 ps of the release to
 1,512 ps in the lane (``exec_tq_entry_i[98]``) and 1,335 ps in the readout
 lane (``host_tb_value_i[6]``), both in the slow corner model.
+
+The small build was then laid out by ``make pnr-small`` from the blocks of
+the first attempt, with the top's settings of the release.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - small build's top, release
+     - small build's top, first attempt
+   * - skew (ps)
+     - 97.3
+     - 340.1
+   * - clock latency (ps)
+     - 780.5 to 877.8
+     - 642.7 to 982.8
+   * - hold buffers
+     - 22,104
+     - 20,061
+   * - standard cells
+     - 179,682
+     - 177,727
+   * - hold buffers in the standard cells
+     - 12.3%
+     - 11.3%
+   * - setup, WC (ps)
+     - +3.2
+     - +6.0
+   * - hold, WC (ps)
+     - +89.0
+     - +79.9
+   * - setup, BC (ps)
+     - +1,324.4
+     - +1,396.4
+   * - hold, BC (ps)
+     - +29.5
+     - +32.6
+   * - DRC, unrouted, slew, capacitance, fanout
+     - 0
+     - 0
+   * - equivalence
+     - equal
+     - equal
+
+The top passes every check. Counted with its two lanes and its readout
+lane, the small build holds 72,624 hold buffers in 1,361,452 standard cells
+(5.3%), against 242,188 in 1,517,551 (16.0%) in the release. The top's
+own hold buffers fell only by a tenth, because the padding of the block
+inputs moved from inside the blocks to the top's side of their pins. The
+blocks' models now ask for each input to be held for the latency of the
+block's tree, while the top's tree reaches the block pins and the top's
+registers at about the same time (``PNR_TOP_CTS_ARGS``). The repair after
+the top's tree found 5,415 endpoints short of hold, the worst by 704 ps at
+``g_ro[0].u_ro/adc_ro_data_i[31]``, and inserted 18,279 hold buffers. The
+top's tree would have to take in the blocks' latency, and its own ports be
+timed from a register of its own tree, as the blocks' are, before these
+buffers go. That setting was not made or laid out here.
 
 Small build
 ~~~~~~~~~~~
