@@ -119,11 +119,11 @@ timed through the blocks' models at both corners.
 
 Repair after placement, after the clock tree and after global routing
 aims below the library's slew and capacitance limits, by 35% and 20%
-(``SLEW_MARGIN``, ``CAP_MARGIN``), and keeps 40 ps of hold in hand
-(``HOLD_SLACK_MARGIN``), because routed wires add load and move hold. A
-last repair of hold, setup and these limits runs after detailed routing
-(``POST_DETAIL_ROUTE_TCL``), on the extracted parasitics that the final
-report times.
+(``SLEW_MARGIN``, ``CAP_MARGIN``), and keeps 40 ps of hold in hand, 10 ps
+in the readout lane (``HOLD_SLACK_MARGIN``), because routed wires add load
+and move hold. A last repair of hold, setup and these limits runs after
+detailed routing (``POST_DETAIL_ROUTE_TCL``), on the extracted parasitics
+that the final report times.
 
 Constraints
 ===========
@@ -654,6 +654,67 @@ the top's tree found 5,415 endpoints short of hold, the worst by 704 ps at
 top's tree would have to take in the blocks' latency, and its own ports be
 timed from a register of its own tree, as the blocks' are, before these
 buffers go. That setting was not made or laid out here.
+
+The second attempt keeps 10 ps of hold in hand in the readout lane instead
+of 40 ps (``HOLD_SLACK_MARGIN``), and was laid out from commit 56cd38f by
+``make pnr-tmg_ro``. Its tree is that of the first attempt. The repair
+after the tree found 324 endpoints under the margin and inserted 995 hold
+buffers, and the repair after global routing inserted 4,462, most of them
+on endpoints that met hold by a narrow margin. The repair after detailed
+routing found hold met by 11.3 ps and inserted none. The lane was not laid
+out again and keeps the settings of the first attempt.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - ``tmg_ro``, release
+     - ``tmg_ro``, first attempt
+     - ``tmg_ro``, second attempt
+   * - skew (ps)
+     - 354.5
+     - 21.1
+     - 21.1
+   * - clock latency (ps)
+     - 467.3 to 821.8
+     - 647.3 to 668.4
+     - 647.3 to 668.4
+   * - hold buffers
+     - 88,982
+     - 29,039
+     - 5,457
+   * - standard cells
+     - 529,383
+     - 466,411
+     - 442,859
+   * - hold buffers in the standard cells
+     - 16.8%
+     - 6.2%
+     - 1.2%
+   * - setup, WC (ps)
+     - +224.3
+     - +484.3
+     - +480.1
+   * - hold, WC (ps)
+     - +59.8
+     - +38.5
+     - +24.1
+   * - setup, BC (ps)
+     - +1,465.4
+     - +1,515.2
+     - +1,503.7
+   * - hold, BC (ps)
+     - +33.2
+     - +27.3
+     - +11.8
+   * - DRC, unrouted, slew, capacitance, fanout
+     - 0
+     - 0
+     - 0
+   * - equivalence
+     - equal
+     - equal (5 checks)
+     - equal (5 checks)
 
 Small build
 ~~~~~~~~~~~
