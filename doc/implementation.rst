@@ -599,7 +599,8 @@ largest setup time at an input fell from the 2,098 ps of the release to
 lane (``host_tb_value_i[6]``), both in the slow corner model.
 
 The small build was then laid out by ``make pnr-small`` from the blocks of
-the first attempt, with the top's settings of the release.
+the first attempt, at commit 6f8e45b, with the top's settings of the
+release.
 
 .. list-table::
    :header-rows: 1
@@ -715,6 +716,56 @@ out again and keeps the settings of the first attempt.
      - equal
      - equal (5 checks)
      - equal (5 checks)
+
+The small build was laid out again by ``make pnr-small`` at commit
+d52a35e, from the lane of the first attempt and the readout lane of the
+second. These are the settings that are kept.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - small build's top, release
+     - small build's top, second attempt
+   * - skew (ps)
+     - 97.3
+     - 521.2
+   * - clock latency (ps)
+     - 780.5 to 877.8
+     - 404.3 to 925.5
+   * - hold buffers
+     - 22,104
+     - 18,258
+   * - standard cells
+     - 179,682
+     - 173,897
+   * - hold buffers in the standard cells
+     - 12.3%
+     - 10.5%
+   * - setup, WC (ps)
+     - +3.2
+     - +219.8
+   * - hold, WC (ps)
+     - +89.0
+     - +76.4
+   * - setup, BC (ps)
+     - +1,324.4
+     - +1,379.7
+   * - hold, BC (ps)
+     - +29.5
+     - +29.3
+   * - DRC, unrouted, slew, capacitance, fanout
+     - 0
+     - 0
+   * - equivalence
+     - equal
+     - equal
+
+The top passes every check. Counted with its blocks, the small build holds
+47,239 hold buffers in 1,334,070 standard cells (3.5%). The repair after
+the top's tree found 5,109 endpoints short of hold, the worst by 525 ps at
+``u_host.u_mem.rd_id_q[2]``, and inserted 11,704 hold buffers. The top's
+tree and port timing were not changed in either attempt.
 
 Small build
 ~~~~~~~~~~~

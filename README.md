@@ -175,16 +175,22 @@ Power.
   equivalence column of `tmg_lane` and `tmg_ro`, whose checks run module by
   module and are listed in each run's `equiv/summary.txt`. All 15 of them
   ended equal in the release run, and `make pnr` fails when one does not.
-- The blocks' layouts contain many hold buffers, 65,551 in the lane and
-  88,982 in the readout lane (about 16% and 17% of their cells, `make pnr`).
-  Their clock trees are unbalanced across the clock gates (skew 439 ps and
-  355 ps), and their input ports are timed against the ideal clock edge
-  while the registers behind them take the clock 470 to 940 ps later, so
-  every input path is padded for hold. The same budget makes the blocks'
-  timing models ask for their inputs up to 2,098 ps before the clock edge at
-  the block pin, which the small build's top meets only because its tree is
-  balanced on its own registers. Timing the block ports against the latency
-  of the tree, and a skew limit on the blocks' trees, are the next steps.
+- The small build's top holds 18,258 hold buffers, 10.5% of its standard
+  cells (`make pnr-small`, commit d52a35e). The blocks' trees now have a
+  skew limit and their ports are timed from their own trees, so their
+  timing models ask for each input to be held for the latency of the
+  block's tree (up to 631 ps at the slow corner), while the top's tree is
+  balanced on its own registers and the block pins and its ports are timed
+  against the ideal clock edge. The top's tree would have to take in the
+  blocks' latency, and its ports be timed from its own tree, before these
+  buffers go. The blocks hold 11,762 in the lane (3.3%, `make
+  pnr-tmg_lane`, commit 6f8e45b) and 5,457 in the readout lane (1.2%,
+  `make pnr-tmg_ro`, commit 56cd38f), against 65,551 and 88,982 in release
+  1.0, and the small build with its blocks 47,239 in 1,334,070 cells
+  (3.5%). The lane keeps 40 ps of hold in hand, where the readout lane
+  keeps 10 ps, and was not laid out with the smaller margin. The layout
+  table of the Implementation manual is still that of release 1.0, and
+  these runs are listed under Block clock trees.
 - The equivalence checks of the small build's top and of the lane's envelope
   slot and interpolator run with their check of clock and reset logic off,
   so glitches on their clocks and resets are not looked for, because the
