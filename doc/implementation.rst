@@ -493,12 +493,11 @@ gates of the logic. A tree built on the placed lane of the first attempt
 below with the release's tree settings, by a script of the tree step alone
 at the slow corner and not by make, took the clock to the registers at 793
 to 815 ps, those behind a clock gate and the ungated ones alike, but to
-the 32 envelope
-memory macros behind their row gates at 472 to 801 ps (skew 343 ps). On
-the readout lane the registers were at 765 to 793 ps and the eight weight
-memory macros at 350 to 467 ps (skew 444 ps). Each bit read from such a
-macro into a register was therefore padded for hold by up to the
-difference. The integrated clock gates themselves take the clock earlier
+the 32 envelope memory macros behind their row gates at 472 to 801 ps
+(skew 343 ps). On the readout lane the registers were at 765 to 793 ps and
+the eight weight memory macros at 350 to 467 ps (skew 444 ps). A path from
+such a macro to a register needs hold padding of up to that difference,
+less its own delay. The integrated clock gates themselves take the clock earlier
 than their registers, as they must, and reports of skew that include them
 show a larger figure.
 
