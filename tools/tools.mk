@@ -48,7 +48,8 @@ PNR = $(MAKE) -j1 -C $(2) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/c
 
 # skew limit of the lane and readout lane trees, an option of laypnr's own
 # clock_tree_synthesis. without one the trees ended at 439 and 355 ps of
-# skew across their clock gates, and tmg_fetch with 60 ps ended at 41 ps.
+# skew, most of it between the memory macros and the registers. with it
+# they ended at 23 and 21 ps.
 PNR_BLOCK_CTS_ARGS := -max_skew 60
 
 # equivalence of a routed netlist with its RTL, $(1) synthesis folder,
