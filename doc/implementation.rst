@@ -119,11 +119,11 @@ timed through the blocks' models at both corners.
 
 Repair after placement, after the clock tree and after global routing
 aims below the library's slew and capacitance limits, by 35% and 20%
-(``SLEW_MARGIN``, ``CAP_MARGIN``), and keeps 40 ps of hold in hand
-(``HOLD_SLACK_MARGIN``), because routed wires add load and move hold. A
-last repair of hold, setup and these limits runs after detailed routing
-(``POST_DETAIL_ROUTE_TCL``), on the extracted parasitics that the final
-report times.
+(``SLEW_MARGIN``, ``CAP_MARGIN``), and keeps 40 ps of hold in hand, 10 ps
+in the readout lane (``HOLD_SLACK_MARGIN``), because routed wires add load
+and move hold. A last repair of hold, setup and these limits runs after
+detailed routing (``POST_DETAIL_ROUTE_TCL``), on the extracted parasitics
+that the final report times.
 
 Constraints
 ===========
@@ -500,13 +500,13 @@ Block clock trees
 The skew of the blocks' trees lies at the memory macros, not at the clock
 gates of the logic. A tree built on the placed lane of the first attempt
 below with the release's tree settings, by a script of the tree step alone
-and not by make, took the clock to the registers at 793 to 815 ps, those
-behind a clock gate and the ungated ones alike, but to the 32 envelope
-memory macros behind their row gates at 472 to 801 ps (skew 343 ps). On
-the readout lane the registers were at 765 to 793 ps and the eight weight
-memory macros at 350 to 467 ps (skew 444 ps). Each bit read from such a
-macro into a register was therefore padded for hold by up to the
-difference. The integrated clock gates themselves take the clock earlier
+at the slow corner and not by make, took the clock to the registers at 793
+to 815 ps, those behind a clock gate and the ungated ones alike, but to
+the 32 envelope memory macros behind their row gates at 472 to 801 ps
+(skew 343 ps). On the readout lane the registers were at 765 to 793 ps and
+the eight weight memory macros at 350 to 467 ps (skew 444 ps). A path from
+such a macro to a register needs hold padding of up to that difference,
+less its own delay. The integrated clock gates themselves take the clock earlier
 than their registers, as they must, and reports of skew that include them
 show a larger figure.
 
@@ -605,6 +605,175 @@ edge at the block pin, which is the latency of the block's tree. Their
 largest setup time at an input fell from the 2,098 ps of the release to
 1,512 ps in the lane (``exec_tq_entry_i[98]``) and 1,335 ps in the readout
 lane (``host_tb_value_i[6]``), both in the slow corner model.
+
+The small build was then laid out by ``make pnr-small`` from the blocks of
+the first attempt, at commit 6f8e45b, with the top's settings of the
+release.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - small build's top, release
+     - small build's top, first attempt
+   * - skew (ps)
+     - 97.3
+     - 340.1
+   * - clock latency (ps)
+     - 780.5 to 877.8
+     - 642.7 to 982.8
+   * - hold buffers
+     - 22,104
+     - 20,061
+   * - standard cells
+     - 179,682
+     - 177,727
+   * - hold buffers in the standard cells
+     - 12.3%
+     - 11.3%
+   * - setup, WC (ps)
+     - +3.2
+     - +6.0
+   * - hold, WC (ps)
+     - +89.0
+     - +79.9
+   * - setup, BC (ps)
+     - +1,324.4
+     - +1,396.4
+   * - hold, BC (ps)
+     - +29.5
+     - +32.6
+   * - DRC, unrouted, slew, capacitance, fanout
+     - 0
+     - 0
+   * - equivalence
+     - equal
+     - equal
+
+The top passes every check. Counted with its two lanes and its readout
+lane, the small build holds 72,624 hold buffers in 1,361,452 standard cells
+(5.3%), against 242,188 in 1,517,551 (16.0%) in the release. The top's
+own hold buffers fell only by a tenth, because the padding of the block
+inputs moved from inside the blocks to the top's side of their pins. The
+blocks' models now ask for each input to be held for the latency of the
+block's tree, while the top's tree reaches the block pins and the top's
+registers at about the same time (``PNR_TOP_CTS_ARGS``). The repair after
+the top's tree found 5,415 endpoints short of hold, the worst by 704 ps at
+``g_ro[0].u_ro/adc_ro_data_i[31]``, and inserted 18,279 hold buffers. The
+top's tree would have to take in the blocks' latency, and its own ports be
+timed from a register of its own tree, as the blocks' are, before these
+buffers go. That setting was not made or laid out here.
+
+The second attempt keeps 10 ps of hold in hand in the readout lane instead
+of 40 ps (``HOLD_SLACK_MARGIN``), and was laid out from commit 56cd38f by
+``make pnr-tmg_ro``. Its tree is that of the first attempt. The repair
+after the tree found 324 endpoints under the margin and inserted 995 hold
+buffers, and the repair after global routing inserted 4,462, most of them
+on endpoints that met hold by a narrow margin. The repair after detailed
+routing found hold met by 11.3 ps and inserted none. The lane was not laid
+out again and keeps the settings of the first attempt.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - ``tmg_ro``, release
+     - ``tmg_ro``, first attempt
+     - ``tmg_ro``, second attempt
+   * - skew (ps)
+     - 354.5
+     - 21.1
+     - 21.1
+   * - clock latency (ps)
+     - 467.3 to 821.8
+     - 647.3 to 668.4
+     - 647.3 to 668.4
+   * - hold buffers
+     - 88,982
+     - 29,039
+     - 5,457
+   * - standard cells
+     - 529,383
+     - 466,411
+     - 442,859
+   * - hold buffers in the standard cells
+     - 16.8%
+     - 6.2%
+     - 1.2%
+   * - setup, WC (ps)
+     - +224.3
+     - +484.3
+     - +480.1
+   * - hold, WC (ps)
+     - +59.8
+     - +38.5
+     - +24.1
+   * - setup, BC (ps)
+     - +1,465.4
+     - +1,515.2
+     - +1,503.7
+   * - hold, BC (ps)
+     - +33.2
+     - +27.3
+     - +11.8
+   * - DRC, unrouted, slew, capacitance, fanout
+     - 0
+     - 0
+     - 0
+   * - equivalence
+     - equal
+     - equal (5 checks)
+     - equal (5 checks)
+
+The small build was laid out again by ``make pnr-small`` at commit
+d52a35e, from the lane of the first attempt and the readout lane of the
+second. These are the settings that are kept.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - small build's top, release
+     - small build's top, second attempt
+   * - skew (ps)
+     - 97.3
+     - 521.2
+   * - clock latency (ps)
+     - 780.5 to 877.8
+     - 404.3 to 925.5
+   * - hold buffers
+     - 22,104
+     - 18,258
+   * - standard cells
+     - 179,682
+     - 173,897
+   * - hold buffers in the standard cells
+     - 12.3%
+     - 10.5%
+   * - setup, WC (ps)
+     - +3.2
+     - +219.8
+   * - hold, WC (ps)
+     - +89.0
+     - +76.4
+   * - setup, BC (ps)
+     - +1,324.4
+     - +1,379.7
+   * - hold, BC (ps)
+     - +29.5
+     - +29.3
+   * - DRC, unrouted, slew, capacitance, fanout
+     - 0
+     - 0
+   * - equivalence
+     - equal
+     - equal
+
+The top passes every check. Counted with its blocks, the small build holds
+47,239 hold buffers in 1,334,070 standard cells (3.5%). The repair after
+the top's tree found 5,109 endpoints short of hold, the worst by 525 ps at
+``u_host.u_mem.rd_id_q[2]``, and inserted 11,704 hold buffers. The top's
+tree and port timing were not changed in either attempt.
 
 Small build
 ~~~~~~~~~~~
