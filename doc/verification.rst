@@ -1246,25 +1246,30 @@ Results
 =======
 
 The figures below come from one run of ``bash .ci/run`` on a clean clone of
-commit 9f55fb3, the input commit of release 1.0, with an empty ``HOME``, on
-eight cores shared with a layout run and other simulations. It exited 0
-after 33 minutes. Later commits change the documents, the README and a
-comment of the register header, add the predistortion widths to the
-package, and correct the reference model and the encoder to the interface
-manual, with six new top-level cases (see Tests).
-Lint passed on both builds.
+commit 1f2ac0b, with the clock gates of the lanes' banks and the
+predistorter in the output lanes, with an empty ``HOME``, on eight cores
+shared with another run of it. It exited 0 after 33 minutes. Lint passed
+on both builds, and the elaboration check on both with 159 warnings a
+build, all of registers that feed a clock-gate enable.
 
 Tests
 -----
 
-``make test`` ran 198 tests: 10 unit testbenches, 30 top-level cases, 16
-directed tests on each build, 120 random seeds, the model's own checks and
-five measured targets. 197 passed. ``target/feedback-spent-full`` failed as
+``make test`` ran 242 tests: 11 unit testbenches, 61 top-level cases, 17
+directed tests on each build, 129 random seeds, the model's own checks and
+six measured targets. 241 passed. ``target/feedback-spent-full`` failed as
 listed in ``dv/known_failing.txt``. With shares summing to 64 a woken
-thread that has spent its share gets its pulse 82 cycles after the last
-ADC word, against 48. The measured figures are those of Features and
-rules, and the directed tests ``mem_rate`` of both builds move each
-256-beat burst in 255 cycles from first to last beat.
+thread that has spent its share gets its pulse 86 cycles after the last
+ADC word, against 48. The measured figures are those of the README, and
+the directed tests ``mem_rate`` of both builds move each 256-beat burst in
+255 cycles from first to last beat. ``make coverage`` reached 99.1% of the
+lines (3,858 of 3,892) and 98.0% of the branches (876 of 894), and hit 66
+of 66 cover points. ``make formal`` passed its 10 proofs. ``make mutants``
+killed 33 of the 34 rows, and row 02 is waived.
+
+On release 1.0 (commit 9f55fb3) the same run exited 0 after 33 minutes
+with 198 tests, of which 197 passed, 99.3% of the lines, 98.0% of the
+branches and 47 of 47 cover points.
 
 Five of these tests come from a check of the design review table: the
 top-level cases ``queue_reserve``, ``unmute_mid_pulse`` and

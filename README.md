@@ -141,28 +141,34 @@ cells, is too large to lay out whole.
 
 | figure | requirement | measured | target |
 |---|---|---|---|
-| feedback, eighth thread with seven busy | at most 48 cycles | 34 cycles | `make feedback` |
-| feedback, last of eight simultaneous wakes | at most 48 cycles | 41 cycles, 42 when each thread runs `wait` before its result branch | `make feedback`, cases `wake_eight` and `wake_eight_wait` |
-| feedback, woken thread without share beside seven busy threads (shares summing to 56) | at most 48 cycles | 34 cycles, latest of eight window phases | `make feedback-spent` (test `target/feedback-spent`) |
-| feedback, woken thread that has spent its share (shares summing to 64) | at most 48 cycles | 82 cycles, latest of eight window phases (missed, see Known issues) | `make feedback-spent` (test `target/feedback-spent-full`) |
+| feedback, eighth thread with seven busy | at most 48 cycles | 39 cycles | `make feedback` |
+| feedback, last of eight simultaneous wakes | at most 48 cycles | 46 cycles, 47 when each thread runs `wait` before its result branch | `make feedback`, cases `wake_eight`, `wake_eight_wait` and `pd_wake_eight` |
+| feedback, woken thread without share beside seven busy threads (shares summing to 56) | at most 48 cycles | 39 cycles, latest of eight window phases | `make feedback-spent` (test `target/feedback-spent`) |
+| feedback, woken thread that has spent its share (shares summing to 64) | at most 48 cycles | 86 cycles, latest of eight window phases (missed, see Known issues) | `make feedback-spent` (test `target/feedback-spent-full`) |
 | SFDR, full-scale tones across the band | at least 90 dBc | 107.8 to 118.9 dBc | `make purity` |
 | error against the double-precision model | at most 1.5 LSB rms | 0.23 to 0.31 LSB rms | `make purity` |
 | share, 100,000 saturated cycles | k issues in every window | met in every window (0 of 43,764 thread windows short) | `make share` (test `target/share`) |
 | event to first dispatch | within 4 cycles | at most 2 cycles for up to two wakes at once, and 1 to 8 cycles for the first to eighth of eight at once (fifth to eighth missed, see Known issues) | `make share` (test `target/share`) |
-| idle to playing lane, flop toggles per cycle | at most 3% | 0.150% (5.25 against 3,502.4) | `make power` |
-| report_power, playing and idle lane, typical corner | recorded | 39.22 mW and 9.21 mW (earlier RTL without the clock gates in the Implementation manual, Power) | `make power` |
-| idle to acquiring readout lane, flop toggles per cycle, commit 8c61644 | at most 3% | 0.042% (3.25 against 7,748.7) | `make power` |
-| report_power, acquiring and idle readout lane, typical corner, commit 8c61644 | recorded | 34.75 mW and 1.44 mW | `make power` |
+| idle to playing lane, flop toggles per cycle | at most 3% | 0.134% (5.25 against 3,922.9), identity coefficients | `make power` |
+| report_power, playing and idle lane, typical corner | recorded | 44.53 mW and 4.55 mW (release 1.0: 39.22 mW and 9.21 mW without the bank gates and the predistorter) | `make power` |
+| idle to acquiring readout lane, flop toggles per cycle | at most 3% | 0.042% (3.25 against 7,748.7) | `make power` |
+| report_power, acquiring and idle readout lane, typical corner | recorded | 34.74 mW and 1.44 mW | `make power` |
 | host memory port, 256-beat bursts | one beat per cycle | 255 cycles from first to last beat, writes and reads, both builds | `make test` (tests `directed/mem_rate` and `directed-small/mem_rate`) |
 | predistortion, modelled line and coupling path (Verification manual, Predistorter) | none given | far-end error 32.3 dB lower with the own taps (1,038.9 to 25.2 LSB rms on DRAG-like pulses, 1,978.1 to 47.9 on 16 tones), aggressor at the victim 14.1 dB lower with the crosstalk term (111.5 to 21.9 and 213.0 to 41.9 LSB rms), in NumPy with the bit-exact model | `make pd-worth` |
-| line and branch coverage | 90% | 99.3% lines, 98.0% branches, 47 of 47 cover points, every random seed counted | `make coverage` |
+| line and branch coverage | 90% | 99.1% lines, 98.0% branches, 66 of 66 cover points, every random seed counted | `make coverage` |
 
-Both builds meet 320 MHz in the layout estimate of synthesis (110 ps to
+The figures of this table were measured on commit 1f2ac0b, by `bash
+.ci/run` for those of `make test` and `make coverage`, and on 3869597,
+which differs from it in a comment and the documents, for those of `make
+power` and the synthesis runs below. With the predistorter, the lane meets 320 MHz in the layout
+estimate of `make synth-tmg_lane` with 11 ps to spare (370,521 cells), and
+the readout lane in that of `make synth-tmg_ro` with 13 ps. On release 1.0
+both builds met 320 MHz in the layout estimate of synthesis (110 ps to
 spare in the large build, by `make synth`, and 8 ps in the small, by `make
-synth-small`). `make pnr` routes every run with no DRC violation, meets
-setup and hold at the slow and the fast corner in each, and proves each
-routed netlist equal to its RTL. The small build, laid out from its
-blocks, meets 320 MHz with 3.2 ps to spare at the slow corner. `make
+synth-small`), and `make pnr` routed every run with no DRC violation, met
+setup and hold at the slow and the fast corner in each, and proved each
+routed netlist equal to its RTL. Neither whole build has been synthesized,
+and no run laid out, with the predistorter (Known issues). `make
 netlist` runs the chain case on the small build's synthesized netlist
 against the model and leaves reset with every control output known. The
 unit figures, the layout of each run and the power breakdown are in the
@@ -275,13 +281,12 @@ Power.
   the first 30 rows are on control lines and 14 on datapath lines.
 - Fetch weights its arbitration by share only coarsely. Among threads with
   equal window levels, those with a nonzero share go first.
-- The predistorter is not closed: the lane with it has not been
-  synthesized (`make synth-tmg_lane`) or laid out (`make pnr`), the large
-  build has not been synthesized with it (`make synth`, about 4 million
-  cells against 3.1 million), no equivalence check has run on it, and `make
-  power` has not measured a lane with it. Synthesized alone, `tmg_pd` meets
-  320 MHz in the layout estimate by 5 ps, so the lane's estimate may miss.
-  The power figures above are of lanes without it (commit 258c8f2).
+- The predistorter is not closed: the lane with it has not been laid out
+  (`make pnr`), the whole builds have not been synthesized with it (`make
+  synth`, about 4 million cells against 3.1 million, and `make
+  synth-small`), no equivalence check has run on it and `make netlist` has
+  not run on a netlist with it. `make power` drives its lanes with the
+  identity set only.
 - The model leaves a `PD_CLIP` read within six cycles of a clip in its lane
   unchecked, where the interface manual gives the exact cycle. The register
   port takes one write every second cycle and the testbench places its
