@@ -273,8 +273,12 @@ later commits of this change keep, ``make synth-tmg_lane`` gives 284,455
 cells, 28,785 registers, an area of 49,576 um2, a worst setup slack of
 -349.2 ps and a layout estimate met by 30 ps, and ``make synth-tmg_ro``
 gives 387,032 cells, 49,393 registers, 64,097 um2, -703.0 ps and an
-estimate met by 13 ps. ``make synth`` and ``make synth-small`` were not run
-again on that commit.
+estimate met by 13 ps. With the predistorter, on commit 3869597, ``make
+synth-tmg_lane`` gives 370,521 cells, 34,139 registers, an area of
+62,774 um2, a worst setup slack of -815.9 ps and a layout estimate met by
+11 ps, whose latest path runs in ``tmg_pd`` from a coefficient of the
+active set into the first sum stage. ``make synth`` and ``make
+synth-small`` were not run again on either commit.
 
 The latest path of the layout estimate runs in the large build within the
 phase pipeline of a lane's frame unit, from
@@ -1292,6 +1296,15 @@ of the timebase. In the idle lane these are ``lane_timebase_q`` and
 ``u_tq.tq_step_limits_q1`` (1.25), and in the idle readout lane the same
 two registers of its queue. The idle readout lane's memory power is the
 leakage of the eight macros of its weight memory.
+
+With the predistorter in the lane, ``make power`` on commit 3869597
+passed again: the lane has 34,146 flops, the playing lane toggles 3,922.9
+flops a cycle and the idle lane 5.25 (0.134%), and ``report_power`` gives
+44.53 mW playing (sequential 13.56, combinational 17.89, clock network
+2.04, memory macros 11.04) and 4.55 mW idle (sequential 0.32). Both lanes
+of the testbench hold the identity set, so the predistorter's products
+multiply mostly zero taps, and a lane with a non-identity set or a
+playing source draws more. The readout lane's figures are unchanged.
 
 The flop counts include flops whose netlist names hold a dollar sign (the
 lane's fault and mute flags and ten single-bit registers of the readout
