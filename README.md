@@ -32,13 +32,15 @@ synth`, `make synth-small`, `make netlist` and `make power`.
 Since the release, the register banks that an idle lane still clocked
 (queue entries, the frame unit's banks, the envelope slots' control, the
 lane's output register and the readout lane's word control) sit behind
-clock gates, and `make power` measures the readout lane too. The blocks'
-clock trees are balanced across their gates, with their ports timed from
-their own trees. The predistorter of the requirements' later work
-(per-lane predistortion for line response and crosstalk) is built into
-every output lane with its crossbar and registers, and passes the tests
-below, but its synthesis, layout, equivalence and power runs have not been
-made, so it is not yet a release. The measured results name the commit and
+clock gates, and `make power` measures the readout lane too. The layout
+settings balance the blocks' clock trees across their gates and time their
+ports from their own trees, which two layout attempts on earlier RTL
+measured. The predistorter of the requirements' later work (per-lane
+predistortion for line response and crosstalk) is built into every output
+lane with its crossbar and registers, and passes the tests, `make power`
+and the lane's synthesis below, but the whole builds' synthesis, the
+layouts and the equivalence checks have not been run on it, so it is not
+yet a release. The measured results name the commit and
 the make target of each figure. Missed targets and other limits are listed
 under Known issues.
 
