@@ -277,8 +277,15 @@ estimate met by 13 ps. With the predistorter, on commit 3869597, ``make
 synth-tmg_lane`` gives 370,521 cells, 34,139 registers, an area of
 62,774 um2, a worst setup slack of -815.9 ps and a layout estimate met by
 11 ps, whose latest path runs in ``tmg_pd`` from a coefficient of the
-active set into the first sum stage. ``make synth`` and ``make
-synth-small`` were not run again on either commit.
+active set into the first sum stage. On commit 46f4e90, whose RTL is
+that of 3869597, ``make synth`` synthesized the large build whole in
+7 min 23 s at a peak of 9.3 GB: 3,846,140 cells, 403,265 registers,
+674,343 um2, a worst setup slack of -363.3 ps and a layout estimate met by
+38 ps. Its units gave the figures above, and ``tmg_host`` met the estimate
+by 1 ps, on the path from ``s_axil_awaddr`` into the lane lead's load
+value ``tb_lane_load_q``. ``make synth-small`` gave 1,195,296 cells,
+136,474 registers, 206,707 um2, -412.4 ps and 13 ps in 2 min 15 s at
+5.2 GB, and ``make netlist`` passed both of its checks on that netlist.
 
 The latest path of the layout estimate runs in the large build within the
 phase pipeline of a lane's frame unit, from

@@ -37,10 +37,10 @@ settings balance the blocks' clock trees across their gates and time their
 ports from their own trees, which two layout attempts on earlier RTL
 measured. The predistorter of the requirements' later work (per-lane
 predistortion for line response and crosstalk) is built into every output
-lane with its crossbar and registers, and passes the tests, `make power`
-and the lane's synthesis below, but the whole builds' synthesis, the
-layouts and the equivalence checks have not been run on it, so it is not
-yet a release. The measured results name the commit and
+lane with its crossbar and registers, and passes the tests, `make power`,
+`make synth`, `make synth-small` and `make netlist` below, but the layouts
+and the equivalence checks have not been run on it, so it is not yet a
+release. The measured results name the commit and
 the make target of each figure. Missed targets and other limits are listed
 under Known issues.
 
@@ -164,13 +164,15 @@ The figures of this table were measured on commit 1f2ac0b, by `bash
 which differs from it in a comment and the documents, for those of `make
 power` and the synthesis runs below. With the predistorter, the lane meets 320 MHz in the layout
 estimate of `make synth-tmg_lane` with 11 ps to spare (370,521 cells), and
-the readout lane in that of `make synth-tmg_ro` with 13 ps. On release 1.0
-both builds met 320 MHz in the layout estimate of synthesis (110 ps to
-spare in the large build, by `make synth`, and 8 ps in the small, by `make
-synth-small`), and `make pnr` routed every run with no DRC violation, met
-setup and hold at the slow and the fast corner in each, and proved each
-routed netlist equal to its RTL. Neither whole build has been synthesized,
-and no run laid out, with the predistorter (Known issues). `make
+the readout lane in that of `make synth-tmg_ro` with 13 ps. On commit
+46f4e90, with the predistorter, `make synth` synthesizes the large build
+whole, 3,846,140 cells meeting 320 MHz in the layout estimate with 38 ps
+to spare, in 7 min 23 s and 9.3 GB, and `make synth-small` the small
+build, 1,195,296 cells with 13 ps to spare, and `make netlist` passes on
+the small build's netlist. On release 1.0 `make pnr` routed every run
+with no DRC violation, met setup and hold at the slow and the fast corner
+in each, and proved each routed netlist equal to its RTL. No run has been
+laid out with the predistorter (Known issues). `make
 netlist` runs the chain case on the small build's synthesized netlist
 against the model and leaves reset with every control output known. The
 unit figures, the layout of each run and the power breakdown are in the
@@ -283,12 +285,11 @@ Power.
   the first 30 rows are on control lines and 14 on datapath lines.
 - Fetch weights its arbitration by share only coarsely. Among threads with
   equal window levels, those with a nonzero share go first.
-- The predistorter is not closed: the lane with it has not been laid out
-  (`make pnr`), the whole builds have not been synthesized with it (`make
-  synth`, about 4 million cells against 3.1 million, and `make
-  synth-small`), no equivalence check has run on it and `make netlist` has
-  not run on a netlist with it. `make power` drives its lanes with the
-  identity set only.
+- The predistorter is not closed: no run has been laid out with it (`make
+  pnr`), and no equivalence check has run on it. `make power` drives its
+  lanes with the identity set only. The host's unit synthesis meets the
+  layout estimate by 1 ps, on the add of the lane lead to a timebase load
+  value written on the register port (`make synth`, `tmg_host`).
 - The model leaves a `PD_CLIP` read within six cycles of a clip in its lane
   unchecked, where the interface manual gives the exact cycle. The register
   port takes one write every second cycle and the testbench places its
