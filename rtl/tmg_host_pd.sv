@@ -67,13 +67,6 @@ module tmg_host_pd
     return result;
   endfunction
 
-  function automatic pd_set_t identity_set();
-    pd_set_t set;
-    set = '0;
-    set.tap[PD_PRECURSOR] = PD_COEF_W'(1) << PD_FRAC_W;
-    return set;
-  endfunction
-
   pd_decode_t wr_dec;
   pd_decode_t rd_dec;
   logic [LANE_INDEX_W-1:0] wr_lane;
@@ -111,7 +104,7 @@ module tmg_host_pd
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned lane = 0; lane < N_OUT; lane++) begin
-        shadow_q[lane] <= identity_set();
+        shadow_q[lane] <= pd_identity_set();
       end
     end else if (host_pd_wr_i && wr_dec.lane_reg) begin
       if (!wr_dec.index[INDEX_W-1]) begin

@@ -50,13 +50,6 @@ module tmg_pd
   localparam int unsigned FLUSH_DEPTH = OWN_WORDS + 1 + SUM_STAGES;
   localparam int unsigned FLUSH_W = $clog2(FLUSH_DEPTH + 1);
 
-  function automatic pd_set_t identity_set();
-    pd_set_t set;
-    set = '0;
-    set.tap[PD_PRECURSOR] = PD_COEF_W'(1) << PD_FRAC_W;
-    return set;
-  endfunction
-
   function automatic int unsigned xt_product(int unsigned source, int unsigned tap);
     if (tap == 0) return PRODUCTS - PD_SOURCES + source;
     return PD_TAPS + source * (PD_SOURCE_TAPS - 1) + tap - 1;
@@ -94,7 +87,7 @@ module tmg_pd
   // coefficient sets
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_set_q <= identity_set();
+      active_set_q <= pd_identity_set();
     end else if (host_pd_commit_i) begin
       active_set_q <= host_pd_set_i;
     end

@@ -441,6 +441,14 @@ package tmg_pkg;
     logic [PD_TAPS-1:0][PD_COEF_W-1:0] tap;
   } pd_set_t;
 
+  // the set under which every DAC word equals its mixer word, loaded by reset
+  function automatic pd_set_t pd_identity_set();
+    pd_set_t set;
+    set = '0;
+    set.tap[PD_PRECURSOR] = PD_COEF_W'(1) << PD_FRAC_W;
+    return set;
+  endfunction
+
   // thread picks: the first request at or after start, wrapping, as one-hot
   function automatic logic [MAX_THREADS-1:0] round_robin(input logic [MAX_THREADS-1:0] request,
                                                          input logic [THREAD_W-1:0] start);
