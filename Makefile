@@ -171,7 +171,7 @@ FORCE:
 # its lanes and readout lane left as boxes, for the layout of the small
 # build.
 SYNTH_DIR := $(OUT)/synth
-SYNTH_UNITS := tmg_lane tmg_ro tmg_fetch tmg_sched tmg_exec tmg_host tmg_fb
+SYNTH_UNITS := tmg_lane tmg_ro tmg_fetch tmg_sched tmg_exec tmg_host tmg_fb tmg_xt
 UNIT_MODULE := $(if $(UNIT),tmg_$(patsubst tmg_%,%,$(UNIT)))
 SYNTH_RUNS := $(if $(UNIT_MODULE),$(UNIT_MODULE),large $(SYNTH_UNITS))
 BLOCKS := tmg_lane tmg_ro
@@ -197,7 +197,7 @@ synth-%: FORCE
 # slew, load or fanout violation, and a routed netlist proved equal to its
 # RTL. UNIT=<name> lays out one unit.
 PNR_DIR := $(OUT)/pnr
-PNR_UNITS := tmg_lane tmg_ro tmg_fetch tmg_sched tmg_exec tmg_host tmg_fb
+PNR_UNITS := tmg_lane tmg_ro tmg_fetch tmg_sched tmg_exec tmg_host tmg_fb tmg_xt
 PNR_RUNS := $(if $(UNIT_MODULE),$(UNIT_MODULE),$(BLOCKS) small $(filter-out $(BLOCKS),$(PNR_UNITS)))
 PNR_SYNTH_small := small_top
 
@@ -232,7 +232,7 @@ endef
 
 # the flow on run $(1), from its synthesized netlist
 PNR_OF = $(call PNR,$(SYNTH_DIR)/$(or $(PNR_SYNTH_$(1)),$(1))/$(call RUN_TOP,$(1)).v,$(PNR_DIR)/$(1),$(call RUN_TOP,$(1))) \
-	$(if $(filter small,$(1)),BLOCK_DIR=$(abspath $(PNR_DIR)/$(1)/blocks) CTS_ARGS="$(PNR_TOP_CTS_ARGS)")
+	$(if $(filter small,$(1)),BLOCK_DIR=$(abspath $(PNR_DIR)/$(1)/blocks))
 
 # the router's own limits on the blocks' clock trees
 PNR_OF += $(if $(filter $(BLOCKS),$(1)),CTS_TOOL_ARGS="$(PNR_BLOCK_CTS_ARGS)")

@@ -89,8 +89,8 @@ export CORE_UTILIZATION = 55
 # the top's clock tree is balanced on its own registers and the block pins.
 # balanced against the latency that the blocks' timing models carry, it put
 # the top's registers 601 to 1,503 ps behind the clock port, and the paths
-# into the blocks missed setup. override, because the layout run also gives
-# CTS_ARGS on the flow's command line.
+# into the blocks missed setup. override, so that no CTS_ARGS from the
+# command line or the environment reaches the top's tree.
 override export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -no_insertion_delay
 endif
 
