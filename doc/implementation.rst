@@ -115,7 +115,7 @@ timed through the blocks' models at both corners.
    * - clock tree
      - The top's tree is balanced on its own registers and the block pins,
        without the clock latency inside the blocks that their timing
-       models carry (the tools' setting ``PNR_TOP_CTS_ARGS``).
+       models carry (``CTS_ARGS`` of the top in ``syn/config.mk``).
 
 Repair after placement, after the clock tree and after global routing
 aims below the library's slew and capacitance limits, by 35% and 20%
@@ -668,7 +668,7 @@ own hold buffers fell only by a tenth, because the padding of the block
 inputs moved from inside the blocks to the top's side of their pins. The
 blocks' models now ask for each input to be held for the latency of the
 block's tree, while the top's tree reaches the block pins and the top's
-registers at about the same time (``PNR_TOP_CTS_ARGS``). The repair after
+registers at about the same time (``CTS_ARGS`` of the top). The repair after
 the top's tree found 5,415 endpoints short of hold, the worst by 704 ps at
 ``g_ro[0].u_ro/adc_ro_data_i[31]``, and inserted 18,279 hold buffers. The
 top's tree would have to take in the blocks' latency, and its own ports be
@@ -790,8 +790,8 @@ Small build
 ~~~~~~~~~~~
 
 The top's clock tree is balanced on its own registers and the block pins,
-without the blocks' insertion delays (the tools' setting
-``PNR_TOP_CTS_ARGS``), and reaches them in 781 to 878 ps (skew 97 ps). The
+without the blocks' insertion delays (``CTS_ARGS`` of the top in
+``syn/config.mk``), and reaches them in 781 to 878 ps (skew 97 ps). The
 repairs add 22,104 hold buffers. Layers M6 and M7 are blocked over the
 three blocks after the supply grid is built (``syn/top_obstructions.tcl``),
 so that no signal wire crosses a block and long nets go round the blocks
