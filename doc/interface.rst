@@ -722,8 +722,11 @@ on ``dac_data_o`` 5 cycles later. This can come before the late entry's own
 word, and then also silences the words of earlier pulses up to it. Writing
 one to a lane's fault bits clears them. The lane then unmutes at the first
 mixer word in which no fault bit is set and both slots are idle in all
-eight samples, so the DAC never receives a pulse from its middle. While muted the lane keeps processing its queue, so frames,
-slots and banks stay in step.
+eight samples, so the DAC never receives a pulse from its middle. While
+muted the lane keeps processing its queue, so frames, slots and banks stay
+in step. ``MUTED`` follows the mixer words, so it reads set from the cycle
+of the first muted mixer word, 5 cycles before that word is on
+``dac_data_o``, and reads clear from the cycle of the first unmuted one.
 
 Timebase loads on an output lane
 --------------------------------
@@ -904,11 +907,15 @@ clock through a gate whose enable is a counter. The counter is loaded with
 delivers a nonzero source word for an own word that is neither muted nor
 disabled, in a cycle in which an abort acts and during reset, and otherwise
 counts down to zero. In a commit cycle the old source's nonzero pre-cursor
-sample may load it too. The gate passes the clock in a cycle that loads the
-counter and in the seven cycles after it, and is closed from the eighth,
-with every gated register at zero. A muted or
-disabled word counts as zero on every input, so the gate of a muted lane
-closes after seven cycles.
+sample may load it too. The gate passes the clock in a cycle with a nonzero
+own or source word, during reset, and while the counter is above zero. It
+is closed from the eighth cycle after the last load, with every gated
+register at zero. A load by an abort alone opens the gate from the next
+cycle, so an idle lane takes the clock for seven cycles after an abort. A
+muted or disabled word counts as zero on every input, so the gate of a
+muted lane closes after seven cycles. Unlike the gates of Clock gating,
+the enable is formed in the same cycle from the mixer word and the
+crossbar's flags and pre-cursor samples.
 
 A lane is idle when its own slots are idle and its sources are disabled or
 idle. An idle lane takes no clock in its predistorter. A lane that cancels a
