@@ -198,8 +198,8 @@ package tmg_pkg;
     logic [ACQ_LEN_W-1:0]    length;
   } acq_payload_t;
 
-  // queue entry; play and acquire fields sit zero-extended in the low bits of data, a frame
-  // fills it, freq leaves the phase zero, phase and vz leave the frequency zero
+  // queue entry. play and acquire payloads sit zero-extended in the low bits of data, a frame
+  // fills it, and freq, phase and vz leave the half they do not set at zero
   localparam int unsigned TQ_DATA_W = FREQ_W + PHASE_W;
 
   typedef struct packed {
@@ -365,7 +365,7 @@ package tmg_pkg;
     logic collision;
   } fault_clear_t;
 
-  // output lane internals: one change of a slot inside one word
+  // one change of a slot inside one word
   typedef struct packed {
     logic                   valid;
     logic                   start;
@@ -378,9 +378,9 @@ package tmg_pkg;
     logic [PULSE_LEN_W-1:0] length;
   } slot_change_t;
 
-  // per slot per word, two changes at most, change 0 first. cut comes with the first word
-  // computed after a timebase load: the channel drops its running pulse and any prefetched
-  // start before it uses the word.
+  // per slot per word, two changes at most, change 0 first. cut marks the first word computed
+  // after a timebase load, and the channel drops its running pulse and any prefetched start
+  // before it uses that word
   typedef struct packed {
     logic               cut;
     logic               active;
@@ -435,7 +435,7 @@ package tmg_pkg;
     logic [PD_SOURCE_TAPS-1:0][PD_COEF_W-1:0] tap;
   } pd_source_t;
 
-  // tap[k] is h_k, h4 the main tap; source[0] is source 1
+  // tap[k] is h_k with h4 the main tap, and source[0] is source 1
   typedef struct packed {
     pd_source_t [PD_SOURCES-1:0]       source;
     logic [PD_TAPS-1:0][PD_COEF_W-1:0] tap;
@@ -449,7 +449,7 @@ package tmg_pkg;
     return set;
   endfunction
 
-  // thread picks: the first request at or after start, wrapping, as one-hot
+  // round-robin pick, one-hot, of the first request at or after start
   function automatic logic [MAX_THREADS-1:0] round_robin(input logic [MAX_THREADS-1:0] request,
                                                          input logic [THREAD_W-1:0] start);
     logic [MAX_THREADS-1:0] upper;
@@ -478,10 +478,9 @@ package tmg_pkg;
     return index;
   endfunction
 
-  // time order, the same everywhere: a is before b when a - b, read as a signed number, is
-  // negative, so a time more than 2^47 samples ahead counts as past. The sign is formed as
-  // a[47] ^ b[47] ^ (a[46:0] < b[46:0]), with the compare as a prefix tree, because a 48-bit
-  // ripple subtraction takes most of a cycle.
+  // a is before b when a - b is negative as a signed number, so a time more than 2^47 samples
+  // ahead counts as past. the sign is taken as a[47] ^ b[47] ^ (a[46:0] < b[46:0]) with the
+  // compare as a prefix tree, because a 48-bit ripple subtraction takes most of a cycle.
   function automatic logic time_before(input logic [TIME_W-1:0] a, input logic [TIME_W-1:0] b);
     localparam int unsigned TREE_W = 64;
     logic [TREE_W-1:0] less;
