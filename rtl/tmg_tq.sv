@@ -25,9 +25,8 @@ module tmg_tq
 
   typedef logic [WORD_W-1:0] word_t;
 
-  // Every limit is a word of the timebase plus a lead. The insert limit is the word of this
-  // cycle plus the lookahead. The due and overdue limits judge the entries released in this
-  // cycle, which appear on the port in the next one, so they look one word further ahead.
+  // due and overdue judge entries that reach the port a cycle after their release, so they
+  // look one word further ahead than the insert limit
   localparam int unsigned OVERDUE_CYCLES = LOOKAHEAD_CYCLES - RELEASE_SLACK - 1;
 
   localparam word_t INSERT_LEAD = word_t'(LOOKAHEAD_CYCLES);
@@ -82,8 +81,8 @@ module tmg_tq
                                    input limits_t loaded);
     logic [TIME_W-1:0] time_stamp;
     time_stamp = slot.entry.time_stamp;
-    // both compares run in parallel and the strobe only picks a result; shared compares put
-    // the strobe in front of a 45-bit carry chain
+    // both compares run and the load strobe only picks one, to keep the strobe out of the
+    // 45-bit carry chain
     judged.slot = slot;
     judged.due = (load && not_after(time_stamp, loaded.due)) ||
         (!load && not_after(time_stamp, step.due));
@@ -101,15 +100,14 @@ module tmg_tq
   assign tq_load_word = word_index(lane_tq_tb_value_i);
   assign tq_next_word = lane_tq_tb_load_i ? tq_load_word : word_index(lane_tq_timebase_i) + 1'b1;
 
-  // Loaded in reset too, so that an insert in the first cycle after reset is judged right.
+  // loaded in reset too, so an insert in the first cycle after reset is judged right
   always_ff @(posedge clk) begin
     tq_insert_limit_q1 <= tq_next_word + INSERT_LEAD;
     tq_step_limits_q1.due <= tq_next_word + 1'b1 + DUE_LEAD;
     tq_step_limits_q1.overdue <= tq_next_word + 1'b1 + OVERDUE_LEAD;
   end
 
-  // A load strobe in this cycle moves the timebase of the next one, on which the entries
-  // released now are judged, so their limits come from the load value instead.
+  // with a load strobe, entries released now are judged against the load value
   assign tq_load_limits = '{due: tq_load_word + DUE_LEAD, overdue: tq_load_word + OVERDUE_LEAD};
 
   // queue array, sorted, valid entries first
@@ -158,9 +156,8 @@ module tmg_tq
     end
   end
 
-  // The new entry goes behind every entry with an equal key and ahead of the first later one.
-  // Every place from there on shifts, so that times too far apart for the rule to order as one
-  // sequence still give a single place and lose no entry.
+  // the new entry goes behind equal keys, and every place from the first later key on shifts.
+  // times too far apart to order as one sequence then still give one place and lose no entry.
   for (genvar index = 0; index < DEPTH; index++) begin : g_compare
     assign tq_insert_ahead[index] = !tq_valid_q[index] || key_before(
         lane_tq_entry_i.time_stamp,
@@ -205,9 +202,8 @@ module tmg_tq
     end
   end
 
-  // A release loads the valid entries and a shift the places behind a valid one, so that an
-  // empty group keeps its clock stopped. The places left out would load an empty slot over an
-  // empty one.
+  // a release loads only valid places and a shift only places behind a valid one, so an empty
+  // group keeps its clock stopped
   assign tq_ahead_valid = {tq_valid_q[DEPTH-2:0], 1'b1};
   assign tq_entry_enable = ((tq_release_count != '0) ? tq_valid_q : '0) |
       (tq_shift & tq_ahead_valid);
@@ -247,10 +243,8 @@ module tmg_tq
     assign tq_entry_q[index] = entry_q;
   end
 
-  // A group takes the clock while it holds an entry, while an insert can reach its first place,
-  // in an abort and in reset. The release register loads only from the head places and the
-  // insert, so it shares the gate of the first group. The valid bits clear asynchronously, and
-  // the reset term is there for a simulation that starts with rst_n low and sees no fall of it.
+  // group clocks. reset opens them because a simulation that starts in reset gives the
+  // asynchronous clear of the valid bits no edge, and the clock must clear them instead.
   for (genvar group = 0; group < GROUPS; group++) begin : g_gate
     localparam int unsigned FIRST = group * GATE_ENTRIES;
 
@@ -265,7 +259,8 @@ module tmg_tq
     );
   end
 
-  // release register
+  // release register, its data on the first group's gate, which is open whenever a head
+  // place or an insert can load it
   logic [TQ_RELEASE-1:0] tq_release_valid_q;
   logic [TQ_RELEASE-1:0] tq_release_late_q;
   tq_entry_t [TQ_RELEASE-1:0] tq_release_entry_q;

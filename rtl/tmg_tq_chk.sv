@@ -39,7 +39,7 @@ module tmg_tq_chk
     return earlier(a.time_stamp, b.time_stamp) || (same_stamp(a.time_stamp, b.time_stamp) && a.thread < b.thread);
   endfunction
 
-  // a may stand ahead of b; two times exactly half the range apart are each before the other
+  // a may stand ahead of b. two times exactly half the range apart are each before the other
   function automatic logic in_order(input tq_entry_t a, input tq_entry_t b);
     return key_before(a, b) || !key_before(b, a);
   endfunction
@@ -152,10 +152,9 @@ module tmg_tq_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       host_seq_abort_i |=> held == '0 && tq_frame_release_o[0].valid == 1'b0);
 
-  // One entry is watched at a time, from its insertion until no copy of it is left. Copies of
-  // it in the queue and on the ports must match the count of copies inserted and released, so
-  // none is lost or duplicated. An entry inserted later with the same key and no live copy is
-  // its follower and must not leave ahead of it.
+  // one entry is watched at a time, from its insertion until no copy of it is left. its copies
+  // in the queue and on the ports must match the count inserted and released, and a later entry
+  // with the same key and no live copy is its follower and must not leave ahead of it.
   localparam int unsigned LIVE_W = $clog2(DEPTH + TQ_RELEASE + 1);
 
   function automatic logic [LIVE_W-1:0] copies(input tq_entry_t entry,
@@ -249,7 +248,7 @@ module tmg_tq_chk
     assign release_valid[index] = tq_frame_release_o[index].valid;
   end
 
-  // Every write of a group falls in a cycle with its gate open, and a closed group holds. An
+  // every write of a group falls in a cycle with its gate open, and a closed group holds. an
   // abort writes the valid bits of every group.
   logic [GROUPS-1:0] group_opening;
 
@@ -280,9 +279,9 @@ module tmg_tq_chk
     end
   end
 
-  // A reset clears the valid bits behind closed gates. The check starts at the second edge of
-  // the reset, because a simulation that starts in reset sees no fall of rst_n and clears them
-  // at the first gated edge, which the first edge samples too early.
+  // reset clears the valid bits. the check starts at the second edge of reset, because a
+  // simulation that starts in reset clears them only at the first gated edge, which the first
+  // edge samples too early.
   a_reset_clear :
   assert property (@(posedge clk) !rst_n ##1 !rst_n |-> tq_valid_q == '0 && release_valid == '0);
 
