@@ -76,7 +76,7 @@ module tmg_fb
     end
   end
 
-  // results of one cycle share their window end, so the valid times are merged by an OR
+  // results of one cycle share their window end, so their times are merged by an OR
   always_comb begin
     result_time_in = '0;
     for (int s = 0; s < RECORDS; s++) begin
@@ -122,10 +122,9 @@ module tmg_fb
     end
   end
 
-  // Timers. A timer is decided in the cycle before its event is counted, against the timebase
-  // of the next cycle. Without a load strobe that timebase is one word after the current one, so
-  // the compare is made a cycle earlier and registered. The strobe then only picks between that
-  // register and the compare with the load value, which keeps it off the compare.
+  // timers. a timer is decided a cycle before its event is counted, against the next cycle's
+  // timebase. to keep the load strobe off the compare, the compare without a load is made a
+  // cycle early and registered, and the strobe only picks between it and the load value's.
   logic [TIME_W-1:0] timebase_ahead_q;
   logic [TIME_W-1:0] timer_arm_lead;
   logic [N_THR-1:0] timer_arm;
@@ -143,8 +142,8 @@ module tmg_fb
         host_timebase_i + TIME_W'(3 * DAC_SAMPLES);
   end
 
-  // A load now sets the timebase one cycle on, and the one after is a word later. That case
-  // compares the load value against the word of t less one word, kept with the time.
+  // a load now sets the timebase one cycle on, and the one after is a word later. that case
+  // compares the load value with the word of t less one word, kept with the time.
   assign timer_arm_lead = word_of(exec_fb_timer_i.time_stamp) - TIME_W'(DAC_SAMPLES);
 
   for (genvar t = 0; t < N_THR; t++) begin : g_timer
@@ -238,8 +237,8 @@ module tmg_fb
     end
   end
 
-  // Event count and latest time per thread. A timer joins here, a cycle after the other sources,
-  // and its hit comes late in the cycle, so it only adds the count's carry and makes the last
+  // event count and latest time per thread. a timer joins a cycle after the other sources and
+  // its hit comes late in the cycle, so it only adds the count's carry and makes the last
   // select of the time.
   logic [N_THR-1:0][EVENT_COUNT_W-1:0] event_count;
   logic [N_THR-1:0][TIME_W-1:0] event_time;

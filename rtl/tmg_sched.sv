@@ -259,7 +259,7 @@ module tmg_sched
       && exec_sched_illegal_i.thread == d2_thread_q;
 
   // queue credits
-  // takes are one bit per thread, the grant masked by a match that does not wait for the pick
+  // a take is the grant masked by a queue match that does not wait for the pick
   for (genvar q = 0; q < N_QUEUES; q++) begin : g_credit
     logic          [N_THR-1:0] take;
     thread_pulse_t             undo_first;
@@ -345,8 +345,8 @@ module tmg_sched
   end
 
   // eligibility
-  // the abort stays off the pick: every register that a dispatch writes is cleared or held by
-  // the abort itself, which keeps the host's abort fan-out off the path into the credit sums
+  // the abort is left out of the pick to keep its fan-out off the path into the credit sums.
+  // every register that a dispatch writes is cleared or held by the abort itself.
   always_comb begin
     for (int t = 0; t < N_THR; t++) begin
       credit_ok[t] = !head_queue_valid[t] || queue_ok_slot[head_queue[t]][t];
@@ -365,8 +365,8 @@ module tmg_sched
   end
 
   // pick
-  // every class is searched on its own and the class flags select one result, so that the late
-  // spare gate and the two spent classes add no mux level in front of the searches
+  // each class is searched alone and the class flags select one result, so the late spare gate
+  // and the two spent classes add no mux level ahead of the searches
   always_comb begin
     spare_open = spare_left_q || !(|class_below);
     pick_fresh = |class_fresh;
@@ -453,8 +453,8 @@ module tmg_sched
   end
 
   // thread states
-  // the dispatch enters last: it only turns a RUNNING or WOKEN thread into RUNNING, so the
-  // live and woken flags need nothing of the pick but its final gate
+  // the dispatch enters last. it only turns RUNNING or WOKEN into RUNNING, so the live and
+  // woken flags need nothing of the pick but its final gate.
   always_comb begin
     for (int t = 0; t < N_THR; t++) begin
       state_hold[t] = state_q[t];
@@ -553,7 +553,7 @@ module tmg_sched
     end
   end
 
-  // share window, class bits for the next cycle are ready before the pick
+  // share window, with the next cycle's class bits ready before the pick
   assign win_last = win_q == WIN_LAST;
 
   always_comb begin
@@ -570,7 +570,7 @@ module tmg_sched
     end
   end
 
-  // spare slots, a spent dispatch that passes over a thread below its share uses one
+  // spare slots, one used by each spent dispatch that passes over a thread below its share
   always_comb begin
     share_sum = '0;
     for (int t = 0; t < N_THR; t++) begin

@@ -62,9 +62,9 @@ module tmg_sched_acq
     end
   end
 
-  // the clear flag leaves out this cycle's take and undone dispatches. only a quiet brr head
-  // reads it, and its thread is never granted and has nothing in flight, so neither is its own.
-  // this keeps the pick and the exec kills off the brr completion path.
+  // the clear flag leaves out this cycle's take and undone dispatches, to keep the pick and the
+  // exec kills off the brr completion path. only a quiet brr head reads it, and its thread is
+  // never granted and has nothing in flight.
   always_comb begin
     for (int t = 0; t < N_THR; t++) begin
       for (int k = 0; k < TONES; k++) begin

@@ -109,7 +109,7 @@ module tmg_sched_chk
     end
   end
 
-  // dispatch class order, from the thread states rather than the scheduler's own class vectors
+  // dispatch class order, from the thread states and not the scheduler's class vectors
   logic [N_THR-1:0] woken_ref;
   logic [N_THR-1:0] fresh_ref;
   logic [N_THR-1:0] spent_ref;
@@ -132,9 +132,9 @@ module tmg_sched_chk
     spent_pool = (fresh_spent_ref != '0) ? fresh_spent_ref : spent_ref;
     spare_ok = spare_left_q || class_below == '0;
     spent_grant = |(grant & spent_ref);
-    // a spent grant comes from class 2 while a fresh spent thread is eligible and from class 5
-    // otherwise, lowest first, uncharged and within the spare slots. with a slot open no other
-    // class between them and the spent thread may win.
+    // a spent grant comes from class 2 while a fresh spent thread is eligible, otherwise from
+    // class 5, lowest first, uncharged and within the spare slots. with a slot open, no class
+    // between them and the spent thread may win.
     spent_order = spent_grant ?
         (grant & spent_pool) != '0 && (spent_pool & (grant - N_THR'(1))) == '0 && !charge
             && spare_ok && fresh_ref == '0
@@ -143,7 +143,7 @@ module tmg_sched_chk
             && (spent_ref == '0 || (grant & (woken_ref | class_owed)) != '0)));
   end
 
-  // window bookkeeping, these also close the induction
+  // window bookkeeping, also closing the induction
   logic [N_THR-1:0] debt_match;
   logic [N_THR-1:0] charge_bound;
   logic [N_THR-1:0] steady_busy;
