@@ -30,8 +30,8 @@ module tmg_frame
   localparam int unsigned BUF_INDEX_W = 2;
   localparam int unsigned TONE_CUT_DROPS = 1 + (1 << BUF_INDEX_W) + 3 * TQ_RELEASE;
 
-  // Last sample of a pulse or window: a short add on the low bits and an increment above. Play
-  // and acquire lengths are at least one, since a zero length is an illegal bundle.
+  // last sample of a pulse or window, as a short add on the low bits and an increment above.
+  // the length is at least one, because a zero length is an illegal bundle.
   localparam int unsigned END_OFFSET_W = ACQ_LEN_W + WORD_SHIFT;
 
   function automatic logic [TIME_W-1:0] time_plus(input logic [TIME_W-1:0] time_stamp,
@@ -50,8 +50,8 @@ module tmg_frame
     return sum;
   endfunction
 
-  // Phase differences into the closed-form product, as two halves with the high half formed
-  // for both borrows of the low half.
+  // phase differences into the closed-form product, in two halves with the high half formed
+  // for both borrows of the low half
   localparam int unsigned HALF_W = PHASE_W / 2;
 
   function automatic logic [PHASE_W-1:0] phase_minus(input logic [PHASE_W-1:0] a,
@@ -109,8 +109,8 @@ module tmg_frame
   // high in the load cycle, while the front stage holds the last entries released before it
   logic load_cut_q1;
 
-  // A load that cuts a pulse or a window raises the late output in cycle L + 8, so that the
-  // lane mutes from the word of L + 9, the first word cut.
+  // a cut by a load with its strobe in cycle L - 1 raises late in cycle L + 8, so the lane mutes
+  // from the word of L + 9, the first word cut
   localparam int unsigned CUT_LATE_DELAY = LANE_CMD_LEAD;
   logic out_cut_found;
   logic pipe_cut_found;
@@ -218,7 +218,7 @@ module tmg_frame
       front_d[k].tref_new = front_d[k].is_set || front_d[k].is_freq ?
           entry.time_stamp[PHASE_W-1:0] : tref_cur;
 
-      // closed form: starts and vz retunes at the word, freq at its own sample
+      // closed form at the word for starts and vz retunes, at its own sample for freq
       front_mul_valid_d[k] = front_valid_d[k] &&
           ((front_d[k].is_play && !front_d[k].late) || front_d[k].is_vz || front_d[k].is_freq);
       front_mul_a_d[k] = freq_cur;
@@ -227,8 +227,8 @@ module tmg_frame
     end
   end
 
-  // Frame state and front registers. Reset opens the gate so that the asynchronous clear also
-  // lands in simulation when reset starts low and never falls.
+  // frame state and front registers. reset opens the gate because a simulation that starts in
+  // reset gives the asynchronous clear no edge, and the clock must clear them instead.
   logic front_clk_en;
   logic front_clk;
 
@@ -503,7 +503,7 @@ module tmg_frame
       .commit_collision_index_o(commit_collision_index_q4)
   );
 
-  // window starts: one closed-form product per tone of an acquire
+  // window starts, one closed-form product per tone of an acquire
   if (READOUT) begin : g_tone
     logic [PAIR-1:0] front_acquire;
     logic [PAIR-1:0] front_frame_op;

@@ -134,8 +134,8 @@ module tmg_frame_out
       end
     end
 
-    // an output lane sums the end of a pulse for every change that can start in this word,
-    // ahead of the select, because the commit select comes late in the cycle. A readout lane
+    // an output lane sums the end of a pulse for every change that can start in this word
+    // ahead of the select, because the commit select comes late in the cycle. a readout lane
     // sums after the select, because its word comes from a port and drives eight channels.
     always_comb begin
       for (int unsigned k = 0; k < PAIR; k++) begin
@@ -200,7 +200,8 @@ module tmg_frame_out
 
     assign channel_later[c] = later;
 
-    // buffer and word register clocks, the word gate open in reset like the front gate
+    // buffer and word register clocks. the word gate opens in reset because a simulation that
+    // starts in reset gives the asynchronous clear no edge.
     for (genvar k = 0; k < PAIR; k++) begin : g_commit
       assign commit_here[k] = commit_valid_i[k] && commit_write_i[k][c];
     end

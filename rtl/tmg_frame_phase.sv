@@ -46,8 +46,8 @@ module tmg_frame_phase
 
   localparam int unsigned PAIR = TQ_RELEASE;
 
-  // Phase sums on the path into the word buffer and the phase state, as two halves with the
-  // high half formed for both carries of the low half.
+  // phase sums into the word buffer and the phase state, in two halves with the high half
+  // formed for both carries of the low half
   localparam int unsigned HALF_W = PHASE_W / 2;
 
   function automatic logic [PHASE_W-1:0] phase_plus(input logic [PHASE_W-1:0] a,
@@ -300,7 +300,8 @@ module tmg_frame_phase
     end
   end
 
-  // phase state clock, open in reset like the front gate
+  // phase state clock. it opens in reset because a simulation that starts in reset gives the
+  // asynchronous clear no edge.
   logic state_clk_en;
   logic state_clk;
 

@@ -100,8 +100,8 @@ module tmg_frame_slot
     return less[0];
   endfunction
 
-  // Bits msb to lsb of a - b are zero, tested without the subtraction: a and b agree there,
-  // or, when the bits below lsb borrow, a's bits are b's plus one.
+  // bits msb to lsb of a - b are zero, tested without the subtraction. a and b agree there,
+  // or a's bits are b's plus one when the bits below lsb borrow.
   function automatic logic gap_zero(input logic [TIME_W-1:0] a, input logic [TIME_W-1:0] b,
                                     input int unsigned lsb, input int unsigned msb);
     logic borrow;
@@ -131,7 +131,7 @@ module tmg_frame_slot
     return relation;
   endfunction
 
-  // the source code PAIR + 1 is never written; it reads as kept
+  // source code PAIR + 1 is never written and reads as kept
   function automatic logic [CANDIDATE_W-1:0] candidate(input logic [SOURCE_W-1:0] source,
                                                        input logic [CANDIDATE_W-1:0] slot);
     if (source == KEPT || int'(source) > PAIR) begin
@@ -221,8 +221,8 @@ module tmg_frame_slot
   logic newer_crowded_by_older;
   logic newer_covered_by_older;
 
-  // Every time comparison of an entry is made in its release cycle, against each state that
-  // its slots can hold one cycle later, so that allocation itself only selects flags.
+  // every time compare of an entry is made in its release cycle against each state that its
+  // slots can hold a cycle later, so allocation itself only selects flags
   always_comb begin
     for (int unsigned k = 0; k < PAIR; k++) begin
       for (int unsigned s = 0; s < SLOTS; s++) begin
@@ -236,7 +236,7 @@ module tmg_frame_slot
     end
   end
 
-  // The newer entry also sees the older one's start. The older pulse of n samples ends before
+  // the newer entry also sees the older one's start. the older pulse of n samples ends before
   // the newer time t1 when n - 1 - (t1 - t0) is negative modulo 2^TIME_W. n is below 2^16, so
   // this needs the low 16 bits of the gap, its sign and a zero test of the bits between.
   always_comb begin
@@ -372,14 +372,14 @@ module tmg_frame_slot
   // a timebase load ends every pulse with the cycle before the load cycle
   assign slot_clear = {SLOTS{host_seq_abort_i || lane_frame_tb_load_i}};
 
-  // A slot forgets its pulse once the timebase is past it, so that a pulse from more than
-  // 2^47 samples ago can never look busy. No entry that is still to come can see it anyway.
+  // a slot forgets its pulse once the timebase is past it, so a pulse from more than 2^47
+  // samples ago never looks busy. no entry still to come can see it anyway.
   for (genvar s = 0; s < SLOTS; s++) begin : g_retire
     assign slot_retire[s] = slot_q[s].used && time_before(slot_q[s].stop, lane_frame_timebase_i);
   end
 
-  // Frame, times and change word have no reset and load only with an allocation, because they
-  // are read only while the slot is used or counts changes. A clear or retire resets the flags.
+  // frame, times and change word have no reset and load only with an allocation, because they
+  // are read only while the slot is used or counts changes. a clear or retire resets the flags.
   assign data_clk_en = (release_valid_i != '0) || (front_valid_i != '0);
 
   tmg_clk_gate u_gate_data (

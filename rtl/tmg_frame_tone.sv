@@ -327,8 +327,8 @@ module tmg_frame_tone
     end
   end
 
-  // A load drops every window that is still to be walked past the last word sent before it:
-  // the rest of the walked one, the notices and the accepted acquires on their way.
+  // a load drops every window still to be walked past the last word sent before it, which is
+  // the rest of the walked one, the notices and the accepted acquires on their way
   always_comb begin
     tone_cut_drop_o = '0;
     if (lane_frame_tb_load_i) begin

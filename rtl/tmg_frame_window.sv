@@ -53,7 +53,7 @@ module tmg_frame_window
   ro_drop_t [PAIR-1:0] drop_q1;
   ro_drop_t [CUT_DROPS-1:0] cut_drop_q1;
 
-  // Drops wait here for the one-a-cycle output. Every acquire of the lane is in the queue, in
+  // drops wait here for the one-a-cycle output. every acquire of the lane is in the queue, in
   // this unit or in this FIFO, and the level only grows while the queue drains, so 64 entries
   // hold every drop even right after a load.
   ro_drop_t [DROP_DEPTH-1:0] drop_fifo_q;
@@ -133,8 +133,8 @@ module tmg_frame_window
   // the window is forgotten once the timebase is past it, like a slot's pulse
   assign window_retire = window_q.used && time_before(window_q.stop, lane_frame_timebase_i);
 
-  // Tones, times and change words have no reset and load only with an allocation, because they
-  // are read only while the window is used or a tone counts changes. A clear or retire resets
+  // tones, times and change words have no reset and load only with an allocation, because they
+  // are read only while the window is used or a tone counts changes. a clear or retire resets
   // the flags.
   logic window_used_q;
   logic [TONES-1:0] window_tones_q;
@@ -196,8 +196,8 @@ module tmg_frame_window
           stop: window_stop_q
       };
 
-  // Drops are registered before they are packed, to keep the window compare, the notice
-  // buffer and the packing out of one cycle.
+  // drops are registered before packing, to keep the window compare, the notice buffer and the
+  // packing out of one cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drop_q1 <= '0;
