@@ -44,8 +44,8 @@ module tmg_env
   end
 
   // bank select
-  // a swap also waits while a pulse is announced and has not started, because its first rows
-  // were read from the bank active at the announcement.
+  // a swap also waits while an announced pulse has not started, because its first rows were
+  // read from the bank active at the announcement
   logic bank_active_q;
   logic bank_pending;
   logic bank_swap;
@@ -243,7 +243,7 @@ module tmg_env
         if (bank_active_q == 1'(bank)) begin
           ram_en = read;
           ram_we = '0;
-          // odd first row: the even row after it is one address up
+          // with an odd first row, the even row after it is one address up
           if (half == 0) begin
             ram_addr = read_row[ENV_ROW_W-1:1] + HALF_ADDR_W'(read_row[0]);
           end else begin

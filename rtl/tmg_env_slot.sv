@@ -209,9 +209,9 @@ module tmg_env_slot
     end
   end
 
-  // a pulse fetches pair i only if some sample uses it, which is when 32 i L <= N + L - 2.
-  // a new pulse asks for its second pair in its start word, so that the first pair of the
-  // next pulse on the slot still arrives in time when starts are 32 samples apart.
+  // a pulse fetches pair i only if some sample uses it, which is when 32 i L <= N + L - 2. a new
+  // pulse asks for its second pair in its start word, so the first pair of the next pulse on the
+  // slot still arrives in time when starts are 32 samples apart.
   logic                    read_stream;
   logic                    read_next_in;
   logic                    read_next_wait;
@@ -388,9 +388,9 @@ module tmg_env_slot
     end
   end
 
-  // data registers take the clock while the slot plays, for the four cycles after, and when a
-  // read returns. Every data register loads only under one of these, because a sample is valid
-  // only in a word that is active or continues a pulse.
+  // data clock while the slot plays, for the four cycles after and when a read returns. every
+  // data register loads only then, because a sample is valid only in a word that is active or
+  // continues a pulse.
   logic                  data_run;
   logic [CTRL_TRAIL-1:0] data_run_q;
 
@@ -407,10 +407,9 @@ module tmg_env_slot
   assign slot_env_data_clk_en_o = data_run || (data_run_q[DATA_TRAIL-1:0] != '0) ||
       env_slot_return_i;
 
-  // Control registers and the valid bits down to the interpolator's output take the clock while
-  // the slot plays and until its last sample has left the interpolator, for a returning read, an
-  // announced start or a cut, in an abort and in reset. Reset holds the gate open because the
-  // reset synchronizer can start low, and the asynchronous clear then sees no edge.
+  // clock of the control registers and the valid bits down to the interpolator output. reset
+  // opens the gate because a simulation that starts in reset gives the asynchronous clear no
+  // edge, and the clock must clear them instead.
   assign slot_env_ctrl_clk_en_o = !rst_n || host_seq_abort_i || data_run || (data_run_q != '0) ||
       env_slot_return_i || env_slot_prefetch_i.valid || (next_state_q == NEXT_WAIT) || cut;
 

@@ -32,8 +32,8 @@ module tmg_lane
   localparam int unsigned WORD_LAT = ENV_LAT + MIX_LAT;
   localparam int unsigned ACTIVE_DEPTH = WORD_LAT + 1;
 
-  // The lane runs its own time this many samples ahead of timebase_o, so that its words reach
-  // the port through the predistorter on time while the queue and frame unit keep their leads.
+  // the lane runs its own time this many samples ahead of timebase_o, so its words reach the
+  // port through the predistorter on time while the queue and frame unit keep their leads
   localparam int unsigned TIME_AHEAD = PD_LATENCY * DAC_SAMPLES;
 
   logic [TIME_W-1:0] lane_timebase_q;
@@ -80,8 +80,8 @@ module tmg_lane
   logic mix_pd_zero_q;
   logic [DAC_WORD_W-1:0] mix_pd_word_q;
 
-  // Own time, one step ahead of the timebase plus the lead of the predistorter. The load value
-  // comes from the host with that lead already added.
+  // own time, a step ahead of the timebase plus the predistorter's lead. the host adds that
+  // lead to the load value.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lane_timebase_q <= TIME_W'(TIME_AHEAD);
@@ -104,8 +104,8 @@ module tmg_lane
       .tq_frame_release_o(tq_frame_release)
   );
 
-  // Credits return one cycle after release. An entry on the release port in the abort cycle
-  // returns no credit, because the abort has already cleared the scheduler's count of it.
+  // credits return a cycle after release. an entry on the release port in the abort cycle
+  // returns none, because the abort has already cleared the scheduler's count of it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lane_sched_free_o <= '0;
@@ -137,7 +137,7 @@ module tmg_lane
       .frame_collision_o    (frame_collision)
   );
 
-  // each nco clocks its data while its slot's word is active and for the stages after it
+  // nco data clocks, from an active word of the slot through the stages after it
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_nco
     logic nco_clk_en;
     logic nco_clk;
@@ -260,8 +260,8 @@ module tmg_lane
     end
   end
 
-  // Reset holds the gate open. The reset synchronizer can start low, and the asynchronous clear
-  // then never sees an edge, so the register is cleared by the clock instead.
+  // mixer word clock. reset opens the gate because a simulation that starts in reset gives the
+  // asynchronous clear no edge, and the clock must clear the register instead.
   assign dac_clk_en = !rst_n || host_seq_abort_i || dac_enable;
 
   tmg_clk_gate u_gate_dac (
@@ -283,9 +283,7 @@ module tmg_lane
 
   assign lane_xt_word_o = mix_pd_word_q;
 
-  // The lane has no parameters, so that one block serves every lane of both builds. Its
-  // predistorter is therefore told no lane number, and the host's checker holds the own-lane
-  // rule on the shadow sets that every commit copies.
+  // the lane has no parameters, so the predistorter is told no lane number
   tmg_pd #(
       .N_OUT(MAX_OUT_LANES),
       .LANE (MAX_OUT_LANES)

@@ -25,7 +25,7 @@ module tmg_mix
   logic mix_clk_en;
   logic mix_clk;
 
-  // data registers take the clock from the first valid sample through two cycles after the last
+  // data clock from the first valid sample until two cycles after the last
   assign mix_clk_en = (env_mix_valid_i != '0) || (mix_valid_q1 != '0) || mix_busy_q2;
 
   tmg_clk_gate u_gate_mix (

@@ -186,8 +186,8 @@ module tmg_nco
     assign nco_cos_product = CORRECTION_PRODUCT_W'(signed'({1'b0, nco_table_sin_q2[sample]})) *
         CORRECTION_PRODUCT_W'(signed'(nco_fine_q2[sample]));
 
-    // the rounding constant is not added here. bit 23 of the product is kept instead and enters
-    // the table add of stage 4 as its carry, so that this stage holds the multiply alone.
+    // bit 23 of the product stands in for the rounding constant and enters the table add of
+    // stage 4 as its carry, so this stage holds the multiply alone
     always_ff @(posedge data_clk) begin
       if (active_q2) begin
         nco_quadrant_q3[sample] <= nco_quadrant_q2[sample];

@@ -103,8 +103,8 @@ module tmg_pd
     end
   end
 
-  // zero flags of the words in flight. they leave reset set, so that sums of the unreset
-  // stages never reach the port
+  // zero flags of the words in flight, set by reset so that sums of the unreset stages never
+  // reach the port
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       zero_q1 <= 1'b1;
@@ -119,8 +119,8 @@ module tmg_pd
     end
   end
 
-  // Reset holds the gate open. The reset synchronizer can start low, so the asynchronous clears
-  // may never see an edge, and the clock then clears the registers instead.
+  // clock gate and flush count. reset opens the gate because a simulation that starts in reset
+  // gives the asynchronous clears no edge, and the clock must clear the registers instead.
   always_comb begin
     for (int unsigned source = 0; source < PD_SOURCES; source++) begin
       xt_precursor[source] = zero_q1 ? '0 : xt_pd_precursor_i[source];
@@ -211,8 +211,8 @@ module tmg_pd
       assign product[index] = unsigned'(signed_product);
     end
 
-    // the pre-cursor crosstalk operand of the last sample comes straight from the crossbar, so
-    // its two products go to the next stage without an add
+    // the last sample's pre-cursor crosstalk operand comes straight from the crossbar, so its
+    // two products go to the next stage without an add
     always_comb begin
       for (int unsigned index = 0; index < TERMS; index++) begin
         term[index] = unsigned'(TERM_W'(signed'(product[2*index])) +
