@@ -456,8 +456,8 @@ module tmg_host
     end
   end
 
-  // timebase. The output lanes run their own time ahead of it, so they take a load value with
-  // that lead added, registered from the same write to be ready for a sync in the next cycle.
+  // timebase. the output lanes take a load value with their lead added, registered from the
+  // same write so that it is ready for a sync in the next cycle.
   assign tb_load = tb_load_now_q || (tb_armed_q && sync_i);
 
   always_comb begin

@@ -114,9 +114,9 @@ module tmg_ro
 
   assign ro_fb_drop_o = frame_ro_drop;
 
-  // Window walk at command time. A timebase load cuts the window being walked at the first
-  // command after it, and the frame drops that window. A notice in the cut cycle is already of
-  // the new count and starts as usual.
+  // window walk at command time. a timebase load cuts the walked window at the first command
+  // after it, and the frame drops that window. a notice in the cut cycle is already of the new
+  // count and starts as usual.
   logic window_active_q;
   logic [ACQ_LEN_W-1:0] window_left_q;
   logic [WEIGHT_ROW_W-1:0] window_row_q;
@@ -133,8 +133,8 @@ module tmg_ro
   assign notice_end = frame_ro_window.start_word +
       (TIME_W'(frame_ro_window.length - ACQ_LEN_W'(1)) << WORD_SHIFT);
 
-  // a notice is its window's last word only when the length is one, so the sum is only needed
-  // from the next cycle on
+  // a notice is its window's last word only at length one, so the sum is needed only from the
+  // next cycle on
   assign cmd_end = frame_ro_window.valid ? frame_ro_window.start_word : window_end_q;
 
   assign window_cut = frame_word[0].cut;
@@ -178,9 +178,9 @@ module tmg_ro
     end
   end
 
-  // Window registers and word control take the clock from a window notice until the last word
-  // has left the pipeline, in an abort and in reset. Reset holds the gate open because the reset
-  // synchronizer can start low, and the asynchronous clear of the stages then sees no edge.
+  // window registers and word control. reset opens their gate because a simulation that starts
+  // in reset gives the asynchronous clear of the stages no edge, and the clock must clear them
+  // instead.
   word_ctrl_t [CTRL_STAGES:0] ctrl;
   logic [CTRL_STAGES:0] ctrl_valid;
   logic ctrl_clk_en;
@@ -231,9 +231,9 @@ module tmg_ro
     assign ctrl_valid[n] = ctrl[n].valid;
   end
 
-  // The result time travels with the last word of each window, so that a timebase load while
-  // the result is in the pipeline does not move it. The first stage loads with the word control,
-  // the later ones behind a gate of their own.
+  // the result time travels with each window's last word, so a timebase load while the result
+  // is in the pipeline does not move it. the first stage loads with the word control and the
+  // later ones behind their own gate.
   logic [CTRL_STAGES:0] last_valid;
   logic [CTRL_STAGES:1][TIME_W-1:0] end_time_q;
   logic end_gate_q;
@@ -281,8 +281,8 @@ module tmg_ro
     assign last_tones[n] = ctrl[n].last ? word_tones[n] : '0;
   end
 
-  // A released acquire refuses weight beats until its window notice, which the frame sends at
-  // most eight cycles later. A collision drop makes the guard last those cycles for nothing.
+  // a released acquire refuses weight beats until its window notice, which the frame sends at
+  // most eight cycles later. a collision drop holds the guard those cycles for nothing.
   logic [ACCEPT_WAIT_W-1:0] accept_wait_q;
   logic acquire_released;
   logic [TONES-1:0] released_tones;
@@ -323,9 +323,9 @@ module tmg_ro
   assign ro_busy = acquire_released || (accept_wait_q != '0) || frame_ro_window.valid ||
       window_active_q || (|ctrl_valid);
 
-  // Clock gate enables, each a flop loaded one cycle ahead of the registers it covers. A tone
-  // NCO starts with the first word of a window, which the frame sends within the accept wait of
-  // the released acquire, so the tones of recent releases hold its gate open until then.
+  // clock gate enables, each a flop loaded a cycle ahead of the registers it covers. a tone NCO
+  // starts with the first word of a window, which the frame sends within the accept wait of the
+  // released acquire, so the tones of recent releases hold its gate open until then.
   logic [TONES-1:0] pending_tones_q;
   logic [TONES-1:0][NCO_OUT_STAGE-3:0] nco_active_q;
   logic [TONES-1:0] nco_gate_d;
@@ -527,8 +527,8 @@ module tmg_ro
       end
     end
 
-    // Own copy of the accumulate controls, one stage early. First is gated with the tone's
-    // enable so that synthesis cannot merge the eight copies back into one flop.
+    // own copy of the accumulate controls, one stage early. the first flag is gated with the
+    // tone's enable to keep synthesis from merging the eight copies back into one flop.
     logic tone_acc_en_q;
     logic tone_acc_first_q;
 

@@ -85,8 +85,8 @@ module tmg_ro_chk
     end
     /* verilator lint_on TICKCOUNT */
 
-    // A load leaves the adc words of its next eight cycles in the old count, so a result's time
-    // follows the timebase only when no load came in the command lead before its last word.
+    // a load leaves the adc words of its next eight cycles in the old count, so a result's time
+    // follows the timebase only when no load came in the command lead before its last word
     assert property (@(posedge clk) disable iff (!rst_n)
         ro_fb_result_o[k].valid && (load_age > RESULT_CYCLES + LANE_CMD_LEAD) |->
         ro_fb_result_o[k].time_stamp == host_timebase_i - RESULT_AGE)
@@ -151,8 +151,8 @@ module tmg_ro_chk
     failures++;
   end
 
-  // Hold while closed for every gate, and a write only with the gate open. The write conditions
-  // are the registers' own load conditions, not the enables above.
+  // every gate holds while closed and writes only while open. the write conditions are the
+  // registers' own load conditions, not the enables above.
   for (genvar k = 0; k < TONES; k++) begin : g_gate
     logic [NCO_BANK_W-1:0] nco_bank;
     logic word_write;

@@ -75,7 +75,7 @@ module tmg_ro_tone
     end
   end
 
-  // the weights are read a cycle early and registered here, so that the multiply starts at a flop
+  // weights read a cycle early and registered here, so the multiply starts at a flop
   logic [WEIGHT_W-1:0] weight_i_q3;
   logic [WEIGHT_W-1:0] weight_q_q3;
 
@@ -113,8 +113,8 @@ module tmg_ro_tone
     end
   end
 
-  // Integrate in two halves with the low half's carry registered between them, so that no stage
-  // holds a 52-bit add. The carry joins the high half with the next word, or in the scale stage
+  // integrate in two halves with the low half's carry registered between them, so no stage
+  // holds a 52-bit add. the carry joins the high half with the next word, or in the scale stage
   // after the last one.
   logic [ACC_LO_W-1:0] acc_i_lo_q6;
   logic [ACC_LO_W-1:0] acc_q_lo_q6;
