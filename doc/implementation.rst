@@ -1484,9 +1484,9 @@ The data banks of the lanes and their larger control banks sit behind
 passes the clock in every cycle in which a register of its bank can load,
 and each register keeps its own load condition, so an extra edge changes
 nothing. Banks with an
-asynchronous reset also take the clock while ``rst_n`` is low, because the
-reset synchronizer can start low, and the clear then comes from the clock
-instead of an edge of the reset. No enable uses the timebase load strobe,
+asynchronous reset also take the clock while ``rst_n`` is low, because a
+simulation that starts in reset gives the asynchronous clear no edge, and
+the clear then comes from the clock. No enable uses the timebase load strobe,
 which is combinational from ``sync_i``. The tables give the gates of the
 output lane (``tmg_lane``) and the readout lane (``tmg_ro``) with the flop
 count of each bank, taken from the widths of the elaborated RTL.
@@ -2036,8 +2036,11 @@ nonzero ``xt_pd_precursor_i`` while ``zero_q1`` is clear. The counter
 ``flush_count_q`` (3 bits) is loaded with 7 in a cycle with ``own_nonzero``,
 ``xt_nonzero`` or an abort, and otherwise counts down to zero. Reset sets it
 to 7. Reset also holds the gate open, as in the other gates of the lane,
-because the reset synchronizer can start low and the asynchronous clears
-then never see an edge.
+because a simulation that starts in reset gives the asynchronous clears no
+edge. Unlike the banks of the other gates, the predistorter's registers
+have no load condition of their own. They load in every cycle that the gate
+passes, which is safe because every input of the pipeline is zero from the
+cycle after the last nonzero word on.
 
 The depth covers the longest stay of a word. X(w) is last used by word
 w + 2, whose output register is loaded at the end of cycle c + 6, and that
