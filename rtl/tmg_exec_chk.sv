@@ -13,14 +13,14 @@ module tmg_exec_chk
     input logic                x1_kill,
     input logic                x1_illegal,
 
-    input redirect_t                 exec_redirect_o,
-    input thread_pulse_t             exec_sched_halt_o,
-    input thread_pulse_t             exec_sched_illegal_o,
-    input tq_entry_t                 exec_tq_entry_o,
-    input logic          [N_OUT-1:0] exec_lane_insert_o,
-    input logic          [ N_RO-1:0] exec_ro_insert_o,
-    input thread_time_t              exec_fb_timer_o,
-    input logic         [TIME_W-1:0] timebase_q1
+    input redirect_t                  exec_redirect_o,
+    input thread_pulse_t              exec_sched_halt_o,
+    input thread_pulse_t              exec_sched_illegal_o,
+    input tq_entry_t                  exec_tq_entry_o,
+    input logic          [ N_OUT-1:0] exec_lane_insert_o,
+    input logic          [  N_RO-1:0] exec_ro_insert_o,
+    input thread_time_t               exec_fb_timer_o,
+    input logic          [TIME_W-1:0] timebase_q1
 );
 
   logic insert_any;
@@ -116,8 +116,11 @@ module tmg_exec_chk
 
   // a timed operation naming a time the timebase has already reached at its dispatch
   c_time_now :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      $past(rst_n) && insert_any && exec_tq_entry_o.time_stamp <= $past(timebase_q1));
+  cover property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && insert_any && exec_tq_entry_o.time_stamp <= $past(
+      timebase_q1
+  ));
 
 endmodule
 

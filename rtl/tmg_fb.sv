@@ -4,13 +4,13 @@ module tmg_fb
     parameter int unsigned N_THR = 8,
     parameter int unsigned N_RO  = 2
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic host_seq_abort_i,
-    input logic [TIME_W-1:0] host_timebase_i,
-    input logic              host_tb_load_i,
-    input logic [TIME_W-1:0] host_tb_value_i,
-    input thread_cfg_t [N_THR-1:0] host_thread_cfg_i,
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     host_seq_abort_i,
+    input logic        [TIME_W-1:0] host_timebase_i,
+    input logic                     host_tb_load_i,
+    input logic        [TIME_W-1:0] host_tb_value_i,
+    input thread_cfg_t [ N_THR-1:0] host_thread_cfg_i,
 
     input ro_result_t   [    N_RO-1:0][TONES-1:0] ro_fb_result_i,
     input ro_drop_t     [    N_RO-1:0]            ro_fb_drop_i,
@@ -257,8 +257,8 @@ module tmg_fb
       for (int s = 0; s < SOURCES; s++) begin
         event_count[t] = event_count[t] + EVENT_COUNT_W'(event_hit_q1[t][s]);
       end
-      any_result   = |event_hit_q1[t][RECORDS-1:0];
-      any_trigger  = |event_hit_q1[t][SRC_TRIGGER_BASE+:TRIGGERS];
+      any_result = |event_hit_q1[t][RECORDS-1:0];
+      any_trigger = |event_hit_q1[t][SRC_TRIGGER_BASE+:TRIGGERS];
       event_any[t] = |event_hit_q1[t];
 
       first_trigger = any_trigger && (!any_result || trig_after_result_q1);

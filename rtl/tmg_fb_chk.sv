@@ -4,23 +4,23 @@ module tmg_fb_chk
     parameter int unsigned N_THR = 8,
     parameter int unsigned N_RO  = 2
 ) (
-    input logic                                                    clk,
-    input logic                                                    rst_n,
-    input logic                                                    host_seq_abort_i,
-    input logic       [                     TIME_W-1:0]            host_timebase_i,
-    input logic       [                     TIME_W-1:0]            timebase_ahead_q,
-    input logic       [                     TIME_W-1:0]            result_time_in,
-    input logic       [                      N_THR-1:0]            timer_fire,
+    input logic                                                     clk,
+    input logic                                                     rst_n,
+    input logic                                                     host_seq_abort_i,
+    input logic       [                     TIME_W-1:0]             host_timebase_i,
+    input logic       [                     TIME_W-1:0]             timebase_ahead_q,
+    input logic       [                     TIME_W-1:0]             result_time_in,
+    input logic       [                      N_THR-1:0]             timer_fire,
     input logic       [                      N_THR-1:0][TIME_W-1:0] timer_time_q,
-    input ro_result_t [                       N_RO-1:0][TONES-1:0] ro_fb_result_i,
-    input tq_free_t   [             RESULT_SOURCES-1:0]            fb_sched_result_o,
-    input logic       [                   RESULT_W-1:0]            m_axis_tdata,
-    input logic                                                    m_axis_tvalid,
-    input logic                                                    m_axis_tready,
-    input logic       [$clog2(RESULT_FIFO_DEPTH+1)-1:0]            fifo_level_q,
-    input logic       [$clog2(RESULT_FIFO_DEPTH+1)-1:0]            fifo_room,
-    input logic                                                    fifo_pop,
-    input logic       [       $clog2(N_RO*TONES+1)-1:0]            record_accept_count
+    input ro_result_t [                       N_RO-1:0][ TONES-1:0] ro_fb_result_i,
+    input tq_free_t   [             RESULT_SOURCES-1:0]             fb_sched_result_o,
+    input logic       [                   RESULT_W-1:0]             m_axis_tdata,
+    input logic                                                     m_axis_tvalid,
+    input logic                                                     m_axis_tready,
+    input logic       [$clog2(RESULT_FIFO_DEPTH+1)-1:0]             fifo_level_q,
+    input logic       [$clog2(RESULT_FIFO_DEPTH+1)-1:0]             fifo_room,
+    input logic                                                     fifo_pop,
+    input logic       [       $clog2(N_RO*TONES+1)-1:0]             record_accept_count
 );
 
   int failures = 0;
@@ -79,8 +79,9 @@ module tmg_fb_chk
   end
 
   // the registered timebase for the timers is two words ahead of the timebase of its cycle
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $past(rst_n) |-> timebase_ahead_q == host_timebase_i + TIME_W'(2 * DAC_SAMPLES))
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> timebase_ahead_q == host_timebase_i + TIME_W'(2 * DAC_SAMPLES))
   else begin
     $error("timer timebase differs from the timebase");
     failures++;

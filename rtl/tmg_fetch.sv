@@ -409,11 +409,11 @@ module tmg_fetch
   // host port
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      host_answer_q  <= 1'b0;
-      host_error_q <= 1'b0;
+      host_answer_q <= 1'b0;
+      host_error_q  <= 1'b0;
     end else begin
-      host_answer_q  <= host_fetch_mem_i.valid;
-      host_error_q <= host_fetch_mem_i.valid && sched_fetch_running_i;
+      host_answer_q <= host_fetch_mem_i.valid;
+      host_error_q  <= host_fetch_mem_i.valid && sched_fetch_running_i;
     end
   end
 

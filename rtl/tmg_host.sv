@@ -1,101 +1,101 @@
 module tmg_host
   import tmg_pkg::*;
 #(
-  parameter int unsigned N_OUT      = 8,
-  parameter int unsigned N_RO       = 2,
-  parameter int unsigned N_THR      = 8,
-  parameter int unsigned IMEM_DEPTH = 4096
+    parameter int unsigned N_OUT      = 8,
+    parameter int unsigned N_RO       = 2,
+    parameter int unsigned N_THR      = 8,
+    parameter int unsigned IMEM_DEPTH = 4096
 ) (
-  input  logic                                  clk,
-  input  logic                                  rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  logic [AXIL_ADDR_W-1:0]                s_axil_awaddr,
-  input  logic [2:0]                            s_axil_awprot,
-  input  logic                                  s_axil_awvalid,
-  output logic                                  s_axil_awready,
-  input  logic [AXIL_DATA_W-1:0]                s_axil_wdata,
-  input  logic [AXIL_DATA_W/8-1:0]              s_axil_wstrb,
-  input  logic                                  s_axil_wvalid,
-  output logic                                  s_axil_wready,
-  output logic [1:0]                            s_axil_bresp,
-  output logic                                  s_axil_bvalid,
-  input  logic                                  s_axil_bready,
-  input  logic [AXIL_ADDR_W-1:0]                s_axil_araddr,
-  input  logic [2:0]                            s_axil_arprot,
-  input  logic                                  s_axil_arvalid,
-  output logic                                  s_axil_arready,
-  output logic [AXIL_DATA_W-1:0]                s_axil_rdata,
-  output logic [1:0]                            s_axil_rresp,
-  output logic                                  s_axil_rvalid,
-  input  logic                                  s_axil_rready,
+    input  logic [  AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  logic [              2:0] s_axil_awprot,
+    input  logic                     s_axil_awvalid,
+    output logic                     s_axil_awready,
+    input  logic [  AXIL_DATA_W-1:0] s_axil_wdata,
+    input  logic [AXIL_DATA_W/8-1:0] s_axil_wstrb,
+    input  logic                     s_axil_wvalid,
+    output logic                     s_axil_wready,
+    output logic [              1:0] s_axil_bresp,
+    output logic                     s_axil_bvalid,
+    input  logic                     s_axil_bready,
+    input  logic [  AXIL_ADDR_W-1:0] s_axil_araddr,
+    input  logic [              2:0] s_axil_arprot,
+    input  logic                     s_axil_arvalid,
+    output logic                     s_axil_arready,
+    output logic [  AXIL_DATA_W-1:0] s_axil_rdata,
+    output logic [              1:0] s_axil_rresp,
+    output logic                     s_axil_rvalid,
+    input  logic                     s_axil_rready,
 
-  input  logic [AXI_ID_W-1:0]                   s_axi_awid,
-  input  logic [AXI_ADDR_W-1:0]                 s_axi_awaddr,
-  input  logic [7:0]                            s_axi_awlen,
-  input  logic [2:0]                            s_axi_awsize,
-  input  logic [1:0]                            s_axi_awburst,
-  input  logic                                  s_axi_awvalid,
-  output logic                                  s_axi_awready,
-  input  logic [AXI_DATA_W-1:0]                 s_axi_wdata,
-  input  logic [AXI_DATA_W/8-1:0]               s_axi_wstrb,
-  input  logic                                  s_axi_wlast,
-  input  logic                                  s_axi_wvalid,
-  output logic                                  s_axi_wready,
-  output logic [AXI_ID_W-1:0]                   s_axi_bid,
-  output logic [1:0]                            s_axi_bresp,
-  output logic                                  s_axi_bvalid,
-  input  logic                                  s_axi_bready,
-  input  logic [AXI_ID_W-1:0]                   s_axi_arid,
-  input  logic [AXI_ADDR_W-1:0]                 s_axi_araddr,
-  input  logic [7:0]                            s_axi_arlen,
-  input  logic [2:0]                            s_axi_arsize,
-  input  logic [1:0]                            s_axi_arburst,
-  input  logic                                  s_axi_arvalid,
-  output logic                                  s_axi_arready,
-  output logic [AXI_ID_W-1:0]                   s_axi_rid,
-  output logic [AXI_DATA_W-1:0]                 s_axi_rdata,
-  output logic [1:0]                            s_axi_rresp,
-  output logic                                  s_axi_rlast,
-  output logic                                  s_axi_rvalid,
-  input  logic                                  s_axi_rready,
+    input  logic [    AXI_ID_W-1:0] s_axi_awid,
+    input  logic [  AXI_ADDR_W-1:0] s_axi_awaddr,
+    input  logic [             7:0] s_axi_awlen,
+    input  logic [             2:0] s_axi_awsize,
+    input  logic [             1:0] s_axi_awburst,
+    input  logic                    s_axi_awvalid,
+    output logic                    s_axi_awready,
+    input  logic [  AXI_DATA_W-1:0] s_axi_wdata,
+    input  logic [AXI_DATA_W/8-1:0] s_axi_wstrb,
+    input  logic                    s_axi_wlast,
+    input  logic                    s_axi_wvalid,
+    output logic                    s_axi_wready,
+    output logic [    AXI_ID_W-1:0] s_axi_bid,
+    output logic [             1:0] s_axi_bresp,
+    output logic                    s_axi_bvalid,
+    input  logic                    s_axi_bready,
+    input  logic [    AXI_ID_W-1:0] s_axi_arid,
+    input  logic [  AXI_ADDR_W-1:0] s_axi_araddr,
+    input  logic [             7:0] s_axi_arlen,
+    input  logic [             2:0] s_axi_arsize,
+    input  logic [             1:0] s_axi_arburst,
+    input  logic                    s_axi_arvalid,
+    output logic                    s_axi_arready,
+    output logic [    AXI_ID_W-1:0] s_axi_rid,
+    output logic [  AXI_DATA_W-1:0] s_axi_rdata,
+    output logic [             1:0] s_axi_rresp,
+    output logic                    s_axi_rlast,
+    output logic                    s_axi_rvalid,
+    input  logic                    s_axi_rready,
 
-  input  logic                                  sync_i,
-  output logic                                  irq_o,
+    input  logic sync_i,
+    output logic irq_o,
 
-  output logic [TIME_W-1:0]                     host_timebase_o,
-  output logic                                  host_tb_load_o,
-  output logic [TIME_W-1:0]                     host_tb_value_o,
-  output logic [TIME_W-1:0]                     host_lane_tb_value_o,
-  output logic                                  host_seq_run_o,
-  output logic                                  host_seq_abort_o,
-  output thread_cfg_t [N_THR-1:0]               host_thread_cfg_o,
-  output logic [N_OUT-1:0]                      host_lane_enable_o,
-  output logic [N_OUT-1:0]                      host_lane_bank_sel_o,
-  output fault_clear_t [N_OUT-1:0]              host_lane_fault_clear_o,
-  output fault_clear_t [N_RO-1:0]               host_ro_fault_clear_o,
-  output logic [N_RO-1:0][SHIFT_W-1:0]          host_ro_shift_o,
-  output disc_cfg_t [N_RO-1:0][TONES-1:0]       host_ro_disc_o,
-  output logic                                  host_fb_overflow_clear_o,
-  output pd_set_t [N_OUT-1:0]                   host_pd_set_o,
-  output logic [N_OUT-1:0]                      host_pd_commit_o,
-  input  logic [N_OUT-1:0]                      lane_host_clip_i,
+    output logic         [TIME_W-1:0]              host_timebase_o,
+    output logic                                   host_tb_load_o,
+    output logic         [TIME_W-1:0]              host_tb_value_o,
+    output logic         [TIME_W-1:0]              host_lane_tb_value_o,
+    output logic                                   host_seq_run_o,
+    output logic                                   host_seq_abort_o,
+    output thread_cfg_t  [ N_THR-1:0]              host_thread_cfg_o,
+    output logic         [ N_OUT-1:0]              host_lane_enable_o,
+    output logic         [ N_OUT-1:0]              host_lane_bank_sel_o,
+    output fault_clear_t [ N_OUT-1:0]              host_lane_fault_clear_o,
+    output fault_clear_t [  N_RO-1:0]              host_ro_fault_clear_o,
+    output logic         [  N_RO-1:0][SHIFT_W-1:0] host_ro_shift_o,
+    output disc_cfg_t    [  N_RO-1:0][  TONES-1:0] host_ro_disc_o,
+    output logic                                   host_fb_overflow_clear_o,
+    output pd_set_t      [ N_OUT-1:0]              host_pd_set_o,
+    output logic         [ N_OUT-1:0]              host_pd_commit_o,
+    input  logic         [ N_OUT-1:0]              lane_host_clip_i,
 
-  output mem_req_t                              host_fetch_mem_o,
-  input  mem_rsp_t                              fetch_host_mem_i,
-  output mem_req_t [N_OUT-1:0]                  host_lane_mem_o,
-  input  mem_rsp_t [N_OUT-1:0]                  lane_host_mem_i,
-  output mem_req_t [N_RO-1:0]                   host_ro_mem_o,
-  input  mem_rsp_t [N_RO-1:0]                   ro_host_mem_i,
+    output mem_req_t             host_fetch_mem_o,
+    input  mem_rsp_t             fetch_host_mem_i,
+    output mem_req_t [N_OUT-1:0] host_lane_mem_o,
+    input  mem_rsp_t [N_OUT-1:0] lane_host_mem_i,
+    output mem_req_t [ N_RO-1:0] host_ro_mem_o,
+    input  mem_rsp_t [ N_RO-1:0] ro_host_mem_i,
 
-  input  lane_status_t [N_OUT-1:0]              lane_host_status_i,
-  input  ro_status_t [N_RO-1:0]                 ro_host_status_i,
-  input  thread_state_e [N_THR-1:0]             sched_host_state_i,
-  input  logic                                  sched_host_running_i,
-  input  logic [N_THR-1:0]                      sched_host_illegal_i,
-  input  logic [N_THR-1:0]                      sched_host_overflow_i,
-  input  logic [$clog2(RESULT_FIFO_DEPTH+1)-1:0] fb_host_result_level_i,
-  input  logic [REG_W-1:0]                      fb_host_result_drops_i,
-  input  logic                                  fb_host_result_overflow_i
+    input lane_status_t  [                      N_OUT-1:0] lane_host_status_i,
+    input ro_status_t    [                       N_RO-1:0] ro_host_status_i,
+    input thread_state_e [                      N_THR-1:0] sched_host_state_i,
+    input logic                                            sched_host_running_i,
+    input logic          [                      N_THR-1:0] sched_host_illegal_i,
+    input logic          [                      N_THR-1:0] sched_host_overflow_i,
+    input logic          [$clog2(RESULT_FIFO_DEPTH+1)-1:0] fb_host_result_level_i,
+    input logic          [                      REG_W-1:0] fb_host_result_drops_i,
+    input logic                                            fb_host_result_overflow_i
 );
 
   // register map
@@ -157,58 +157,58 @@ module tmg_host
     ACC_DECERR = 2'd2
   } access_e;
 
-  logic                             host_alive_q;
+  logic                                         host_alive_q;
 
-  logic [TIME_W-1:0]                timebase_q;
-  logic [TIME_W-1:0]                tb_load_q;
-  logic [TIME_W-1:0]                tb_load_next;
-  logic [TIME_W-1:0]                tb_lane_load_q;
-  logic                             tb_armed_q;
-  logic                             tb_load_now_q;
-  logic                             tb_load;
-  logic                             tb_arm_q;
-  logic                             tb_disarm_q;
-  logic [TIME_W-1-REG_W:0]          tb_now_hi_q;
+  logic         [      TIME_W-1:0]              timebase_q;
+  logic         [      TIME_W-1:0]              tb_load_q;
+  logic         [      TIME_W-1:0]              tb_load_next;
+  logic         [      TIME_W-1:0]              tb_lane_load_q;
+  logic                                         tb_armed_q;
+  logic                                         tb_load_now_q;
+  logic                                         tb_load;
+  logic                                         tb_arm_q;
+  logic                                         tb_disarm_q;
+  logic         [TIME_W-1-REG_W:0]              tb_now_hi_q;
 
-  logic                             ctrl_run_q;
-  logic                             ctrl_abort_q;
-  logic [N_THR-1:0]                 thread_en_q;
-  logic [N_THR-1:0][PC_W-1:0]       thread_start_q;
-  logic [N_THR-1:0][SHARE_W-1:0]    thread_share_q;
-  logic [N_THR-1:0][WAKE_W-1:0]     thread_wake_q;
-  logic [SHARE_SUM_W-1:0]           share_sum_q;
-  logic [N_OUT-1:0]                 lane_en_q;
-  logic [N_OUT-1:0]                 bank_sel_q;
-  logic [N_RO-1:0][SHIFT_W-1:0]     ro_shift_q;
-  disc_cfg_t [N_RO-1:0][TONES-1:0]  ro_disc_q;
-  logic [N_THR-1:0]                 thread_illegal_q;
-  logic [N_THR-1:0]                 thread_overflow_q;
-  logic                             share_refused_q;
-  logic [IRQ_W-1:0]                 irq_en_q;
-  logic                             irq_q;
-  fault_clear_t [N_OUT-1:0]         lane_clear_q;
-  fault_clear_t [N_RO-1:0]          ro_clear_q;
-  logic                             result_clear_q;
+  logic                                         ctrl_run_q;
+  logic                                         ctrl_abort_q;
+  logic         [       N_THR-1:0]              thread_en_q;
+  logic         [       N_THR-1:0][   PC_W-1:0] thread_start_q;
+  logic         [       N_THR-1:0][SHARE_W-1:0] thread_share_q;
+  logic         [       N_THR-1:0][ WAKE_W-1:0] thread_wake_q;
+  logic         [ SHARE_SUM_W-1:0]              share_sum_q;
+  logic         [       N_OUT-1:0]              lane_en_q;
+  logic         [       N_OUT-1:0]              bank_sel_q;
+  logic         [        N_RO-1:0][SHIFT_W-1:0] ro_shift_q;
+  disc_cfg_t    [        N_RO-1:0][  TONES-1:0] ro_disc_q;
+  logic         [       N_THR-1:0]              thread_illegal_q;
+  logic         [       N_THR-1:0]              thread_overflow_q;
+  logic                                         share_refused_q;
+  logic         [       IRQ_W-1:0]              irq_en_q;
+  logic                                         irq_q;
+  fault_clear_t [       N_OUT-1:0]              lane_clear_q;
+  fault_clear_t [        N_RO-1:0]              ro_clear_q;
+  logic                                         result_clear_q;
 
-  logic                             wr_fire;
-  logic [AXIL_ADDR_W-1:0]           wr_addr;
-  access_e                          wr_access;
-  logic                             wr_do;
-  logic                             bvalid_q;
-  logic [1:0]                       bresp_q;
-  logic                             rd_fire;
-  logic [AXIL_ADDR_W-1:0]           rd_addr;
-  access_e                          rd_access;
-  logic [AXIL_DATA_W-1:0]           rd_value;
-  logic                             rvalid_q;
-  logic [1:0]                       rresp_q;
-  logic [AXIL_DATA_W-1:0]           rdata_q;
-  logic [SHARE_SUM_W-1:0]           share_sum_next;
-  logic                             pd_wr_hit;
-  logic                             pd_wr_refuse;
-  logic                             pd_rd_hit;
-  logic [AXIL_DATA_W-1:0]           pd_rd_data;
-  logic                             pd_clip_any;
+  logic                                         wr_fire;
+  logic         [ AXIL_ADDR_W-1:0]              wr_addr;
+  access_e                                      wr_access;
+  logic                                         wr_do;
+  logic                                         bvalid_q;
+  logic         [             1:0]              bresp_q;
+  logic                                         rd_fire;
+  logic         [ AXIL_ADDR_W-1:0]              rd_addr;
+  access_e                                      rd_access;
+  logic         [ AXIL_DATA_W-1:0]              rd_value;
+  logic                                         rvalid_q;
+  logic         [             1:0]              rresp_q;
+  logic         [ AXIL_DATA_W-1:0]              rdata_q;
+  logic         [ SHARE_SUM_W-1:0]              share_sum_next;
+  logic                                         pd_wr_hit;
+  logic                                         pd_wr_refuse;
+  logic                                         pd_rd_hit;
+  logic         [ AXIL_DATA_W-1:0]              pd_rd_data;
+  logic                                         pd_clip_any;
 
   // ports stay closed in the first cycle after reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -246,9 +246,9 @@ module tmg_host
     lane_offset = addr[RO_STRIDE_SHIFT-1:0];
     if (addr >= THREAD_BASE && addr < THREAD_BASE + AXIL_ADDR_W'(N_THR << THREAD_STRIDE_SHIFT)
         && addr[THREAD_STRIDE_SHIFT-1:2] != 2'd3) begin
-      result.kind = CLASS_THREAD;
+      result.kind   = CLASS_THREAD;
       result.thread = THREAD_W'(thread_offset >> THREAD_STRIDE_SHIFT);
-      result.field = addr[THREAD_STRIDE_SHIFT-1:2];
+      result.field  = addr[THREAD_STRIDE_SHIFT-1:2];
     end else if (addr >= RO_BASE && addr < RO_BASE + AXIL_ADDR_W'(N_RO << RO_STRIDE_SHIFT)) begin
       result.ro = ro_offset[RO_STRIDE_SHIFT];
       result.field = addr[THREAD_STRIDE_SHIFT-1:2];
@@ -281,7 +281,8 @@ module tmg_host
       unique case (wr_addr)
         REG_CTRL, REG_TB_LOAD_LO, REG_TB_LOAD_HI, REG_TB_CTRL, REG_THREAD_EN, REG_LANE_EN,
         REG_BANK_SEL, REG_LANE_FAULT, REG_RO_FAULT, REG_THREAD_FAULT, REG_MISC_FAULT,
-        REG_IRQ_EN: wr_access = ACC_OK;
+        REG_IRQ_EN:
+        wr_access = ACC_OK;
         REG_ID, REG_BUILD, REG_STATUS, REG_TB_NOW_LO, REG_TB_NOW_HI, REG_BANK_STATUS,
         REG_THREAD_STATE, REG_RESULT_LEVEL, REG_RESULT_DROPS, REG_SHARE_SUM:
         wr_access = ACC_SLVERR;
@@ -330,7 +331,7 @@ module tmg_host
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bvalid_q <= 1'b0;
-      bresp_q <= AXI_RESP_OKAY;
+      bresp_q  <= AXI_RESP_OKAY;
     end else if (wr_fire) begin
       bvalid_q <= 1'b1;
       bresp_q <= (wr_access == ACC_DECERR) ? AXI_RESP_DECERR
@@ -383,17 +384,19 @@ module tmg_host
             default: thread_wake_q[wr_dec.thread[THR_IDX_W-1:0]] <= s_axil_wdata[WAKE_W-1:0];
           endcase
         end else if (wr_dec.kind == CLASS_RO_SHIFT) begin
-          ro_shift_q[(N_RO > 1) ? int'(wr_dec.ro) : 0] <= s_axil_wdata[SHIFT_W-1:0];
+          ro_shift_q[(N_RO>1)?int'(wr_dec.ro) : 0] <= s_axil_wdata[SHIFT_W-1:0];
         end else if (wr_dec.kind == CLASS_TONE) begin
           unique case (wr_dec.field)
-            2'd0: ro_disc_q[(N_RO > 1) ? int'(wr_dec.ro) : 0][wr_dec.tone].coef_i <= s_axil_wdata[DISC_COEF_W-1:0];
-            2'd1: ro_disc_q[(N_RO > 1) ? int'(wr_dec.ro) : 0][wr_dec.tone].coef_q <= s_axil_wdata[DISC_COEF_W-1:0];
-            default: ro_disc_q[(N_RO > 1) ? int'(wr_dec.ro) : 0][wr_dec.tone].threshold <= s_axil_wdata;
+            2'd0:
+            ro_disc_q[(N_RO > 1) ? int'(wr_dec.ro) : 0][wr_dec.tone].coef_i <= s_axil_wdata[DISC_COEF_W-1:0];
+            2'd1:
+            ro_disc_q[(N_RO > 1) ? int'(wr_dec.ro) : 0][wr_dec.tone].coef_q <= s_axil_wdata[DISC_COEF_W-1:0];
+            default: ro_disc_q[(N_RO>1)?int'(wr_dec.ro) : 0][wr_dec.tone].threshold <= s_axil_wdata;
           endcase
         end else begin
           unique case (wr_addr)
             REG_CTRL: begin
-              ctrl_run_q <= s_axil_wdata[CTRL_RUN];
+              ctrl_run_q   <= s_axil_wdata[CTRL_RUN];
               ctrl_abort_q <= s_axil_wdata[CTRL_ABORT];
             end
             REG_TB_LOAD_LO, REG_TB_LOAD_HI: begin
@@ -446,13 +449,13 @@ module tmg_host
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      thread_illegal_q <= '0;
+      thread_illegal_q  <= '0;
       thread_overflow_q <= '0;
-      share_refused_q <= 1'b0;
+      share_refused_q   <= 1'b0;
     end else begin
-      thread_illegal_q <= (thread_illegal_q & ~thread_illegal_clear) | sched_host_illegal_i;
+      thread_illegal_q  <= (thread_illegal_q & ~thread_illegal_clear) | sched_host_illegal_i;
       thread_overflow_q <= (thread_overflow_q & ~thread_overflow_clear) | sched_host_overflow_i;
-      share_refused_q <= (share_refused_q && !share_clear) || share_refuse;
+      share_refused_q   <= (share_refused_q && !share_clear) || share_refuse;
     end
   end
 
@@ -496,7 +499,7 @@ module tmg_host
   assign s_axil_rdata = rdata_q;
 
   always_comb begin
-    rd_value = '0;
+    rd_value  = '0;
     rd_access = ACC_OK;
     if (rd_addr[1:0] != 2'b00) begin
       rd_access = ACC_DECERR;
@@ -509,12 +512,12 @@ module tmg_host
         default: rd_value = AXIL_DATA_W'(thread_wake_q[rd_dec.thread[THR_IDX_W-1:0]]);
       endcase
     end else if (rd_dec.kind == CLASS_RO_SHIFT) begin
-      rd_value = AXIL_DATA_W'(ro_shift_q[(N_RO > 1) ? int'(rd_dec.ro) : 0]);
+      rd_value = AXIL_DATA_W'(ro_shift_q[(N_RO>1)?int'(rd_dec.ro) : 0]);
     end else if (rd_dec.kind == CLASS_TONE) begin
       unique case (rd_dec.field)
-        2'd0: rd_value = AXIL_DATA_W'(ro_disc_q[(N_RO > 1) ? int'(rd_dec.ro) : 0][rd_dec.tone].coef_i);
-        2'd1: rd_value = AXIL_DATA_W'(ro_disc_q[(N_RO > 1) ? int'(rd_dec.ro) : 0][rd_dec.tone].coef_q);
-        default: rd_value = ro_disc_q[(N_RO > 1) ? int'(rd_dec.ro) : 0][rd_dec.tone].threshold;
+        2'd0: rd_value = AXIL_DATA_W'(ro_disc_q[(N_RO>1)?int'(rd_dec.ro) : 0][rd_dec.tone].coef_i);
+        2'd1: rd_value = AXIL_DATA_W'(ro_disc_q[(N_RO>1)?int'(rd_dec.ro) : 0][rd_dec.tone].coef_q);
+        default: rd_value = ro_disc_q[(N_RO>1)?int'(rd_dec.ro) : 0][rd_dec.tone].threshold;
       endcase
     end else begin
       unique case (rd_addr)
@@ -575,8 +578,8 @@ module tmg_host
       tb_now_hi_q <= '0;
     end else if (rd_fire) begin
       rvalid_q <= 1'b1;
-      rresp_q <= (rd_access == ACC_DECERR) ? AXI_RESP_DECERR : AXI_RESP_OKAY;
-      rdata_q <= (rd_access == ACC_DECERR) ? '0 : rd_value;
+      rresp_q  <= (rd_access == ACC_DECERR) ? AXI_RESP_DECERR : AXI_RESP_OKAY;
+      rdata_q  <= (rd_access == ACC_DECERR) ? '0 : rd_value;
       if (rd_addr == REG_TB_NOW_LO) begin
         tb_now_hi_q <= timebase_q[TIME_W-1:REG_W];
       end
@@ -591,7 +594,7 @@ module tmg_host
 
   always_comb begin
     lane_fault_any = 1'b0;
-    ro_fault_any = 1'b0;
+    ro_fault_any   = 1'b0;
     for (int lane = 0; lane < N_OUT; lane++) begin
       lane_fault_any |= lane_host_status_i[lane].late | lane_host_status_i[lane].collision;
     end
@@ -637,67 +640,67 @@ module tmg_host
   end
 
   tmg_host_pd #(
-    .N_OUT (N_OUT)
+      .N_OUT(N_OUT)
   ) u_pd (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .host_pd_wr_addr_i   (wr_addr),
-    .host_pd_wr_data_i   (s_axil_wdata),
-    .host_pd_wr_i        (wr_do),
-    .pd_host_wr_hit_o    (pd_wr_hit),
-    .pd_host_wr_refuse_o (pd_wr_refuse),
-    .host_pd_rd_addr_i   (rd_addr),
-    .pd_host_rd_hit_o    (pd_rd_hit),
-    .pd_host_rd_data_o   (pd_rd_data),
-    .lane_host_clip_i    (lane_host_clip_i),
-    .pd_host_clip_o      (pd_clip_any),
-    .host_pd_set_o       (host_pd_set_o),
-    .host_pd_commit_o    (host_pd_commit_o)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .host_pd_wr_addr_i  (wr_addr),
+      .host_pd_wr_data_i  (s_axil_wdata),
+      .host_pd_wr_i       (wr_do),
+      .pd_host_wr_hit_o   (pd_wr_hit),
+      .pd_host_wr_refuse_o(pd_wr_refuse),
+      .host_pd_rd_addr_i  (rd_addr),
+      .pd_host_rd_hit_o   (pd_rd_hit),
+      .pd_host_rd_data_o  (pd_rd_data),
+      .lane_host_clip_i   (lane_host_clip_i),
+      .pd_host_clip_o     (pd_clip_any),
+      .host_pd_set_o      (host_pd_set_o),
+      .host_pd_commit_o   (host_pd_commit_o)
   );
 
   tmg_host_mem #(
-    .N_OUT      (N_OUT),
-    .N_RO       (N_RO),
-    .IMEM_DEPTH (IMEM_DEPTH)
+      .N_OUT     (N_OUT),
+      .N_RO      (N_RO),
+      .IMEM_DEPTH(IMEM_DEPTH)
   ) u_mem (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .host_mem_alive_i (host_alive_q),
-    .s_axi_awid       (s_axi_awid),
-    .s_axi_awaddr     (s_axi_awaddr),
-    .s_axi_awlen      (s_axi_awlen),
-    .s_axi_awsize     (s_axi_awsize),
-    .s_axi_awburst    (s_axi_awburst),
-    .s_axi_awvalid    (s_axi_awvalid),
-    .s_axi_awready    (s_axi_awready),
-    .s_axi_wdata      (s_axi_wdata),
-    .s_axi_wstrb      (s_axi_wstrb),
-    .s_axi_wlast      (s_axi_wlast),
-    .s_axi_wvalid     (s_axi_wvalid),
-    .s_axi_wready     (s_axi_wready),
-    .s_axi_bid        (s_axi_bid),
-    .s_axi_bresp      (s_axi_bresp),
-    .s_axi_bvalid     (s_axi_bvalid),
-    .s_axi_bready     (s_axi_bready),
-    .s_axi_arid       (s_axi_arid),
-    .s_axi_araddr     (s_axi_araddr),
-    .s_axi_arlen      (s_axi_arlen),
-    .s_axi_arsize     (s_axi_arsize),
-    .s_axi_arburst    (s_axi_arburst),
-    .s_axi_arvalid    (s_axi_arvalid),
-    .s_axi_arready    (s_axi_arready),
-    .s_axi_rid        (s_axi_rid),
-    .s_axi_rdata      (s_axi_rdata),
-    .s_axi_rresp      (s_axi_rresp),
-    .s_axi_rlast      (s_axi_rlast),
-    .s_axi_rvalid     (s_axi_rvalid),
-    .s_axi_rready     (s_axi_rready),
-    .host_fetch_mem_o (host_fetch_mem_o),
-    .fetch_host_mem_i (fetch_host_mem_i),
-    .host_lane_mem_o  (host_lane_mem_o),
-    .lane_host_mem_i  (lane_host_mem_i),
-    .host_ro_mem_o    (host_ro_mem_o),
-    .ro_host_mem_i    (ro_host_mem_i)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .host_mem_alive_i(host_alive_q),
+      .s_axi_awid      (s_axi_awid),
+      .s_axi_awaddr    (s_axi_awaddr),
+      .s_axi_awlen     (s_axi_awlen),
+      .s_axi_awsize    (s_axi_awsize),
+      .s_axi_awburst   (s_axi_awburst),
+      .s_axi_awvalid   (s_axi_awvalid),
+      .s_axi_awready   (s_axi_awready),
+      .s_axi_wdata     (s_axi_wdata),
+      .s_axi_wstrb     (s_axi_wstrb),
+      .s_axi_wlast     (s_axi_wlast),
+      .s_axi_wvalid    (s_axi_wvalid),
+      .s_axi_wready    (s_axi_wready),
+      .s_axi_bid       (s_axi_bid),
+      .s_axi_bresp     (s_axi_bresp),
+      .s_axi_bvalid    (s_axi_bvalid),
+      .s_axi_bready    (s_axi_bready),
+      .s_axi_arid      (s_axi_arid),
+      .s_axi_araddr    (s_axi_araddr),
+      .s_axi_arlen     (s_axi_arlen),
+      .s_axi_arsize    (s_axi_arsize),
+      .s_axi_arburst   (s_axi_arburst),
+      .s_axi_arvalid   (s_axi_arvalid),
+      .s_axi_arready   (s_axi_arready),
+      .s_axi_rid       (s_axi_rid),
+      .s_axi_rdata     (s_axi_rdata),
+      .s_axi_rresp     (s_axi_rresp),
+      .s_axi_rlast     (s_axi_rlast),
+      .s_axi_rvalid    (s_axi_rvalid),
+      .s_axi_rready    (s_axi_rready),
+      .host_fetch_mem_o(host_fetch_mem_o),
+      .fetch_host_mem_i(fetch_host_mem_i),
+      .host_lane_mem_o (host_lane_mem_o),
+      .lane_host_mem_i (lane_host_mem_i),
+      .host_ro_mem_o   (host_ro_mem_o),
+      .ro_host_mem_i   (ro_host_mem_i)
   );
 
 endmodule

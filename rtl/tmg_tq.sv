@@ -55,10 +55,9 @@ module tmg_tq
     return time_before(TIME_W'(a) << (TIME_W - WORD_W), TIME_W'(b) << (TIME_W - WORD_W));
   endfunction
 
-  function automatic logic key_before(input logic [TIME_W-1:0] a_time,
-                                      input logic [THREAD_W-1:0] a_thread,
-                                      input logic [TIME_W-1:0] b_time,
-                                      input logic [THREAD_W-1:0] b_thread);
+  function automatic logic key_before(
+      input logic [TIME_W-1:0] a_time, input logic [THREAD_W-1:0] a_thread,
+      input logic [TIME_W-1:0] b_time, input logic [THREAD_W-1:0] b_thread);
     logic same_stamp;
     same_stamp = (a_time << (TIME_W - STAMP_W)) == (b_time << (TIME_W - STAMP_W));
     return stamp_before(a_time, b_time) || (same_stamp && a_thread < b_thread);
@@ -91,9 +90,9 @@ module tmg_tq
   endfunction
 
   // timebase limits
-  word_t tq_next_word;
-  word_t tq_load_word;
-  word_t tq_insert_limit_q1;
+  word_t   tq_next_word;
+  word_t   tq_load_word;
+  word_t   tq_insert_limit_q1;
   limits_t tq_step_limits_q1;
   limits_t tq_load_limits;
 
@@ -145,7 +144,11 @@ module tmg_tq
   for (genvar index = 0; index < DEPTH; index++) begin : g_stored
     slot_t tq_slot;
 
-    assign tq_slot = '{valid: tq_valid_q[index], late: tq_late_q[index], entry: tq_entry_q[index]};
+    assign tq_slot = '{
+            valid: tq_valid_q[index],
+            late: tq_late_q[index],
+            entry: tq_entry_q[index]
+        };
 
     if (index < TQ_RELEASE) begin : g_head
       assign tq_stored[index] = judged(
@@ -189,8 +192,7 @@ module tmg_tq
   // head release, in key order
   always_comb begin
     for (int unsigned index = 0; index < TQ_RELEASE; index++) begin
-      tq_release[index] = tq_merged[index].slot.valid && tq_merged[index].due &&
-          !host_seq_abort_i;
+      tq_release[index] = tq_merged[index].slot.valid && tq_merged[index].due && !host_seq_abort_i;
       if (index > 0) tq_release[index] = tq_release[index] && tq_release[index-1];
     end
   end

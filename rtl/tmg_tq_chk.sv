@@ -36,7 +36,8 @@ module tmg_tq_chk
   endfunction
 
   function automatic logic key_before(input tq_entry_t a, input tq_entry_t b);
-    return earlier(a.time_stamp, b.time_stamp) || (same_stamp(a.time_stamp, b.time_stamp) && a.thread < b.thread);
+    return earlier(a.time_stamp, b.time_stamp) ||
+        (same_stamp(a.time_stamp, b.time_stamp) && a.thread < b.thread);
   endfunction
 
   // a may stand ahead of b. two times exactly half the range apart are each before the other
@@ -50,10 +51,9 @@ module tmg_tq_chk
   endfunction
 
   // the entry sits in the queue or on a port with its late flag set
-  function automatic logic held_late(input tq_entry_t entry, input logic [DEPTH-1:0] valid,
-                                     input logic [DEPTH-1:0] late,
-                                     input tq_entry_t [DEPTH-1:0] entries,
-                                     input tq_release_t [TQ_RELEASE-1:0] ports);
+  function automatic logic held_late(
+      input tq_entry_t entry, input logic [DEPTH-1:0] valid, input logic [DEPTH-1:0] late,
+      input tq_entry_t [DEPTH-1:0] entries, input tq_release_t [TQ_RELEASE-1:0] ports);
     held_late = 1'b0;
     for (int unsigned index = 0; index < DEPTH; index++) begin
       held_late |= valid[index] && late[index] && entries[index] == entry;
@@ -86,8 +86,9 @@ module tmg_tq_chk
       ordered_valid_q <= 1'b0;
     end else begin
       for (int unsigned index = 0; index < TQ_RELEASE; index++) begin
-        if (tq_frame_release_o[index].valid &&
-            (!ordered_valid_q || key_before(ordered_q, tq_frame_release_o[index].entry))) begin
+        if (tq_frame_release_o[index].valid && (!ordered_valid_q || key_before(
+                ordered_q, tq_frame_release_o[index].entry
+            ))) begin
           ordered_valid_q <= 1'b1;
           ordered_q <= tq_frame_release_o[index].entry;
         end
@@ -102,24 +103,30 @@ module tmg_tq_chk
 
     // never before the release cycle, as the lane counts it
     a_never_early :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        port.valid |-> !earlier(now, release_at(port.entry)));
+    assert property (@(posedge clk) disable iff (!rst_n) port.valid |-> !earlier(
+        now, release_at(port.entry)
+    ));
 
     // late once past R + 3
     a_late_past_slack :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        port.valid && earlier(release_at(port.entry) + SLACK, now) |-> port.late);
+    assert property (@(posedge clk) disable iff (!rst_n) port.valid && earlier(
+        release_at(port.entry) + SLACK, now
+    ) |-> port.late);
 
     // an on-time entry never follows a later key released since the last load
     a_on_time_order :
     assert property (@(posedge clk) disable iff (!rst_n)
-        port.valid && !port.late && ordered_valid_q |-> in_order(ordered_q, port.entry));
+        port.valid && !port.late && ordered_valid_q |-> in_order(
+        ordered_q, port.entry
+    ));
 
     // nothing left in the queue comes before it
     for (genvar slot = 0; slot < DEPTH; slot++) begin : g_queued
       a_head_first :
       assert property (@(posedge clk) disable iff (!rst_n)
-          port.valid && tq_valid_q[slot] |-> in_order(port.entry, tq_entry_q[slot]));
+          port.valid && tq_valid_q[slot] |-> in_order(
+          port.entry, tq_entry_q[slot]
+      ));
     end
   end
 
@@ -132,15 +139,13 @@ module tmg_tq_chk
 
   // an entry inserted in or after its release cycle is flagged, queued or released
   a_late_insert :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      inserting && insert_late |=> held_late(
+  assert property (@(posedge clk) disable iff (!rst_n) inserting && insert_late |=> held_late(
       $past(lane_tq_entry_i), tq_valid_q, tq_late_q, tq_entry_q, tq_frame_release_o
   ));
 
   // the scheduler credits keep the queue from overflowing
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      inserting && &tq_valid_q |-> tq_release[0]);
+  assert property (@(posedge clk) disable iff (!rst_n) inserting && &tq_valid_q |-> tq_release[0]);
 
   // entries are neither lost nor duplicated
   a_count :
@@ -157,9 +162,8 @@ module tmg_tq_chk
   // with the same key and no live copy is its follower and must not leave ahead of it.
   localparam int unsigned LIVE_W = $clog2(DEPTH + TQ_RELEASE + 1);
 
-  function automatic logic [LIVE_W-1:0] copies(input tq_entry_t entry,
-                                               input logic [DEPTH-1:0] valid,
-                                               input tq_entry_t [DEPTH-1:0] entries);
+  function automatic logic [LIVE_W-1:0] copies(
+      input tq_entry_t entry, input logic [DEPTH-1:0] valid, input tq_entry_t [DEPTH-1:0] entries);
     copies = '0;
     for (int unsigned index = 0; index < DEPTH; index++) begin
       copies += LIVE_W'(valid[index] && entries[index] == entry);
@@ -190,8 +194,11 @@ module tmg_tq_chk
       lane_tq_entry_i != watched_q &&
       lane_tq_entry_i.time_stamp == watched_q.time_stamp &&
       lane_tq_entry_i.thread == watched_q.thread &&
-      copies(lane_tq_entry_i, tq_valid_q, tq_entry_q) == '0 &&
-      released_copies(lane_tq_entry_i, tq_frame_release_o) == '0;
+      copies(
+      lane_tq_entry_i, tq_valid_q, tq_entry_q
+  ) == '0 && released_copies(
+      lane_tq_entry_i, tq_frame_release_o
+  ) == '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -200,7 +207,7 @@ module tmg_tq_chk
       watched_q <= '0;
       follower_q <= '0;
     end else if (host_seq_abort_i) begin
-      watched_live_q <= '0;
+      watched_live_q   <= '0;
       follower_valid_q <= 1'b0;
     end else if (watched_live_q == '0) begin
       watched_live_q <= LIVE_W'(inserting);
@@ -233,8 +240,9 @@ module tmg_tq_chk
     assert property (@(posedge clk) disable iff (!rst_n) tq_valid_q[slot] |-> tq_valid_q[slot-1]);
 
     a_sorted :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        tq_valid_q[slot] |-> in_order(tq_entry_q[slot-1], tq_entry_q[slot]));
+    assert property (@(posedge clk) disable iff (!rst_n) tq_valid_q[slot] |-> in_order(
+        tq_entry_q[slot-1], tq_entry_q[slot]
+    ));
   end
 
   // release register behind the gate of the first group
@@ -266,10 +274,17 @@ module tmg_tq_chk
     assert property (@(posedge clk) disable iff (!rst_n) group_write |-> tq_group_clk_en[group]);
 
     a_gate_hold :
-    assert property (@(posedge clk) disable iff (!rst_n) !tq_group_clk_en[group] |=>
-        $stable(tq_valid_q[LAST:FIRST]) && $stable(tq_late_q[LAST:FIRST]) &&
-        $stable(tq_entry_q[LAST:FIRST]) &&
-        (group != 0 || ($stable(release_late) && $stable(release_entry))));
+    assert property (@(posedge clk) disable iff (!rst_n) !tq_group_clk_en[group] |=> $stable(
+        tq_valid_q[LAST:FIRST]
+    ) && $stable(
+        tq_late_q[LAST:FIRST]
+    ) && $stable(
+        tq_entry_q[LAST:FIRST]
+    ) && (group != 0 || ($stable(
+        release_late
+    ) && $stable(
+        release_entry
+    ))));
 
     // an insert with every place ahead of the group full
     if (group == 0) begin : g_head
@@ -315,12 +330,12 @@ module tmg_tq_chk
 
   assign late_out = |{tq_frame_release_o[1].valid && tq_frame_release_o[1].late,
                       tq_frame_release_o[0].valid && tq_frame_release_o[0].late};
-  assign equal_pair = tq_frame_release_o[1].valid &&
-      same_stamp(tq_frame_release_o[1].entry.time_stamp, tq_frame_release_o[0].entry.time_stamp) &&
-      tq_frame_release_o[1].entry.thread != tq_frame_release_o[0].entry.thread;
-  assign equal_next = tq_frame_release_o[0].valid && ordered_valid_q &&
-      same_stamp(tq_frame_release_o[0].entry.time_stamp, ordered_q.time_stamp) &&
-      tq_frame_release_o[0].entry.thread != ordered_q.thread;
+  assign equal_pair = tq_frame_release_o[1].valid && same_stamp(
+      tq_frame_release_o[1].entry.time_stamp, tq_frame_release_o[0].entry.time_stamp
+  ) && tq_frame_release_o[1].entry.thread != tq_frame_release_o[0].entry.thread;
+  assign equal_next = tq_frame_release_o[0].valid && ordered_valid_q && same_stamp(
+      tq_frame_release_o[0].entry.time_stamp, ordered_q.time_stamp
+  ) && tq_frame_release_o[0].entry.thread != ordered_q.thread;
 
   c_follower_out :
   cover property (@(posedge clk) disable iff (!rst_n) follower_valid_q && follower_out);
