@@ -107,13 +107,15 @@ $(TEST_DIR)/model/checks.result: FORCE
 	$(JUDGE)
 
 # a target of the requirements, measured by scripts/measure.py, which ends
-# its log with a line PASS or FAIL and names its figure on a line figure:
+# its log with a line PASS or FAIL and names its figures on lines figure:,
+# joined here into one line
 $(TEST_DIR)/target/%.result: FORCE
 	@mkdir -p $(@D)
 	@status=0; \
 	TMG_SIM="$(SIM) $(call SIM_RANDOM_START,$(TOP))" \
 	  python3 scripts/measure.py $* --out $(abspath $(@D)) > $(@:.result=.log) 2>&1 || status=$$?; \
-	sed -n 's/^figure: //p' $(@:.result=.log) > $(@:.result=.figure); \
+	awk 'sub(/^figure: /, "") { printf "%s%s", join, $$0; join = "; " } END { if (join) print "" }' \
+	  $(@:.result=.log) > $(@:.result=.figure); \
 	test -s $(@:.result=.figure) || { echo "no figure line" > $(@:.result=.figure); status=1; }; \
 	$(JUDGE)
 

@@ -367,29 +367,112 @@ def feedback_spent(out, name):
 
 # purity
 
-def purity_case(bins, start=PURITY_START):
+# the second pass plays the same tones through the own taps that make
+# pd-worth fits to its modelled line, on every lane, and lane 0 also cancels
+# lane 1 with that fit's crosstalk term
+PURITY_SOURCES = {0: 1}
+# the taps lift the tones by up to 7.5 dB, so each tone is scaled until its
+# predistorted peak, onset and end included, is 0.98 of full scale. no
+# sample may clip, because the double-precision model does not saturate, and
+# the margin of some 650 LSB covers the rounding of the mixer and the filter.
+PURITY_PEAK = 0.98
+# each tone starts at a zero crossing, since one that starts at its crest
+# makes the taps overshoot by half the step (1.56 of it for a 40 MHz tone)
+PURITY_PHASE = 0.25
+# the taps reach 4 samples ahead and 11 back, so the tones of the second pass
+# run 8 words before and after the captured record, which must see none of
+# their onset or end
+PURITY_SETTLE = 8
+
+
+def purity_case(bins, amplitudes=None, phase=0, setup=(), settle=0):
+    """With settle, each tone starts that many words before the captured
+    record and ends as many after it."""
     lanes = range(len(bins))
+    amplitudes = amplitudes or [1.0] * len(bins)
+    first = PURITY_START - settle
     length = 8 * 4096
-    text = ["start 64", f"run {start + 2 * 4096 + 64}",
+    text = ["start 64", f"run {first + 2 * 4096 + 2 * settle + 64}",
             "lanes " + " ".join(f"L{k}" for k in lanes),
             "env flat lane " + ",".join(f"L{k}" for k in lanes)
-            + f" row 0 interp 16 len {length} shape const i 1.0 q 0",
-            "thread t0 share 64/64", f"        tabs {start}"]
+            + f" row 0 interp 16 len {length} shape const i 1.0 q 0"]
+    text += list(setup)
+    text += ["thread t0 share 64/64", f"        tabs {first}"]
     for lane, index in zip(lanes, bins):
         mhz = index * 2560.0 / ideal.FFT_SIZE
-        text.append(f"        frame L{lane}.f0 freq {mhz!r} MHz phase 0 at T+0")
+        text.append(f"        frame L{lane}.f0 freq {mhz!r} MHz phase {phase!r} at T+0")
     for offset in (0, 4096):
-        text += [f"        play L{lane}.f0 env flat amp 1.0 at T+{offset}" for lane in lanes]
+        text += [f"        play L{lane}.f0 env flat amp {amplitude!r} at T+{offset}"
+                 for lane, amplitude in zip(lanes, amplitudes)]
+    if settle:
+        text += [f"        play L{lane}.f0 env flat amp {amplitude!r} at T+8192 "
+                 f"len {8 * 2 * settle}" for lane, amplitude in zip(lanes, amplitudes)]
     text.append("        halt")
     return "\n".join(text) + "\n"
 
 
-def purity(out):
-    work = os.path.join(out, "tones")
-    source = os.path.join(out, "tones.tmg")
+def unit_tone(index, phase, settle):
+    """A tone as the case plays it, with a word of silence before and after
+    it, as the fraction of full scale that the mixer gives at amp 1.0."""
+    n = np.arange(8 * (2 * 4096 + 2 * settle))
+    tone = np.cos(2 * np.pi * (index * n / ideal.FFT_SIZE + phase)) * ideal.NCO_SCALE
+    silence = np.zeros(pd.SAMPLES)
+    return np.concatenate((silence, tone, silence))
+
+
+def q1_15(value):
+    return min(int(np.floor(value * 32768)), 32767) / 32768
+
+
+def purity_sets(bins):
+    """The pd lines of the second pass, each lane's set and each lane's
+    amplitude."""
+    _, _, own, _, crosstalk = pd_design()
+    lanes = range(len(bins))
+    sets = {lane: pd.CoefSet(own) for lane in lanes}
+    for victim, source in PURITY_SOURCES.items():
+        sets[victim] = pd.CoefSet(own, [pd.Source(True, source, crosstalk), pd.Source()])
+    setup = [f"pd L{lane} taps " + " ".join(str(h) for h in own) for lane in lanes]
+    setup += [f"pd L{victim} src1 lane L{source} on g " + " ".join(str(g) for g in crosstalk)
+              for victim, source in PURITY_SOURCES.items()]
+    setup.append("pd commit " + ",".join(f"L{lane}" for lane in lanes))
+
+    tones = [unit_tone(index, PURITY_PHASE, PURITY_SETTLE) for index in bins]
+    amplitudes = {}
+    for lane in lanes:
+        if lane not in PURITY_SOURCES:
+            peak = np.max(np.abs(ideal.predistort(tones[lane], own)))
+            amplitudes[lane] = q1_15(PURITY_PEAK / peak)
+    for victim, source in PURITY_SOURCES.items():
+        if source in PURITY_SOURCES:
+            raise ValueError(f"lane {source} is both a source and a victim")
+        term = ideal.predistort(np.zeros_like(tones[victim]), [0] * pd.TAPS,
+                                [(amplitudes[source] * tones[source], crosstalk)])
+        peak = np.max(np.abs(ideal.predistort(tones[victim], own)))
+        amplitudes[victim] = q1_15((PURITY_PEAK - np.max(np.abs(term))) / peak)
+    return setup, sets, [amplitudes[lane] for lane in lanes]
+
+
+def same_set(one, other):
+    return (one.taps == other.taps
+            and [(s.enable, s.lane, s.taps) for s in one.sources]
+            == [(s.enable, s.lane, s.taps) for s in other.sources])
+
+
+def tone_dbfs(samples, index):
+    spectrum = np.abs(np.fft.rfft(np.asarray(samples[:ideal.FFT_SIZE], dtype=float)))
+    return 20 * np.log10(2 * spectrum[index] / ideal.FFT_SIZE / 32768)
+
+
+def purity_pass(out, name, title, text, sets=None):
+    """One simulation of the tones, each lane's capture against the
+    double-precision model with the set in force. sets gives the set that
+    every lane must hold from the start, or None for the identity."""
+    work = os.path.join(out, name)
+    source = os.path.join(out, f"{name}.tmg")
     os.makedirs(out, exist_ok=True)
     with open(source, "w") as handle:
-        handle.write(purity_case(PURITY_BINS))
+        handle.write(text)
     matched, log = run_case(source, work)
     if not matched:
         print(f"note: the capture differs from the bit-accurate model, see {log}")
@@ -397,11 +480,24 @@ def purity(out):
     with open(os.path.join(work, "case.json")) as handle:
         case = json.load(handle)
     model = Model(case, adc.record(case)).run()
+    commits = model.pd_regs.active_sets()
+    for lane in range(len(PURITY_BINS)):
+        wanted = pd.identity() if sets is None else sets[lane]
+        held = commits[lane].get(0, pd.identity())
+        if not same_set(held, wanted) or any(cycle > 0 for cycle in commits[lane]):
+            raise Unmeasured(f"lane {lane} does not hold the intended set from the start")
+    model.dac()
+    clipped = [lane for lane, cycles in model.clips.items() if cycles]
+    if clipped:
+        raise Unmeasured("the bit-accurate model clips on lanes "
+                         + ", ".join(str(lane) for lane in clipped))
+
     seen = dac_seen(work)
     words = ideal.FFT_SIZE // 8
     ok = True
     worst_sfdr, worst_error = None, None
-    print(f"{'lane':>4} {'MHz':>10} {'SFDR dBc':>9} {'error LSB rms':>14}")
+    print(title)
+    print(f"{'lane':>4} {'MHz':>10} {'amp':>8} {'dBFS':>6} {'SFDR dBc':>9} {'error LSB rms':>14}")
     for lane, index in enumerate(PURITY_BINS):
         captured = []
         for w in range(words):
@@ -413,17 +509,48 @@ def purity(out):
         reference = ideal.dac_output(model, lane, PURITY_START, words)
         if not np.any(captured) or not np.any(reference):
             raise Unmeasured(f"lane {lane}: no tone captured")
-        sfdr = ideal.sfdr_dbc(captured)
+        sources = [PURITY_BINS[s.lane] for s in (sets[lane].sources if sets else ())
+                   if s.enable]
+        sfdr = ideal.sfdr_dbc(captured, signals=sources)
         error = ideal.error_rms(captured, reference)
         passed = sfdr >= SFDR_TARGET and error <= ERROR_TARGET
         ok &= passed
         worst_sfdr = sfdr if worst_sfdr is None else min(worst_sfdr, sfdr)
         worst_error = error if worst_error is None else max(worst_error, error)
-        print(f"{lane:>4} {index * 2560.0 / ideal.FFT_SIZE:>10.4f} {sfdr:>9.2f} {error:>14.3f}")
-    print(f"purity: SFDR at least {SFDR_TARGET} dBc and error at most {ERROR_TARGET} LSB rms "
+        amplitude = model.out_lanes[lane].pulses[0]["amp"] / 32768
+        print(f"{lane:>4} {index * 2560.0 / ideal.FFT_SIZE:>10.4f} {amplitude:>8.5f} "
+              f"{tone_dbfs(captured, index):>6.2f} {sfdr:>9.2f} {error:>14.3f}")
+        for other in sources:
+            level = tone_dbfs(captured, other) - tone_dbfs(captured, index)
+            print(f"     lane {lane} carries the {other * 2560.0 / ideal.FFT_SIZE:.4f} MHz "
+                  f"tone at {level:.1f} dBc through its crosstalk term, which the model "
+                  "holds too and the SFDR leaves out")
+    print(f"{title}: SFDR at least {SFDR_TARGET} dBc and error at most {ERROR_TARGET} LSB rms "
           f"on every tone: {verdict(ok)}")
-    print(f"figure: SFDR at least {worst_sfdr:.1f} dBc (target 90), error at most "
-          f"{worst_error:.2f} LSB rms (target {ERROR_TARGET}) on {len(PURITY_BINS)} tones")
+    return ok, worst_sfdr, worst_error
+
+
+def purity(out):
+    setup, sets, amplitudes = purity_sets(PURITY_BINS)
+    victims = ", ".join(f"lane {victim} cancelling lane {source}"
+                        for victim, source in PURITY_SOURCES.items())
+    passes = [("tones", "identity set", purity_case(PURITY_BINS), None),
+              ("tones_pd", f"line equalizer with a crosstalk term on {victims}",
+               purity_case(PURITY_BINS, amplitudes=amplitudes, phase=PURITY_PHASE, setup=setup,
+                           settle=PURITY_SETTLE),
+               sets)]
+    ok = True
+    for name, title, text, wanted in passes:
+        try:
+            passed, sfdr, error = purity_pass(out, name, title, text, wanted)
+        except (Unmeasured, OSError, ValueError, KeyError) as error:
+            print(f"{title}: cannot measure: {error}: FAIL")
+            print(f"figure: {title}, not measured")
+            ok = False
+            continue
+        ok &= passed
+        print(f"figure: {title}, SFDR at least {sfdr:.1f} dBc (target 90), error at most "
+              f"{error:.2f} LSB rms (target {ERROR_TARGET}) on {len(PURITY_BINS)} tones")
     return ok
 
 

@@ -46,13 +46,16 @@ def coherent_freq(bin_index):
     return (bin_index * (1 << 40) // FFT_SIZE) & PHASE_MASK
 
 
-def sfdr_dbc(samples, guard=0):
+def sfdr_dbc(samples, guard=0, signals=()):
+    """signals holds the bins of wanted tones beside the carrier, such as a
+    crosstalk term, which are not counted as spurs."""
     x = np.asarray(samples[:FFT_SIZE], dtype=float)
     spectrum = np.abs(np.fft.rfft(x)) ** 2
     spectrum[0] = 0.0
     carrier = int(np.argmax(spectrum))
     spurs = spectrum.copy()
     spurs[max(carrier - guard, 0):carrier + guard + 1] = 0.0
+    spurs[list(signals)] = 0.0
     return float(10 * np.log10(spectrum[carrier] / np.max(spurs)))
 
 

@@ -522,6 +522,17 @@ def test_purity_case():
     assert ideal.sfdr_dbc(y) >= 90
 
 
+def test_sfdr_skips_wanted_tones():
+    n = np.arange(ideal.FFT_SIZE)
+
+    def tone(index, amplitude):
+        return amplitude * np.cos(2 * np.pi * index * n / ideal.FFT_SIZE)
+
+    x = tone(100, 1.0) + tone(300, 1e-3) + tone(500, 1e-5)
+    assert abs(ideal.sfdr_dbc(x) - 60.0) < 1e-6
+    assert abs(ideal.sfdr_dbc(x, signals=[300]) - 100.0) < 1e-6
+
+
 def test_bank_swap_judged_from_computed_word():
     def banks(write_cycle):
         model = empty_model()
