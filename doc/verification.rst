@@ -710,10 +710,13 @@ gives the outcome of the latest run of that test.
        ``target/feedback-spent-full``)
      - 34 cycles with shares summing to 56, and 82 cycles with shares
        summing to 64, a missed target listed in ``dv/known_failing.txt``
-   * - Purity: SFDR of 90 dBc and 1.5 LSB rms
+   * - Purity: SFDR of 90 dBc and 1.5 LSB rms, under the identity set and
+       under the line equalizer with a crosstalk term
      - ``make purity``
-     - 107.8 to 118.9 dBc and 0.23 to 0.31 LSB rms over eight tones from
-       40 MHz to 1,133 MHz
+     - 107.8 to 118.9 dBc and 0.23 to 0.31 LSB rms under the identity,
+       93.1 to 118.8 dBc and 0.66 to 0.95 LSB rms under the equalizer, over
+       eight tones from 40 MHz to 1,133 MHz, on commit 07302f2 (see Purity
+       with the predistorter)
    * - Power: idle lane toggles at most 3% of a playing lane
      - ``make power``
      - 0.150%, and 0.042% for an idle readout lane against an acquiring
@@ -854,9 +857,10 @@ read within 6 cycles of a clip. ``expected.json`` carries ``pd_clip``,
 ``write_responses`` of the timed predistorter writes and the expected
 ``reads`` of predistorter registers. ``dv/run_case.py`` checks ``PD_CLIP``,
 which the testbench reads with the other status registers at the end, and
-``irq_o`` with ``IRQ_EN`` bit 4. The purity figure is taken against
+``irq_o`` with ``IRQ_EN`` bit 4. The purity figures are taken against
 ``ideal.dac_output``, the double-precision mixer output through the set in
-force, which is the mixer output itself under the identity.
+force, own and source taps alike, which is the mixer output itself under
+the identity.
 
 The model's checks for the integration (``test_model.py``) give the two
 leads at their on-time bounds, the release cycle of an output entry, the
@@ -1014,6 +1018,74 @@ The pulses' figures are taken over their silent gaps too, which lowers
 their rounding rms. The line and the coupling path are models with the
 parameters above, not measurements of a cable, and only one of each was
 measured. The stimuli were not played through ``tmg_top``.
+
+Purity with the predistorter
+----------------------------
+
+``make purity`` runs two simulations of the large build. Each plays one
+tone on every output lane, on bins 1,031 to 29,009 of the 65,536-point
+record (40.3 to 1,133.2 MHz, the same eight in both), and captures 8,192
+words of every lane at ``dac_data_o`` from word 200. The capture is compared
+with ``ideal.dac_output`` over the same words, and the SFDR is read from a
+65,536-point NumPy FFT with no window, since every tone is coherent.
+
+The first pass runs under the identity sets from reset, at amplitude 1.0.
+The second commits a set before the run on every lane, and the measurement
+fails if a lane does not hold it from case cycle 0 or if the bit-accurate
+model clips a sample. Its settings are these:
+
+=================== ==============================================================
+setting             value
+=================== ==============================================================
+own taps            h0 to h15 of Worth on a modelled line, on every lane
+crosstalk           lane 0 source 1 names lane 1, with g1_0 to g1_3 of Worth on a
+                    modelled line, and every other source is off
+amplitude           per lane, the largest Q1.15 value at which the
+                    double-precision output, onset and end included, peaks at
+                    0.98 of full scale
+start phase         0.25 turn, so that each tone starts at a zero crossing
+tone span           from 8 words before the captured record to 8 words after it
+=================== ==============================================================
+
+The taps lift the tones by up to 7.5 dB, so the amplitude falls from 0.95
+on the lowest tone to 0.36 on the highest, and the DAC tones lie within
+1.6 dB of full scale. No sample may clip, because the double-precision model
+does not saturate. A tone that starts at its crest would overshoot to 1.56
+times its amplitude at the onset of the 40 MHz tone, against a steady gain
+of 1.02, which is why the tones start at a zero crossing. The taps reach 4
+samples ahead and 11 back, so the record must hold neither the onset nor
+the end of a tone. Lane 0 carries lane 1's tone at -43.1 dBc through its
+crosstalk term. The double-precision model holds that tone too, so the SFDR
+of lane 0 leaves its bin out.
+
+The figures below come from ``make purity`` on commit 07302f2. Both
+captures matched the bit-accurate model word for word, ``PD_CLIP``
+included.
+
+==== ========== ========== =========== ========= ======= ========== ===========
+lane MHz        identity   identity    amplitude DAC     equalizer  equalizer
+                SFDR       error                 tone    SFDR       error
+==== ========== ========== =========== ========= ======= ========== ===========
+0    40.27      118.9 dBc  0.309 LSB   0.950     -0.3 dB 118.8 dBc  0.662 LSB
+1    100.00     107.8 dBc  0.291 LSB   0.859     -0.2 dB 96.2 dBc   0.728 LSB
+2    351.60     118.9 dBc  0.309 LSB   0.789     -0.6 dB 116.3 dBc  0.673 LSB
+3    500.00     107.8 dBc  0.291 LSB   0.607     -0.2 dB 95.3 dBc   0.788 LSB
+4    664.49     118.9 dBc  0.309 LSB   0.549     -0.6 dB 117.1 dBc  0.834 LSB
+5    800.00     110.7 dBc  0.228 LSB   0.495     -0.5 dB 93.1 dBc   0.853 LSB
+6    977.07     118.9 dBc  0.309 LSB   0.411     -0.2 dB 118.7 dBc  0.952 LSB
+7    1,133.16   118.9 dBc  0.309 LSB   0.355     -1.6 dB 116.8 dBc  0.875 LSB
+==== ========== ========== =========== ========= ======= ========== ===========
+
+Errors are rms. The DAC tone is the captured carrier relative to a
+full-scale sine. The error grows under the equalizer because the taps carry
+the mixer's rounding to the output with a noise gain of 1.95 and the output
+is rounded once more. The smallest SFDR figures are on the round
+frequencies (100, 500 and 800 MHz), whose mixer rounding error repeats
+within a few samples and so gathers in a few bins. At 800 MHz and an
+amplitude of 0.49, the bit-accurate model's mixer words alone have a spur
+of -92.0 dBc at 480 MHz, which the taps lift less than the tone. Only
+this one set was measured, with one crosstalk term, and a commit in
+mid-tone is not part of the measurement.
 
 Predistorter at the top level
 -----------------------------
