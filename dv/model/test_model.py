@@ -547,10 +547,24 @@ def test_unmute_needs_every_bit_cleared():
     lane.fault_raised = {"LATE": [10], "COLLISION": [30]}
     model.timed_writes = [{"addr": 0x040, "value": 0x200, "cycle": 40}]
     assert model.muted(lane, 20) and model.muted(lane, 50)
+    # the clear acts in 61 and the bits read zero from 62, its first unmuted word
     model.timed_writes.append({"addr": 0x040, "value": 0x002, "cycle": 60})
-    assert model.muted(lane, 60) and not model.muted(lane, 61)
+    assert model.muted(lane, 61) and not model.muted(lane, 62)
     model.timed_writes = [{"addr": 0x040, "value": 0x202, "cycle": 5}]
     assert model.muted(lane, 50)
+
+
+def test_unmute_judged_from_word_after_clear():
+    # clear handshake in 400, acts in 401, bits read zero from 402
+    def muted_words(first_cycle):
+        model = empty_model()
+        lane = model.out_lanes[1]
+        lane.fault_raised = {"LATE": [80], "COLLISION": []}
+        lane.pulses = [{"first_cycle": first_cycle, "last_cycle": first_cycle + 99}]
+        model.timed_writes = [{"addr": 0x040, "value": 0x002, "cycle": 400}]
+        return [c for c in range(398, 520) if model.muted(lane, c)]
+    assert muted_words(403) == [398, 399, 400, 401]
+    assert muted_words(402) == list(range(398, 502))
 
 
 # time order, timebase loads and the wrap

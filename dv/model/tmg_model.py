@@ -1115,7 +1115,8 @@ class Model:
 
     def muted(self, lane, cycle):
         """Muted from a fault until every raised bit is cleared by a write of
-        its own, then until the first cycle with both slots idle."""
+        its own, then until the first cycle with both slots idle from the
+        cycle in which the bits read zero."""
         cleared_all = None
         for kind, raised in lane.fault_raised.items():
             raised = [f for f in raised if f <= cycle]
@@ -1130,7 +1131,9 @@ class Model:
             cleared_all = max(cleared_all or 0, min(clears))
         if cleared_all is None:
             return False
-        return first_idle_cycle(lane.pulses, cleared_all) > cycle
+        # the clear acts in cleared_all and the bits read zero from the next
+        # cycle, which is the first mixer word with no fault bit set
+        return first_idle_cycle(lane.pulses, cleared_all + 1) > cycle
 
     def load_mutes(self):
         """Mutes by entries that a forward load made late which fall in the
