@@ -1071,7 +1071,70 @@ case                        what it sets up
                             and a second program under the identity
 ``pd_wake_eight``           the eight-wake ``wait`` and ``brr`` program at M + 47, one
                             lane with a non-identity set
+``pd_shadow_commit_play``   shadow writes 3 cycles before and 3 and 6 cycles after a
+                            commit's handshake while the lane and its source play, and a
+                            second commit that copies the later ones
+``pd_refused_commit``       refused source writes 3 and 6 cycles before a commit, after
+                            an accepted move of the same source, while every lane plays
+``pd_commit_lanes``         one commit of all eight playing lanes that changes own taps,
+                            source taps, a source's lane and both enables at one word
+``pd_commit_mute_edge``     commits that act in the cycle in which a late entry's mute
+                            and a collision's mute act, and 4 cycles before and 2 after
+                            ``LANE_EN`` drops the lane
+``pd_commit_clear``         a commit while the lane is muted, 3 cycles before its fault
+                            clear, and one 3 cycles after it, with the unmute on the
+                            word before the next pulse
+``pd_commit_abort``         commits 6 and 3 cycles before an abort's handshake and 3
+                            cycles after it, while three lanes play
+``pd_mutual_play``          two playing lanes that name each other and a ring of three,
+                            with one commit that moves a naming to the other source
+``pd_sources_same``         both sources of a playing lane on one lane, one of them
+                            disabled and enabled again, and two sources with opposite
+                            taps that cancel
+``pd_source_quiet``         sources on a lane that never plays, on a lane that goes idle
+                            and plays again, on a muted lane and on a disabled lane
 =========================== ==============================================================
+
+The requests of the interface manual's table Requests that meet on the
+predistorter are exercised by these cases.
+
+=============================================== ===============================================
+request                                         cases
+=============================================== ===============================================
+Shadow write and commit                         ``pd_shadow_commit_play``
+Refused shadow write before a commit            ``pd_refused_commit``, ``pd_refused_source``,
+                                                ``pd_refused_small``
+Commit of several lanes in one write            ``pd_commit_lanes``, ``pd_commit_load``
+Shadow write in the cycle of its commit         ``pd_shadow_commit_play`` (3 cycles after)
+Commit while the lane is muted or disabled      ``pd_commit_clear``, ``pd_commit_disabled``,
+                                                ``pd_commit_mute_edge``
+Commit in the cycle in which a mute acts        ``pd_commit_mute_edge``
+Commit and abort                                ``pd_commit_abort``, ``pd_abort``
+Commit and fault clear                          ``pd_commit_clear``
+Two lanes naming each other                     ``pd_mutual_play``, ``pd_sources_same``
+Source naming a muted, disabled or idle lane    ``pd_source_quiet``, ``pd_victim_mute_mid``
+Clip in the cycle in which its clear acts       ``pd_clip``
+=============================================== ===============================================
+
+With timed writes 3 cycles apart, a commit acts no closer than 3 cycles to
+an abort or a fault clear, and no closer than 2 cycles to the first word
+that a ``LANE_EN`` write gates. The model
+leaves the 15 DAC words after an abort's handshake free and does not take a
+``RUN`` after an abort, so a commit next to an abort is compared on the DAC
+only where its boundary word comes by the handshake cycle. The commit of
+``pd_commit_abort`` 3 cycles before the abort is checked only for keeping the
+old set through that cycle, and the one after it only through the register
+port and the silence from the sixteenth cycle on.
+
+``pd_cancel_pair``, ``pd_aggressor_mute``, ``pd_victim_off``,
+``pd_disabled_small`` and ``pd_fir_offset7`` write their shadow sets before
+the run but never commit them, so their lanes run under the identity. With
+a commit of those lanes added after the setup writes, all five passed in
+the simulator, but those copies are not in the suite. The commits of
+``pd_commit_mid``, ``pd_commit_move`` and ``pd_shadow_commit`` take effect
+after the last sounding word of their lanes, so their boundaries are not
+seen on the DAC. ``pd_shadow_commit_play``, ``pd_commit_lanes`` and
+``pd_mutual_play`` make the same requests while the lanes play.
 
 ``make feedback`` also runs the eight-wake program in which every thread,
 thread 0 included, runs ``wait`` and then ``brr`` (``wake8wait``), beside
@@ -1091,6 +1154,18 @@ and 47 for eight wakes that each run ``wait`` and ``brr`` (M + 47 on time,
 M + 46 late). Without the predistorter (release 1.0 RTL) the last figure
 was 42. No coverage, mutant, lint or synthesis run was made with these
 tests.
+
+The nine cases from ``pd_shadow_commit_play`` to ``pd_source_quiet`` were
+each run alone in the simulator (``make build/test/case/<name>.result``)
+with the predistorter's RTL as frozen for layout, and all nine passed.
+``pd_commit_clear`` first failed against the model, which unmuted a lane at
+the mixer word of the cycle in which its fault clear acts. The manual
+unmutes at the first idle word in which no fault bit is set, and the bits
+read zero only from the cycle after the clear acts. The design unmuted there.
+The model now follows the manual, and ``test_unmute_judged_from_word_after_clear``
+checks it. The model alone gave the same expected values as before for
+every other case and for both programs of every seed, so those were not run
+again.
 
 Timer and timebase requests
 ---------------------------
