@@ -442,7 +442,9 @@ feedback-spent:
 # dv/power, one instance busy and one idle, and the flops of both are counted
 # over one window of cycles. the timing tool then reports the power of each
 # from the same activity, at the typical corner. the lane plays, and the
-# readout lane acquires all eight tones.
+# readout lane acquires all eight tones. a third lane plays the same pulses
+# through a non-identity predistorter set and is judged against the idle one
+# as well.
 POWER_DIR := $(OUT)/power
 POWER_BLOCKS := lane ro
 POWER_TOP_lane := tmg_lane
@@ -453,6 +455,7 @@ POWER_BUSY_lane := playing
 POWER_BUSY_ro := acquiring
 POWER_BUSY_SCOPE_lane := tb/u_play
 POWER_BUSY_SCOPE_ro := tb/u_acquire
+POWER_ALSO_lane := --also tb/u_predistort predistorting
 POWER_WINDOW_START_lane := 600
 POWER_WINDOW_START_ro := 1000
 POWER_WINDOW_CYCLES := 2000
@@ -476,7 +479,7 @@ define POWER_RUN
   { grep -qx PASS $$dir/sim.log || { echo "power: $(1) testbench failed, see $$dir/sim.log"; false; }; } && \
   python3 scripts/power.py --netlist $(call POWER_NETLIST,$(1)) --top $(POWER_TOP_$(1)) \
     --saif $$dir/activity.saif --busy $(POWER_BUSY_SCOPE_$(1)) \
-    --busy-name $(POWER_BUSY_$(1)) --sdc syn/tmg.sdc --lib $(POWER_LIBS) \
+    --busy-name $(POWER_BUSY_$(1)) $(POWER_ALSO_$(1)) --sdc syn/tmg.sdc --lib $(POWER_LIBS) \
     --out $$dir --sta "$(POWER_STA)"; }
 endef
 

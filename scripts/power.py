@@ -156,7 +156,7 @@ def power_rows(name, table):
     for group in GROUPS:
         if group in table:
             values = " ".join(f"{1e3 * value:10.4f}" for value in table[group])
-            lines.append(f"  {name:10} {group:14} {values}")
+            lines.append(f"  {name:14} {group:14} {values}")
     return lines
 
 
@@ -166,9 +166,13 @@ def measure(args):
     if not flop_count:
         sys.exit("power: no flops in the netlist")
 
+    # further busy instances, each also judged against the idle one
+    also = [(name, scope) for scope, name in args.also or []]
+    if any(name in ("busy", "idle", args.busy_name) for name, scope in also):
+        sys.exit("power: a further busy instance needs a name of its own")
     rates = {}
     saif_files = []
-    for name, scope in (("busy", args.busy), ("idle", args.idle)):
+    for name, scope in [("busy", args.busy), ("idle", args.idle)] + also:
         nets, header = saif_nets(args.saif, scope)
         if not nets or "DURATION" not in header:
             sys.exit(f"power: no activity of {scope} in {args.saif}")
@@ -182,8 +186,9 @@ def measure(args):
                     report.write(f"{toggles / cycles:10.3f} {register_name}\n")
         saif_files.append(Path(args.out) / f"{name}_pins.saif")
         write_pin_saif(saif_files[-1], instances, nets, header)
-    if not rates["busy"]:
-        sys.exit(f"power: no flop of {args.busy} toggles in the window")
+    for name, scope in [("busy", args.busy)] + also:
+        if not rates[name]:
+            sys.exit(f"power: no flop of {scope} toggles in the window")
 
     ratio = rates["idle"] / rates["busy"]
     verdict = "PASS" if ratio <= args.limit else "FAIL"
@@ -192,10 +197,18 @@ def measure(args):
     print(f"{args.top}, {busy}: {rates['busy']:.2f} flop toggles per cycle")
     print(f"{args.top}, idle: {rates['idle']:.2f} flop toggles per cycle")
     print(f"{args.top}, idle/{busy}: {100 * ratio:.3f}% (limit {100 * args.limit:.0f}%) {verdict}")
+    also_verdicts = {}
+    for name, scope in also:
+        also_ratio = rates["idle"] / rates[name]
+        also_verdicts[name] = "PASS" if also_ratio <= args.limit else "FAIL"
+        print(f"{args.top}, {name}: {rates[name]:.2f} flop toggles per cycle")
+        print(f"{args.top}, idle/{name}: {100 * also_ratio:.3f}% "
+              f"(limit {100 * args.limit:.0f}%) {also_verdicts[name]}")
 
-    tables = dict(zip((busy, "idle"), sta_power(args, saif_files)))
+    names = [busy, "idle"] + [name for name, scope in also]
+    tables = dict(zip(names, sta_power(args, saif_files)))
     print(f"{args.top}, report_power in mW:")
-    print(f"  {'':10} {'group':14} " + " ".join(f"{name:>10}" for name in
+    print(f"  {'':14} {'group':14} " + " ".join(f"{name:>10}" for name in
                                               ("internal", "switching", "leakage", "total")))
     for name, table in tables.items():
         print("\n".join(power_rows(name, table)))
@@ -213,9 +226,17 @@ def measure(args):
         "busy_total_mw": f"{1e3 * tables[busy]['Total'][3]:.2f}",
         "idle_total_mw": f"{1e3 * tables['idle']['Total'][3]:.2f}",
     }
+    if also:
+        result["also"] = " ".join(name for name, scope in also)
+    for name, scope in also:
+        result[f"{name}_toggles"] = f"{rates[name]:.2f}"
+        result[f"{name}_ratio_percent"] = f"{100 * rates['idle'] / rates[name]:.3f}"
+        result[f"{name}_verdict"] = also_verdicts[name]
+        result[f"{name}_total_mw"] = f"{1e3 * tables[name]['Total'][3]:.2f}"
     (Path(args.out) / "result.txt").write_text(
         "".join(f"{key} {value}\n" for key, value in result.items()))
-    return 0 if verdict == "PASS" else 1
+    verdicts = [verdict] + list(also_verdicts.values())
+    return 0 if all(each == "PASS" for each in verdicts) else 1
 
 
 def summary(folders):
@@ -233,6 +254,13 @@ def summary(folders):
               f"({result['idle_toggles']} against {result['busy_toggles']} flop toggles per cycle, "
               f"limit {result['limit_percent']}%) {result['verdict']}, report_power "
               f"{result['busy_total_mw']} mW {result['busy']} and {result['idle_total_mw']} mW idle")
+        for name in result.get("also", "").split():
+            print(f"  {result['top']}: idle/{name} {result[f'{name}_ratio_percent']}% "
+                  f"({result['idle_toggles']} against {result[f'{name}_toggles']} flop toggles per "
+                  f"cycle, limit {result['limit_percent']}%) {result[f'{name}_verdict']}, "
+                  f"report_power {result[f'{name}_total_mw']} mW {name}")
+            if result[f"{name}_verdict"] != "PASS":
+                status = 1
         if result["verdict"] != "PASS":
             status = 1
     return status
@@ -248,6 +276,8 @@ def main():
     parser.add_argument("--busy", help="scope of the busy instance")
     parser.add_argument("--busy-name", default="busy", help="what the busy instance does")
     parser.add_argument("--idle", default="tb/u_idle")
+    parser.add_argument("--also", nargs=2, action="append", metavar=("SCOPE", "NAME"),
+                        help="a further busy instance and what it does")
     parser.add_argument("--period", type=float, default=3125.0, help="clock period in ps")
     parser.add_argument("--limit", type=float, default=0.03)
     parser.add_argument("--sdc")

@@ -35,6 +35,45 @@ module tb;
   localparam logic [AMP_W-1:0] AMP_A = 16'h4000;
   localparam logic [AMP_W-1:0] AMP_B = 16'h6000;
 
+  // lanes of the crossbar model
+  localparam int unsigned LANES = 3;
+  localparam int unsigned PLAY_LANE = 0;
+  localparam int unsigned PREDISTORT_LANE = 2;
+
+  // line equalizer of the predistorting lane, Q2.14, with four pre-cursor taps, and its
+  // canceller of the playing lane
+  localparam logic signed [PD_COEF_W-1:0] EQUALIZER_TAP[PD_TAPS] = '{
+      -16'sd41,
+      16'sd98,
+      -16'sd262,
+      -16'sd1065,
+      16'sd18924,
+      -16'sd1638,
+      -16'sd557,
+      16'sd246,
+      -16'sd180,
+      16'sd115,
+      -16'sd82,
+      16'sd66,
+      -16'sd49,
+      16'sd33,
+      -16'sd25,
+      16'sd16
+  };
+  localparam logic signed [PD_COEF_W-1:0] CANCEL_TAP[PD_SOURCE_TAPS] = '{
+      -16'sd49,
+      -16'sd475,
+      16'sd213,
+      -16'sd98
+  };
+
+  // own and source words kept for the sample rule, index 0 the newest. The output word of the
+  // word before the newest leaves the lane PD_LATENCY - 1 cycles later.
+  localparam int unsigned CHECK_WORDS = 4;
+  localparam int unsigned CHECK_DELAY = PD_LATENCY - 1;
+  localparam longint SAMPLE_MAX = (longint'(1) <<< (SAMPLE_W - 1)) - 1;
+  localparam longint SAMPLE_MIN = -SAMPLE_MAX - 1;
+
   logic clk;
   logic rst_n;
   logic [TIME_W-1:0] timebase;
@@ -53,29 +92,52 @@ module tb;
   lane_status_t idle_status;
   logic [DAC_WORD_W-1:0] play_dac;
   logic [DAC_WORD_W-1:0] idle_dac;
+  logic predistort_commit;
+  tq_free_t [TQ_RELEASE-1:0] predistort_free;
+  mem_rsp_t predistort_mem_rsp;
+  lane_status_t predistort_status;
+  logic [DAC_WORD_W-1:0] predistort_dac;
 
-  // both lanes keep the identity set, and the crossbar register between them is modelled here
+  // The playing and idle lanes keep the identity set. The predistorting lane commits the
+  // equalizer with source 1 on the playing lane. The crossbar register is modelled here.
   pd_set_t pd_identity;
-  logic [1:0] clip;
-  logic [1:0][DAC_WORD_W-1:0] xt_word;
-  logic [1:0][DAC_WORD_W-1:0] xt_word_q;
-  pd_select_t [1:0][PD_SOURCES-1:0] xt_select;
-  pd_select_t [1:0][PD_SOURCES-1:0] xt_source;
-  logic [1:0][PD_SOURCES-1:0][DAC_WORD_W-1:0] xt_lane_word;
-  logic [1:0][PD_SOURCES-1:0] xt_lane_nonzero;
-  logic [1:0][PD_SOURCES-1:0][SAMPLE_W-1:0] xt_lane_precursor;
+  pd_set_t pd_equalizer;
+  logic [LANES-1:0] clip;
+  logic [LANES-1:0][DAC_WORD_W-1:0] xt_word;
+  logic [LANES-1:0][DAC_WORD_W-1:0] xt_word_q;
+  pd_select_t [LANES-1:0][PD_SOURCES-1:0] xt_select;
+  pd_select_t [LANES-1:0][PD_SOURCES-1:0] xt_source;
+  logic [LANES-1:0][PD_SOURCES-1:0][DAC_WORD_W-1:0] xt_lane_word;
+  logic [LANES-1:0][PD_SOURCES-1:0] xt_lane_nonzero;
+  logic [LANES-1:0][PD_SOURCES-1:0][SAMPLE_W-1:0] xt_lane_precursor;
 
   always_comb begin
-    pd_identity = '0;
-    pd_identity.tap[PD_PRECURSOR] = PD_COEF_W'(1) << PD_FRAC_W;
-    for (int unsigned lane = 0; lane < 2; lane++) begin
+    pd_identity  = pd_identity_set();
+    pd_equalizer = '0;
+    for (int unsigned tap = 0; tap < PD_TAPS; tap++) begin
+      pd_equalizer.tap[tap] = EQUALIZER_TAP[tap];
+    end
+    pd_equalizer.source[0].select.enable = 1'b1;
+    pd_equalizer.source[0].select.lane   = PD_LANE_W'(PLAY_LANE);
+    for (int unsigned tap = 0; tap < PD_SOURCE_TAPS; tap++) begin
+      pd_equalizer.source[0].tap[tap] = CANCEL_TAP[tap];
+    end
+
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
       for (int unsigned source = 0; source < PD_SOURCES; source++) begin
-        xt_lane_word[lane][source] = (xt_select[lane][source].enable &&
-            xt_select[lane][source].lane < 2) ? xt_word_q[xt_select[lane][source].lane[0]] : '0;
+        xt_lane_word[lane][source] = '0;
+        xt_lane_precursor[lane][source] = '0;
+        for (int unsigned aggressor = 0; aggressor < LANES; aggressor++) begin
+          if (xt_select[lane][source].enable &&
+              xt_select[lane][source].lane == PD_LANE_W'(aggressor)) begin
+            xt_lane_word[lane][source] = xt_word_q[aggressor];
+          end
+          if (xt_source[lane][source].enable &&
+              xt_source[lane][source].lane == PD_LANE_W'(aggressor)) begin
+            xt_lane_precursor[lane][source] = xt_word_q[aggressor][SAMPLE_W-1:0];
+          end
+        end
         xt_lane_nonzero[lane][source] = xt_lane_word[lane][source] != '0;
-        xt_lane_precursor[lane][source] = (xt_source[lane][source].enable &&
-            xt_source[lane][source].lane < 2) ?
-            xt_word_q[xt_source[lane][source].lane[0]][SAMPLE_W-1:0] : '0;
       end
     end
   end
@@ -141,6 +203,35 @@ module tb;
       .lane_dac_data_o        (idle_dac)
   );
 
+  // the playing lane's entries, through the equalizer
+  tmg_lane u_predistort (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .host_seq_abort_i       (1'b0),
+      .host_timebase_i        (timebase),
+      .host_tb_load_i         (1'b0),
+      .host_tb_value_i        ('0),
+      .exec_lane_insert_i     (play_insert),
+      .exec_tq_entry_i        (play_entry),
+      .lane_sched_free_o      (predistort_free),
+      .host_lane_enable_i     (lane_enable),
+      .host_lane_bank_sel_i   (bank_sel),
+      .host_lane_fault_clear_i('0),
+      .host_lane_mem_i        (mem_req),
+      .lane_host_mem_o        (predistort_mem_rsp),
+      .lane_host_status_o     (predistort_status),
+      .host_pd_set_i          (pd_equalizer),
+      .host_pd_commit_i       (predistort_commit),
+      .lane_host_clip_o       (clip[PREDISTORT_LANE]),
+      .lane_xt_word_o         (xt_word[PREDISTORT_LANE]),
+      .lane_xt_select_o       (xt_select[PREDISTORT_LANE]),
+      .lane_xt_source_o       (xt_source[PREDISTORT_LANE]),
+      .xt_lane_word_i         (xt_lane_word[PREDISTORT_LANE]),
+      .xt_lane_nonzero_i      (xt_lane_nonzero[PREDISTORT_LANE]),
+      .xt_lane_precursor_i    (xt_lane_precursor[PREDISTORT_LANE]),
+      .lane_dac_data_o        (predistort_dac)
+  );
+
   assign idle_insert = 1'b0;
   assign idle_entry  = '0;
 
@@ -191,11 +282,15 @@ module tb;
       end
       mem_req <= request;
       @(posedge clk);
-      if (play_mem_rsp.error || idle_mem_rsp.error) $fatal(1, "envelope write refused");
+      if (play_mem_rsp.error || idle_mem_rsp.error || predistort_mem_rsp.error) begin
+        $fatal(1, "envelope write refused");
+      end
     end
     mem_req <= '0;
     @(posedge clk);
-    if (play_mem_rsp.error || idle_mem_rsp.error) $fatal(1, "envelope write refused");
+    if (play_mem_rsp.error || idle_mem_rsp.error || predistort_mem_rsp.error) begin
+      $fatal(1, "envelope write refused");
+    end
   endtask
 
   // entry stream of the playing lane, in time order
@@ -261,17 +356,92 @@ module tb;
     end
   end
 
+  // sample rule of the predistorting lane, offset counted from the first sample of own[1]
+  function automatic longint history_sample(logic [CHECK_WORDS-1:0][DAC_WORD_W-1:0] history,
+                                            int offset);
+    int unsigned index;
+    index = offset + int'((CHECK_WORDS - 2) * DAC_SAMPLES);
+    return longint'(signed'(
+        history[CHECK_WORDS-1-index/DAC_SAMPLES][(index%DAC_SAMPLES)*SAMPLE_W+:SAMPLE_W]));
+  endfunction
+
+  function automatic logic [DAC_WORD_W-1:0] predistorted_word(
+      logic [CHECK_WORDS-1:0][DAC_WORD_W-1:0] own, logic [CHECK_WORDS-1:0][DAC_WORD_W-1:0] source,
+      output bit clipped);
+    logic [DAC_WORD_W-1:0] word;
+    clipped = 1'b0;
+    for (int sample = 0; sample < DAC_SAMPLES; sample ++) begin
+      longint sum;
+      longint scaled;
+      sum = 0;
+      for (int tap = 0; tap < PD_TAPS; tap++) begin
+        sum += longint'(EQUALIZER_TAP[tap]) *
+            history_sample(own, sample + int'(PD_PRECURSOR) - tap);
+      end
+      for (int tap = 0; tap < PD_SOURCE_TAPS; tap++) begin
+        sum += longint'(CANCEL_TAP[tap]) *
+            history_sample(source, sample + int'(PD_SOURCE_PRECURSOR) - tap);
+      end
+      scaled = (sum + (longint'(1) <<< (PD_FRAC_W - 1))) >>> PD_FRAC_W;
+      if (scaled > SAMPLE_MAX) begin
+        scaled  = SAMPLE_MAX;
+        clipped = 1'b1;
+      end else if (scaled < SAMPLE_MIN) begin
+        scaled  = SAMPLE_MIN;
+        clipped = 1'b1;
+      end
+      word[sample*SAMPLE_W+:SAMPLE_W] = SAMPLE_W'(scaled);
+    end
+    return word;
+  endfunction
+
+  // Words are sampled mid-cycle, since the flop outputs of the netlist change in the same time
+  // step as the rising edge.
+  logic [CHECK_WORDS-1:0][DAC_WORD_W-1:0] own_history;
+  logic [CHECK_WORDS-1:0][DAC_WORD_W-1:0] source_history;
+  logic [DAC_WORD_W-1:0] expected_words[$];
+  bit checking;
+  int unsigned checked_words;
+  int unsigned wrong_words;
+  int unsigned clipped_words;
+  int unsigned free_mismatches;
+
+  always @(negedge clk) begin
+    if (checking) begin
+      logic [DAC_WORD_W-1:0] expected;
+      bit clipped;
+      own_history = {own_history[CHECK_WORDS-2:0], xt_word[PREDISTORT_LANE]};
+      source_history = {source_history[CHECK_WORDS-2:0], xt_word[PLAY_LANE]};
+      if (expected_words.size() == CHECK_DELAY) begin
+        expected = expected_words.pop_front();
+        checked_words++;
+        if (predistort_dac !== expected) begin
+          if (wrong_words < 5) begin
+            $display("predistorting lane at %0t: %h, expected %h", $realtime, predistort_dac,
+                     expected);
+          end
+          wrong_words++;
+        end
+      end
+      expected_words.push_back(predistorted_word(own_history, source_history, clipped));
+      clipped_words += clipped;
+      free_mismatches += predistort_free !== play_free;
+    end
+  end
+
   // window
   int unsigned window_start;
   int unsigned window_cycles;
   int unsigned play_words;
   int unsigned idle_words;
+  int unsigned predistort_words;
   bit in_window;
 
   always @(posedge clk) begin
     if (in_window) begin
       play_words <= play_words + (play_dac != '0);
       idle_words <= idle_words + (idle_dac != '0);
+      predistort_words <= predistort_words + (predistort_dac != '0);
     end
   end
 
@@ -291,15 +461,34 @@ module tb;
     in_window = 1'b0;
     play_words = 0;
     idle_words = 0;
+    predistort_words = 0;
+    predistort_commit = 1'b0;
+    own_history = '0;
+    source_history = '0;
+    checking = 1'b0;
+    checked_words = 0;
+    wrong_words = 0;
+    clipped_words = 0;
+    free_mismatches = 0;
     repeat (RESET_CYCLES) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
+
+    predistort_commit <= 1'b1;
+    @(posedge clk);
+    predistort_commit <= 1'b0;
+    @(posedge clk);
+    if (!xt_source[PREDISTORT_LANE][0].enable) $fatal(1, "equalizer set not committed");
 
     load_envelope();
     bank_sel <= 1'b1;
     lane_enable <= 1'b1;
     repeat (4) @(posedge clk);
-    if (!play_status.bank_active || !idle_status.bank_active) $fatal(1, "bank swap missing");
+    if (!play_status.bank_active || !idle_status.bank_active ||
+        !predistort_status.bank_active) begin
+      $fatal(1, "bank swap missing");
+    end
+    checking = 1'b1;
 
     // frames set ahead of the first pulse
     next_period = longint'(cycle + FIRST_PULSE_DELAY) * DAC_SAMPLES;
@@ -322,6 +511,22 @@ module tb;
       $error("playing lane silent in %0d of %0d words", window_cycles - play_words, window_cycles);
     if (idle_words != 0) $error("idle lane output in %0d words", idle_words);
     $display("playing lane words %0d of %0d", play_words, window_cycles);
+
+    if (predistort_status.late || predistort_status.collision) $error("predistorting lane fault");
+    if (predistort_words * 10 < window_cycles * 9) begin
+      $error("predistorting lane silent in %0d of %0d words", window_cycles - predistort_words,
+             window_cycles);
+    end
+    if (checked_words == 0) $error("no predistorted word checked");
+    if (wrong_words != 0) begin
+      $error("predistorting lane off the sample rule in %0d of %0d words", wrong_words,
+             checked_words);
+    end
+    if (free_mismatches != 0) begin
+      $error("queue credits of the predistorting lane differ in %0d cycles", free_mismatches);
+    end
+    $display("predistorting lane words %0d of %0d, %0d words checked, %0d with a clipped sample",
+             predistort_words, window_cycles, checked_words, clipped_words);
     $display("PASS");
     $finish;
   end
