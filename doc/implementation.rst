@@ -47,7 +47,8 @@ Flow
        ``netlist-reset``), on the netlist of ``make synth-small``.
    * - ``make power``
      - Flop toggles and ``report_power`` of an idle and a playing
-       ``tmg_lane`` and of an idle and an acquiring ``tmg_ro``.
+       ``tmg_lane``, of a ``tmg_lane`` playing through a non-identity
+       predistorter set, and of an idle and an acquiring ``tmg_ro``.
    * - ``make equiv-synth UNIT=<name>``
      - Synthesis of one unit and the equivalence check of its synthesized
        netlist, module by module for ``tmg_lane`` and ``tmg_ro``.
@@ -1141,14 +1142,17 @@ Power
 measured and judged against the limit, also after the other has failed,
 and a summary of both ratios ends the run.
 
-The lane's testbench ``dv/power/tb.sv`` holds two instances of the netlist
+The lane's testbench ``dv/power/tb.sv`` holds three instances of the netlist
 side by side, with one timebase, one host memory port and the same lane
-enable and bank select. Both get the same envelope rows in bank 1, which is
+enable and bank select. All get the same envelope rows in bank 1, which is
 then made active. One lane then plays continuously. Each of its two slots starts a
 64-sample pulse every 8 cycles, on frames 0 and 1 with interpolation 1 and 2,
 and every pulse is retuned once mid-pulse (a ``vz`` on frame 0, a ``freq`` on
 frame 1). The entries enter the lane's queue port 48 cycles ahead of their
-word, one per cycle at most. The other lane gets no entry.
+word, one per cycle at most. The second lane gets no entry. These two keep
+the identity set. The third lane takes the playing lane's entries in the
+same cycles and plays through a non-identity set (see Predistorting lane).
+The testbench stands in for the crossbar's register between the three.
 
 The readout lane's testbench ``dv/power/tb_ro.sv`` holds two instances of
 its netlist in the same way, with one timebase, one host memory port, one
@@ -1167,7 +1171,7 @@ drop a window or post a result.
 
 Over a window of 2,000 cycles, which opens once playback is steady (cycle
 600) or once acquisition results come out (cycle 1,000), the
-simulator writes the activity of every net of both instances in SAIF. A
+simulator writes the activity of every net of every instance in SAIF. A
 flop toggle is a change of the output of a flop cell (``DFFHQN*`` and
 ``DFFASRHQN*``). The memory macros and the testbench are not counted. Flop
 cells start from values drawn from the seed, so a flop that is never loaded
@@ -1309,9 +1313,8 @@ passed again: the lane has 34,146 flops, the playing lane toggles 3,922.9
 flops a cycle and the idle lane 5.25 (0.134%), and ``report_power`` gives
 44.53 mW playing (sequential 13.56, combinational 17.89, clock network
 2.04, memory macros 11.04) and 4.55 mW idle (sequential 0.32). Both lanes
-of the testbench hold the identity set, so the predistorter's products
-multiply mostly zero taps, and a lane with a non-identity set or a
-playing source draws more. The readout lane's figures are unchanged.
+hold the identity set, so the predistorter's products multiply mostly zero
+taps. The readout lane's figures are unchanged.
 
 The flop counts include flops whose netlist names hold a dollar sign (the
 lane's fault and mute flags and ten single-bit registers of the readout
@@ -1319,6 +1322,102 @@ lane), which ``scripts/power.py`` left out before. The release run's
 ``report_power`` left 15 pins without activity, as many as these three
 flops of the lane have, and the run of commit 258c8f2 leaves none. None of
 the three toggles in either lane.
+
+Predistorting lane
+------------------
+
+The third lane of ``dv/power/tb.sv`` commits its set once, right after
+reset, before any entry. Its own filter is a line equalizer with every one
+of its 16 taps nonzero: main tap h4 = 1.155, pre-cursor taps h0 to h3 with
+h3 = -0.065, post-cursor taps from h5 = -0.100 decaying to h15 = 0.001. Its
+gain is 0.95 at DC, 0.96 and 1.01 at the two carriers (102 and 256 MHz) and
+1.30 at its peak near 983 MHz. Source 1 is enabled on the playing lane
+with four nonzero taps (-0.003, -0.029, 0.013 and -0.006, g1_0 the
+pre-cursor tap), and source 2 is off. The coefficients are the
+testbench's ``EQUALIZER_TAP`` and ``CANCEL_TAP``. The neighbour plays the
+same entries as the lane, so the source's words equal the lane's own words.
+
+The testbench checks every output word of this lane from the end of the
+bank swap on against the sample rule (Interface manual, Predistortion),
+computed from the lane's own and its source's mixer words at the crossbar
+ports, bit for bit. It also checks that the lane returns the same queue
+credits as the playing lane in every cycle, that it has no fault and that
+it drives a nonzero word in at least 90% of the window.
+
+``make power`` on commit c8f5c88 passed for both blocks in 8 min 52 s,
+with 5.8 GB in its largest process, on eight cores shared with a layout
+run. Every one of the 2,520 checked words met the sample rule, none had a
+clipped sample, and the timing report annotated every pin of each of the
+three instances. The identity-set lanes and the readout lane gave the
+figures of commit 3869597 at every digit recorded for that run. Powers are
+in mW.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - playing, identity set
+     - playing, predistorting
+     - idle
+   * - flop toggles per cycle
+     - 3,922.95
+     - 5,594.56
+     - 5.25
+   * - idle against busy (limit 3%)
+     - 0.134%
+     - 0.094%
+     -
+   * - internal power
+     - 26.40
+     - 28.81
+     - 0.338
+   * - switching power
+     - 13.95
+     - 16.66
+     - 0.036
+   * - leakage power
+     - 4.17
+     - 4.17
+     - 4.18
+   * - total power
+     - 44.53
+     - 49.64
+     - 4.55
+   * - of which sequential
+     - 13.56
+     - 14.34
+     - 0.317
+   * - of which combinational
+     - 17.89
+     - 22.22
+     - 0.109
+   * - of which clock network
+     - 2.04
+     - 2.04
+     - 0.0035
+   * - of which memory macros
+     - 11.04
+     - 11.04
+     - 4.12
+
+The set adds 1,671.6 flop toggles a cycle and 5.11 mW (11.5%) to a playing
+lane, all of it in the predistorter, whose registers toggle 2,104.8 times a
+cycle instead of 433.2. Every register outside ``u_pd`` toggles exactly as
+in the identity-set lane. Most of the increase is in the product terms
+(``sum_term_q3``, 74.1 to 1,340.3) and the group sums (``sum_group_q4``,
+81.1 to 407.3), and the source's history (``xt_word_q`` and ``xt_tail_q``)
+adds 79.4. Both lanes drive a nonzero word in every cycle of the window,
+so the predistorter's gate stays open under both sets and the clock
+network's part is the same. The extra power is in the multipliers and
+adders and in the flops' own toggles. A lane with both sources enabled was
+not measured and would draw more.
+
+Synthesized flat for this measurement, the lane misses the clock by 17 ps
+in synthesis's layout estimate, on the pre-cursor path from
+``xt_lane_precursor_i`` into the predistorter's sum. The toggle counts do
+not depend on it, because the simulation has no timing, and ``make
+synth-tmg_lane``, with its modules kept, met the estimate by 11 ps on
+commit 3869597 (Results, Synthesis).
 
 Register clock gates
 --------------------
@@ -1394,7 +1493,8 @@ the timebase, which advance every cycle whether the lane plays or not:
 ``u_tq.tq_late_limit_q1``. Per-register figures of a run are written to
 ``build/power/<block>/busy_registers.txt`` and
 ``build/power/<block>/idle_registers.txt``, where the block is ``lane`` or
-``ro``.
+``ro``, and those of the predistorting lane to
+``build/power/lane/predistorting_registers.txt``.
 
 The gates take 6.2 mW (55%) off the sequential power of an idle lane, which
 is the clock pins of the flops behind them. On that RTL the idle lane still

@@ -110,7 +110,7 @@ versions.
 | `make formal` | SymbiYosys proofs in `dv/formal/` |
 | `make mutants` | the 30 planted faults of `dv/mutants/table.csv` against their tests |
 | `make feedback`, `make purity`, `make share`, `make feedback-spent`, `make pd-worth` | the measured targets, also run by `make test` |
-| `make power` | flop toggles and report_power of an idle and a playing lane and of an idle and an acquiring readout lane, outside CI |
+| `make power` | flop toggles and report_power of an idle and a playing lane, of a lane playing through a non-identity predistorter set, and of an idle and an acquiring readout lane, outside CI |
 | `make synth`, `make synth-small`, `make pnr`, `make netlist` | synthesis, layout and netlist checks, outside CI (Implementation manual, Flow) |
 
 `make unit UNIT=<name>` runs one unit testbench.
@@ -153,6 +153,7 @@ cells, is too large to lay out whole.
 | event to first dispatch | within 4 cycles | at most 2 cycles for up to two wakes at once, and 1 to 8 cycles for the first to eighth of eight at once (fifth to eighth missed, see Known issues) | `make share` (test `target/share`) |
 | idle to playing lane, flop toggles per cycle | at most 3% | 0.134% (5.25 against 3,922.9), identity coefficients | `make power` |
 | report_power, playing and idle lane, typical corner | recorded | 44.53 mW and 4.55 mW (release 1.0: 39.22 mW and 9.21 mW without the bank gates and the predistorter) | `make power` |
+| idle to predistorting lane, flop toggles per cycle, and its report_power at the typical corner | at most 3%, and recorded | 0.094% (5.25 against 5,594.6) and 49.64 mW, with a 16-tap line equalizer and one crosstalk source on a playing lane | `make power` |
 | idle to acquiring readout lane, flop toggles per cycle | at most 3% | 0.042% (3.25 against 7,748.7) | `make power` |
 | report_power, acquiring and idle readout lane, typical corner | recorded | 34.74 mW and 1.44 mW | `make power` |
 | host memory port, 256-beat bursts | one beat per cycle | 255 cycles from first to last beat, writes and reads, both builds | `make test` (tests `directed/mem_rate` and `directed-small/mem_rate`) |
@@ -160,9 +161,10 @@ cells, is too large to lay out whole.
 | line and branch coverage | 90% | 99.1% lines, 98.0% branches, 66 of 66 cover points, every random seed counted | `make coverage` |
 
 The figures of this table were measured on commit 1f2ac0b, by `bash
-.ci/run` for those of `make test` and `make coverage`, and on 3869597,
-which differs from it in a comment and the documents, for those of `make
-power` and the synthesis runs below. With the predistorter, the lane meets 320 MHz in the layout
+.ci/run` for those of `make test` and `make coverage`, on 3869597, which
+differs from it in a comment and the documents, for the synthesis runs
+below, and on c8f5c88 for those of `make power`, which gave the figures of
+3869597 again for every lane but the predistorting one. With the predistorter, the lane meets 320 MHz in the layout
 estimate of `make synth-tmg_lane` with 11 ps to spare (370,521 cells), and
 the readout lane in that of `make synth-tmg_ro` with 13 ps. On commit
 46f4e90, with the predistorter, `make synth` synthesizes the large build
@@ -286,10 +288,11 @@ Power.
 - Fetch weights its arbitration by share only coarsely. Among threads with
   equal window levels, those with a nonzero share go first.
 - The predistorter is not closed: no run has been laid out with it (`make
-  pnr`), and no equivalence check has run on it. `make power` drives its
-  lanes with the identity set only. The host's unit synthesis meets the
-  layout estimate by 1 ps, on the add of the lane lead to a timebase load
-  value written on the register port (`make synth`, `tmg_host`).
+  pnr`), and no equivalence check has run on it. `make power` measures one
+  non-identity set, with one of the two crosstalk sources enabled. The
+  host's unit synthesis meets the layout estimate by 1 ps, on the add of
+  the lane lead to a timebase load value written on the register port
+  (`make synth`, `tmg_host`).
 - The model leaves a `PD_CLIP` read within six cycles of a clip in its lane
   unchecked, where the interface manual gives the exact cycle. The register
   port takes one write every second cycle and the testbench places its
