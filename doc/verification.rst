@@ -719,9 +719,11 @@ gives the outcome of the latest run of that test.
        with the predistorter)
    * - Power: idle lane toggles at most 3% of a playing lane
      - ``make power``
-     - 0.150%, and 0.042% for an idle readout lane against an acquiring
-       one on commit 8c61644, with the ``report_power`` figures of every
-       lane given in the implementation manual (Power)
+     - 0.134% against a lane playing under the identity set, 0.094%
+       against one playing through a 16-tap equalizer with a crosstalk
+       term, and 0.042% for an idle readout lane against an acquiring one,
+       on commit c8f5c88, with the ``report_power`` figures of every lane
+       given in the implementation manual (Power)
    * - Lane unmute after a fault clear, at an idle word
      - top cases ``unmute`` and ``unmute_mid_pulse``
      - passes
