@@ -11,6 +11,7 @@ import adc  # noqa: E402
 import datapath as dp  # noqa: E402
 import ideal  # noqa: E402
 import pd  # noqa: E402
+import pd_cases  # noqa: E402
 import pd_regs  # noqa: E402
 import sched  # noqa: E402
 import stream  # noqa: E402
@@ -520,6 +521,49 @@ def test_purity_case():
     y = model.dac(128, 8192)[0].ravel()
     assert ideal.error_rms(y, ideal.dac_output(model, 0, 128, 8192)) < 1.5
     assert ideal.sfdr_dbc(y) >= 90
+
+
+def test_pd_cases_show_their_sets():
+    checked, findings = pd_cases.check_all()
+    assert checked and not findings, "; ".join(findings)
+
+
+HIDDEN_SETS = """start 64
+run 500
+lanes L0 L1 L2 L3
+env flat lane L0,L1,L2,L3 row 0 len 200 shape const i 0.5 q 0
+# pd: no dac change L1 at 420 because the pulse has ended
+# pd: no dac change L2 because this marker is wrong
+# pd: no dac change L3 before the run because this one excuses nothing
+pd L0 taps h4=0.5
+pd L1 taps h4=0.5
+pd L2 taps h4=0.5
+pd commit L2
+pd commit L1 at 420
+thread t0 share 64/64
+        tabs 300
+        play L0.f0 env flat at T+1
+        play L1.f0 env flat at T+1
+        play L2.f0 env flat at T+1
+        halt
+"""
+
+
+def test_pd_case_check_finds_hidden_sets():
+    findings = pd_cases.check_text("hidden", HIDDEN_SETS)
+    assert findings == [
+        "hidden: L0 is given a set other than the identity, and no commit copies one",
+        "hidden: L0 is given a set other than the identity, and no compared DAC word of it "
+        "differs from its mixer word",
+        "hidden: L1 is given a set other than the identity, and no compared DAC word of it "
+        "differs from its mixer word",
+        "hidden: L2 shows its set on DAC words, against the marker 'L2 because this marker "
+        "is wrong'",
+        "hidden: the marker 'L3 before the run because this one excuses nothing' excuses "
+        "nothing"], findings
+    marker = "# pd: no dac change L1\n"
+    assert pd_cases.check_text("bare", marker + HIDDEN_SETS) == [
+        "bare: unparsed marker: # pd: no dac change L1"]
 
 
 def test_sfdr_skips_wanted_tones():
