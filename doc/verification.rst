@@ -1199,14 +1199,18 @@ old set through that cycle, and the one after it only through the register
 port and the silence from the sixteenth cycle on.
 
 ``pd_cancel_pair``, ``pd_aggressor_mute``, ``pd_victim_off``,
-``pd_disabled_small`` and ``pd_fir_offset7`` write their shadow sets before
-the run but never commit them, so their lanes run under the identity. With
-a commit of those lanes added after the setup writes, all five passed in
-the simulator, but those copies are not in the suite. The commits of
-``pd_commit_mid``, ``pd_commit_move`` and ``pd_shadow_commit`` take effect
-after the last sounding word of their lanes, so their boundaries are not
-seen on the DAC. ``pd_shadow_commit_play``, ``pd_commit_lanes`` and
-``pd_mutual_play`` make the same requests while the lanes play.
+``pd_disabled_small`` and ``pd_fir_offset7`` commit the sets that they
+write before the run, so their lanes play under those sets and not under
+the identity. The pulses of ``pd_commit_mid``, ``pd_commit_move`` and
+``pd_shadow_commit`` are long enough that every commit's first word falls
+in sounding words of the lanes that it changes. The timed commit of
+``pd_commit_mid`` shows from DAC cycle 435 on all three lanes. That of
+``pd_commit_move`` shows from DAC cycle 425 while L1 and L2, the source's
+old and new lanes, L3 and the victim L0 all play, which is the move of a
+source between two playing lanes that the design review asks for. The two
+commits of ``pd_shadow_commit`` show from DAC cycles 405 and 465.
+``pd_shadow_commit_play``, ``pd_commit_lanes`` and ``pd_mutual_play`` make
+the same requests with other lanes and fields.
 
 ``make feedback`` also runs the eight-wake program in which every thread,
 thread 0 included, runs ``wait`` and then ``brr`` (``wake8wait``), beside
@@ -1218,10 +1222,11 @@ were run in the simulator on a merge of these tests with the predistorter's
 RTL in the lanes (commit 3b69ff9) and its model (commit ecf4aae). 16 cases
 and all nine seeds passed, and eight more ``pd`` seeds (610 to 614 of the
 large build, 610 to 612 of the small one) passed on an earlier merge.
-``pd_clip`` and ``pd_commit_disabled`` fail because the model gives no
-expected value for one ``PD_CLIP`` read and for mid-run ``LANE_EN``
-writes, as listed in ``dv/known_failing.txt``. On the same merge ``make
-feedback`` measured 39 cycles for the busy single wake, 46 for eight wakes
+``pd_clip`` and ``pd_commit_disabled`` failed there because the model
+gave no expected value for one ``PD_CLIP`` read and for mid-run
+``LANE_EN`` writes. The model now gives both, and both cases pass (see
+Sets and commits seen on the DAC). On the same merge ``make feedback``
+measured 39 cycles for the busy single wake, 46 for eight wakes
 and 47 for eight wakes that each run ``wait`` and ``brr`` (M + 47 on time,
 M + 46 late). Without the predistorter (release 1.0 RTL) the last figure
 was 42. No coverage, mutant, lint or synthesis run was made with these
@@ -1238,6 +1243,74 @@ The model now follows the manual, and ``test_unmute_judged_from_word_after_clear
 checks it. The model alone gave the same expected values as before for
 every other case and for both programs of every seed, so those were not run
 again.
+
+Sets and commits seen on the DAC
+--------------------------------
+
+``dv/model/pd_cases.py`` checks that every case that uses the
+predistorter shows its sets on the DAC. The model's checks run it over
+every case in ``dv/tests/cases`` that has a ``pd`` line or writes a
+predistorter register (``test_pd_cases_show_their_sets``), and it can be
+run alone on named cases (``python3 dv/model/pd_cases.py pd_commit_mid``).
+Each program of a case runs through the model as written, cut where the
+case runner cuts it. The lane commit of every ``PD_COMMIT`` write is then
+taken out alone, and the check fails unless at least one DAC word of that
+lane changes. A lane for which the case writes a set other than the
+identity must also have such a set committed, and at least one of its DAC
+words must differ from its mixer word of 5 cycles earlier. Only the words
+that the case runner compares count, so the 15 words after an abort's
+handshake and every word from a reset cut on are left out.
+
+A case that shows nothing by intent says so in a comment line that the
+check reads, with its reason. ``# pd: no dac change L4 L6 because ...``
+excuses every set and commit of the lanes named from showing, but not a set
+that is never committed. ``# pd: no dac change L5 at 423 because ...``
+excuses only the commit with its handshake in cycle 423, and ``before the
+run`` in place of ``at 423`` the commit before the run. A marker that
+excuses nothing, a marked lane or commit that does show, and a marker
+without a reason fail the check. ``test_pd_case_check_finds_hidden_sets``
+runs it on a small program with a set that is never committed, a commit
+after the pulse and each kind of wrong marker. The check takes about
+15 seconds.
+
+=========================== ======================= ============================================
+case                        marked                  reason
+=========================== ======================= ============================================
+``pd_abort``                L1 at 406               its first word falls in the span that the
+                                                    abort leaves free
+``pd_clip``                 L2                      a late entry mutes it before it plays
+``pd_commit_abort``         L1 at 447               its first word falls in the span that the
+                                                    abort leaves free
+``pd_commit_abort``         L2 at 453               it acts after the abort
+``pd_commit_clear``         L1 before the run       L1 is muted until after its second commit
+``pd_commit_lanes``         L5                      its set stays the identity
+``pd_commit_lanes``         L4 and L7 at 460        the commit copies their sets unchanged
+``pd_disabled_small``       L1                      the lane is disabled
+``pd_refused_small``        L0 at 332               the refused writes leave its set as it was
+``pd_refused_source``       L1 at 350               the writes before it are refused or leave
+                                                    source 2 off
+``pd_source_quiet``         L4 and L6               every source of theirs is muted, disabled
+                                                    or idle
+``pd_sources_same``         L4                      its two sources cancel and it does not play
+``pd_victim_off``           L4 and L6               L4 is disabled and L6 is muted before
+                                                    anything plays
+=========================== ======================= ============================================
+
+Before these markers and the longer pulses, the check flagged the timed
+commits of ``pd_commit_mid`` (all three lanes, and the set of L5, which no
+word showed), ``pd_commit_move`` and ``pd_shadow_commit`` (both commits),
+and every lane and commit in the table above. Run on the five cases as
+they stood before their commits were added, it flags every lane to which
+they write a set, both as never committed and as never shown.
+
+The three cases with longer pulses, the eleven that only gained a marker,
+the three of the five newly committing cases that have no marker and
+``pd_commit_disabled`` were each run alone in the simulator (``make
+build/test/case/<name>.result``) with the predistorter's RTL as frozen for
+layout, and all 18 passed, as did the model's checks with the new check.
+The other cases that use the predistorter were not run again, and no
+random seed, coverage, mutant, lint or synthesis run was made for these
+changes.
 
 Timer and timebase requests
 ---------------------------
