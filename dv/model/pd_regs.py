@@ -12,8 +12,8 @@ TAP_WORDS = 8
 SRC_OFFSETS = (0x20, 0x30)
 XT_OFFSETS = ((0x24, 0x28), (0x34, 0x38))
 RESERVED_OFFSETS = (0x2C, 0x3C)
-# a clip whose word is this close to a PD_CLIP clear may fall on either side
-CLIP_GUARD = 6
+REG_IRQ_EN = 0x050
+IRQ_CLIP = 4
 
 
 def decode(addr):
@@ -108,7 +108,7 @@ class PdRegisters:
     def readback(self, addr, cycle):
         """Value and response of a read whose address handshake is in cycle,
         or None for an address outside the predistorter's registers. PD_CLIP
-        is left to clip_bits."""
+        is left to clip_timeline."""
         if addr == REG_PD_COMMIT:
             return 0, OKAY
         place = decode(addr)
@@ -128,19 +128,29 @@ class PdRegisters:
         which the commit acts."""
         return self.commits
 
-    def clip_bits(self, clips, cycle=None):
-        """PD_CLIP at cycle (the end of the case when None) from the cycles of
-        clipped words on dac_data_o. Returns the bits and the lanes whose bit
-        is open because a clip lies within CLIP_GUARD cycles of a clear."""
-        bits, open_lanes = 0, []
+    def clip_timeline(self, clips, cycles, free=None):
+        """CLIP of every lane as a read whose address handshake is in cycle t
+        sees it, for t = 0 to cycles: 1, 0, or None where it is not decided.
+        clips[lane] holds the cycles of clipped words on dac_data_o, and
+        free[lane] the cycles of words that the manual leaves free and that
+        may clip. A clipped word in cycle c sets the bit from c + 1, and a
+        clear that acts in a clears it from a + 1 unless a word clips in a."""
+        free = free or {}
+        bits = {}
         for lane in range(self.n_out):
-            seen = [c for c in clips.get(lane, []) if cycle is None or c < cycle]
-            clears = [c for c in self.clip_clears[lane] if cycle is None or c < cycle]
-            last_clear = max(clears) if clears else None
-            if any(last_clear is None or c > last_clear for c in seen):
-                bits |= 1 << lane
-            # a clip well after the clear sets the bit whatever the cycle of one near it
-            near = last_clear is not None and any(abs(c - last_clear) <= CLIP_GUARD for c in seen)
-            if near and not any(c > last_clear + CLIP_GUARD for c in seen):
-                open_lanes.append(lane)
-        return bits, open_lanes
+            clipped = set(clips.get(lane, ()))
+            maybe = set(free.get(lane, ()))
+            clears = set(self.clip_clears[lane])
+            state = 0
+            seen = [state]
+            for cycle in range(cycles):
+                kept = 0 if cycle in clears else state
+                if cycle in clipped or kept == 1:
+                    state = 1
+                elif cycle in maybe or kept is None:
+                    state = None
+                else:
+                    state = 0
+                seen.append(state)
+            bits[lane] = seen
+        return bits

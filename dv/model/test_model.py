@@ -1288,10 +1288,138 @@ def test_clip_sets_pd_clip_and_irq_group():
     assert model.faults()["pd_clip"] == [0]
     regs.append({"addr": 0x068, "value": 1, "cycle": 390})
     model = pd_case(regs, level=32000)
-    assert model.faults()["pd_clip"] == []
-    regs[-1]["cycle"] = 300
-    model = pd_case(regs, level=32000)
-    assert model.faults()["pd_clip"] == [0] and model.pd_clip()[1] == [0]
+    assert model.faults()["pd_clip"] == [] and model.pd_clip()[1] == []
+
+
+# one word at 1.0 through a main tap near 2 clips on dac_data_o in cycle 300 alone
+CLIP_CYCLE = 300
+
+
+def clip_case(regs=(), reads=(), level=32000):
+    setup = [{"addr": 0x408, "value": 0x0000_7FFF}, {"addr": 0x064, "value": 1}]
+    model = pd_case(setup + list(regs), entries_at=8 * CLIP_CYCLE, level=level)
+    model.out_lanes[0].entries = [dict(play(8 * CLIP_CYCLE, 0, length=8), insert=10)]
+    model.process_output(model.out_lanes[0])
+    model.reads = [{"addr": 0x068, "cycle": c} for c in reads]
+    model.clips = model.clip_states = None
+    return model
+
+
+def clip_reads(model):
+    return {r["cycle"]: r["value"] & 1 for r in model.pd_reads()}
+
+
+def test_clip_word_sets_one_cycle_later():
+    c = CLIP_CYCLE
+    model = clip_case(reads=(c - 1, c, c + 1, c + 2))
+    model.clip_bits()
+    assert model.clips[0] == [c]
+    assert clip_reads(model) == {c - 1: 0, c: 0, c + 1: 1, c + 2: 1}
+    assert model.pd_clip() == (1, [])
+
+
+def test_negative_clip_word():
+    c = CLIP_CYCLE
+    model = clip_case(reads=(c, c + 1), level=-32000)
+    assert model.dac()[0][c].min() == -32768 and model.clips[0] == [c]
+    assert clip_reads(model) == {c: 0, c + 1: 1}
+
+
+def test_clear_acting_before_the_clip():
+    # handshake in c - 2, acts in c - 1, and the clip in c sets the bit again
+    c = CLIP_CYCLE
+    model = clip_case([{"addr": 0x068, "value": 1, "cycle": c - 2}], reads=(c, c + 1, c + 2))
+    assert clip_reads(model) == {c: 0, c + 1: 1, c + 2: 1}
+    assert model.pd_clip() == (1, [])
+
+
+def test_clear_acting_with_the_clip_keeps_it():
+    c = CLIP_CYCLE
+    model = clip_case([{"addr": 0x068, "value": 1, "cycle": c - 1}], reads=(c + 1, c + 2, c + 3))
+    assert clip_reads(model) == {c + 1: 1, c + 2: 1, c + 3: 1}
+    assert model.pd_clip() == (1, [])
+
+
+def test_clear_acting_after_the_clip():
+    # the bit reads one in c + 1 only: the clear acts there and reads zero from c + 2
+    c = CLIP_CYCLE
+    model = clip_case([{"addr": 0x068, "value": 1, "cycle": c}], reads=(c, c + 1, c + 2))
+    assert clip_reads(model) == {c: 0, c + 1: 1, c + 2: 0}
+    assert model.pd_clip() == (0, [])
+
+
+def test_clear_of_another_lane_keeps_the_bit():
+    c = CLIP_CYCLE
+    model = clip_case([{"addr": 0x068, "value": 2, "cycle": c}], reads=(c + 2,))
+    assert clip_reads(model) == {c + 2: 1}
+
+
+def irq_high(model):
+    """Cycles in which the clip group holds irq_o high, and any undecided."""
+    high, open_cycles = [], []
+    for first, last, value in model.clip_irq():
+        if value == 1:
+            high += list(range(first, last + 1))
+        elif value is None:
+            open_cycles += list(range(first, last + 1))
+    return high, open_cycles
+
+
+def test_clip_irq_rises_two_cycles_after_the_word():
+    c = CLIP_CYCLE
+    model = clip_case([{"addr": 0x050, "value": 0x10}])
+    assert irq_high(model) == (list(range(c + 2, 400)), [])
+
+
+def test_clip_irq_pulse_for_a_clear_after_the_clip():
+    c = CLIP_CYCLE
+    model = clip_case([{"addr": 0x050, "value": 0x10}, {"addr": 0x068, "value": 1, "cycle": c}])
+    assert irq_high(model) == ([c + 2], [])
+    model = clip_case([{"addr": 0x050, "value": 0x10},
+                       {"addr": 0x068, "value": 1, "cycle": c - 1}])
+    assert irq_high(model) == (list(range(c + 2, 400)), [])
+
+
+def test_clip_irq_follows_irq_en():
+    # IRQ_EN stands from h + 1, and irq_o follows it one cycle late
+    c = CLIP_CYCLE
+    model = clip_case([{"addr": 0x050, "value": 0x10, "cycle": c + 10},
+                       {"addr": 0x050, "value": 0x0F, "cycle": c + 20}])
+    assert irq_high(model) == (list(range(c + 12, c + 22)), [])
+    model = clip_case([{"addr": 0x050, "value": 0x0F}])
+    assert irq_high(model) == ([], [])
+
+
+def test_clip_in_free_words_after_abort():
+    # an abort acting in c - 2 leaves the word of c free, so the bit is not
+    # decided from c + 1 until a clear acts after the free words
+    c = CLIP_CYCLE
+    abort = {"addr": 0x008, "value": 0x2, "cycle": c - 3}
+    model = clip_case([abort], reads=(c - 1, c + 1))
+    model.abort = model.abort_cycle()
+    model.process_output(model.out_lanes[0])
+    model.clips = model.clip_states = None
+    reads = {r["cycle"]: r["mask"] & 1 for r in model.pd_reads()}
+    assert reads == {c - 1: 1, c + 1: 0} and model.pd_clip() == (0, [0])
+    clear = {"addr": 0x068, "value": 1, "cycle": c + 20}
+    model = clip_case([abort, clear])
+    model.abort = model.abort_cycle()
+    model.clips = model.clip_states = None
+    assert model.pd_clip() == (0, [])
+    quiet = clip_case([abort], reads=(c + 1,), level=8000)
+    quiet.abort = quiet.abort_cycle()
+    quiet.clips = quiet.clip_states = None
+    assert quiet.pd_clip() == (0, []) and clip_reads(quiet) == {c + 1: 0}
+
+
+def test_clip_after_the_last_cycle_fails():
+    model = clip_case()
+    model.cycles = CLIP_CYCLE + 2
+    try:
+        model.pd_clip()
+    except ValueError:
+        return
+    raise AssertionError("a clip past the end of the case was not refused")
 
 
 def test_lane_en_write_gates_mixer_words():

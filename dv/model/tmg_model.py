@@ -22,7 +22,7 @@ and timers keep the timebase and the lead of 16 cycles.
 What it decides exactly:
   * every DAC sample of every output lane, given the accepted entries,
     through the predistorter with the active set of each word from the
-    PD_COMMIT cycles, and PD_CLIP;
+    PD_COMMIT cycles, and PD_CLIP and its interrupt group in every cycle;
   * frame state, closed-form phases, retunes, slot allocation per sample,
     the change count per slot and word, the spacing rule and COLLISION;
   * bank swaps at the first idle word, mute and unmute at idle words;
@@ -77,6 +77,9 @@ only the cycle by which the lanes are silent), and every word from the
 sixteenth is zero. Fault bits are those raised before the abort acts.
 Records still in the result FIFO when the abort acts are dropped, and a
 record already offered on the stream stays offered until it is accepted.
+A lane's CLIP is not decided after a free word that can clip, which is
+judged from the largest sum that the lane's taps can reach, until a clear
+acts after the free words.
 Every fault, record and lost event is also listed in effects with the
 span of cycles in which the design can raise it, so that a test can place
 its abort clear of them. A RUN after the abort is not modelled.
@@ -287,6 +290,7 @@ class Model:
                 self.regs[write["addr"]] = write["value"]
         self.pd_regs = pd_regs.PdRegisters(case.get("regs", []), self.n_out)
         self.clips = None
+        self.clip_states = None
         self.log = []
         self.records = []
         self.branches = []
@@ -1187,7 +1191,9 @@ class Model:
             for lane in range(self.n_out):
                 if lane not in plain:
                     out[lane] = filtered[lane]
-                self.clips[lane] = [c for c in range(last) if clip[lane][c]]
+                # words from the abort on are free or zero, see abort_clips
+                self.clips[lane] = [c for c in range(last)
+                                    if clip[lane][c] and not self.aborted(c)]
         for lane in out:
             self.silence_after_abort(out[lane], 0)
             out[lane] = out[lane][first_cycle:last]
@@ -1217,31 +1223,130 @@ class Model:
 
     def pd_reads(self):
         """Expected predistorter register reads of the case. A PD_CLIP read
-        next to a clip is left out, since the manual gives no cycle in which
-        a clipped word sets its bit."""
-        self.pd_clip()
+        leaves out the lanes whose bit is not decided in its cycle."""
+        states = self.clip_bits()
         expected = []
         for read in self.reads:
             if read["addr"] == pd_regs.REG_PD_CLIP:
-                bits, open_lanes = self.pd_regs.clip_bits(self.clips, read["cycle"])
-                near = [lane for lane, cycles in self.clips.items()
-                        if any(abs(c - read["cycle"]) <= pd_regs.CLIP_GUARD for c in cycles)]
-                if near or open_lanes:
-                    self.log.append(("pd_clip_read_open", read["cycle"], near or open_lanes))
-                    continue
-                expected.append(dict(read, value=bits, mask=(1 << self.n_out) - 1, resp=0))
+                cycle = read["cycle"]
+                if not 0 <= cycle <= self.cycles:
+                    raise ValueError(f"PD_CLIP read at cycle {cycle} lies outside the case")
+                value = mask = 0
+                for lane, bits in states.items():
+                    if bits[cycle] is None:
+                        continue
+                    mask |= 1 << lane
+                    value |= bits[cycle] << lane
+                if mask != (1 << self.n_out) - 1:
+                    self.log.append(("pd_clip_read_open", cycle, [
+                        lane for lane, bits in states.items() if bits[cycle] is None]))
+                expected.append(dict(read, value=value, mask=mask, resp=0))
                 continue
             answer = self.pd_regs.readback(read["addr"], read["cycle"])
             if answer is not None:
                 expected.append(dict(read, value=answer[0], mask=0xFFFFFFFF, resp=answer[1]))
         return expected
 
-    def pd_clip(self):
-        """PD_CLIP at the end of the case, and the lanes whose bit a clip
-        next to a clear leaves open."""
-        if self.clips is None:
+    def clip_bits(self):
+        """CLIP of every lane by read cycle, 0 to cycles, None where not decided."""
+        if self.clip_states is None:
+            # clips of the whole case, whatever span an earlier call asked for
             self.dac()
-        return self.pd_regs.clip_bits(self.clips)
+            self.quiet_end()
+            self.clip_states = self.pd_regs.clip_timeline(self.clips, self.cycles,
+                                                          self.abort_clips())
+        return self.clip_states
+
+    def pd_clip(self):
+        """PD_CLIP at the end of the case, and the lanes whose bit is not
+        decided there."""
+        bits, open_lanes = 0, []
+        for lane, states in self.clip_bits().items():
+            if states[-1] is None:
+                open_lanes.append(lane)
+            else:
+                bits |= states[-1] << lane
+        return bits, open_lanes
+
+    def clip_irq(self):
+        """irq_o as the clip group drives it in cycles 0 to cycles - 1, as
+        runs [first, last, value], value None where it is not decided. It
+        follows CLIP and IRQ_EN bit 4 one cycle late."""
+        enable = self.reg(pd_regs.REG_IRQ_EN)
+        writes = sorted((w for w in self.timed_writes if w["addr"] == pd_regs.REG_IRQ_EN),
+                        key=lambda w: w["cycle"])
+        states = self.clip_bits()
+        values = [0]
+        for cycle in range(self.cycles - 1):
+            for write in writes:
+                if write["cycle"] < cycle:
+                    enable = write["value"]
+            if not (enable >> pd_regs.IRQ_CLIP) & 1:
+                values.append(0)
+                continue
+            bits = [states[lane][cycle] for lane in states]
+            values.append(1 if 1 in bits else None if None in bits else 0)
+        runs = []
+        for cycle, value in enumerate(values):
+            if runs and runs[-1][2] == value:
+                runs[-1][1] = cycle
+            else:
+                runs.append([cycle, cycle, value])
+        return runs
+
+    def abort_clips(self):
+        """Per lane, the free words after an abort that may clip. A free word
+        takes each of its mixer samples as the model has it or as zero, so it
+        may clip when the sum of its taps' magnitudes times the largest
+        samples in their reach saturates."""
+        if self.abort is None:
+            return {}
+        first, last = self.free_words()
+        low = max(0, first - pd.LATENCY - 2)
+        mixer = {lane.index: np.abs(self.lane_samples(lane, low, last - low + 1)).max(axis=1)
+                 for lane in self.out_lanes}
+        commits = self.pd_regs.active_sets()
+        maybe = {}
+        for lane in range(self.n_out):
+            acting = sorted(commits[lane])
+            for cycle in range(first, last + 1):
+                # word w = cycle - 5 takes own words w - 2 to w + 1 and source
+                # words w - 1 to w + 1, with the set of a commit acting by w + 1
+                before = [k for k in acting if k <= cycle - pd.LATENCY + 1]
+                coef = commits[lane][before[-1]] if before else pd.identity()
+                own = max(mixer[lane][max(0, cycle - pd.LATENCY - 2 - low):
+                                      cycle - pd.LATENCY + 2 - low], default=0)
+                reach = sum(abs(h) for h in coef.taps) * int(own)
+                for source in coef.sources:
+                    if source.enable and source.lane < self.n_out:
+                        peak = max(mixer[source.lane][max(0, cycle - pd.LATENCY - 1 - low):
+                                                      cycle - pd.LATENCY + 2 - low], default=0)
+                        reach += sum(abs(g) for g in source.taps) * int(peak)
+                if pd.round_sat([reach, -reach])[1].any():
+                    maybe.setdefault(lane, []).append(cycle)
+        return maybe
+
+    def quiet_end(self):
+        """Fails when a lane that a non-identity set filters, or one of its
+        sources, still sounds in the mixer words that reach dac_data_o after
+        the case's last cycle, since a clip there would set CLIP unseen."""
+        if self.abort is not None:
+            return
+        first = self.cycles - pd.LATENCY - 2
+        sounding = set()
+        for lane in self.out_lanes:
+            ends = [p["last_cycle"] for p in lane.pulses if p["last_cycle"] >= first]
+            if ends and self.lane_samples(lane, first, max(ends) - first + 1).any():
+                sounding.add(lane.index)
+        for lane, sets in self.pd_regs.active_sets().items():
+            for coef in sets.values():
+                if is_identity(coef):
+                    continue
+                heard = {lane} | {s.lane for s in coef.sources if s.enable}
+                if heard & sounding:
+                    raise ValueError(
+                        f"lane {lane} can still clip after the last cycle of the case, so "
+                        "PD_CLIP at its end is not decided; run the case longer")
 
     def thread_states(self):
         return [t.state for t in self.threads]
@@ -1614,7 +1719,7 @@ def main(argv):
                    "abort": model.abort, "free_words": model.free_words(),
                    "effects": sorted(model.effects), "illegal": model.illegal_bundles(),
                    "load_mutes": model.load_mutes(), "pd_clip": model.faults()["pd_clip"],
-                   "pd_clip_open": model.pd_clip()[1],
+                   "pd_clip_open": model.pd_clip()[1], "irq_clip": model.clip_irq(),
                    "write_responses": [w for w in model.pd_regs.write_responses()
                                        if w["cycle"] is not None],
                    "reads": model.pd_reads()}
