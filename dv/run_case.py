@@ -267,7 +267,8 @@ def dropped_record(summary, key, how):
 
 
 def expected_irq(case, summary):
-    """irq_o from the expected fault bits and the last IRQ_EN write."""
+    """irq_o from the expected fault bits and the last IRQ_EN write, or None
+    when it rests on a CLIP bit that the model leaves open."""
     enable = 0
     for write in case["regs"]:
         if write["addr"] == REG_IRQ_EN:
@@ -278,7 +279,55 @@ def expected_irq(case, summary):
               any(faults["thread"].values()),
               summary.get("stream", {}).get("overflow", False),
               summary.get("pd_clip")]
-    return int(any(bool(g) and (enable >> k) & 1 for k, g in enumerate(groups)))
+    high = any(bool(g) and (enable >> k) & 1 for k, g in enumerate(groups))
+    if not high and summary.get("pd_clip_open") and (enable >> IRQ_CLIP) & 1:
+        return None
+    return int(high)
+
+
+def irq_judged(case):
+    """irq_o is given in every cycle when no IRQ_EN write enables a group
+    other than the predistorter clip."""
+    return all(w["value"] & ~(1 << IRQ_CLIP) == 0 for w in case["regs"]
+               if w["addr"] == REG_IRQ_EN)
+
+
+def compare_irq_trace(case, summary, work, differences):
+    """irq_o in every case cycle against the clip group of the model."""
+    runs = summary.get("irq_clip")
+    if runs is None or not irq_judged(case):
+        return
+    path = os.path.join(work, "irq_trace.txt")
+    if not os.path.exists(path):
+        differences.append("irq_o: no trace from the testbench")
+        return
+    seen = {}
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split()
+            if len(fields) != 2:
+                raise CaseError(f"unparsed irq_o trace line: {line.strip()}")
+            seen[int(fields[0])] = fields[1]
+    if 0 not in seen:
+        differences.append("irq_o: the trace has no value for cycle 0")
+        return
+    value = None
+    wrong, open_cycles = [], 0
+    for first, last, want in runs:
+        for cycle in range(first, last + 1):
+            value = seen.get(cycle, value)
+            if want is None:
+                open_cycles += 1
+            elif value != str(want):
+                if wrong and wrong[-1][1] == cycle - 1 and wrong[-1][2:] == [want, value]:
+                    wrong[-1][1] = cycle
+                else:
+                    wrong.append([cycle, cycle, want, value])
+    for first, last, want, value in wrong:
+        differences.append(f"irq_o in cycles {first} to {last}: expected {want}, seen {value}")
+    if open_cycles:
+        print(f"note: irq_o is not compared in {open_cycles} cycles, where the model leaves "
+              "a CLIP bit open")
 
 
 def compare_stream(case, summary, regs, differences):
@@ -296,10 +345,13 @@ def compare_stream(case, summary, regs, differences):
         elif value & field_mask != want:
             differences.append(f"{name}: expected {want:08x}, seen {value & field_mask:08x}")
     irq = regs.get("irq")
+    want = expected_irq(case, summary)
     if irq is None:
         differences.append("irq_o: not captured by the testbench")
-    elif irq != expected_irq(case, summary):
-        differences.append(f"irq_o: expected {expected_irq(case, summary)}, seen {irq}")
+    elif want is None:
+        print("note: irq_o at the end is not compared, since the model leaves a CLIP bit open")
+    elif irq != want:
+        differences.append(f"irq_o: expected {want}, seen {irq}")
 
 
 def compare_reads(case, summary, work, differences):
@@ -400,13 +452,16 @@ def compare_faults(case, summary, work):
           mask(illegal) | mask(overflow, 8))
     check("MISC_FAULT.SHARE_REFUSED", REG_MISC_FAULT, 0x1, 0)
     if "pd_clip" in summary:
-        # lanes whose bit the model leaves open are not compared
+        # lanes whose bit the model leaves open after an abort are not compared
         open_clip = mask(summary.get("pd_clip_open", []))
+        if open_clip:
+            print(f"note: PD_CLIP of lanes {summary['pd_clip_open']} is not compared at the end")
         check("PD_CLIP", REG_PD_CLIP, lanes & ~open_clip, mask(summary["pd_clip"]) & ~open_clip)
     elif uses_predistorter(case):
         differences.append("PD_CLIP: the model gives no value for it")
     compare_responses(case, summary, differences)
     compare_stream(case, summary, regs, differences)
+    compare_irq_trace(case, summary, work, differences)
     compare_reads(case, summary, work, differences)
     states = summary["thread_states"]
     state_mask = sum(0x7 << (4 * t) for t in range(build["n_thr"]))

@@ -545,6 +545,8 @@ module tb
   longint unsigned dac_words = 0;
   longint unsigned dac_end = 0;
   integer dac_fd = 0;
+  integer irq_fd = 0;
+  logic irq_last = 1'b0;
   bit dac_zero_check = 1'b0;
 
   always @(posedge clk) begin
@@ -559,6 +561,10 @@ module tb
       $fwrite(dac_fd, "%0d %012h %032h %0d\n", lane, timebase_o, dac_data_o[lane],
               case_cycle_now());
       dac_words++;
+      // irq_o in the first case cycle and wherever it changes
+      if (irq_fd != 0 && (case_cycle_now() == 0 || irq_o !== irq_last))
+        $fwrite(irq_fd, "%0d %b\n", case_cycle_now(), irq_o);
+      irq_last = irq_o;
     end else if (dac_zero_check && rst_n) begin
       for (int lane = 0; lane < N_OUT; lane++)
       if (dac_data_o[lane] !== '0)
@@ -786,6 +792,7 @@ module tb
     max_cycles = 40 * bursts.size() + 8 * case_writes.size() + 2 * cycles + 10000;
 
     dac_fd = $fopen({out, "/dac_seen.txt"}, "w");
+    irq_fd = $fopen({out, "/irq_trace.txt"}, "w");
     result_fd = $fopen({out, "/results_seen.txt"}, "w");
     reset_block();
     dac_zero_check = 1'b1;
@@ -835,6 +842,8 @@ module tb
     $fclose(reg_fd);
     write_irq(out);
     $fclose(dac_fd);
+    $fclose(irq_fd);
+    irq_fd = 0;
     $fclose(result_fd);
     $display("case done: %0d DAC words a lane, %0d records, %0d errors", dac_words, stream_records,
              errors);
@@ -1072,6 +1081,7 @@ module tb
     max_cycles = cycle + 40 * bursts.size() + 8 * case_writes.size() + 2 * cycles + 10000;
     if (result_fd != 0) $fclose(result_fd);
     dac_fd = $fopen({out, "/dac_seen.txt"}, "w");
+    irq_fd = $fopen({out, "/irq_trace.txt"}, "w");
     result_fd = $fopen({out, "/results_seen.txt"}, "w");
     dac_words = 0;
 
@@ -1163,6 +1173,8 @@ module tb
     if (cut_kind != CUT_RESET) read_back(out, bank_sel);
     $fclose(dac_fd);
     dac_fd = 0;
+    $fclose(irq_fd);
+    irq_fd = 0;
     $display("segment %0d done: %0d DAC words a lane, %0d records so far, %0d errors", index,
              dac_words, stream_records, errors);
   endtask
