@@ -204,7 +204,9 @@ identity into every lane, commits it and clears ``PD_CLIP``, since the
 abort keeps both sets and the bits.
 
 Both tags write ``IRQ_EN`` with random groups in most programs, and
-``irq_o`` is compared at the end of the run.
+``irq_o`` is compared at the end of the run. A program in which no group
+other than the predistorter clip is enabled also has ``irq_o`` compared in
+every cycle (see Predistorter in the model).
 
 The model takes the ``TREADY`` pattern of an ``overflow`` program as an
 input (``stream ready`` and ``stall`` lines of the program) and runs the
@@ -730,8 +732,9 @@ gives the outcome of the latest run of that test.
      - passes on seeds 1 to 24 (see Predistorter)
    * - Predistorter in the lanes: the sample rule behind the mixers, sources
        of muted, disabled and cancelling lanes, commits in mid-pulse, moved
-       sources, refused sources, ``CLIP`` and its interrupt, abort and reset
-       in mid-traffic, and the eight-wake program at M + 47
+       sources, refused sources, ``CLIP`` and its interrupt in every cycle
+       around a clip and its clears, abort and reset in mid-traffic, and the
+       eight-wake program at M + 47
      - top cases ``pd_*``, random seeds tagged ``pd``, ``make feedback``
      - see Predistorter at the top level
 
@@ -846,23 +849,54 @@ order, and a setup commit sets the active set from case cycle 0. A timed
 commit with its handshake in h is passed to the unit model as acting in
 h + 1, so its words are those on ``dac_data_o`` from h + 5. A lane whose
 active set is the identity throughout passes its mixer words through
-unchanged, 5 cycles later. The manual gives no cycle in which a clipped
-word sets ``CLIP``, so the model takes the cycle of the word on
-``dac_data_o``. It leaves a lane's bit open when every clip after the last
-clear lies within 6 cycles of it, and it gives no value for a ``PD_CLIP``
-read within 6 cycles of a clip. ``expected.json`` carries ``pd_clip``,
-``write_responses`` of the timed predistorter writes and the expected
-``reads`` of predistorter registers. ``dv/run_case.py`` checks ``PD_CLIP``,
-which the testbench reads with the other status registers at the end, and
-``irq_o`` with ``IRQ_EN`` bit 4. The purity figure is taken against
+unchanged, 5 cycles later. The purity figure is taken against
 ``ideal.dac_output``, the double-precision mixer output through the set in
 force, which is the mixer output itself under the identity.
+
+The model keeps every lane's ``CLIP`` bit in every cycle, as a read whose
+address handshake falls in that cycle returns it. It takes the cycle of
+each clipped word on ``dac_data_o`` from the unit model and applies the
+interface manual's cycles for the bit and its clears (Predistortion,
+Clipping and Predistorter registers), so a ``PD_CLIP`` read has an expected
+value at any cycle, a clip next to a clear included. The clip group of
+``irq_o`` follows the bits and ``IRQ_EN`` bit 4 one cycle late, as the
+manual gives for every group (Registers).
+
+Two cases are treated apart. After an abort, the words on ``dac_data_o``
+that the model leaves free may hold any part of the cut pulses, so the
+model takes each mixer sample under a free word as its own value or as zero
+and bounds the word by the sum of its taps' magnitudes times the largest
+samples in their reach. Where that bound saturates, the lane's bit is open
+from that word until a clear acts after the free words, and neither the
+bit nor ``irq_o`` is compared there. A case in which a lane under a
+non-identity set, or one of its sources, still sounds in words that reach
+``dac_data_o`` after its last cycle is refused by the model, because a clip
+there would set the bit before the testbench reads it.
+
+``expected.json`` carries ``pd_clip`` and ``pd_clip_open`` (the bits at
+the end and the lanes left open), ``irq_clip`` (the clip group's ``irq_o``
+as runs of cycles), ``write_responses`` of the timed predistorter writes and
+the expected ``reads`` of predistorter registers. ``dv/run_case.py`` checks
+every timed ``PD_CLIP`` read, and ``PD_CLIP`` and ``irq_o`` after the
+drain. The testbench records ``irq_o`` in every case cycle
+(``irq_trace.txt``), and where no ``IRQ_EN`` write of a case or program
+enables a group other than the clip, the runner compares it in every cycle
+with ``irq_clip``. The runner prints how many cycles of ``irq_o`` and which
+lanes of the final ``PD_CLIP`` it leaves out, and the model's log names each
+read that leaves out a lane (``pd_clip_read_open``).
 
 The model's checks for the integration (``test_model.py``) give the two
 leads at their on-time bounds, the release cycle of an output entry, the
 identity passing mixer words 5 cycles later, a ``LANE_EN`` write in
-mid-run, a setup commit and a timed commit against the unit model, ``PD_CLIP`` with a clear after the clip,
-before it and next to it, and the register map's responses and read-back.
+mid-run, a setup commit and a timed commit against the unit model, and
+the register map's responses and read-back. Their ``CLIP`` checks take one
+clipped word of either sign in cycle c and read ``PD_CLIP`` in c - 1 to
+c + 2. They clear it in the cycles around it (the clear acting in c - 1,
+c and c + 1) and clear another lane in c. ``irq_o`` is checked with
+``IRQ_EN`` bit 4 set before the run, written in mid-run and cleared again,
+and with a clear after the clip. The remaining checks take free words after
+an abort with and without a possible clip, and a clip past the end of the
+case, which the model refuses.
 The load, bank and mute checks were moved by 40 samples so that each keeps
 its lane cycles, and their DAC words are read 5 cycles later.
 
@@ -1029,9 +1063,11 @@ response (``expect slverr``), which the testbench checks on the port and
 3 cycles apart and timed reads 4, the closest the testbench drives them,
 so no shadow write can share the cycle of its commit on the one write
 channel, and ``pd_shadow_commit`` writes 3 cycles before and after the
-commit's handshake instead. Every case compares every DAC word with the
-model, ``PD_CLIP`` and ``irq_o`` at the end, the write responses and the
-register reads that the model gives. ``pd_reset`` is cut by ``rst_n`` and
+commit's handshake instead. A read and a write can share a cycle, since
+they use separate channels. Every case compares every DAC word with the
+model, ``PD_CLIP`` and ``irq_o`` at the end, ``irq_o`` in every cycle where
+only the clip group is enabled, the write responses and the register reads
+that the model gives. ``pd_reset`` is cut by ``rst_n`` and
 runs a second program through the random seeds' plan.
 
 =========================== ==============================================================
@@ -1064,6 +1100,12 @@ case                        what it sets up
 ``pd_refused_small``        the small build's lane 2 as a source and as a register block
 ``pd_clip``                 clips of both signs with ``IRQ_EN`` bit 4, a clear while
                             clipping and one after it, and a muted lane that would clip
+``pd_clip_timing``          one-word clips on ``dac_data_o``, positive on L0 and negative
+                            on L1, each read and cleared with both handshakes in one cycle
+                            from 2 cycles before its word to 3 after it, so that the clears
+                            act from the cycle before the word to the fourth after it, and
+                            two lanes clipping in one word with a clear of both acting in
+                            that cycle and a clear of one acting in the next
 ``pd_abort``                an abort while two lanes play through a non-identity set, a
                             read in the cycle in which it acts, a write and a commit right
                             after it
@@ -1083,14 +1125,25 @@ were run in the simulator on a merge of these tests with the predistorter's
 RTL in the lanes (commit 3b69ff9) and its model (commit ecf4aae). 16 cases
 and all nine seeds passed, and eight more ``pd`` seeds (610 to 614 of the
 large build, 610 to 612 of the small one) passed on an earlier merge.
-``pd_clip`` and ``pd_commit_disabled`` fail because the model gives no
+``pd_clip`` and ``pd_commit_disabled`` failed because the model gave no
 expected value for one ``PD_CLIP`` read and for mid-run ``LANE_EN``
-writes, as listed in ``dv/known_failing.txt``. On the same merge ``make
+writes, and the model has given both since. On the same merge ``make
 feedback`` measured 39 cycles for the busy single wake, 46 for eight wakes
 and 47 for eight wakes that each run ``wait`` and ``brr`` (M + 47 on time,
 M + 46 late). Without the predistorter (release 1.0 RTL) the last figure
 was 42. No coverage, mutant, lint or synthesis run was made with these
 tests.
+
+The model's exact ``CLIP`` timing and the comparison of ``irq_o`` in every
+cycle (commits d440bd8 and 9cfacbc) were run in the simulator on the RTL of
+commit 23877f8, one simulation a case, with all 62 top-level cases, the 19
+``pd_*`` cases among them, and every case passed. Of the random seeds,
+``large-603-pd-abort``, ``large-604-pd-reset``, ``small-602-pd-abort`` and
+``large-14-abort`` were simulated and passed. The generator and the model
+alone were run on the programs of all 129 seeds, and the model gave the same
+``PD_CLIP`` values and reads as before the change. The other seeds, the
+directed tests, the unit testbenches, coverage and mutants were not run
+with it.
 
 Timer and timebase requests
 ---------------------------

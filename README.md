@@ -290,11 +290,10 @@ Power.
   lanes with the identity set only. The host's unit synthesis meets the
   layout estimate by 1 ps, on the add of the lane lead to a timebase load
   value written on the register port (`make synth`, `tmg_host`).
-- The model leaves a `PD_CLIP` read within six cycles of a clip in its lane
-  unchecked, where the interface manual gives the exact cycle. The register
-  port takes one write every second cycle and the testbench places its
-  writes at least three cycles apart, so a shadow write in the cycle of its
-  commit, or a write in the second cycle after an abort, is not driven.
+- The register port takes one write every second cycle and the testbench
+  places its writes at least three cycles apart, so a shadow write in the
+  cycle of its commit, or a write in the second cycle after an abort, is not
+  driven.
 - Inside the lanes, the predistorter's checker does not assert that an
   enabled source never names its own lane, because one lane block serves
   every lane. The host's checker asserts it on every shadow set that a
