@@ -19,3 +19,4 @@ rtl/tmg_ro_chk.sv
 rtl/tmg_sched_chk.sv
 rtl/tmg_tq_chk.sv
 rtl/tmg_xt_chk.sv
+rtl/tmg_top_chk.sv

@@ -295,10 +295,6 @@ Power.
   port takes one write every second cycle and the testbench places its
   writes at least three cycles apart, so a shadow write in the cycle of its
   commit, or a write in the second cycle after an abort, is not driven.
-- Inside the lanes, the predistorter's checker does not assert that an
-  enabled source never names its own lane, because one lane block serves
-  every lane. The host's checker asserts it on every shadow set that a
-  commit copies.
 - The rest of the requirements' later work is not built: baseband flux
   lanes, the link that shares results between chips, full-rate
   matched-filter readout and chirped frames.
