@@ -10,7 +10,9 @@ module tmg_xt_chk
     input pd_select_t [N_OUT-1:0][PD_SOURCES-1:0]                 pd_xt_source_i,
     input logic       [N_OUT-1:0][PD_SOURCES-1:0][DAC_WORD_W-1:0] xt_pd_word_o,
     input logic       [N_OUT-1:0][PD_SOURCES-1:0]                 xt_pd_nonzero_o,
-    input logic       [N_OUT-1:0][PD_SOURCES-1:0][  SAMPLE_W-1:0] xt_pd_precursor_o
+    input logic       [N_OUT-1:0][PD_SOURCES-1:0][  SAMPLE_W-1:0] xt_pd_precursor_o,
+    input logic       [N_OUT-1:0][DAC_WORD_W-1:0]                 xt_word_q,
+    input logic       [N_OUT-1:0]                                 xt_nonzero_q
 );
 
   default clocking cb @(posedge clk);
@@ -20,6 +22,18 @@ module tmg_xt_chk
   /* verilator lint_off SYNCASYNCNET */
   default disable iff (!rst_n);
   /* verilator lint_on SYNCASYNCNET */
+
+  // each lane's register and flag, held still while the lane is silent
+  for (genvar lane = 0; lane < N_OUT; lane++) begin : g_register
+    a_register :
+    assert property (xt_word_q[lane] == ($past(rst_n) ? $past(lane_xt_word_i[lane]) : '0));
+    a_flag :
+    assert property (xt_nonzero_q[lane] == (xt_word_q[lane] != '0));
+    a_held :
+    assert property (lane_xt_word_i[lane] == '0 && !xt_nonzero_q[lane] |=> $stable(
+        xt_word_q[lane]
+    ) && !xt_nonzero_q[lane]);
+  end
 
   for (genvar victim = 0; victim < N_OUT; victim++) begin : g_victim
     for (genvar source = 0; source < PD_SOURCES; source++) begin : g_source
@@ -75,5 +89,7 @@ bind tmg_xt tmg_xt_chk #(
     .pd_xt_source_i   (pd_xt_source_i),
     .xt_pd_word_o     (xt_pd_word_o),
     .xt_pd_nonzero_o  (xt_pd_nonzero_o),
-    .xt_pd_precursor_o(xt_pd_precursor_o)
+    .xt_pd_precursor_o(xt_pd_precursor_o),
+    .xt_word_q        (xt_word_q),
+    .xt_nonzero_q     (xt_nonzero_q)
 );
