@@ -2134,8 +2134,8 @@ for a disabled source or a lane at or above N_OUT.
 Checks
 ------
 
-The bound checkers ``tmg_pd_chk``, ``tmg_xt_chk``, ``tmg_lane_chk`` and
-``tmg_host_pd_chk`` hold these assertions.
+The bound checkers ``tmg_pd_chk``, ``tmg_xt_chk``, ``tmg_lane_chk``,
+``tmg_host_pd_chk`` and ``tmg_top_chk`` hold these assertions.
 
 .. list-table::
    :header-rows: 1
@@ -2156,6 +2156,14 @@ The bound checkers ``tmg_pd_chk``, ``tmg_xt_chk``, ``tmg_lane_chk`` and
        select a commit changes has an empty tail in the next cycle. The
        select ports follow the shadow set in a commit cycle and the active
        set otherwise.
+   * - own lane
+     - For every lane of the build and both of its sources, neither the
+       select of a commit, nor the select on the crossbar's word port, nor
+       the select in force on its pre-cursor port is enabled with a lane
+       number equal to the lane's own or at or above N_OUT
+       (``tmg_top_chk``, bound into ``tmg_top``). The lane block does not
+       know its index, so this rule is asserted where the lanes are
+       instantiated.
    * - crossbar inputs
      - A disabled source, or one at or above N_OUT, brings no nonzero flag
        and a zero pre-cursor sample.
@@ -2166,10 +2174,14 @@ The bound checkers ``tmg_pd_chk``, ``tmg_xt_chk``, ``tmg_lane_chk`` and
        mixer word of five cycles earlier. A clip comes with a full-scale
        sample in the word.
    * - ``tmg_xt``
-     - Each selected word and pre-cursor sample is the named lane's word
-       of the previous cycle, or zero for a disabled source, a lane at or
-       above N_OUT, or the first cycle after reset. The nonzero flag
-       matches the selected word.
+     - Each lane's register holds the lane's word of the previous cycle, or
+       zero in the first cycle after reset, and its flag is set exactly
+       when the register is nonzero. A zero word that finds the flag clear
+       leaves register and flag unchanged. Each selected word and
+       pre-cursor sample is the named lane's word of the previous cycle,
+       or zero for a disabled source, a lane at or above N_OUT, or the
+       first cycle after reset. The nonzero flag matches the selected
+       word.
    * - lane
      - The lane's time equals ``timebase_o`` + 40, loads included. A muted
        word has its zero flag set, a zero-flagged mixer word is zero, and
@@ -2179,10 +2191,17 @@ The bound checkers ``tmg_pd_chk``, ``tmg_xt_chk``, ``tmg_lane_chk`` and
        zero from the second cycle of a reset.
    * - host
      - A refused write is not taken, and no shadow register changes
-       without a taken write to a predistorter register. A ``PD_COMMIT``
-       write gives one commit pulse with its bits in the next cycle, and a
-       ``PD_CLIP`` clear likewise. No enabled shadow source names its own
-       lane or one at or above N_OUT. ``CLIP`` is set in the cycle after a
+       without a taken write to a predistorter register. Write and read
+       hits follow the register map, with the two holes of a lane and the
+       lanes at or above N_OUT left out. A source write is refused exactly
+       when it is enabled and names its own lane or one at or above N_OUT,
+       and only a source write is refused. A taken write to a tap, source
+       or crosstalk tap register stores its fields in the next cycle, and
+       every register reads back its fields, ``PD_COMMIT`` zero and
+       ``PD_CLIP`` the clip bits. A ``PD_COMMIT`` write gives one commit
+       pulse with its bits in the next cycle, in which the shadow sets are
+       those of the write's cycle, and a ``PD_CLIP`` clear likewise. No
+       enabled shadow source names its own lane or one at or above N_OUT. ``CLIP`` is set in the cycle after a
        clip, held without a clear, cleared by a clear without a clip, and
        set by nothing else. The output lanes' load value is the load value
        plus 40 (``tmg_host_chk``).

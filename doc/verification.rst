@@ -734,6 +734,25 @@ gives the outcome of the latest run of that test.
        in mid-traffic, and the eight-wake program at M + 47
      - top cases ``pd_*``, random seeds tagged ``pd``, ``make feedback``
      - see Predistorter at the top level
+   * - Crossbar words, nonzero flags and pre-cursor samples against the
+       named lanes, with any selects, and each lane's register held while
+       the lane is silent
+     - proofs ``xt@prove2``, ``xt@prove3``, ``xt@prove8``, and
+       ``tmg_xt_chk`` in every simulation
+     - three proofs pass (see Formal under Results)
+   * - Predistorter registers: refusal of a source naming its own lane or
+       one outside the build, the map's hits and holes, stored fields and
+       read-back, commit and clear pulses, ``CLIP`` set and clear
+     - proofs ``host_pd@prove2``, ``host_pd@prove3``, ``host_pd@prove8``,
+       and ``tmg_host_pd_chk`` in every top-level simulation
+     - three proofs pass (see Formal under Results)
+   * - No enabled source of any lane names the lane itself or a lane at or
+       above N_OUT, in a commit, on the crossbar's select ports and in the
+       set in force
+     - ``tmg_top_chk`` in every top-level simulation
+     - cases ``pd_refused_source``, ``pd_refused_small``,
+       ``pd_commit_move``, ``pd_cancel_pair`` and seed ``large-601-pd``
+       pass with it
 
 Predistorter
 ============
@@ -1382,6 +1401,12 @@ proof              kind                                     result
                    insert times
 ``tq@prove6``      k-induction at depth 4, 6 entries        pass
 ``tq@bmc``         bounded, depth 14, 8 entries             pass
+``xt@prove3``      k-induction at depth 4, 3 lanes          pass
+``xt@prove2``      k-induction at depth 4, 2 lanes          pass
+``xt@prove8``      k-induction at depth 4, 8 lanes          pass
+``host_pd@prove3`` k-induction at depth 4, 3 lanes          pass
+``host_pd@prove2`` k-induction at depth 4, 2 lanes          pass
+``host_pd@prove8`` k-induction at depth 4, 8 lanes          pass
 ================== ======================================== ======
 
 The queue proofs run ``tmg_tq`` with its times cut to 10 bits, so that the
@@ -1428,6 +1453,77 @@ enable was low. The gate therefore changes nothing the phase proof relies
 on. The harness can hold the operands back in any cycle, so the gate also
 closes.
 
+The crossbar proofs run ``tmg_xt`` with any lane words and any selects in
+every cycle, a source that names its own lane or a lane at or above N_OUT
+among them, with ``rst_n`` low in the first cycle and free in every later
+one. The harness keeps each lane's word of the previous cycle, or zero
+after a reset cycle, and the proofs show that:
+
+* every lane's register holds that word, and its flag is set exactly when
+  the register is nonzero;
+* a lane's register and flag keep their values in the cycle after a zero
+  word that found the flag clear;
+* each source's word is the register of the lane named by
+  ``pd_xt_select_i``, or zero for a disabled source or a lane at or above
+  N_OUT, and its nonzero flag agrees with the word;
+* each source's pre-cursor sample is sample 0 of the register of the lane
+  named by ``pd_xt_source_i``, the set in force, with the same zero cases.
+
+The register properties make the others inductive. Three lanes are enough
+for every case, because the crossbar repeats one piece of logic for every
+lane, victim and source, and lanes meet only in the select of a source.
+With three lanes, a victim's two sources can name two different lanes other
+than itself, the word and pre-cursor selects of a source can differ, and a
+name can lie outside the build while it fits the two bits of a lane index
+(lane 3), besides names with their upper bits set. ``xt@prove2`` and
+``xt@prove8`` run the sizes of the two builds as well.
+
+The register proofs run ``tmg_host_pd`` against a reference of the
+register map of the interface manual (Predistorter registers), which the
+harness takes from the map and not from the RTL. Any address, data and
+clip input is allowed, and a reset in any cycle after the first. The
+harness holds back a write that the unit refuses, as ``tmg_host`` does,
+and presents a write at most every second cycle, as the register port
+does. Both are assumptions of the proof, and ``a_refused_unchanged`` of
+``tmg_host_pd_chk`` checks the first in simulation. The proofs show that:
+
+* the refusal is raised exactly for an enabled source that names its own
+  lane or a lane at or above N_OUT;
+* write and read hits follow the map, and the holes at offsets 0x2C and
+  0x3C and lanes at or above N_OUT decode to nothing;
+* the shadow sets equal the reference after every cycle, so a refused
+  write, or one that hits no register, changes nothing, and a taken write
+  changes only its own fields;
+* read data equal the reference, ``PD_COMMIT`` reads zero and ``PD_CLIP``
+  the clip bits;
+* a commit pulse comes in the cycle after its write with the written
+  bits, and the shadow set on the port in that cycle is the one of the
+  write's cycle, so a commit copies every write before its own and none
+  after it;
+* a clear pulse comes in the cycle after its write, and ``CLIP`` is set in
+  the cycle after a clip, held without a clear, cleared by a clear without
+  a clip and set by nothing else;
+* no enabled shadow source names its own lane or a lane at or above N_OUT.
+
+Three lanes are enough for the same reason as in the crossbar, since every
+lane has the same registers, and they give a lane number outside the build
+that fits two bits, in an address and in a source's ``LANE`` field, and
+commit and clear bits above N_OUT. The copy of the presented set into the
+active set is made in ``tmg_pd`` and is not in these proofs. It is asserted
+by ``a_commit_copy`` of ``tmg_pd_chk`` in simulation.
+
+The properties of both proofs are also concurrent assertions in
+``tmg_xt_chk`` and ``tmg_host_pd_chk``, so simulation checks them too, with
+one exception. The checker asserts the fields that a taken write stores,
+but not that the other fields of the set stay unchanged, which only the
+proof shows. The three-lane task of each proof was also run on copies of
+its unit with one fault put in by hand, and failed with a counterexample
+for each of them. In the crossbar these were the pre-cursor sample taken
+through the word select, the register loaded only on a nonzero word, the
+lane number compared on two bits and the flag stuck at one. In the
+registers there were seven faults of the refusal, the decode, the field
+placement and the clip rule. The six tasks took 4 to 143 seconds each.
+
 Coverage
 --------
 
@@ -1462,7 +1558,9 @@ of ``dv/unit/tq``, because it is not equivalent after a timebase load.
 Formal and elaboration
 ----------------------
 
-``make formal`` passed all ten proofs of the table under Formal. ``make
+``make formal`` passed the ten proofs of release 1.0 in the table under
+Formal. The six crossbar and register proofs were added later, and one
+``make formal`` with all sixteen proofs then passed, in 5.6 minutes. ``make
 elab`` passed on both builds. It warns, on each of the 85 registers in each
 build whose value reaches a clock-gate enable, that the register clocks
 registers of the same edge, because the check takes the gate wrapper as a
