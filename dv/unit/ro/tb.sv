@@ -710,13 +710,7 @@ module tb;
     wait_until(next_start + TIME_W'(10 * DAC_SAMPLES));
     host_seq_abort = 1'b1;
     next_cycle();
-    for (int k = 0; k < TONES; k++) begin
-      expected[k].delete();
-      expected_cycle[k].delete();
-      frame_freq[k]  = '0;
-      frame_phase[k] = '0;
-      frame_tref[k]  = '0;
-    end
+    forget_windows();
     mem_access(1'b0, 18, '0, 1'b0, rdata);
     if (rdata != weight_beat(18)) begin
       $error("weight read after abort mismatch");
@@ -736,13 +730,7 @@ module tb;
     acquire(next_start, 8'h77, 64, 25, 2, 1'b0, 1'b0, 12);
     wait_until(next_start + TIME_W'(5 * DAC_SAMPLES));
     rst_n = 1'b0;
-    for (int k = 0; k < TONES; k++) begin
-      expected[k].delete();
-      expected_cycle[k].delete();
-      frame_freq[k]  = '0;
-      frame_phase[k] = '0;
-      frame_tref[k]  = '0;
-    end
+    forget_windows();
     repeat (3) next_cycle();
     rst_n = 1'b1;
     mem_access(1'b0, 1001, '0, 1'b0, rdata);
