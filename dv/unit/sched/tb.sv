@@ -527,6 +527,19 @@ module tb;
     return -1;
   endfunction
 
+  // a killed dispatch gives back its queue entry and outstanding tones
+  function automatic void undo_view(int t, int queue, int acq_lane, logic [TONES-1:0] tones);
+    if (queue >= 0) begin
+      used_view[queue][t]--;
+      in_flight_queue[queue]--;
+    end
+    if (acq_lane >= 0) begin
+      for (int k = 0; k < TONES; k++) begin
+        if (tones[k]) out_view[t][8*acq_lane+k]--;
+      end
+    end
+  endfunction
+
   // one cycle of checks and models, at the falling edge
   task automatic step();
     bit                  eligible        [   N_THR];
@@ -871,27 +884,11 @@ module tb;
       if (!killed[t]) continue;
       if (prev_issue_thread == t && exec_sched_illegal.valid
           && exec_sched_illegal.thread == THREAD_W'(t)) begin
-        if (prev_issue_queue >= 0) begin
-          used_view[prev_issue_queue][t]--;
-          in_flight_queue[prev_issue_queue]--;
-        end
-        if (prev_issue_acq_lane >= 0) begin
-          for (int k = 0; k < TONES; k++) begin
-            if (prev_issue_tones[k]) out_view[t][8*prev_issue_acq_lane+k]--;
-          end
-        end
+        undo_view(t, prev_issue_queue, prev_issue_acq_lane, prev_issue_tones);
         prev_issue_thread = -1;
       end
       if (last_issue_thread == t) begin
-        if (last_issue_queue >= 0) begin
-          used_view[last_issue_queue][t]--;
-          in_flight_queue[last_issue_queue]--;
-        end
-        if (last_issue_acq_lane >= 0) begin
-          for (int k = 0; k < TONES; k++) begin
-            if (last_issue_tones[k]) out_view[t][8*last_issue_acq_lane+k]--;
-          end
-        end
+        undo_view(t, last_issue_queue, last_issue_acq_lane, last_issue_tones);
         last_issue_thread = -1;
         last_issue_killed = 1'b1;
       end
@@ -1175,6 +1172,17 @@ module tb;
     next_abort = 1'b0;
   endtask
 
+  task automatic leave_reset();
+    clear_models();
+    for (int t = 0; t < N_THR; t++) share_model[t] = 0;
+    repeat (3) @(posedge clk);
+    // release at a rising edge so that window cycle 0 is the next cycle
+    rst_n  <= 1'b1;
+    active <= 1'b1;
+    cycle = 0;
+    @(negedge clk);
+  endtask
+
   task automatic run_seed(input int unsigned seed);
     int abort_at;
     int run_every;
@@ -1199,14 +1207,7 @@ module tb;
       host_thread_cfg[t].wake_mask = '1;
       host_thread_cfg[t].share = '0;
     end
-    clear_models();
-    for (int t = 0; t < N_THR; t++) share_model[t] = 0;
-    repeat (3) @(posedge clk);
-    // release at a rising edge so that window cycle 0 is the next cycle
-    rst_n  <= 1'b1;
-    active <= 1'b1;
-    cycle = 0;
-    @(negedge clk);
+    leave_reset();
     new_shares();
     next_run  = 1'b1;
     abort_at  = rand_range(WINDOW * 40, WINDOW * 80);
@@ -1320,13 +1321,7 @@ module tb;
         set_script(2, 16, alu_run, '{});
       end
     endcase
-    clear_models();
-    for (int t = 0; t < N_THR; t++) share_model[t] = 0;
-    repeat (3) @(posedge clk);
-    rst_n  <= 1'b1;
-    active <= 1'b1;
-    cycle = 0;
-    @(negedge clk);
+    leave_reset();
     shares_pending = 1'b1;
     next_run = 1'b1;
     for (int c = 0; c < WINDOWS_PER_DIRECTED * WINDOW; c++) begin
