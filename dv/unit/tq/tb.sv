@@ -494,12 +494,9 @@ module tb;
     drain();
   endtask
 
-  // Entries in every group and a pair on the release port when rst_n falls between two edges.
-  // The insert in the first cycle after the reset is due at once.
-  task automatic reset_full_queue();
-    int unsigned held = TQ_DEPTH - 4;
-    stamp_t head;
-    model_entry_t item;
+  // Entries in every group, four of them due in the head word and the next, up to the cycle in
+  // which the first pair is released.
+  task automatic fill_to_release(input int unsigned held, output stamp_t head, output bit released);
     drain();
     head = word_of_time(timebase) + DAC_SAMPLES * (LOOKAHEAD_CYCLES + held + 10);
     for (int unsigned index = 0; index < held; index++) begin
@@ -508,7 +505,17 @@ module tb;
       step(1'b0, 1'b1, make_entry(time_stamp + $urandom_range(7, 0), $urandom_range(7, 0)));
     end
     while (timebase != release_cycle(head)) idle(1);
-    if (model_queue.size() == held - TQ_RELEASE) reset_full_count++;
+    released = model_queue.size() == held - TQ_RELEASE;
+  endtask
+
+  // Entries in every group and a pair on the release port when rst_n falls between two edges.
+  // The insert in the first cycle after the reset is due at once.
+  task automatic reset_full_queue();
+    stamp_t head;
+    bit released;
+    model_entry_t item;
+    fill_to_release(TQ_DEPTH - 4, head, released);
+    if (released) reset_full_count++;
     #2 rst_n = 1'b0;
     foreach (model_queue[index]) live_tags.delete(model_queue[index].tag);
     model_queue.delete();
@@ -525,17 +532,10 @@ module tb;
   // An abort with entries in every group and a pair on the release port, an insert in the
   // abort cycle, which is dropped, and one in the next cycle
   task automatic abort_full_queue();
-    int unsigned held = TQ_DEPTH - 2;
     stamp_t head;
-    drain();
-    head = word_of_time(timebase) + DAC_SAMPLES * (LOOKAHEAD_CYCLES + held + 10);
-    for (int unsigned index = 0; index < held; index++) begin
-      stamp_t time_stamp = index < 4 ? head + DAC_SAMPLES * (index / 2) :
-          head + DAC_SAMPLES * $urandom_range(30, 10);
-      step(1'b0, 1'b1, make_entry(time_stamp + $urandom_range(7, 0), $urandom_range(7, 0)));
-    end
-    while (timebase != release_cycle(head)) idle(1);
-    if (model_queue.size() == held - TQ_RELEASE) abort_full_count++;
+    bit released;
+    fill_to_release(TQ_DEPTH - 2, head, released);
+    if (released) abort_full_count++;
     step(1'b1, 1'b1, make_entry(head, 0));
     step(1'b0, 1'b1, make_entry(word_of_time(timebase) + LEAD + 2 * DAC_SAMPLES, 1));
     random_traffic(200, 70, 0, 30, 8);
