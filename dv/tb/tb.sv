@@ -769,14 +769,24 @@ module tb
     foreach (deferred[k]) load_burst(deferred[k]);
   endtask
 
+  // case cycles count from zero at the timebase load
+  task automatic restart_timebase(longint capture_end);
+    reg_write(REG_TB_LOAD_LO, '0);
+    reg_write(REG_TB_LOAD_HI, '0);
+    dac_end = capture_end;
+    case_origin = -1;
+    dac_arm = 1'b1;
+    reg_write(REG_TB_CTRL, TB_LOAD_NOW);
+    while (!dac_capture) @(posedge clk);
+    dac_zero_check = 1'b0;
+  endtask
+
   task automatic run_case();
     string stim;
     string out;
     longint cycles;
     mem_burst bursts[$];
     mem_burst late_bursts[$];
-    integer reg_fd;
-    int quiet;
     if (!$value$plusargs("stim=%s", stim)) $fatal(1, "no +stim=DIR");
     if (!$value$plusargs("out=%s", out)) out = stim;
     if (!$value$plusargs("cycles=%d", cycles)) $fatal(1, "no +cycles=N");
@@ -798,15 +808,7 @@ module tb
     load_active_banks(late_bursts);
     $display("registers written (timebase %0d)", timebase_o);
 
-    // restart the timebase so that case cycles count from zero
-    reg_write(REG_TB_LOAD_LO, '0);
-    reg_write(REG_TB_LOAD_HI, '0);
-    dac_end = cycles;
-    case_origin = -1;
-    dac_arm = 1'b1;
-    reg_write(REG_TB_CTRL, TB_LOAD_NOW);
-    while (!dac_capture) @(posedge clk);
-    dac_zero_check = 1'b0;
+    restart_timebase(cycles);
 
     fork
       drive_triggers();
@@ -819,21 +821,8 @@ module tb
                     case_writes[k].resp);
     while (dac_capture) @(posedge clk);
 
-    // drain the stream, then read the status
-    quiet = 0;
-    while (quiet < DRAIN_QUIET) begin
-      @(posedge clk);
-      quiet = m_axis_tvalid ? 0 : quiet + 1;
-    end
-    reg_fd = $fopen({out, "/regs_seen.txt"}, "w");
-    foreach (status_regs[k]) begin
-      logic [31:0] value;
-      logic [ 1:0] resp;
-      lite_read(status_regs[k], value, resp);
-      $fwrite(reg_fd, "%03h %08h %0d\n", status_regs[k], value, resp);
-    end
-    $fclose(reg_fd);
-    write_irq(out);
+    drain_stream();
+    write_status(out);
     $fclose(dac_fd);
     $fclose(result_fd);
     $display("case done: %0d DAC words a lane, %0d records, %0d errors", dac_words, stream_records,
@@ -1109,15 +1098,8 @@ module tb
 
     load_active_banks(late_bursts);
 
-    reg_write(REG_TB_LOAD_LO, '0);
-    reg_write(REG_TB_LOAD_HI, '0);
     // the model knows the lanes after an abort, so capture goes on to the end
-    dac_end = cut_kind == CUT_RESET ? cut_cycle : cycles;
-    case_origin = -1;
-    dac_arm = 1'b1;
-    reg_write(REG_TB_CTRL, TB_LOAD_NOW);
-    while (!dac_capture) @(posedge clk);
-    dac_zero_check = 1'b0;
+    restart_timebase(cut_kind == CUT_RESET ? cut_cycle : cycles);
 
     fork
       drive_triggers(limit - 16);
