@@ -20,6 +20,24 @@ function automatic logic [127:0] pattern(int seed);
   return {32'(seed) ^ 32'hA5A5_0000, 32'(seed * 7), 32'(~seed), 32'(seed + 32'h1234)};
 endfunction
 
+// I = 0.5 and Q = 0 in the first rows of bank 1 of lane 0
+task automatic load_constant_envelope(int rows);
+  for (int row = 0; row < rows; row++) begin
+    mem_burst burst = new(wave_addr(0, 1, 16 * row), 4);
+    for (int k = 0; k < 4; k++) burst.data[k] = {4{32'h0000_4000}};
+    mem_write(burst);
+    expect_resp("envelope load", burst.resp[0], OKAY);
+  end
+endtask
+
+// bank 1 active on lane 0, and lane 0 enabled
+task automatic select_bank_one();
+  reg_write(REG_BANK_SEL, 32'h1);
+  wait_cycles(10);
+  reg_check(REG_BANK_STATUS, 32'h1, 32'h0101);
+  reg_write(REG_LANE_EN, 32'h1);
+endtask
+
 task automatic expect_thread_states(logic [31:0] expected);
   logic [31:0] mask = '0;
   for (int t = 0; t < N_THR; t++) mask |= 32'h7 << (4 * t);
@@ -75,6 +93,19 @@ task automatic test_axi_decerr();
   if (burst.data[0] !== pattern(100)) fail("last bundle not written by a burst that ran past it");
   if (burst.data[1] !== '0) fail("refused read beat past the end is not zero");
 endtask
+
+// an instruction burst of a fixed or wrapping kind, an 8-byte size or an unaligned address
+function automatic mem_burst bad_burst(int kind);
+  mem_burst burst = new(IMEM_BASE + 32'h200, 2);
+  for (int k = 0; k < 2; k++) burst.data[k] = pattern(kind * 16 + k);
+  case (kind)
+    0: burst.kind = FIXED;
+    1: burst.kind = WRAP;
+    2: burst.size = 3'd3;
+    default: burst.addr = IMEM_BASE + 32'h208;
+  endcase
+  return burst;
+endfunction
 
 // SLVERR for strobes, read-only registers, bad bursts and range
 task automatic test_axi_slverr();
@@ -146,14 +177,7 @@ task automatic test_axi_slverr();
 
   // bad bursts: every beat refused, nothing written
   for (int kind = 0; kind < 4; kind++) begin
-    burst = new(IMEM_BASE + 32'h200, 2);
-    for (int k = 0; k < 2; k++) burst.data[k] = pattern(kind * 16 + k);
-    case (kind)
-      0: burst.kind = FIXED;
-      1: burst.kind = WRAP;
-      2: burst.size = 3'd3;
-      default: burst.addr = IMEM_BASE + 32'h208;
-    endcase
+    burst = bad_burst(kind);
     mem_write(burst);
     expect_resp($sformatf("bad burst %0d write", kind), burst.resp[0], SLVERR);
     mem_read(burst);
@@ -166,14 +190,7 @@ task automatic test_axi_slverr();
   mem_write(burst);
   expect_resp("zeroing burst", burst.resp[0], OKAY);
   for (int kind = 0; kind < 4; kind++) begin
-    burst = new(IMEM_BASE + 32'h200, 2);
-    for (int k = 0; k < 2; k++) burst.data[k] = pattern(kind * 16 + k);
-    case (kind)
-      0: burst.kind = FIXED;
-      1: burst.kind = WRAP;
-      2: burst.size = 3'd3;
-      default: burst.addr = IMEM_BASE + 32'h208;
-    endcase
+    burst = bad_burst(kind);
     mem_write(burst);
   end
   burst = new(IMEM_BASE + 32'h200, 2);
@@ -355,19 +372,10 @@ task automatic test_abort_mid();
   bundle_t bundles[$];
   longint unsigned abort_time;
   bit nonzero = 1'b0;
-  mem_burst burst;
 
   // constant envelope in bank 1, selected while idle
-  for (int row = 0; row < 4; row++) begin
-    burst = new(wave_addr(0, 1, 16 * row), 4);
-    for (int k = 0; k < 4; k++) burst.data[k] = {4{32'h0000_4000}};
-    mem_write(burst);
-    expect_resp("envelope load", burst.resp[0], OKAY);
-  end
-  reg_write(REG_BANK_SEL, 32'h1);
-  wait_cycles(10);
-  reg_check(REG_BANK_STATUS, 32'h1, 32'h0101);
-  reg_write(REG_LANE_EN, 32'h1);
+  load_constant_envelope(4);
+  select_bank_one();
   reg_write(reg_thread_share(0), 16);
   bundles = '{
       time_now(4000),
@@ -537,6 +545,34 @@ task automatic test_stream_abort();
     fail($sformatf("held record %032h: lane, tone, thread or zero field wrong", held));
 endtask
 
+// handshakes of a burst's data beats, and the cycles from the first to the last
+task automatic counted_burst(input bit write, input mem_burst burst, output int beats_seen,
+                             output int span);
+  bit watch = 1'b1;
+  int first_cycle;
+  int last_cycle;
+  beats_seen = 0;
+  fork
+    if (write) mem_write(burst);
+    else mem_read(burst);
+    while (watch) begin
+      @(posedge clk);
+      if (write ? s_axi_wvalid && s_axi_wready : s_axi_rvalid && s_axi_rready) begin
+        if (beats_seen == 0) first_cycle = cycle;
+        last_cycle = cycle;
+        beats_seen++;
+        watch = beats_seen < burst.beats();
+      end
+    end
+  join
+  span = last_cycle - first_cycle;
+endtask
+
+function automatic void check_rate(string what, int beats, int beats_seen, int span);
+  $display("%s: %0d beats in %0d cycles after the first", what, beats, span);
+  if (beats_seen != beats || span != beats - 1) fail($sformatf("%s below one beat a cycle", what));
+endfunction
+
 // write and read bursts of 256 beats stream at one beat a cycle
 task automatic test_mem_rate();
   localparam int BEATS = 256;
@@ -548,53 +584,20 @@ task automatic test_mem_rate();
   foreach (bases[region]) begin
     mem_burst burst;
     mem_burst back;
-    int first_cycle;
-    int last_cycle;
     int beats_seen;
+    int span;
 
     // write
     burst = new(bases[region], BEATS);
     for (int k = 0; k < BEATS; k++) burst.data[k] = pattern(1000 * region + k);
-    beats_seen = 0;
-    watch = 1'b1;
-    fork
-      mem_write(burst);
-      while (watch) begin
-        @(posedge clk);
-        if (s_axi_wvalid && s_axi_wready) begin
-          if (beats_seen == 0) first_cycle = cycle;
-          last_cycle = cycle;
-          beats_seen++;
-          watch = beats_seen < BEATS;
-        end
-      end
-    join
+    counted_burst(1'b1, burst, beats_seen, span);
     expect_resp($sformatf("%s burst write", names[region]), burst.resp[0], OKAY);
-    $display("%s write burst: %0d beats in %0d cycles after the first", names[region], BEATS,
-             last_cycle - first_cycle);
-    if (beats_seen != BEATS || last_cycle - first_cycle != BEATS - 1)
-      fail($sformatf("%s write burst below one beat a cycle", names[region]));
+    check_rate($sformatf("%s write burst", names[region]), BEATS, beats_seen, span);
 
     // read with rready held high
     back = new(bases[region], BEATS);
-    beats_seen = 0;
-    watch = 1'b1;
-    fork
-      mem_read(back);
-      while (watch) begin
-        @(posedge clk);
-        if (s_axi_rvalid && s_axi_rready) begin
-          if (beats_seen == 0) first_cycle = cycle;
-          last_cycle = cycle;
-          beats_seen++;
-          watch = beats_seen < BEATS;
-        end
-      end
-    join
-    $display("%s read burst: %0d beats in %0d cycles after the first", names[region], BEATS,
-             last_cycle - first_cycle);
-    if (beats_seen != BEATS || last_cycle - first_cycle != BEATS - 1)
-      fail($sformatf("%s read burst below one beat a cycle", names[region]));
+    counted_burst(1'b0, back, beats_seen, span);
+    check_rate($sformatf("%s read burst", names[region]), BEATS, beats_seen, span);
     for (int k = 0; k < BEATS; k++) begin
       expect_resp($sformatf("%s read beat %0d", names[region], k), back.resp[k], OKAY);
       if (back.data[k] !== burst.data[k])
@@ -1326,22 +1329,12 @@ task automatic test_reset_playing();
   logic [127:0] data;
   logic [47:0] start;
   bundle_t bundles[$];
-  mem_burst burst;
   bit nonzero = 1'b0;
   int checked = 0;
 
-  // constant envelope (I = 0.5, Q = 0) in rows 0 to 4 of bank 1, selected
-  // while idle
-  for (int row = 0; row < 5; row++) begin
-    burst = new(wave_addr(0, 1, 16 * row), 4);
-    for (int k = 0; k < 4; k++) burst.data[k] = {4{32'h0000_4000}};
-    mem_write(burst);
-    expect_resp("envelope load", burst.resp[0], OKAY);
-  end
-  reg_write(REG_BANK_SEL, 32'h1);
-  wait_cycles(10);
-  reg_check(REG_BANK_STATUS, 32'h1, 32'h0101);
-  reg_write(REG_LANE_EN, 32'h1);
+  // constant envelope in rows 0 to 4 of bank 1, selected while idle
+  load_constant_envelope(5);
+  select_bank_one();
   reg_write(reg_thread_share(0), 32);
 
   // pulse pair on retuned frames of lane 0, and an eight-tone window
@@ -1410,10 +1403,7 @@ task automatic test_reset_playing();
   if (m_axis_tvalid !== 1'b0) fail("result offered after the reset");
 
   // the same pair on the reset frames, from a program at bundle 16
-  reg_write(REG_BANK_SEL, 32'h1);
-  wait_cycles(10);
-  reg_check(REG_BANK_STATUS, 32'h1, 32'h0101);
-  reg_write(REG_LANE_EN, 32'h1);
+  select_bank_one();
   reg_write(reg_thread_share(0), 32);
   reg_write(reg_thread_start(0), 16);
   reg_read(REG_TB_NOW_LO, now);
