@@ -75,6 +75,29 @@ def tail(log, count=25):
     return "\n".join(lines[-count:])
 
 
+def work_folder(args, *default):
+    """The folder named by --out or TMG_OUT, else the default below the
+    repository root."""
+    work = os.path.abspath(args.out or os.environ.get("TMG_OUT") or os.path.join(ROOT, *default))
+    os.makedirs(work, exist_ok=True)
+    return work
+
+
+def encode(source, case_json, log):
+    if run([sys.executable, ENCODER, source, "-o", case_json], log) != 0:
+        raise CaseError(f"encoder failed on {source}:\n{tail(log)}")
+    with open(case_json) as handle:
+        return json.load(handle)
+
+
+def run_model(case_json, expected, log):
+    if run([sys.executable, MODEL, case_json, "--out", expected], log,
+           cwd=os.path.dirname(MODEL)) != 0:
+        raise CaseError(f"model failed on {case_json}:\n{tail(log)}")
+    with open(os.path.join(expected, "expected.json")) as handle:
+        return json.load(handle)
+
+
 def params(build):
     return [f"-GN_OUT={build['n_out']}", f"-GN_RO={build['n_ro']}",
             f"-GN_THR={build['n_thr']}", f"-GIMEM_DEPTH={build['imem_depth']}"]
@@ -147,6 +170,18 @@ def simulate(args, build, plusargs, work):
     errors = [line for line in text.splitlines() if ERROR_LINE.search(line)]
     warnings = [line for line in text.splitlines() if line.startswith("WARNING")]
     return status, errors, warnings, log
+
+
+def report_simulation(status, errors, log):
+    """Prints the first testbench errors and a failed exit status, and
+    tells whether either is there."""
+    if errors:
+        print(f"testbench errors ({len(errors)}), the first:")
+        for line in errors[:SHOWN]:
+            print("  " + line)
+    if status != 0:
+        print(f"simulator exit status {status}, see {log}")
+    return bool(errors) or status != 0
 
 
 def write_stimulus(case, expected, stim):
@@ -363,13 +398,19 @@ def compare_responses(case, summary, differences):
                                f"expects response {write.get('resp', 0)}, the model gives {want}")
 
 
-def compare_faults(case, summary, work):
-    build = case["build"]
+def read_regs(work):
+    """The status registers read at the end, as address: (value, response)."""
     regs = {}
     with open(os.path.join(work, "regs_seen.txt")) as handle:
         for line in handle:
             address, value, resp = line.split()
             regs[int(address, 16)] = (int(value, 16), int(resp))
+    return regs
+
+
+def compare_faults(case, summary, work):
+    build = case["build"]
+    regs = read_regs(work)
     irq_file = os.path.join(work, "irq_seen.txt")
     if os.path.exists(irq_file):
         with open(irq_file) as handle:
@@ -437,11 +478,7 @@ def prepare_part(work, part, text, cut=None, kind=None):
     with open(source, "w") as handle:
         handle.write(text)
     case_json = os.path.join(folder, "case.json")
-    if run([sys.executable, ENCODER, source, "-o", case_json],
-           os.path.join(folder, "encoder.log")) != 0:
-        raise CaseError(f"encoder failed on {part}:\n{tail(os.path.join(folder, 'encoder.log'))}")
-    with open(case_json) as handle:
-        case = json.load(handle)
+    case = encode(source, case_json, os.path.join(folder, "encoder.log"))
     if cut is not None:
         limit = cut - 16
         case["regs"] = [w for w in case["regs"] if w.get("cycle", -1) < limit]
@@ -454,11 +491,7 @@ def prepare_part(work, part, text, cut=None, kind=None):
             raise CaseError("host bursts are not taken in a cut case")
         with open(case_json, "w") as handle:
             json.dump(case, handle, indent=1)
-    if run([sys.executable, MODEL, case_json, "--out", expected],
-           os.path.join(folder, "model.log"), cwd=os.path.dirname(MODEL)) != 0:
-        raise CaseError(f"model failed on {part}:\n{tail(os.path.join(folder, 'model.log'))}")
-    with open(os.path.join(expected, "expected.json")) as handle:
-        summary = json.load(handle)
+    summary = run_model(case_json, expected, os.path.join(folder, "model.log"))
     if kind == "abort":
         for first, last, what in summary["effects"]:
             after = STREAM_DRAIN if what == "record" else ABORT_GUARD
@@ -514,11 +547,7 @@ def compare_reset_part(part, cut):
     if len(got) < needed:
         records.append(f"{len(got)} records seen, {needed} finished before cycle "
                        f"{cut - STREAM_DRAIN}")
-    regs = {}
-    with open(os.path.join(folder, "regs_seen.txt")) as handle:
-        for line in handle:
-            address, value, resp = line.split()
-            regs[int(address, 16)] = int(value, 16)
+    regs = {address: value for address, (value, _) in read_regs(folder).items()}
     state = [f"register {address:03x} reads "
              + (f"{regs[address]:08x}" if address in regs else "nothing") + " after the reset"
              for address in (REG_THREAD_STATE, REG_LANE_FAULT, REG_RO_FAULT, REG_THREAD_FAULT,
@@ -539,9 +568,7 @@ def run_cut_case(args, name, text):
     the cut on the block as the cut left it. After an abort the testbench
     clears the shares and fault bits, and the second program must load the
     waveform banks that the first one left inactive."""
-    work = os.path.abspath(args.out or os.environ.get("TMG_OUT")
-                           or os.path.join(ROOT, "build", "cases", name))
-    os.makedirs(work, exist_ok=True)
+    work = work_folder(args, "build", "cases", name)
     first, *rest = AFTER_CUT.split(text, maxsplit=1)
     match = CUT_AT.search(first)
     if not match or len(CUT_AT.findall(text)) != 1:
@@ -570,13 +597,8 @@ def run_cut_case(args, name, text):
     for k, part in enumerate(parts):
         failed |= compare_reset_part(part, cut) if k == 0 and kind == "reset" \
             else compare_part(part)
-    if errors:
-        print(f"testbench errors ({len(errors)}), the first:")
-        for line in errors[:SHOWN]:
-            print("  " + line)
-    if status != 0:
-        print(f"simulator exit status {status}, see {log}")
-    return not (failed or errors or status != 0)
+    failed |= report_simulation(status, errors, log)
+    return not failed
 
 
 def run_case(args):
@@ -587,23 +609,13 @@ def run_case(args):
         if args.build:
             raise CaseError("a case sets its build with the encoder's build directive")
         return run_cut_case(args, name, text)
-    work = os.path.abspath(args.out or os.environ.get("TMG_OUT")
-                           or os.path.join(ROOT, "build", "cases", name))
+    work = work_folder(args, "build", "cases", name)
     expected = os.path.join(work, "expected")
     stim = os.path.join(work, "stim")
-    os.makedirs(work, exist_ok=True)
     case_json = os.path.join(work, "case.json")
 
-    if run([sys.executable, ENCODER, os.path.abspath(args.case), "-o", case_json],
-           os.path.join(work, "encoder.log")) != 0:
-        raise CaseError(f"encoder failed:\n{tail(os.path.join(work, 'encoder.log'))}")
-    if run([sys.executable, MODEL, case_json, "--out", expected],
-           os.path.join(work, "model.log"), cwd=os.path.dirname(MODEL)) != 0:
-        raise CaseError(f"model failed:\n{tail(os.path.join(work, 'model.log'))}")
-    with open(case_json) as handle:
-        case = json.load(handle)
-    with open(os.path.join(expected, "expected.json")) as handle:
-        summary = json.load(handle)
+    case = encode(os.path.abspath(args.case), case_json, os.path.join(work, "encoder.log"))
+    summary = run_model(case_json, expected, os.path.join(work, "model.log"))
     if args.build:
         raise CaseError("a case sets its build with the encoder's build directive")
     margin = summary.get("min_margin")
@@ -631,14 +643,8 @@ def run_case(args):
     report("result records", records)
     report("branch outcomes", branches)
     report("fault registers", faults)
-    if errors:
-        print(f"testbench errors ({len(errors)}), the first:")
-        for line in errors[:SHOWN]:
-            print("  " + line)
-    failed = bool(dac or records or branches or faults or errors or status != 0)
-    if status != 0:
-        print(f"simulator exit status {status}, see {log}")
-    return not failed
+    failed = report_simulation(status, errors, log)
+    return not (failed or dac or records or branches or faults)
 
 
 def cut_case(path):
@@ -650,9 +656,7 @@ def run_directed(args):
     name = args.directed
     if name not in directed_tests():
         raise CaseError(f"unknown directed test {name}; known: {' '.join(directed_tests())}")
-    work = os.path.abspath(args.out or os.environ.get("TMG_OUT")
-                           or os.path.join(ROOT, "build", "tb", "directed", name))
-    os.makedirs(work, exist_ok=True)
+    work = work_folder(args, "build", "tb", "directed", name)
     build = {"n_out": 8, "n_ro": 2, "n_thr": 8, "imem_depth": 4096}
     if args.build == "small":
         build = {"n_out": 2, "n_ro": 1, "n_thr": 4, "imem_depth": 1024}

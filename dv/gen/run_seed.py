@@ -15,10 +15,9 @@ sys.path.insert(0, HERE)
 import adc  # noqa: E402
 import run_case  # noqa: E402
 import tmg_model  # noqa: E402
-from run_case import CaseError, report, run, tail  # noqa: E402
+from run_case import CaseError, report, tail  # noqa: E402
 from tmg_gen import PROFILES, Generator, parse_knobs  # noqa: E402
 
-ROOT = run_case.ROOT
 BUILDS = {
     "large": {"n_out": 8, "n_ro": 2, "n_thr": 8, "imem_depth": 4096},
     "small": {"n_out": 2, "n_ro": 1, "n_thr": 4, "imem_depth": 1024},
@@ -298,16 +297,8 @@ def prepare(work, name, text, plan, build):
     with open(source, "w") as handle:
         handle.write(text)
     case_json = os.path.join(folder, "case.json")
-    if run([sys.executable, run_case.ENCODER, source, "-o", case_json],
-           os.path.join(folder, "encoder.log")) != 0:
-        raise CaseError(f"encoder failed on {source}:\n{tail(os.path.join(folder, 'encoder.log'))}")
-    if run([sys.executable, run_case.MODEL, case_json, "--out", expected],
-           os.path.join(folder, "model.log"), cwd=os.path.dirname(run_case.MODEL)) != 0:
-        raise CaseError(f"model failed on {source}:\n{tail(os.path.join(folder, 'model.log'))}")
-    with open(case_json) as handle:
-        case = json.load(handle)
-    with open(os.path.join(expected, "expected.json")) as handle:
-        summary = json.load(handle)
+    case = run_case.encode(source, case_json, os.path.join(folder, "encoder.log"))
+    summary = run_case.run_model(case_json, expected, os.path.join(folder, "model.log"))
     stream_decided(summary, source)
     model = tmg_model.Model(case, adc.record(case)).run()
     close = [e for e in model.entries if DELIBERATE_LATE <= e["margin"] < MARGIN]
@@ -372,11 +363,7 @@ def compare_cut(part, cut, kind):
     if len(got) < needed:
         records.append(f"{len(got)} records seen, {needed} finished before cycle "
                        f"{cut - STREAM_DRAIN}")
-    regs = {}
-    with open(os.path.join(folder, "regs_seen.txt")) as handle:
-        for line in handle:
-            address, value, resp = line.split()
-            regs[int(address, 16)] = int(value, 16)
+    regs = {address: value for address, (value, _) in run_case.read_regs(folder).items()}
     state = []
     if regs.get(run_case.REG_THREAD_STATE) != 0:
         state.append(f"THREAD_STATE {regs.get(run_case.REG_THREAD_STATE):08x} after the {kind}")
@@ -464,12 +451,7 @@ def prepare_abort(part, cut, build, name):
     case = abort_case(part["case"], cut, edge)
     with open(case_json, "w") as handle:
         json.dump(case, handle, indent=1)
-    if run([sys.executable, run_case.MODEL, case_json, "--out", expected],
-           os.path.join(folder, "model_abort.log"), cwd=os.path.dirname(run_case.MODEL)) != 0:
-        raise CaseError(f"model failed on {case_json}:\n"
-                        f"{tail(os.path.join(folder, 'model_abort.log'))}")
-    with open(os.path.join(expected, "expected.json")) as handle:
-        summary = json.load(handle)
+    summary = run_case.run_model(case_json, expected, os.path.join(folder, "model_abort.log"))
     stream_decided(summary, case_json)
     check_host(summary, case_json)
     write_host(case, part["stim"])
@@ -536,9 +518,7 @@ def main(argv):
                                                first_knobs).generate()
             label = args.name
         args.seed = number
-        work = os.path.abspath(args.out or os.environ.get("TMG_OUT")
-                               or os.path.join(ROOT, "build", "random", label))
-        os.makedirs(work, exist_ok=True)
+        work = run_case.work_folder(args, "build", "random", label)
         build = BUILDS[build_name]
         parts = [prepare(work, "program0", first_text, first_plan, build)]
         cut = 0
@@ -617,12 +597,7 @@ def main(argv):
                     print(f"note: {line}")
                 report("host bursts", host)
                 failed |= bool(dac or records or branches or faults or host)
-        if errors:
-            print(f"testbench errors ({len(errors)}), the first:")
-            for line in errors[:run_case.SHOWN]:
-                print("  " + line)
-        if status != 0:
-            print(f"simulator exit status {status}, see {log}")
+        run_case.report_simulation(status, errors, log)
     except (CaseError, OSError) as error:
         print(f"FAIL: {error}")
         return 1
