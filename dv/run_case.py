@@ -38,7 +38,11 @@ ACTIVE_STATES = (1, 2, 3)
 # abort" or "after reset"
 CUT_AT = re.compile(r"^(abort|reset) at (\d+)[ \t]*$", re.M)
 AFTER_CUT = re.compile(r"^after (abort|reset)[ \t]*$", re.M)
-CUTS = {"reset": 1, "abort": 2}
+CUTS = {"none": 0, "reset": 1, "abort": 2}
+BUILDS = {
+    "large": {"n_out": 8, "n_ro": 2, "n_thr": 8, "imem_depth": 4096},
+    "small": {"n_out": 2, "n_ro": 1, "n_thr": 4, "imem_depth": 1024},
+}
 REG_CTRL = 0x008
 CTRL_ABORT = 2
 # the abort handshake keeps this many cycles from the span in which the model
@@ -529,6 +533,38 @@ def compare_part(part):
     return bool(dac or records or branches or faults)
 
 
+def compare_cut_records(expected, work, summary, cut):
+    """Records of a program cut in cycle cut, as a prefix of the expected ones
+    that holds every record finished STREAM_DRAIN cycles before the cut.
+    Returns the differences and the counts seen and needed."""
+    want = read_hex(os.path.join(expected, "results.hex"))
+    with open(os.path.join(work, "results_seen.txt")) as handle:
+        got = [int(line.split()[0], 16) for line in handle if line.strip()]
+    differences = [f"record {k}: seen {value:032x}, expected "
+                   + (f"{want[k]:032x}" if k < len(want) else "nothing")
+                   for k, value in enumerate(got) if k >= len(want) or want[k] != value]
+    needed = sum(1 for r in summary["records"] if r["cycle"] < cut - STREAM_DRAIN)
+    if len(got) < needed:
+        differences.append(f"{len(got)} records seen, {needed} finished before cycle "
+                           f"{cut - STREAM_DRAIN}")
+    return differences, len(got), needed
+
+
+def state_after_cut(work, kind):
+    """Every thread idle and the sequencer stopped after a cut, and every
+    fault clear after a reset."""
+    regs = {address: value for address, (value, _) in read_regs(work).items()}
+    addresses = [REG_THREAD_STATE]
+    if kind == "reset":
+        addresses += [REG_LANE_FAULT, REG_RO_FAULT, REG_THREAD_FAULT, REG_MISC_FAULT]
+    state = [f"register {address:03x} reads "
+             + (f"{regs[address]:08x}" if address in regs else "nothing") + f" after the {kind}"
+             for address in addresses if regs.get(address) != 0]
+    if regs.get(REG_STATUS, 1) & 1:
+        state.append(f"STATUS.RUNNING set after the {kind}")
+    return state
+
+
 def compare_reset_part(part, cut):
     """A program cut by a reset: DAC words before the cut, records as a
     prefix that holds every record finished STREAM_DRAIN cycles before it,
@@ -537,25 +573,9 @@ def compare_reset_part(part, cut):
     if not os.path.exists(os.path.join(folder, "regs_seen.txt")):
         raise CaseError(f"simulation ended before {part['name']} was done")
     dac = compare_dac(case, part["expected"], folder, cut=cut)
-    want = read_hex(os.path.join(part["expected"], "results.hex"))
-    with open(os.path.join(folder, "results_seen.txt")) as handle:
-        got = [int(line.split()[0], 16) for line in handle if line.strip()]
-    records = [f"record {k}: seen {value:032x}, expected "
-               + (f"{want[k]:032x}" if k < len(want) else "nothing")
-               for k, value in enumerate(got) if k >= len(want) or want[k] != value]
-    needed = sum(1 for r in summary["records"] if r["cycle"] < cut - STREAM_DRAIN)
-    if len(got) < needed:
-        records.append(f"{len(got)} records seen, {needed} finished before cycle "
-                       f"{cut - STREAM_DRAIN}")
-    regs = {address: value for address, (value, _) in read_regs(folder).items()}
-    state = [f"register {address:03x} reads "
-             + (f"{regs[address]:08x}" if address in regs else "nothing") + " after the reset"
-             for address in (REG_THREAD_STATE, REG_LANE_FAULT, REG_RO_FAULT, REG_THREAD_FAULT,
-                             REG_MISC_FAULT)
-             if regs.get(address) != 0]
-    if regs.get(REG_STATUS, 1) & 1:
-        state.append("STATUS.RUNNING set after the reset")
-    print(f"{part['name']}: cut by reset at cycle {cut} of {case['cycles']}, {len(got)} records "
+    records, seen, needed = compare_cut_records(part["expected"], folder, summary, cut)
+    state = state_after_cut(folder, "reset")
+    print(f"{part['name']}: cut by reset at cycle {cut} of {case['cycles']}, {seen} records "
           f"seen, {needed} needed")
     report("DAC words before the cut (lane, cycle, timebase, expected, seen)", dac)
     report("result records before the cut", records)
@@ -657,9 +677,7 @@ def run_directed(args):
     if name not in directed_tests():
         raise CaseError(f"unknown directed test {name}; known: {' '.join(directed_tests())}")
     work = work_folder(args, "build", "tb", "directed", name)
-    build = {"n_out": 8, "n_ro": 2, "n_thr": 8, "imem_depth": 4096}
-    if args.build == "small":
-        build = {"n_out": 2, "n_ro": 1, "n_thr": 4, "imem_depth": 1024}
+    build = BUILDS[args.build or "large"]
     status, errors, warnings, log = simulate(args, build, [f"+test={name}",
                                              f"+stream_seed={args.seed}"], work)
     with open(log, errors="replace") as handle:

@@ -15,14 +15,10 @@ sys.path.insert(0, HERE)
 import adc  # noqa: E402
 import run_case  # noqa: E402
 import tmg_model  # noqa: E402
-from run_case import CaseError, report, tail  # noqa: E402
+from run_case import (ABORT_GUARD, BUILDS, CUTS, STREAM_DRAIN, CaseError,  # noqa: E402
+                      read_hex, report, tail)
 from tmg_gen import PROFILES, Generator, parse_knobs  # noqa: E402
 
-BUILDS = {
-    "large": {"n_out": 8, "n_ro": 2, "n_thr": 8, "imem_depth": 4096},
-    "small": {"n_out": 2, "n_ro": 1, "n_thr": 4, "imem_depth": 1024},
-}
-CUTS = {"none": 0, "reset": 1, "abort": 2}
 
 # the order of the testbench's mark_kind_t
 MARKS = ["pair", "retune", "equal_time", "offset7", "interp16", "late", "collision",
@@ -36,8 +32,6 @@ MARKS = ["pair", "retune", "equal_time", "offset7", "interp16", "late", "collisi
 LANE_MARKS = ("pair", "retune", "equal_time", "offset7", "interp16", "reaction",
               "pd_commit_mid")
 
-# records of a cut program that must have left the stream before the cut
-STREAM_DRAIN = 64
 # cycles from the last ADC word of a window to its result at the threads
 RESULT_DELAY = 14
 # an entry meant to be on time keeps this many cycles to its release at the
@@ -45,10 +39,8 @@ RESULT_DELAY = 14
 # DELIBERATE_LATE behind it, so the model decides both exactly
 MARGIN = 6
 DELIBERATE_LATE = -40
-# an abort handshake keeps this many cycles from the span in which the model
-# lets the design raise a fault or write a record
-ABORT_GUARD = 8
-# and this many from the start of a host burst that the testbench still drives
+# an abort handshake keeps this many cycles from the start of a host burst
+# that the testbench still drives
 HOST_REACH = 64
 
 
@@ -91,14 +83,9 @@ def stream_decided(summary, source):
                         f"its write and offer cycles (variants {', '.join(stream['disagree'])})")
 
 
-def read_dac(path):
-    with open(path) as handle:
-        return [int(line, 16) for line in handle.read().split()]
-
-
 def marks_of(plan, summary, expected, n_out):
     """Feature marks of one program, kept only where the model shows them."""
-    dac = {lane: read_dac(os.path.join(expected, f"dac{lane}.hex")) for lane in range(n_out)}
+    dac = {lane: read_hex(os.path.join(expected, f"dac{lane}.hex")) for lane in range(n_out)}
     faults = summary["faults"]
     kept = []
     for name, cycle, lane in plan["marks"]:
@@ -316,70 +303,17 @@ def prepare(work, name, text, plan, build):
             "summary": summary, "plan": plan, "source": source, "model": model}
 
 
-def dac_seen(folder):
-    """DAC words by (lane, case cycle); a line without its cycle is keyed by
-    its timebase."""
-    seen = {}
-    with open(os.path.join(folder, "dac_seen.txt")) as handle:
-        for line in handle:
-            fields = line.split()
-            if len(fields) not in (3, 4):
-                raise CaseError(f"unparsed DAC capture line: {line.strip()}")
-            cycle = int(fields[3]) if len(fields) == 4 else int(fields[1], 16) // 8
-            seen[(int(fields[0]), cycle)] = int(fields[2], 16)
-    return seen
-
-
-def compare_dac(case, expected, folder, cut=None, free=()):
-    seen = dac_seen(folder)
-    differences = []
-    for lane in range(case["build"]["n_out"]):
-        words = read_dac(os.path.join(expected, f"dac{lane}.hex"))
-        for k, word in enumerate(words if cut is None else words[:cut]):
-            if free and free[0] <= k <= free[1]:
-                continue
-            got = seen.get((lane, k))
-            if got != word:
-                differences.append((k, lane, word, got))
-    return [f"lane {lane}, cycle {k}: expected {word:032x}, seen "
-            + ("nothing" if got is None else f"{got:032x}")
-            for k, lane, word, got in sorted(differences)]
-
-
 def compare_cut(part, cut, kind):
     """A cut program: DAC words before the cut, records as a prefix."""
     case, expected, folder = part["case"], part["expected"], part["folder"]
-    differences = compare_dac(case, expected, folder, cut)
-    want = run_case.read_hex(os.path.join(expected, "results.hex"))
-    cycles = [r["cycle"] for r in part["summary"]["records"]]
-    with open(os.path.join(folder, "results_seen.txt")) as handle:
-        got = [int(line.split()[0], 16) for line in handle if line.strip()]
-    records = []
-    for k, value in enumerate(got):
-        if k >= len(want) or want[k] != value:
-            records.append(f"record {k}: seen {value:032x}, expected "
-                           + (f"{want[k]:032x}" if k < len(want) else "nothing"))
-    needed = sum(1 for c in cycles if c < cut - STREAM_DRAIN)
-    if len(got) < needed:
-        records.append(f"{len(got)} records seen, {needed} finished before cycle "
-                       f"{cut - STREAM_DRAIN}")
-    regs = {address: value for address, (value, _) in run_case.read_regs(folder).items()}
-    state = []
-    if regs.get(run_case.REG_THREAD_STATE) != 0:
-        state.append(f"THREAD_STATE {regs.get(run_case.REG_THREAD_STATE):08x} after the {kind}")
-    if regs.get(run_case.REG_STATUS, 0) & 1:
-        state.append(f"STATUS.RUNNING set after the {kind}")
-    if kind == "reset":
-        for address in (run_case.REG_LANE_FAULT, run_case.REG_RO_FAULT,
-                        run_case.REG_THREAD_FAULT, run_case.REG_MISC_FAULT):
-            if regs.get(address) != 0:
-                state.append(f"register {address:03x} reads {regs.get(address):08x} after reset")
-    return differences, records, state
+    differences = run_case.compare_dac(case, expected, folder, cut=cut)
+    records, _, _ = run_case.compare_cut_records(expected, folder, part["summary"], cut)
+    return differences, records, run_case.state_after_cut(folder, kind)
 
 
 def compare_full(part):
     case, expected, folder = part["case"], part["expected"], part["folder"]
-    dac = compare_dac(case, expected, folder, free=part["summary"].get("free_words") or ())
+    dac = run_case.compare_dac(case, expected, folder, part["summary"].get("free_words") or ())
     records, want, got = run_case.compare_records(expected, folder)
     branches, _ = run_case.compare_branches(part["summary"], got)
     faults = run_case.compare_faults(case, part["summary"], folder)
@@ -526,7 +460,7 @@ def main(argv):
             # the cut falls in a cycle in which some lane plays, if there is one
             rng = random.Random(f"{build_name}-{number}-cut")
             span = range(first_plan["c0"] + 40, first_plan["cycles"] - 80)
-            dac = [read_dac(os.path.join(parts[0]["expected"], f"dac{lane}.hex"))
+            dac = [read_hex(os.path.join(parts[0]["expected"], f"dac{lane}.hex"))
                    for lane in range(build["n_out"])]
             playing = [c for c in span if any(c < len(words) and words[c] for words in dac)]
             cut = rng.choice(playing or list(span)) if playing or span else None
@@ -570,7 +504,7 @@ def main(argv):
             if k == 0 and cut_kind == "reset":
                 dac, records, state = compare_cut(part, cut, cut_kind)
                 print(f"{title}: cut by {cut_kind} at cycle {cut} of {part['case']['cycles']}")
-                report("DAC words before the cut (lane, cycle, expected, seen)", dac)
+                report("DAC words before the cut (lane, cycle, timebase, expected, seen)", dac)
                 report("result records before the cut", records)
                 report(f"state after the {cut_kind}", state)
                 # a burst still open at the reset gets no response
@@ -588,7 +522,7 @@ def main(argv):
                 print(f"{title}: {part['case']['cycles']} cycles, {want} records expected, "
                       f"{got} seen, {len(summary['branches'])} branches, faults "
                       f"{json.dumps(summary['faults'])}, least margin {summary['min_margin']}")
-                report("DAC words (lane, cycle, expected, seen)", dac)
+                report("DAC words (lane, cycle, timebase, expected, seen)", dac)
                 report("result records", records)
                 report("branch outcomes", branches)
                 report("fault registers", faults)
