@@ -510,19 +510,18 @@ def prepare_part(work, part, text, cut=None, kind=None):
             "summary": summary}
 
 
-def compare_part(part):
-    case, summary, folder = part["case"], part["summary"], part["folder"]
-    if not os.path.exists(os.path.join(folder, "regs_seen.txt")):
-        raise CaseError(f"simulation ended before {part['name']} was done")
-    dac = compare_dac(case, part["expected"], folder, summary.get("free_words") or ())
-    records, want, got = compare_records(part["expected"], folder)
+def compare_program(title, case, summary, expected, work):
+    """Every DAC word, record, branch outcome and fault register of one
+    program, printed, and whether any of them differs."""
+    dac = compare_dac(case, expected, work, summary.get("free_words") or ())
+    records, want, got = compare_records(expected, work)
     branches, branch_lines = compare_branches(summary, got)
-    faults = compare_faults(case, summary, folder)
-    print(f"{part['name']}: {case['cycles']} cycles, {len(want)} records expected, "
-          f"{len(got)} seen")
+    faults = compare_faults(case, summary, work)
+    print(f"{title}: {case['cycles']} cycles, {case['build']['n_out']} output lanes, "
+          f"{len(want)} records expected, {len(got)} seen")
     if summary.get("abort") is not None:
         free = summary["free_words"]
-        print(f"{part['name']}: abort acts in cycle {summary['abort']}, words of cycles "
+        print(f"{title}: abort acts in cycle {summary['abort']}, words of cycles "
               f"{free[0]} to {free[1]} free")
     for line in branch_lines:
         print("branch " + line)
@@ -531,6 +530,13 @@ def compare_part(part):
     report("branch outcomes", branches)
     report("fault registers", faults)
     return bool(dac or records or branches or faults)
+
+
+def compare_part(part):
+    if not os.path.exists(os.path.join(part["folder"], "regs_seen.txt")):
+        raise CaseError(f"simulation ended before {part['name']} was done")
+    return compare_program(part["name"], part["case"], part["summary"], part["expected"],
+                           part["folder"])
 
 
 def compare_cut_records(expected, work, summary, cut):
@@ -651,20 +657,9 @@ def run_case(args):
     if not os.path.exists(os.path.join(work, "regs_seen.txt")):
         raise CaseError(f"simulation ended early (exit {status}), see {log}\n{tail(log)}")
 
-    dac = compare_dac(case, expected, work, summary.get("free_words") or ())
-    records, want, got = compare_records(expected, work)
-    branches, branch_lines = compare_branches(summary, got)
-    faults = compare_faults(case, summary, work)
-    print(f"case {name}: {case['cycles']} cycles, {case['build']['n_out']} output lanes, "
-          f"{len(want)} records expected, {len(got)} seen")
-    for line in branch_lines:
-        print("branch " + line)
-    report("DAC words (lane, cycle, timebase, expected, seen)", dac)
-    report("result records", records)
-    report("branch outcomes", branches)
-    report("fault registers", faults)
-    failed = report_simulation(status, errors, log)
-    return not (failed or dac or records or branches or faults)
+    failed = compare_program(f"case {name}", case, summary, expected, work)
+    failed |= report_simulation(status, errors, log)
+    return not failed
 
 
 def cut_case(path):
