@@ -445,6 +445,14 @@ module tb;
 
   // The premise of a test, every clock gate of the lane open or every one closed in this cycle.
   // It reads the gate enables and is no check of the results.
+  task automatic expect_faults(logic late, logic collision, string what);
+    if (ro_status.late != late || ro_status.collision != collision) begin
+      $error("%s: late %0b collision %0b, expected %0b %0b", what, ro_status.late,
+             ro_status.collision, late, collision);
+      errors++;
+    end
+  endtask
+
   task automatic expect_gates(logic open, string what);
     logic all_open;
     logic all_closed;
@@ -576,10 +584,7 @@ module tb;
       $error("refused write changed the weights");
       errors++;
     end
-    if (!ro_status.collision || ro_status.late) begin
-      $error("collision fault expected alone");
-      errors++;
-    end
+    expect_faults(1'b0, 1'b1, "overlapping acquires");
 
     // late acquire, which takes no weight lock
     acquire(word_of(timebase) + TIME_W'(12 * DAC_SAMPLES), 8'h33, 0, 4, 5, 1'b0, 1'b1, 10);
@@ -594,10 +599,7 @@ module tb;
     fault_clear.collision = 1'b1;
     next_cycle();
     next_cycle();
-    if (ro_status.late || ro_status.collision) begin
-      $error("faults not cleared");
-      errors++;
-    end
+    expect_faults(1'b0, 1'b0, "faults cleared");
 
     // saturating shift, then random windows with gaps
     for (int phase = 0; phase < 5; phase++) begin
@@ -652,11 +654,7 @@ module tb;
         errors++;
       end
       next_cycle();
-      if (!ro_status.late || ro_status.collision) begin
-        $error("cut window: late %0b collision %0b in L + 9, expected late alone", ro_status.late,
-               ro_status.collision);
-        errors++;
-      end
+      expect_faults(1'b1, 1'b0, "cut window in L + 9");
       repeat (10) next_cycle();
       weight_probe(31, 1'b1, "cut window at L + 19");
       weight_probe(31, 1'b0, "cut window at L + 20");
@@ -665,11 +663,7 @@ module tb;
       next_start = word_of(timebase) + TIME_W'(40 * DAC_SAMPLES);
       acquire(next_start, 8'h66, 500, 12, 5, 1'b0, 1'b0, 12);
       wait_until(next_start + TIME_W'(40 * DAC_SAMPLES));
-      if (ro_status.collision || ro_status.late) begin
-        $error("fault after a cut window: collision %0b late %0b", ro_status.collision,
-               ro_status.late);
-        errors++;
-      end
+      expect_faults(1'b0, 1'b0, "after a cut window");
     end
 
     // The weight lock of a window ends 11 cycles after its last word, also with a refused
@@ -698,10 +692,7 @@ module tb;
       next_start = next_start + TIME_W'(DAC_SAMPLES);
     end
     wait_until(next_start + TIME_W'(30 * DAC_SAMPLES));
-    if (ro_status.collision || ro_status.late) begin
-      $error("fault after one-word windows");
-      errors++;
-    end
+    expect_faults(1'b0, 1'b0, "after one-word windows");
 
     // abort in the middle of a window, weight access in the next cycle, then a fresh start
     set_disc(12, 1 << 12);
@@ -804,11 +795,7 @@ module tb;
     next_start = word_of(timebase) + TIME_W'(20 * DAC_SAMPLES);
     acquire(next_start, 8'h41, 800, 7, 4, 1'b0, 1'b0, 12);
     wait_until(next_start + TIME_W'(40 * DAC_SAMPLES));
-    if (ro_status.late || ro_status.collision) begin
-      $error("fault after a load on an idle lane: late %0b collision %0b", ro_status.late,
-             ro_status.collision);
-      errors++;
-    end
+    expect_faults(1'b0, 1'b0, "after a load on an idle lane");
 
     for (int k = 0; k < TONES; k++) begin
       if (expected[k].size() != 0) begin
