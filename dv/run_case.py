@@ -38,7 +38,11 @@ ACTIVE_STATES = (1, 2, 3)
 # abort" or "after reset"
 CUT_AT = re.compile(r"^(abort|reset) at (\d+)[ \t]*$", re.M)
 AFTER_CUT = re.compile(r"^after (abort|reset)[ \t]*$", re.M)
-CUTS = {"reset": 1, "abort": 2}
+CUTS = {"none": 0, "reset": 1, "abort": 2}
+BUILDS = {
+    "large": {"n_out": 8, "n_ro": 2, "n_thr": 8, "imem_depth": 4096},
+    "small": {"n_out": 2, "n_ro": 1, "n_thr": 4, "imem_depth": 1024},
+}
 REG_CTRL = 0x008
 CTRL_ABORT = 2
 # the abort handshake keeps this many cycles from the span in which the model
@@ -73,6 +77,29 @@ def tail(log, count=25):
     with open(log, errors="replace") as handle:
         lines = handle.read().splitlines()
     return "\n".join(lines[-count:])
+
+
+def work_folder(args, *default):
+    """The folder named by --out or TMG_OUT, else the default below the
+    repository root."""
+    work = os.path.abspath(args.out or os.environ.get("TMG_OUT") or os.path.join(ROOT, *default))
+    os.makedirs(work, exist_ok=True)
+    return work
+
+
+def encode(source, case_json, log):
+    if run([sys.executable, ENCODER, source, "-o", case_json], log) != 0:
+        raise CaseError(f"encoder failed on {source}:\n{tail(log)}")
+    with open(case_json) as handle:
+        return json.load(handle)
+
+
+def run_model(case_json, expected, log):
+    if run([sys.executable, MODEL, case_json, "--out", expected], log,
+           cwd=os.path.dirname(MODEL)) != 0:
+        raise CaseError(f"model failed on {case_json}:\n{tail(log)}")
+    with open(os.path.join(expected, "expected.json")) as handle:
+        return json.load(handle)
 
 
 def params(build):
@@ -147,6 +174,18 @@ def simulate(args, build, plusargs, work):
     errors = [line for line in text.splitlines() if ERROR_LINE.search(line)]
     warnings = [line for line in text.splitlines() if line.startswith("WARNING")]
     return status, errors, warnings, log
+
+
+def report_simulation(status, errors, log):
+    """Prints the first testbench errors and a failed exit status, and
+    tells whether either is there."""
+    if errors:
+        print(f"testbench errors ({len(errors)}), the first:")
+        for line in errors[:SHOWN]:
+            print("  " + line)
+    if status != 0:
+        print(f"simulator exit status {status}, see {log}")
+    return bool(errors) or status != 0
 
 
 def write_stimulus(case, expected, stim):
@@ -415,13 +454,19 @@ def compare_responses(case, summary, differences):
                                f"expects response {write.get('resp', 0)}, the model gives {want}")
 
 
-def compare_faults(case, summary, work):
-    build = case["build"]
+def read_regs(work):
+    """The status registers read at the end, as address: (value, response)."""
     regs = {}
     with open(os.path.join(work, "regs_seen.txt")) as handle:
         for line in handle:
             address, value, resp = line.split()
             regs[int(address, 16)] = (int(value, 16), int(resp))
+    return regs
+
+
+def compare_faults(case, summary, work):
+    build = case["build"]
+    regs = read_regs(work)
     irq_file = os.path.join(work, "irq_seen.txt")
     if os.path.exists(irq_file):
         with open(irq_file) as handle:
@@ -492,11 +537,7 @@ def prepare_part(work, part, text, cut=None, kind=None):
     with open(source, "w") as handle:
         handle.write(text)
     case_json = os.path.join(folder, "case.json")
-    if run([sys.executable, ENCODER, source, "-o", case_json],
-           os.path.join(folder, "encoder.log")) != 0:
-        raise CaseError(f"encoder failed on {part}:\n{tail(os.path.join(folder, 'encoder.log'))}")
-    with open(case_json) as handle:
-        case = json.load(handle)
+    case = encode(source, case_json, os.path.join(folder, "encoder.log"))
     if cut is not None:
         limit = cut - 16
         case["regs"] = [w for w in case["regs"] if w.get("cycle", -1) < limit]
@@ -509,11 +550,7 @@ def prepare_part(work, part, text, cut=None, kind=None):
             raise CaseError("host bursts are not taken in a cut case")
         with open(case_json, "w") as handle:
             json.dump(case, handle, indent=1)
-    if run([sys.executable, MODEL, case_json, "--out", expected],
-           os.path.join(folder, "model.log"), cwd=os.path.dirname(MODEL)) != 0:
-        raise CaseError(f"model failed on {part}:\n{tail(os.path.join(folder, 'model.log'))}")
-    with open(os.path.join(expected, "expected.json")) as handle:
-        summary = json.load(handle)
+    summary = run_model(case_json, expected, os.path.join(folder, "model.log"))
     if kind == "abort":
         for first, last, what in summary["effects"]:
             after = STREAM_DRAIN if what == "record" else ABORT_GUARD
@@ -528,19 +565,18 @@ def prepare_part(work, part, text, cut=None, kind=None):
             "summary": summary}
 
 
-def compare_part(part):
-    case, summary, folder = part["case"], part["summary"], part["folder"]
-    if not os.path.exists(os.path.join(folder, "regs_seen.txt")):
-        raise CaseError(f"simulation ended before {part['name']} was done")
-    dac = compare_dac(case, part["expected"], folder, summary.get("free_words") or ())
-    records, want, got = compare_records(part["expected"], folder)
+def compare_program(title, case, summary, expected, work):
+    """Every DAC word, record, branch outcome and fault register of one
+    program, printed, and whether any of them differs."""
+    dac = compare_dac(case, expected, work, summary.get("free_words") or ())
+    records, want, got = compare_records(expected, work)
     branches, branch_lines = compare_branches(summary, got)
-    faults = compare_faults(case, summary, folder)
-    print(f"{part['name']}: {case['cycles']} cycles, {len(want)} records expected, "
-          f"{len(got)} seen")
+    faults = compare_faults(case, summary, work)
+    print(f"{title}: {case['cycles']} cycles, {case['build']['n_out']} output lanes, "
+          f"{len(want)} records expected, {len(got)} seen")
     if summary.get("abort") is not None:
         free = summary["free_words"]
-        print(f"{part['name']}: abort acts in cycle {summary['abort']}, words of cycles "
+        print(f"{title}: abort acts in cycle {summary['abort']}, words of cycles "
               f"{free[0]} to {free[1]} free")
     for line in branch_lines:
         print("branch " + line)
@@ -551,6 +587,45 @@ def compare_part(part):
     return bool(dac or records or branches or faults)
 
 
+def compare_part(part):
+    if not os.path.exists(os.path.join(part["folder"], "regs_seen.txt")):
+        raise CaseError(f"simulation ended before {part['name']} was done")
+    return compare_program(part["name"], part["case"], part["summary"], part["expected"],
+                           part["folder"])
+
+
+def compare_cut_records(expected, work, summary, cut):
+    """Records of a program cut in cycle cut, as a prefix of the expected ones
+    that holds every record finished STREAM_DRAIN cycles before the cut.
+    Returns the differences and the counts seen and needed."""
+    want = read_hex(os.path.join(expected, "results.hex"))
+    with open(os.path.join(work, "results_seen.txt")) as handle:
+        got = [int(line.split()[0], 16) for line in handle if line.strip()]
+    differences = [f"record {k}: seen {value:032x}, expected "
+                   + (f"{want[k]:032x}" if k < len(want) else "nothing")
+                   for k, value in enumerate(got) if k >= len(want) or want[k] != value]
+    needed = sum(1 for r in summary["records"] if r["cycle"] < cut - STREAM_DRAIN)
+    if len(got) < needed:
+        differences.append(f"{len(got)} records seen, {needed} finished before cycle "
+                           f"{cut - STREAM_DRAIN}")
+    return differences, len(got), needed
+
+
+def state_after_cut(work, kind):
+    """Every thread idle and the sequencer stopped after a cut, and every
+    fault clear after a reset."""
+    regs = {address: value for address, (value, _) in read_regs(work).items()}
+    addresses = [REG_THREAD_STATE]
+    if kind == "reset":
+        addresses += [REG_LANE_FAULT, REG_RO_FAULT, REG_THREAD_FAULT, REG_MISC_FAULT]
+    state = [f"register {address:03x} reads "
+             + (f"{regs[address]:08x}" if address in regs else "nothing") + f" after the {kind}"
+             for address in addresses if regs.get(address) != 0]
+    if regs.get(REG_STATUS, 1) & 1:
+        state.append(f"STATUS.RUNNING set after the {kind}")
+    return state
+
+
 def compare_reset_part(part, cut):
     """A program cut by a reset: DAC words before the cut, records as a
     prefix that holds every record finished STREAM_DRAIN cycles before it,
@@ -559,29 +634,9 @@ def compare_reset_part(part, cut):
     if not os.path.exists(os.path.join(folder, "regs_seen.txt")):
         raise CaseError(f"simulation ended before {part['name']} was done")
     dac = compare_dac(case, part["expected"], folder, cut=cut)
-    want = read_hex(os.path.join(part["expected"], "results.hex"))
-    with open(os.path.join(folder, "results_seen.txt")) as handle:
-        got = [int(line.split()[0], 16) for line in handle if line.strip()]
-    records = [f"record {k}: seen {value:032x}, expected "
-               + (f"{want[k]:032x}" if k < len(want) else "nothing")
-               for k, value in enumerate(got) if k >= len(want) or want[k] != value]
-    needed = sum(1 for r in summary["records"] if r["cycle"] < cut - STREAM_DRAIN)
-    if len(got) < needed:
-        records.append(f"{len(got)} records seen, {needed} finished before cycle "
-                       f"{cut - STREAM_DRAIN}")
-    regs = {}
-    with open(os.path.join(folder, "regs_seen.txt")) as handle:
-        for line in handle:
-            address, value, resp = line.split()
-            regs[int(address, 16)] = int(value, 16)
-    state = [f"register {address:03x} reads "
-             + (f"{regs[address]:08x}" if address in regs else "nothing") + " after the reset"
-             for address in (REG_THREAD_STATE, REG_LANE_FAULT, REG_RO_FAULT, REG_THREAD_FAULT,
-                             REG_MISC_FAULT)
-             if regs.get(address) != 0]
-    if regs.get(REG_STATUS, 1) & 1:
-        state.append("STATUS.RUNNING set after the reset")
-    print(f"{part['name']}: cut by reset at cycle {cut} of {case['cycles']}, {len(got)} records "
+    records, seen, needed = compare_cut_records(part["expected"], folder, summary, cut)
+    state = state_after_cut(folder, "reset")
+    print(f"{part['name']}: cut by reset at cycle {cut} of {case['cycles']}, {seen} records "
           f"seen, {needed} needed")
     report("DAC words before the cut (lane, cycle, timebase, expected, seen)", dac)
     report("result records before the cut", records)
@@ -594,9 +649,7 @@ def run_cut_case(args, name, text):
     the cut on the block as the cut left it. After an abort the testbench
     clears the shares and fault bits, and the second program must load the
     waveform banks that the first one left inactive."""
-    work = os.path.abspath(args.out or os.environ.get("TMG_OUT")
-                           or os.path.join(ROOT, "build", "cases", name))
-    os.makedirs(work, exist_ok=True)
+    work = work_folder(args, "build", "cases", name)
     first, *rest = AFTER_CUT.split(text, maxsplit=1)
     match = CUT_AT.search(first)
     if not match or len(CUT_AT.findall(text)) != 1:
@@ -625,13 +678,8 @@ def run_cut_case(args, name, text):
     for k, part in enumerate(parts):
         failed |= compare_reset_part(part, cut) if k == 0 and kind == "reset" \
             else compare_part(part)
-    if errors:
-        print(f"testbench errors ({len(errors)}), the first:")
-        for line in errors[:SHOWN]:
-            print("  " + line)
-    if status != 0:
-        print(f"simulator exit status {status}, see {log}")
-    return not (failed or errors or status != 0)
+    failed |= report_simulation(status, errors, log)
+    return not failed
 
 
 def run_case(args):
@@ -642,23 +690,13 @@ def run_case(args):
         if args.build:
             raise CaseError("a case sets its build with the encoder's build directive")
         return run_cut_case(args, name, text)
-    work = os.path.abspath(args.out or os.environ.get("TMG_OUT")
-                           or os.path.join(ROOT, "build", "cases", name))
+    work = work_folder(args, "build", "cases", name)
     expected = os.path.join(work, "expected")
     stim = os.path.join(work, "stim")
-    os.makedirs(work, exist_ok=True)
     case_json = os.path.join(work, "case.json")
 
-    if run([sys.executable, ENCODER, os.path.abspath(args.case), "-o", case_json],
-           os.path.join(work, "encoder.log")) != 0:
-        raise CaseError(f"encoder failed:\n{tail(os.path.join(work, 'encoder.log'))}")
-    if run([sys.executable, MODEL, case_json, "--out", expected],
-           os.path.join(work, "model.log"), cwd=os.path.dirname(MODEL)) != 0:
-        raise CaseError(f"model failed:\n{tail(os.path.join(work, 'model.log'))}")
-    with open(case_json) as handle:
-        case = json.load(handle)
-    with open(os.path.join(expected, "expected.json")) as handle:
-        summary = json.load(handle)
+    case = encode(os.path.abspath(args.case), case_json, os.path.join(work, "encoder.log"))
+    summary = run_model(case_json, expected, os.path.join(work, "model.log"))
     if args.build:
         raise CaseError("a case sets its build with the encoder's build directive")
     margin = summary.get("min_margin")
@@ -674,25 +712,8 @@ def run_case(args):
     if not os.path.exists(os.path.join(work, "regs_seen.txt")):
         raise CaseError(f"simulation ended early (exit {status}), see {log}\n{tail(log)}")
 
-    dac = compare_dac(case, expected, work, summary.get("free_words") or ())
-    records, want, got = compare_records(expected, work)
-    branches, branch_lines = compare_branches(summary, got)
-    faults = compare_faults(case, summary, work)
-    print(f"case {name}: {case['cycles']} cycles, {case['build']['n_out']} output lanes, "
-          f"{len(want)} records expected, {len(got)} seen")
-    for line in branch_lines:
-        print("branch " + line)
-    report("DAC words (lane, cycle, timebase, expected, seen)", dac)
-    report("result records", records)
-    report("branch outcomes", branches)
-    report("fault registers", faults)
-    if errors:
-        print(f"testbench errors ({len(errors)}), the first:")
-        for line in errors[:SHOWN]:
-            print("  " + line)
-    failed = bool(dac or records or branches or faults or errors or status != 0)
-    if status != 0:
-        print(f"simulator exit status {status}, see {log}")
+    failed = compare_program(f"case {name}", case, summary, expected, work)
+    failed |= report_simulation(status, errors, log)
     return not failed
 
 
@@ -705,12 +726,8 @@ def run_directed(args):
     name = args.directed
     if name not in directed_tests():
         raise CaseError(f"unknown directed test {name}; known: {' '.join(directed_tests())}")
-    work = os.path.abspath(args.out or os.environ.get("TMG_OUT")
-                           or os.path.join(ROOT, "build", "tb", "directed", name))
-    os.makedirs(work, exist_ok=True)
-    build = {"n_out": 8, "n_ro": 2, "n_thr": 8, "imem_depth": 4096}
-    if args.build == "small":
-        build = {"n_out": 2, "n_ro": 1, "n_thr": 4, "imem_depth": 1024}
+    work = work_folder(args, "build", "tb", "directed", name)
+    build = BUILDS[args.build or "large"]
     status, errors, warnings, log = simulate(args, build, [f"+test={name}",
                                              f"+stream_seed={args.seed}"], work)
     with open(log, errors="replace") as handle:
