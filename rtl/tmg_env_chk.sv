@@ -9,7 +9,10 @@ module tmg_env_chk
     input env_prefetch_t [SLOTS-1:0] frame_env_prefetch_i,
 
     input logic     host_lane_bank_sel_i,
+    // only the handshake of the host port is checked here
+    /* verilator lint_off UNUSEDSIGNAL */
     input mem_req_t host_lane_mem_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     // read data is checked by the testbench
     /* verilator lint_off UNUSEDSIGNAL */
     input mem_rsp_t lane_host_mem_o,

@@ -13,7 +13,10 @@ module tmg_fb_chk
     input logic       [                      N_THR-1:0]             timer_fire,
     input logic       [                      N_THR-1:0][TIME_W-1:0] timer_time_q,
     input ro_result_t [                       N_RO-1:0][ TONES-1:0] ro_fb_result_i,
+    // sized for the largest build, and a smaller build leaves the upper sources idle
+    /* verilator lint_off UNUSEDSIGNAL */
     input tq_free_t   [             RESULT_SOURCES-1:0]             fb_sched_result_o,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic       [                   RESULT_W-1:0]             m_axis_tdata,
     input logic                                                     m_axis_tvalid,
     input logic                                                     m_axis_tready,

@@ -13,8 +13,11 @@ module tmg_frame_chk
     input tq_release_t   [TQ_RELEASE-1:0]              tq_frame_release_i,
     input slot_word_t    [  CHANNELS-1:0]              frame_word_o,
     input env_prefetch_t [     SLOTS-1:0]              frame_env_prefetch_o,
+    // the readout variant checks the window notice alone, the output variant that both stay zero
+    /* verilator lint_off UNUSEDSIGNAL */
     input acq_window_t                                 frame_ro_window_o,
     input ro_drop_t                                    frame_ro_drop_o,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                                        frame_late_o,
     input logic                                        frame_collision_o,
     input logic                                        cut_late,

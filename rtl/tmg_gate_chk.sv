@@ -1,3 +1,5 @@
+// assertions sample the reset that the flops use asynchronously
+/* verilator lint_off SYNCASYNCNET */
 module tmg_gate_chk #(
     parameter int unsigned WIDTH = 1
 ) (
@@ -20,3 +22,4 @@ module tmg_gate_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) gate_en_i ##1 !gate_en_i);
 
 endmodule
+/* verilator lint_on SYNCASYNCNET */

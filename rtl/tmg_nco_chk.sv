@@ -5,7 +5,10 @@ module tmg_nco_chk
 ) (
     input logic                               clk,
     input logic                               rst_n,
+    // only the order of the two changes is checked here
+    /* verilator lint_off UNUSEDSIGNAL */
     input slot_word_t                         frame_nco_word_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic       [PHASES-1:0][NCO_W-1:0] nco_cos_o,
     input logic       [PHASES-1:0][NCO_W-1:0] nco_sin_o,
     input logic                               active_q4

@@ -54,8 +54,11 @@ module tmg_ro_chk
 
   localparam logic [TIME_W-1:0] RESULT_AGE = TIME_W'(RESULT_CYCLES << WORD_SHIFT);
 
-  // cycles since the last timebase load, saturating
+  // cycles since the last timebase load, saturating. the count starts at zero, as after a load,
+  // so it holds the time check off at start and needs no reset
+  /* verilator lint_off PROCASSINIT */
   int load_age = 0;
+  /* verilator lint_on PROCASSINIT */
 
   always @(posedge clk) begin
     if (host_tb_load_i) begin

@@ -187,23 +187,27 @@ module tmg_sched_chk
 
 `ifndef TMG_FORMAL
   // queue credit model
-  logic [N_QUEUES-1:0][  N_THR-1:0][COUNT_W-1:0] used_q;
-  logic [N_QUEUES-1:0][COUNT_W-1:0]              total;
-  logic [N_QUEUES-1:0][COUNT_W-1:0]              shared;
-  logic [N_QUEUES-1:0]                           free_counted;
-  logic                                          d1_valid_q;
-  logic [THREAD_W-1:0]                           d1_thread_q;
-  logic                                          d1_queue_valid_q;
-  logic [ QUEUE_W-1:0]                           d1_queue_q;
-  logic                                          d2_valid_q;
-  logic [THREAD_W-1:0]                           d2_thread_q;
-  logic                                          d2_queue_valid_q;
-  logic [ QUEUE_W-1:0]                           d2_queue_q;
-  logic                                          take_valid;
-  logic [ QUEUE_W-1:0]                           take_queue;
+  localparam int unsigned THR_IDX_W = (N_THR > 1) ? $clog2(N_THR) : 1;
 
-  assign take_valid = dispatch && head_queue_valid[grant_thread];
-  assign take_queue = head_queue[grant_thread];
+  logic [ N_QUEUES-1:0][  N_THR-1:0][COUNT_W-1:0] used_q;
+  logic [ N_QUEUES-1:0][COUNT_W-1:0]              total;
+  logic [ N_QUEUES-1:0][COUNT_W-1:0]              shared;
+  logic [ N_QUEUES-1:0]                           free_counted;
+  logic                                           d1_valid_q;
+  logic [ THREAD_W-1:0]                           d1_thread_q;
+  logic                                           d1_queue_valid_q;
+  logic [  QUEUE_W-1:0]                           d1_queue_q;
+  logic                                           d2_valid_q;
+  logic [ THREAD_W-1:0]                           d2_thread_q;
+  logic                                           d2_queue_valid_q;
+  logic [  QUEUE_W-1:0]                           d2_queue_q;
+  logic                                           take_valid;
+  logic [  QUEUE_W-1:0]                           take_queue;
+  logic [THR_IDX_W-1:0]                           grant_index;
+
+  assign grant_index = grant_thread[THR_IDX_W-1:0];
+  assign take_valid  = dispatch && head_queue_valid[grant_index];
+  assign take_queue  = head_queue[grant_index];
 
   always_comb begin
     for (int q = 0; q < N_QUEUES; q++) begin
@@ -288,7 +292,7 @@ module tmg_sched_chk
     a_take_has_room :
     assert property (@(posedge clk) disable iff (!rst_n || host_seq_abort_i)
         take_valid && take_queue == QUEUE_W'(q) |->
-        used_q[q][grant_thread] < COUNT_W'(TQ_RESERVED) || shared[q] < COUNT_W'(SHARED));
+        used_q[q][grant_index] < COUNT_W'(TQ_RESERVED) || shared[q] < COUNT_W'(SHARED));
   end
 
   // dispatch and completion rules

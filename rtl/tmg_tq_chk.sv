@@ -35,6 +35,8 @@ module tmg_tq_chk
     return (a << (TIME_W - STAMP_W)) == (b << (TIME_W - STAMP_W));
   endfunction
 
+  // the order functions take whole entries and read their time and thread alone
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic key_before(input tq_entry_t a, input tq_entry_t b);
     return earlier(a.time_stamp, b.time_stamp) ||
         (same_stamp(a.time_stamp, b.time_stamp) && a.thread < b.thread);
@@ -49,6 +51,7 @@ module tmg_tq_chk
   function automatic logic [TIME_W-1:0] release_at(input tq_entry_t entry);
     return word_of(entry.time_stamp) - LEAD;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // the entry sits in the queue or on a port with its late flag set
   function automatic logic held_late(

@@ -15,3 +15,9 @@ lint_off -rule UNUSEDSIGNAL -file "*/tmg_host_mem.sv" -match "*s_axi_awlen*"
 // result and drop inputs are sized for the largest build, and a smaller build leaves the upper sources idle
 lint_off -rule UNUSEDSIGNAL -file "*/tmg_sched.sv" -match "*fb_sched_result_i*"
 lint_off -rule UNUSEDSIGNAL -file "*/tmg_sched.sv" -match "*fb_sched_drop_i*"
+
+// each stage of the result time and each tone's result registers load on their own gated clock,
+// and no bit is written under two clocks. the warning shows only with the checkers bound, which
+// sample these registers on the free-running clock
+lint_off -rule MULTIDRIVEN -file "*/tmg_ro.sv" -match "*end_time_q*"
+lint_off -rule MULTIDRIVEN -file "*/tmg_ro.sv" -match "*result_*_q*"
