@@ -212,7 +212,7 @@ module tb
   logic [1:0] lite_b_queue[$];
   logic [LITE_DATA_W+1:0] lite_r_queue[$];
   logic [MEM_ID_W+1:0] mem_b_queue[$];
-  logic [MEM_ID_W+MEM_DATA_W+3:0] mem_r_queue[$];
+  logic [MEM_ID_W+MEM_DATA_W+2:0] mem_r_queue[$];
   longint mem_r_cycle_queue[$];
 
   always @(posedge clk) begin
@@ -280,7 +280,6 @@ module tb
 
   // AXI4-Lite master
   int lite_write_latency = 0;
-  logic [TIMEBASE_W-1:0] lite_write_time;
   longint lite_write_cycle;
   event lite_write_handshake;
 
@@ -309,7 +308,6 @@ module tb
       if (aw_pending || w_pending) waited++;
     end
     lite_write_latency = waited;
-    lite_write_time = timebase_o;
     lite_write_cycle = case_cycle_now();
     if (addr == REG_CTRL)
       $display(
@@ -440,7 +438,7 @@ module tb
   endtask
 
   task automatic mem_read(mem_burst burst);
-    logic [MEM_ID_W+MEM_DATA_W+3:0] beat;
+    logic [MEM_ID_W+MEM_DATA_W+2:0] beat;
     burst.resp.delete();
     burst.beat_cycle.delete();
     mem_address(1'b0, burst);
@@ -455,7 +453,7 @@ module tb
       burst.resp.push_back(beat[MEM_DATA_W+1:MEM_DATA_W]);
       if (beat[MEM_DATA_W+2] !== (k == burst.beats() - 1))
         fail($sformatf("read %08h beat %0d: rlast %b", burst.addr, k, beat[MEM_DATA_W+2]));
-      if (beat[MEM_ID_W+MEM_DATA_W+3:MEM_DATA_W+3] !== burst.id)
+      if (beat[MEM_ID_W+MEM_DATA_W+2:MEM_DATA_W+3] !== burst.id)
         fail($sformatf("read %08h beat %0d: wrong rid", burst.addr, k));
     end
   endtask
@@ -532,10 +530,10 @@ module tb
     longint row;
     if (case_origin >= 0) row = longint'(cycle) - case_origin;
     else if (dac_arm && timebase_o == '0) row = 0;
-    else if (timebase_o < TIMEBASE_W'(8 * ADC_DEPTH)) row = longint'(timebase_o >> 3);
+    else if (timebase_o < TIMEBASE_W'(8 * ADC_DEPTH)) row = longint'(timebase_o) >> 3;
     else row = -1;
     for (int r = 0; r < N_RO; r++) begin
-      if (row >= 0 && row < ADC_DEPTH) adc_data_i[r] = adc_memory[r*ADC_DEPTH+int'(row)];
+      if (row >= 0 && row < longint'(ADC_DEPTH)) adc_data_i[r] = adc_memory[r*ADC_DEPTH+int'(row)];
       else adc_data_i[r] = '0;
     end
   end
@@ -557,9 +555,10 @@ module tb
     end
     if (dac_capture && case_cycle_now() >= longint'(dac_end)) dac_capture = 1'b0;
     if (dac_capture) begin
-      for (int lane = 0; lane < N_OUT; lane++)
-      $fwrite(dac_fd, "%0d %012h %032h %0d\n", lane, timebase_o, dac_data_o[lane],
-              case_cycle_now());
+      for (int lane = 0; lane < N_OUT; lane++) begin
+        $fwrite(dac_fd, "%0d %012h %032h %0d\n", lane, timebase_o, dac_data_o[lane],
+                case_cycle_now());
+      end
       dac_words++;
       // irq_o in the first case cycle and wherever it changes
       if (irq_fd != 0 && (case_cycle_now() == 0 || irq_o !== irq_last))
@@ -589,7 +588,7 @@ module tb
   task automatic timed_write(logic [15:0] addr, logic [31:0] data, longint target,
                              logic [1:0] expected = OKAY);
     logic [1:0] resp;
-    longint start = target - 1 - lite_write_latency;
+    longint start = target - 1 - longint'(lite_write_latency);
     if (start < 0 || case_cycle_now() > start) begin
       fail($sformatf("timed write %03h for cycle %0d comes too late", addr, target));
       return;
@@ -762,7 +761,7 @@ module tb
     foreach (bursts[k]) begin
       logic [31:0] offset = bursts[k].addr - WAVE_BASE;
       if (bursts[k].addr >= WAVE_BASE && bursts[k].addr < WEIGHT_BASE
-          && int'(offset[14]) == int'(status[offset[18:15]]))
+          && int'(offset[14]) == int'(status[5'(offset[18:15])]))
         deferred.push_back(bursts[k]);
       else load_burst(bursts[k]);
     end
@@ -1221,7 +1220,7 @@ module tb
   function automatic logic next_ready();
     longint value = case_cycle_now() + 1;
     if (!ready_pattern_on || case_origin < 0) return stream_lfsr[1:0] != 2'b00;
-    if (value >= ADC_DEPTH) return 1'b1;
+    if (value >= longint'(ADC_DEPTH)) return 1'b1;
     return ready_memory[int'(value)];
   endfunction
 

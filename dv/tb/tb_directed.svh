@@ -78,9 +78,7 @@ endtask
 
 // SLVERR for strobes, read-only registers, bad bursts and range
 task automatic test_axi_slverr();
-  logic [31:0] value;
   logic [1:0] resp;
-  logic [127:0] data;
   logic [15:0] read_only[$];
   mem_burst burst;
   int log_depth = $clog2(IMEM_DEPTH);
@@ -237,7 +235,7 @@ task automatic test_busy_refusals();
   stream_mode = 2;
   bundles = '{
       time_now(4000),
-      halt_op() | timed_op(TOP_ACQUIRE, 8, 1'b0, 0, acquire_payload(8'h01, 0, 1'b1, 1000))
+      halt_op() | timed_op(TOP_ACQUIRE, 8, 1'b0, 0, acquire_payload('h01, 0, 1'b1, 1000))
   };
   load_bundles(0, bundles);
   start_threads(32'h1);
@@ -311,8 +309,11 @@ task automatic test_reset_mid();
   fork
     mem_write(burst);
     begin
+      // these reads only load the register port, so their results are dropped
+      /* verilator lint_off UNUSEDSIGNAL */
       logic [31:0] status;
       logic [ 1:0] resp;
+      /* verilator lint_on UNUSEDSIGNAL */
       while (!traffic_kill) lite_read(REG_STATUS, status, resp);
     end
   join_none
@@ -401,7 +402,7 @@ task automatic test_abort_mid();
     reg_write(REG_CTRL, CTRL_ABORT);
     begin
       @(lite_write_handshake);
-      abort_time = timebase_o;
+      abort_time = 64'(timebase_o);
       fork
         reg_check(REG_LANE_EN, 32'h1);
         begin
@@ -513,7 +514,7 @@ task automatic test_stream_abort();
   stream_mode = 1;
   bundles = '{
       time_now(4000),
-      halt_op() | timed_op(TOP_ACQUIRE, 8, 1'b0, 0, acquire_payload(8'hFF, 0, 1'b1, 2))
+      halt_op() | timed_op(TOP_ACQUIRE, 8, 1'b0, 0, acquire_payload('hFF, 0, 1'b1, 2))
   };
   load_bundles(0, bundles);
   start_threads(32'h1);
@@ -526,9 +527,7 @@ task automatic test_stream_abort();
   stream_mode = 2;
   wait_cycles(300);
   count = 0;
-  while (stream_box.try_get(
-      record
-  )) begin
+  while (stream_box.try_get(record) != 0) begin
     if (count == 0 && record.data !== held) fail("first record after abort is not the held one");
     count++;
   end
@@ -562,8 +561,8 @@ task automatic test_mem_rate();
       while (watch) begin
         @(posedge clk);
         if (s_axi_wvalid && s_axi_wready) begin
-          if (beats_seen == 0) first_cycle = cycle;
-          last_cycle = cycle;
+          if (beats_seen == 0) first_cycle = int'(cycle);
+          last_cycle = int'(cycle);
           beats_seen++;
           watch = beats_seen < BEATS;
         end
@@ -584,8 +583,8 @@ task automatic test_mem_rate();
       while (watch) begin
         @(posedge clk);
         if (s_axi_rvalid && s_axi_rready) begin
-          if (beats_seen == 0) first_cycle = cycle;
-          last_cycle = cycle;
+          if (beats_seen == 0) first_cycle = int'(cycle);
+          last_cycle = int'(cycle);
           beats_seen++;
           watch = beats_seen < BEATS;
         end
@@ -673,7 +672,7 @@ task automatic test_mem_mixed();
       int start_kind = start < WAVE_BASE ? 0 : (start < WEIGHT_BASE ? 1 : 2);
       int room = 24;
       // waveform and weight reads stay inside their bank or lane
-      if (start_kind != 0) room = (32'h8000 - start[14:0]) / 16;
+      if (start_kind != 0) room = (32'h8000 - 32'(start[14:0])) / 16;
       if (start_kind != kind) rburst = new(start, $urandom_range(1, room < 24 ? room : 24));
     end
     if (rburst != null) rburst.id = 4'(round + 8);
@@ -819,7 +818,7 @@ task automatic imem_burst_across(input int first, input logic [31:0] command,
     while (beats_seen < 32) begin
       @(posedge clk);
       if (s_axi_wvalid && s_axi_wready) begin
-        write_cycle[beats_seen] = cycle;
+        write_cycle[beats_seen] = int'(cycle);
         beats_seen++;
       end
     end
@@ -829,7 +828,7 @@ task automatic imem_burst_across(input int first, input logic [31:0] command,
         reg_write(REG_CTRL, command);
         begin
           @(lite_write_handshake);
-          command_cycle = cycle;
+          command_cycle = int'(cycle);
         end
       join
     end
@@ -994,7 +993,7 @@ function automatic void window_records(
     int thread, output logic [RECORD_W-1:0] records[8]);
   longint cosine;
   longint sine;
-  longint result_time = first_word + 8 * (length - 1);
+  longint result_time = first_word + 8 * (longint'(length) - 1);
   nco('0, cosine, sine);
   for (int tone = 0; tone < 8; tone++) begin
     longint acc_i = 0;
@@ -1003,7 +1002,7 @@ function automatic void window_records(
     longint value_q;
     longint score;
     for (int n = 0; n < length; n++) begin
-      logic [ADC_W-1:0] word = adc_memory[int'((first_word >> 3) + n)];
+      logic [ADC_W-1:0] word = adc_memory[int'((first_word >> 3) + longint'(n))];
       logic [255:0] row = rows[(start_row+n)%1024];
       longint sum_c = 0;
       longint sum_s = 0;
@@ -1039,7 +1038,7 @@ task automatic start_window(longint first_word, int start_row, int length);
   bundle_t bundles[$];
   bundles = '{
       control_op(OP_TABS, 0, 0, 1'b1, 32'(first_word)),
-      halt_op() | timed_op(TOP_ACQUIRE, 8, 1'b0, 0, acquire_payload(8'hFF, start_row, 1'b1, length))
+      halt_op() | timed_op(TOP_ACQUIRE, 8, 1'b0, 0, acquire_payload('hFF, start_row, 1'b1, length))
   };
   load_bundles(0, bundles);
   start_threads(32'h1);
@@ -1096,8 +1095,8 @@ task automatic test_abort_weights();
     expect_resp("weight fill", fill.resp[0], OKAY);
     for (int k = 0; k < BEATS; k++) burst.data[k] = random_beat();
 
-    first_word = timebase_o + 8 * 400;
-    last_word = first_word + 8 * (WINDOW_WORDS - 1);
+    first_word = longint'(timebase_o) + 8 * 400;
+    last_word = first_word + 8 * (longint'(WINDOW_WORDS) - 1);
     start_window(first_word, 0, WINDOW_WORDS);
     write_beat_cycles.delete();
     fork
@@ -1109,7 +1108,7 @@ task automatic test_abort_weights();
           begin
             @(lite_write_handshake);
             abort_cycle = longint'(cycle);
-            abort_time  = timebase_o;
+            abort_time  = longint'(timebase_o);
           end
         join
       end
@@ -1122,7 +1121,7 @@ task automatic test_abort_weights();
                                                           write_beat_cycles.size()));
     else begin
       longint seen = write_beat_cycles[0] - abort_cycle;
-      if (seen >= -3 && seen <= 3) offsets_seen[seen+3] = 1'b1;
+      if (seen >= -3 && seen <= 3) offsets_seen[3'(unsigned'(seen + 3))] = 1'b1;
       $display("abort handshake at cycle %0d, first beat at %0d", abort_cycle,
                write_beat_cycles[0]);
       for (int k = 0; k < BEATS; k++) begin
@@ -1136,7 +1135,7 @@ task automatic test_abort_weights();
     // no record of the aborted window
     while (timebase_o < TIMEBASE_W'(last_word + 8 * 60)) @(posedge clk);
     count = 0;
-    while (stream_box.try_get(record)) count++;
+    while (stream_box.try_get(record) != 0) count++;
     if (count != 0) fail($sformatf("%s: %0d records of the aborted window", what, count));
     expect_thread_states(ST_IDLE);
     read_rows(base - 1, 6, rows, what);
@@ -1154,15 +1153,15 @@ task automatic test_abort_weights();
     reg_write(reg_disc(0, tone, 1), 32'(cq[tone]));
     reg_write(reg_disc(0, tone, 2), threshold[tone]);
   end
-  first_word = timebase_o + 8 * 400;
+  first_word = longint'(timebase_o) + 8 * 400;
   for (int n = 0; n < 6; n++)
     for (int j = 0; j < 4; j++)
-      adc_memory[int'((first_word>>3)+n)][14*j+:14] = 14'($urandom_range(0, 16383));
+      adc_memory[int'((first_word>>3)+longint'(n))][14*j+:14] = 14'($urandom_range(0, 16383));
   start_window(first_word, 64 + 8 * 2 - 1, 6);
   window_records(first_word, 6, 64 + 8 * 2 - 1, rows, 3, ci, cq, threshold, 0, want);
   while (timebase_o < TIMEBASE_W'(first_word + 8 * 100)) @(posedge clk);
   count = 0;
-  while (stream_box.try_get(record)) begin
+  while (stream_box.try_get(record) != 0) begin
     if (count < 8 && record.data !== want[count])
       fail($sformatf("window after abort, record %0d: %032h, want %032h", count, record.data,
                      want[count]));
@@ -1240,7 +1239,7 @@ int loop_issues[2][longint];
 always @(posedge clk) begin
   if (loop_count_on && rst_n && dut.u_sched.sched_exec_issue_o.valid
       && dut.u_sched.sched_exec_issue_o.thread < 2)
-    loop_issues[dut.u_sched.sched_exec_issue_o.thread][((timebase_o >> 3) - 1) >> 6]++;
+    loop_issues[1'(dut.u_sched.sched_exec_issue_o.thread)][((longint'(timebase_o)>>3)-1)>>6]++;
 end
 
 task automatic test_loop_share();
@@ -1268,15 +1267,16 @@ task automatic test_loop_share();
   reg_write(reg_thread_start(0), LOOP_FIRST);
   reg_write(reg_thread_start(1), STRAIGHT_FIRST);
   foreach (shares[t]) reg_write(reg_thread_share(t), 32'(shares[t]));
-  max_cycles = cycle + 64 * (LOOP_WINDOWS + 10) + 20_000;
+  max_cycles = cycle + 64 * (64'(LOOP_WINDOWS) + 10) + 20_000;
   loop_count_on = 1'b1;
   start_threads(32'h3);
-  first_window = longint'(((timebase_o >> 3) - 1) >> 6) + 3;
-  while (longint'(((timebase_o >> 3) - 1) >> 6) < first_window + LOOP_WINDOWS) @(posedge clk);
+  first_window = (((longint'(timebase_o) >> 3) - 1) >> 6) + 3;
+  while ((((longint'(timebase_o) >> 3) - 1) >> 6) < first_window + longint'(LOOP_WINDOWS))
+    @(posedge clk);
   loop_count_on = 1'b0;
   reg_check(REG_THREAD_STATE, 32'h11, 32'h77);
 
-  for (longint w = first_window; w < first_window + LOOP_WINDOWS; w++) begin
+  for (longint w = first_window; w < first_window + longint'(LOOP_WINDOWS); w++) begin
     foreach (shares[t]) begin
       int count = loop_issues[t].exists(w) ? loop_issues[t][w] : 0;
       if (count < fewest[t]) fewest[t] = count;
@@ -1351,9 +1351,9 @@ task automatic test_reset_playing();
       control_op(OP_TABS, 0, 0, 1'b1, start[31:0]),
       frame_set(0, 0, -64, 40'h05_5555_5555, 40'h20_0000_0000),
       frame_set(0, 1, -64, 40'hF9_0000_0000, 40'h60_0000_0000),
-      pulse_pair_program(1, start[31:0], 16'h4000),
-      pulse_pair_program(2, start[31:0], 16'h4000),
-      timed_op(TOP_ACQUIRE, 8, 1'b0, 0, acquire_payload(8'hFF, 0, 1'b1, 400)),
+      pulse_pair_program(1, start[31:0], 'h4000),
+      pulse_pair_program(2, start[31:0], 'h4000),
+      timed_op(TOP_ACQUIRE, 8, 1'b0, 0, acquire_payload('hFF, 0, 1'b1, 400)),
       halt_op()
   };
   load_bundles(0, bundles);
@@ -1373,8 +1373,11 @@ task automatic test_reset_playing();
       mem_write(load);
     end
     begin
+      // these reads only load the register port, so their results are dropped
+      /* verilator lint_off UNUSEDSIGNAL */
       logic [31:0] status;
       logic [ 1:0] resp;
+      /* verilator lint_on UNUSEDSIGNAL */
       while (!traffic_kill) lite_read(REG_STATUS, status, resp);
     end
   join_none
@@ -1389,12 +1392,13 @@ task automatic test_reset_playing();
       if (data !== {4{32'h0000_4000}}) fail("envelope row changed by the reset");
     end
     begin
-      for (int k = 0; k < 200; k++) begin
+      bit sounded = 1'b0;
+      for (int k = 0; k < 200 && !sounded; k++) begin
         for (int lane = 0; lane < N_OUT; lane++)
           if (dac_data_o[lane] !== '0) begin
             fail($sformatf("lane %0d sounds after the reset: %032h at %012h", lane,
                            dac_data_o[lane], timebase_o));
-            k = 200;
+            sounded = 1'b1;
           end
         @(posedge clk);
       end
@@ -1420,14 +1424,14 @@ task automatic test_reset_playing();
   start = 48'(now) + 48'(8 * 200);
   bundles.delete();
   for (int part = 0; part < 4; part++)
-    bundles.push_back(pulse_pair_program(part, start[31:0], 16'h6000));
+    bundles.push_back(pulse_pair_program(part, start[31:0], 'h6000));
   load_bundles(16, bundles);
   start_threads(32'h1);
   while (timebase_o < start - 48'(8 * 8)) @(posedge clk);
   for (int k = 0; k < 140; k++) begin
     logic [15:0] want;
     longint word;
-    word = timebase_o < start ? -1 : longint'((timebase_o - start) >> 3);
+    word = timebase_o < start ? -1 : (longint'(timebase_o) - longint'(start)) >> 3;
     want = word < 0 || word > 125 ? 16'h0000 :
            word == 0 || word == 125 ? RESET_ONE_SLOT : RESET_TWO_SLOTS;
     if (dac_data_o[0] !== {8{want}}) begin

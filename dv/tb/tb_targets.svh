@@ -77,7 +77,7 @@ task automatic test_share_target();
     timer_thread[t] = ((config_name inside {"C", "D"}) && t >= 6) || config_name == "E";
   foreach (steps[t]) steps[t] = 128;
   if (config_name != "E") steps[6] = 96;
-  first_event = longint'(timebase_o >> 3) + 4000;
+  first_event = (longint'(timebase_o) >> 3) + 4000;
 
   foreach (shares[t]) begin
     starts[t] = bundles.size();

@@ -64,23 +64,23 @@ package tmg_tb_pkg;
   localparam logic [31:0] TB_DISARM = 32'h4;
 
   function automatic logic [15:0] reg_thread_start(int t);
-    return 16'(16'h100 + 16 * t);
+    return 16'(32'h100 + 16 * t);
   endfunction
 
   function automatic logic [15:0] reg_thread_share(int t);
-    return 16'(16'h104 + 16 * t);
+    return 16'(32'h104 + 16 * t);
   endfunction
 
   function automatic logic [15:0] reg_thread_wake(int t);
-    return 16'(16'h108 + 16 * t);
+    return 16'(32'h108 + 16 * t);
   endfunction
 
   function automatic logic [15:0] reg_ro_shift(int r);
-    return 16'(16'h200 + 256 * r);
+    return 16'(32'h200 + 256 * r);
   endfunction
 
   function automatic logic [15:0] reg_disc(int r, int k, int field);
-    return 16'(16'h210 + 256 * r + 16 * k + 4 * field);
+    return 16'(32'h210 + 256 * r + 16 * k + 4 * field);
   endfunction
 
   // memory map
@@ -219,6 +219,9 @@ package tmg_tb_pkg;
     MARK_KINDS
   } mark_kind_t;
 
+  // the members of both classes are read through handles, which the unused check does not follow
+  /* verilator lint_off UNUSEDSIGNAL */
+
   // one AXI4 burst
   class mem_burst;
     logic [MEM_ID_W-1:0] id;
@@ -233,13 +236,13 @@ package tmg_tb_pkg;
     longint address_cycle;
     longint beat_cycle[$];
 
-    function new(logic [MEM_ADDR_W-1:0] addr, int beats);
+    function new(logic [MEM_ADDR_W-1:0] start, int length);
       this.id   = '0;
-      this.addr = addr;
+      this.addr = start;
       this.kind = INCR;
       this.size = BEAT_SIZE;
       this.gap  = 0;
-      for (int k = 0; k < beats; k++) begin
+      for (int k = 0; k < length; k++) begin
         data.push_back('0);
         strobe.push_back('1);
       end
@@ -255,10 +258,12 @@ package tmg_tb_pkg;
     logic [  RECORD_W-1:0] data;
     logic [TIMEBASE_W-1:0] time_seen;
 
-    function new(logic [RECORD_W-1:0] data, logic [TIMEBASE_W-1:0] time_seen);
-      this.data = data;
-      this.time_seen = time_seen;
+    function new(logic [RECORD_W-1:0] record_data, logic [TIMEBASE_W-1:0] seen_at);
+      this.data = record_data;
+      this.time_seen = seen_at;
     endfunction
   endclass
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

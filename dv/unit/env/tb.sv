@@ -1,11 +1,12 @@
 module tb;
   import tmg_pkg::*;
 
-  localparam int unsigned ENV_LAT = 5;
   localparam int unsigned BANK_POINTS = 4096;
+  localparam int unsigned POINT_W = $clog2(BANK_POINTS);
   localparam int unsigned BANK_BEATS = BANK_POINTS / 4;
   localparam int unsigned MAX_CYCLES = 200000;
   localparam int unsigned HISTORY = 64;
+  localparam int unsigned HISTORY_W = $clog2(HISTORY);
   localparam longint SPACING = longint'(SLOT_SPACING);
 
   typedef struct {
@@ -149,11 +150,11 @@ module tb;
     logic [31:0] word0;
     logic [31:0] word1;
     n = s - p.t;
-    interp = p.lm1 + 1;
+    interp = longint'(p.lm1) + 1;
     point = n / interp;
     phase = n % interp;
-    word0 = mem[p.bank][(16*p.row+point)%BANK_POINTS];
-    word1 = mem[p.bank][(16*p.row+point+1)%BANK_POINTS];
+    word0 = mem[p.bank][POINT_W'((16*p.row+point)%64'(BANK_POINTS))];
+    word1 = mem[p.bank][POINT_W'((16*p.row+point+1)%64'(BANK_POINTS))];
     e0 = q_part ? longint'($signed(word0[31:16])) : longint'($signed(word0[15:0]));
     e1 = q_part ? longint'($signed(word1[31:16])) : longint'($signed(word1[15:0]));
     diff = e1 - e0;
@@ -181,18 +182,19 @@ module tb;
     p.row = row;
     p.lm1 = lm1;
     p.amp = amp;
-    p.prefetch_cycle = start_cycle - lead;
+    p.prefetch_cycle = start_cycle - longint'(lead);
     if (p.prefetch_cycle <= slot_last_start_cycle[slot]) begin
       p.prefetch_cycle = slot_last_start_cycle[slot] + 1;
     end
     if (p.prefetch_cycle > start_cycle - 2) $fatal(1, "prefetch too late at %0d", t);
     p.bank = -1;
-    p.cut  = MAX_CYCLES;
+    p.cut  = 64'(MAX_CYCLES);
     pulses.push_back(p);
     slot_last_start[slot] = t;
-    slot_last_end[slot] = t + len - 1;
+    slot_last_end[slot] = t + longint'(len) - 1;
     slot_last_start_cycle[slot] = start_cycle;
-    if (t + len + 8 * (ENV_LAT + 4) > 8 * end_cycle) end_cycle = (t + len) / 8 + ENV_LAT + 4;
+    if (t + longint'(len) + 8 * (64'(ENV_LAT) + 4) > 8 * end_cycle)
+      end_cycle = (t + longint'(len)) / 8 + 64'(ENV_LAT) + 4;
   endfunction
 
   function automatic longint slot_free_from(input int slot);
@@ -239,17 +241,17 @@ module tb;
     int pick;
     pick = $urandom_range(0, 7);
     case (pick)
-      0: return 16'h8000;
-      1: return 16'h7fff;
-      2: return 16'h4000;
-      3: return 16'hc000;
+      0: return 'h8000;
+      1: return 'h7fff;
+      2: return 'h4000;
+      3: return 'hc000;
       default: return int'(16'($urandom));
     endcase
   endfunction
 
   function automatic longint pulse_last(input pulse_t p);
     longint last;
-    last = p.t + p.len - 1;
+    last = p.t + longint'(p.len) - 1;
     if (last > 8 * p.cut - 1) last = 8 * p.cut - 1;
     return last;
   endfunction
@@ -275,7 +277,7 @@ module tb;
         pulse_t p;
         p = slot_pulses[s][k];
         if (c >= p.cut) continue;
-        if (p.t <= w0 + 7 && p.t + p.len - 1 >= w0) begin
+        if (p.t <= w0 + 7 && p.t + longint'(p.len) - 1 >= w0) begin
           word.active = 1'b1;
         end
         if (p.t >= w0 && p.t <= w0 + 7) begin
@@ -322,8 +324,8 @@ module tb;
   endtask
 
   task automatic compute_expect(input longint c);
-    longint slot_expect;
-    slot_expect = (c + ENV_LAT) % HISTORY;
+    logic [HISTORY_W-1:0] slot_expect;
+    slot_expect = HISTORY_W'((c + 64'(ENV_LAT)) % 64'(HISTORY));
     expect_i[slot_expect] = '0;
     expect_q[slot_expect] = '0;
     expect_valid[slot_expect] = '0;
@@ -334,8 +336,8 @@ module tb;
         if (c >= p.cut) continue;
         for (int j = 0; j < DAC_SAMPLES; j++) begin
           longint smp;
-          smp = 8 * c + j;
-          if (smp >= p.t && smp <= p.t + p.len - 1) begin
+          smp = 8 * c + longint'(j);
+          if (smp >= p.t && smp <= p.t + longint'(p.len) - 1) begin
             expect_valid[slot_expect][s][j] = 1'b1;
             expect_i[slot_expect][s][j] = 16'(model_sample(p, smp, 1'b0));
             expect_q[slot_expect][s][j] = 16'(model_sample(p, smp, 1'b1));
@@ -396,10 +398,10 @@ module tb;
   endfunction
 
   function automatic void check_outputs(input longint c);
-    longint slot_expect;
-    slot_expect = c % HISTORY;
+    logic [HISTORY_W-1:0] slot_expect;
+    slot_expect = HISTORY_W'(c % 64'(HISTORY));
     // words in the pipeline are lost
-    if (after_abort(c) || (c > reset_cycle && c <= reset_cycle + ENV_LAT)) begin
+    if (after_abort(c) || (c > reset_cycle && c <= reset_cycle + 64'(ENV_LAT))) begin
       expect_i[slot_expect] = '0;
       expect_q[slot_expect] = '0;
       expect_valid[slot_expect] = '0;
@@ -416,12 +418,13 @@ module tb;
                      expect_valid[slot_expect][s][j], expect_i[slot_expect][s][j],
                      expect_q[slot_expect][s][j]);
             for (int k = 0; k < slot_pulses[s].size(); k++) begin
-              if (8 * (c - ENV_LAT) + j >= slot_pulses[s][k].t &&
-                  8 * (c - ENV_LAT) + j < slot_pulses[s][k].t + slot_pulses[s][k].len) begin
+              if (8 * (c - 64'(ENV_LAT)) + longint'(j) >= slot_pulses[s][k].t &&
+                  8 * (c - 64'(ENV_LAT)) + longint'(j) <
+                  slot_pulses[s][k].t + longint'(slot_pulses[s][k].len)) begin
                 $display("  pulse %0d t %0d len %0d row %0d interp %0d amp %h bank %0d n %0d", k,
                          slot_pulses[s][k].t, slot_pulses[s][k].len, slot_pulses[s][k].row,
                          slot_pulses[s][k].lm1 + 1, slot_pulses[s][k].amp, slot_pulses[s][k].bank,
-                         8 * (c - ENV_LAT) + j - slot_pulses[s][k].t);
+                         8 * (c - 64'(ENV_LAT)) + longint'(j) - slot_pulses[s][k].t);
               end
             end
           end
@@ -540,7 +543,7 @@ module tb;
         slot = (lm1 + off) % SLOTS;
         t = slot_free_from(slot);
         if (t < 8 * now) t = 8 * now;
-        t = ((t + 15) / 8) * 8 + (off ? 7 : 0);
+        t = ((t + 15) / 8) * 8 + (off != 0 ? 7 : 0);
         add_pulse(slot, t, $urandom_range(1, 260), $urandom_range(0, 255), lm1, random_amp(),
                   $urandom_range(2, 6));
       end
@@ -550,7 +553,7 @@ module tb;
     // back to back at the shortest spacing, one pulse ends and the next starts in one word
     for (int off = 0; off < 8; off += 7) begin
       for (int s = 0; s < SLOTS; s++) begin
-        t = 8 * now + off + 3 * s;
+        t = 8 * now + longint'(off) + 3 * s;
         for (int k = 0; k < 12; k++) begin
           add_pulse(s, t, 32, $urandom_range(0, 255), (k < 6) ? 0 : $urandom_range(0, 15),
                     random_amp(), 2);
@@ -562,26 +565,26 @@ module tb;
 
     // shortest spacing with the latest announcement, starts 4 or 5 words apart
     for (int s = 0; s < SLOTS; s++) begin
-      t = 8 * now + $urandom_range(0, 7);
+      t = 8 * now + 64'($urandom_range(0, 7));
       for (int k = 0; k < 60; k++) begin
         int gap;
         int lm1;
         gap = $urandom_range(32, 40);
         lm1 = ($urandom_range(0, 3) == 0) ? $urandom_range(1, 3) : 0;
         add_pulse(s, t, $urandom_range(gap - 3, gap), $urandom_range(0, 255), lm1, random_amp(), 2);
-        t += gap;
+        t += longint'(gap);
       end
     end
     now = all_idle_cycle();
 
     // a long stream still fetching when the next pulse is announced at the last moment
     for (int s = 0; s < SLOTS; s++) begin
-      t = 8 * now + $urandom_range(0, 7);
+      t = 8 * now + 64'($urandom_range(0, 7));
       for (int k = 0; k < 40; k++) begin
         int len;
         len = $urandom_range(90, 300);
         add_pulse(s, t, len, $urandom_range(0, 255), 0, random_amp(), 2);
-        t += len + $urandom_range(0, 9);
+        t += longint'(len) + 64'($urandom_range(0, 9));
       end
     end
     now = all_idle_cycle();
@@ -607,8 +610,9 @@ module tb;
     add_pulse(0, t + 8, 64, 30, 0, random_amp(), 3);
     add_pulse(1, t + 200, 80, 31, 1, random_amp(), 2);
     now = (t + 400) / 8;
-    for (int b = 0; b < 16; b++)
-    add_host(now, 1'b1, 0, $urandom_range(0, BANK_BEATS - 1), random_beat());
+    for (int b = 0; b < 16; b++) begin
+      add_host(now, 1'b1, 0, $urandom_range(0, BANK_BEATS - 1), random_beat());
+    end
 
     // swap while idle
     sel_at(now + 40, 1'b0);
@@ -625,15 +629,15 @@ module tb;
       slot = $urandom_range(0, 1);
       lm1 = ($urandom_range(0, 2) == 0) ? 0 : $urandom_range(0, 15);
       len = ($urandom_range(0, 3) == 0) ? $urandom_range(1, 40) : $urandom_range(1, 400);
-      t = slot_free_from(slot) + (($urandom_range(0, 2) == 0) ? 0 : $urandom_range(0, 60));
-      if (t < 8 * now) t = 8 * now + $urandom_range(0, 7);
+      t = slot_free_from(slot) + (($urandom_range(0, 2) == 0) ? 0 : 64'($urandom_range(0, 60)));
+      if (t < 8 * now) t = 8 * now + 64'($urandom_range(0, 7));
       add_pulse(slot, t, len, $urandom_range(0, 255), lm1, random_amp(), $urandom_range(2, 5));
       if (k % 50 == 10) begin
         sel_at(t / 8, 1'(($urandom_range(0, 1))));
       end
       if (k % 3 == 0) begin
-        add_host(t / 8, $urandom_range(0, 1), $urandom_range(0, 1), $urandom_range(0, BANK_BEATS - 1
-                 ), random_beat());
+        add_host(t / 8, 1'($urandom_range(0, 1)), $urandom_range(0, 1), $urandom_range(
+                 0, BANK_BEATS - 1), random_beat());
       end
     end
 
@@ -739,7 +743,7 @@ module tb;
       t = 8 * now;
       cut_at = now + 37;
       if (hold == 0) add_pulse(0, t + 3, 900, 52, 0, random_amp(), 2);
-      sel_at((hold == 0) ? now + 10 : cut_at - hold, 1'(model_sel_after() ^ 1));
+      sel_at((hold == 0) ? now + 10 : cut_at - longint'(hold), 1'(model_sel_after() ^ 1));
       notice.cycle = (hold == 1) ? cut_at - 1 : cut_at - 2;
       notice.last  = cut_at - 1;
       notice.slot  = (hold == 1) ? 0 : 1;
@@ -846,13 +850,13 @@ module tb;
       end
       foreach (sel_events[k]) $display("sel %0d at %0d", sel_events[k].value, sel_events[k].cycle);
     end
-    if (end_cycle + 10 >= MAX_CYCLES) $fatal(1, "scenario too long");
+    if (end_cycle + 10 >= 64'(MAX_CYCLES)) $fatal(1, "scenario too long");
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
     cycle = 0;
     while (cycle < end_cycle + 20 || host_ops.size() > 0 || host_active) begin
       @(negedge clk);
-      if (cycle >= ENV_LAT) check_outputs(cycle);
+      if (cycle >= 64'(ENV_LAT)) check_outputs(cycle);
       abort_next = is_abort(cycle + 1);
       if (cycle == reset_cycle) begin
         rst_n = 1'b0;
@@ -861,7 +865,7 @@ module tb;
       if (cycle == reset_cycle + 3) rst_n = 1'b1;
       // inputs of this cycle
       while (sel_events.size() > 0 && sel_events[0].cycle <= cycle) begin
-        model_sel = sel_events.pop_front().value;
+        model_sel = int'(sel_events.pop_front().value);
       end
       host_lane_bank_sel = 1'(model_sel);
       drive_word(cycle);
@@ -875,7 +879,7 @@ module tb;
         model_active = model_sel;
       end
       cycle++;
-      if (cycle > MAX_CYCLES) $fatal(1, "watchdog: no end after %0d cycles", cycle);
+      if (cycle > 64'(MAX_CYCLES)) $fatal(1, "watchdog: no end after %0d cycles", cycle);
     end
     if (errors != 0) $display("%0d mismatches", errors);
     $display("checked %0d samples, %0d refused host accesses, %0d pulses", checked_samples,

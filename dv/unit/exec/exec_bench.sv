@@ -20,7 +20,10 @@ module exec_bench
   localparam int unsigned OP_ADD = 1;
   localparam int unsigned OP_SEQ = 12;
   localparam int unsigned OP_BEQ = 16;
+  // the branches from BEQ to JMP are drawn as one range, so BGEU is not named
+  /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned OP_BGEU = 21;
+  /* verilator lint_on UNUSEDPARAM */
   localparam int unsigned OP_JMP = 22;
   localparam int unsigned OP_BRR = 23;
   localparam int unsigned OP_WAIT = 24;
@@ -115,7 +118,6 @@ module exec_bench
   bit thread_running[N_THR];
   int thread_run_from[N_THR];
   int thread_last_issue[N_THR];
-  int thread_prev_issue[N_THR];
   int thread_blocked[N_THR];
   int thread_flag_cycle[N_THR];
   logic [PC_W-1:0] thread_pc[N_THR];
@@ -514,7 +516,10 @@ module exec_bench
 
   // a bundle that is illegal for one reason only
   task automatic gen_illegal(input int th, input int reason, output logic [BUNDLE_W-1:0] b);
+    // an illegal bundle is never predicted, so the prediction is dropped
+    /* verilator lint_off UNUSEDSIGNAL */
     bit pred;
+    /* verilator lint_on UNUSEDSIGNAL */
     int unsigned top;
     b = {rnd(), rnd(), rnd(), rnd()};
     b = legal_ctl(b, th, '0, pred);
@@ -732,7 +737,6 @@ module exec_bench
           bundle: b
       };
       if (thread_last_issue[th] == cycle - 1) count_back_to_back++;
-      thread_prev_issue[th] = thread_last_issue[th];
       thread_last_issue[th] = cycle;
       thread_pc[th] = pred ? b[107:96] : PC_W'((int'(thread_pc[th]) + 1) % IMEM_DEPTH);
       count_issue++;
@@ -839,7 +843,6 @@ module exec_bench
       thread_running[t] = 1'b0;
       thread_run_from[t] = 0;
       thread_last_issue[t] = -100;
-      thread_prev_issue[t] = -100;
       thread_blocked[t] = -1;
       thread_flag_cycle[t] = -100;
       thread_pc[t] = '0;

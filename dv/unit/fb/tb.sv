@@ -4,7 +4,6 @@ module tb
     parameter int unsigned N_THR = 8,
     parameter int unsigned N_RO  = 2
 );
-  localparam int unsigned RECORDS = N_RO * TONES;
   localparam int unsigned LEVEL_W = $clog2(RESULT_FIFO_DEPTH + 1);
   localparam int unsigned HISTORY = 64;
   localparam int unsigned WATCHDOG_CYCLES = 20000;
@@ -157,17 +156,14 @@ module tb
   endfunction
 
   // model step, called at every rising edge with the inputs of the ending cycle
-  logic abort_seen;
   int   drop_batch_size;
   int   model_drop_pending;
 
   task automatic model_step();
-    int   slot_now;
     int   slot_out;
     int   accepted;
     logic do_pop;
 
-    slot_now = cycle % HISTORY;
     slot_out = (cycle + 2) % HISTORY;
     clear_slot(slot_out);
 
@@ -199,7 +195,7 @@ module tb
     end
     if (model_drop_pending > 0) begin
       model_overflow = 1'b1;
-      model_drops += model_drop_pending;
+      model_drops += longint'(model_drop_pending);
       if (model_drops > 64'hffff_ffff) model_drops = 64'hffff_ffff;
     end
     model_drop_pending = drop_batch_size;
@@ -333,8 +329,6 @@ module tb
 
   // latest bits follow the routed results
   task automatic bits_step();
-    int slot;
-    slot = cycle % HISTORY;
     for (int s = 0; s < RESULT_SOURCES; s++) begin
       if (sched_bit[s] != model_bit[s] || sched_bit_time[s] != model_bit_time[s]) begin
         $error("cycle %0d source %0d latest bit mismatch", cycle, s);

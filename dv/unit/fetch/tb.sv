@@ -95,7 +95,7 @@ module tb;
       int pick;
       b = '0;
       b.ctl.imm = $urandom;
-      b.timed.payload = {$urandom, $urandom};
+      b.timed.payload = 52'({$urandom, $urandom});
       b.ctl.op = CTL_ADD;
       pick = rand_range(0, 99);
       if (pick < 8) begin

@@ -7,8 +7,8 @@ module tb;
   localparam logic [TIME_W-1:0] ABORT_AFTER = 48'd22000;
   localparam int unsigned ABORT_QUIET = 3;
   localparam logic [TIME_W-1:0] RELEASE_LEAD = TIME_W'(LOOKAHEAD_CYCLES * DAC_SAMPLES);
-  localparam logic [TIME_W-1:0] LATE_AFTER = TIME_W'((LOOKAHEAD_CYCLES - RELEASE_SLACK) *
-                                                     DAC_SAMPLES);
+  localparam logic [TIME_W-1:0] LATE_AFTER =
+      (TIME_W'(LOOKAHEAD_CYCLES) - TIME_W'(RELEASE_SLACK)) * TIME_W'(DAC_SAMPLES);
   localparam logic [TIME_W-1:0] WORD_AHEAD = TIME_W'(LANE_CMD_LEAD * DAC_SAMPLES);
   localparam logic [TIME_W-1:0] PREFETCH_AHEAD = TIME_W'(ENV_PREFETCH_LEAD * DAC_SAMPLES);
 
@@ -31,7 +31,7 @@ module tb;
       48'hFFFF_FFFF_FC18,
       48'h0000_0040_0000
   };
-  localparam logic [TIME_W-1:0] WORD_SENT = TIME_W'((LANE_CMD_LEAD + 1) * DAC_SAMPLES);
+  localparam logic [TIME_W-1:0] WORD_SENT = (TIME_W'(LANE_CMD_LEAD) + 1) * TIME_W'(DAC_SAMPLES);
   localparam int unsigned CUT_DROP_CYCLES = 16;
 
   // Directed gate cases: an abort with the gates open, a reset with changes pending and a
@@ -41,7 +41,7 @@ module tb;
   localparam int ABORT_OPEN_CYCLE = 4100;
   localparam int RESET_CYCLE = 4400;
   localparam int RESET_CYCLES = 3;
-  localparam int IDLE_LOAD_CYCLE = int'(LOAD_AT[LOADS-1] / DAC_SAMPLES) - 1;
+  localparam int IDLE_LOAD_CYCLE = int'(LOAD_AT[LOADS-1] / TIME_W'(DAC_SAMPLES)) - 1;
 
   logic clk;
   logic rst_n;
@@ -235,7 +235,7 @@ module tb;
   endfunction
 
   function automatic logic [FREQ_W-1:0] random40();
-    return {$urandom(), $urandom()};
+    return FREQ_W'({$urandom(), $urandom()});
   endfunction
 
   task automatic add_frame(logic [TIME_W-1:0] t, int f, bit force_late = 1'b0);
@@ -274,10 +274,10 @@ module tb;
 
     // tone frames, back-to-back windows, an overlap and retunes
     base = 48'd2000;
-    for (int k = 0; k < TONES; k++) add_frame(base - 100 + k, k);
-    add_acquire(base, 8'hff, 4);
-    add_acquire(base + 32, 8'h0f, 3, 1'b0, 2);
-    add_acquire(base + 40, 8'h01, 2, 1'b0, 3);
+    for (int k = 0; k < TONES; k++) add_frame(base - 100 + TIME_W'(k), k);
+    add_acquire(base, 'hff, 4);
+    add_acquire(base + 32, 'h0f, 3, 1'b0, 2);
+    add_acquire(base + 40, 'h01, 2, 1'b0, 3);
     add_vz(base + 35, 3);
     add_freq(base + 50, 1);
     add_vz(base + 50, 5);
@@ -286,19 +286,19 @@ module tb;
     // operations at the window start on both sides of the acquire
     base = 48'd4000;
     add(base, 0, TOP_FREQ, 2, frame_data('0, random40()));
-    add_acquire(base, 8'h3c, 6, 1'b0, 1);
+    add_acquire(base, 'h3c, 6, 1'b0, 1);
     add(base, 2, TOP_VZ, 3, frame_data(random40(), '0));
     add(base, 2, TOP_VZ, 3, frame_data(random40(), '0));
     add(base, 2, TOP_VZ, 3, frame_data(random40(), '0));
 
     // sample offset ignored, then two dropped acquires in one pair
     base = 48'd6000;
-    add_acquire(base + 5, 8'h81, 10);
-    add_acquire(base + 16, 8'h02, 2, 1'b0, 4);
-    add_acquire(base + 17, 8'h04, 2, 1'b0, 5);
-    add_acquire(base + 200, 8'h10, 1, 1'b1, 6);
-    add_acquire(base + 400, 8'h20, 1);
-    add_acquire(base + 408, 8'h40, 1);
+    add_acquire(base + 5, 'h81, 10);
+    add_acquire(base + 16, 'h02, 2, 1'b0, 4);
+    add_acquire(base + 17, 'h04, 2, 1'b0, 5);
+    add_acquire(base + 200, 'h10, 1, 1'b1, 6);
+    add_acquire(base + 400, 'h20, 1);
+    add_acquire(base + 408, 'h40, 1);
 
     // random windows and tone operations
     t = 48'd9000;
@@ -426,16 +426,16 @@ module tb;
 
     unit = RO;
     base = LOAD_AT[0];
-    add_acquire(base - 320, 8'h03, 4, 1'b0, 1);
-    add_acquire(base - 40, 8'h11, 30, 1'b0, 2);
+    add_acquire(base - 320, 'h03, 4, 1'b0, 1);
+    add_acquire(base - 40, 'h11, 30, 1'b0, 2);
     add_vz(base + 100, 4);
     base = LOAD_AT[3];
-    add_acquire(base - 80, 8'h06, 2, 1'b0, 3);
-    add_acquire(base + 64, 8'h48, 2, 1'b0, 4);
-    add_acquire(base + 88, 8'h80, 3, 1'b0, 5);
-    add_acquire(base + 96, 8'h01, 1, 1'b0, 6);
-    add_acquire(base + 112, 8'h21, 1, 1'b0, 7);
-    add_acquire(base + 200, 8'h0c, 2, 1'b0, 1);
+    add_acquire(base - 80, 'h06, 2, 1'b0, 3);
+    add_acquire(base + 64, 'h48, 2, 1'b0, 4);
+    add_acquire(base + 88, 'h80, 3, 1'b0, 5);
+    add_acquire(base + 96, 'h01, 1, 1'b0, 6);
+    add_acquire(base + 112, 'h21, 1, 1'b0, 7);
+    add_acquire(base + 200, 'h0c, 2, 1'b0, 1);
   endtask
 
   // entry time released exactly in cycle c
@@ -465,16 +465,16 @@ module tb;
 
     unit = RO;
     for (int k = 0; k < TONES; k++) add_frame(due_in(a - 80 + 2 * k), k);
-    add_acquire(due_in(a - 60), 8'hff, 54, 1'b0, 1);
-    add_acquire(due_in(a - 6), 8'hff, 1, 1'b0, 1);
-    add_acquire(due_in(a - 5), 8'hff, 1, 1'b0, 2);
-    add_acquire(due_in(a - 4), 8'hff, 1, 1'b0, 3);
-    add_acquire(due_in(a - 3), 8'hff, 1, 1'b0, 4);
-    add_acquire(due_in(a - 2), 8'hff, 1, 1'b0, 0);
-    add_acquire(due_in(a - 2), 8'hff, 1, 1'b0, 5);
+    add_acquire(due_in(a - 60), 'hff, 54, 1'b0, 1);
+    add_acquire(due_in(a - 6), 'hff, 1, 1'b0, 1);
+    add_acquire(due_in(a - 5), 'hff, 1, 1'b0, 2);
+    add_acquire(due_in(a - 4), 'hff, 1, 1'b0, 3);
+    add_acquire(due_in(a - 3), 'hff, 1, 1'b0, 4);
+    add_acquire(due_in(a - 2), 'hff, 1, 1'b0, 0);
+    add_acquire(due_in(a - 2), 'hff, 1, 1'b0, 5);
     add(due_in(a - 1), 0, TOP_VZ, 3, frame_data(random40(), '0));
-    add_acquire(due_in(a - 1), 8'hff, 1, 1'b0, 6);
-    add_acquire(due_in(a), 8'h0f, 1, 1'b0, 7);
+    add_acquire(due_in(a - 1), 'hff, 1, 1'b0, 6);
+    add_acquire(due_in(a), 'h0f, 1, 1'b0, 7);
   endtask
 
   // Reset in cycle R with a pulse and a window running and changes pending; the entries of the
@@ -493,9 +493,9 @@ module tb;
     add_vz(due_in(r - 1), 13);
 
     unit = RO;
-    add_acquire(due_in(r - 60), 8'h3c, 54, 1'b0, 1);
-    add_acquire(due_in(r - 6), 8'hff, 2, 1'b0, 2);
-    add_acquire(due_in(r - 4), 8'h81, 1, 1'b0, 3);
+    add_acquire(due_in(r - 60), 'h3c, 54, 1'b0, 1);
+    add_acquire(due_in(r - 6), 'hff, 2, 1'b0, 2);
+    add_acquire(due_in(r - 4), 'h81, 1, 1'b0, 3);
     add_vz(due_in(r - 3), 0);
   endtask
 
@@ -507,7 +507,7 @@ module tb;
     add_play(t, 12, 40, 1'b0, 1);
     unit = RO;
     add_frame(t, 2);
-    add_acquire(t, 8'h05, 2, 1'b0, 1);
+    add_acquire(t, 'h05, 2, 1'b0, 1);
   endtask
 
   // a play and an acquire released in the cycle after a load in an idle lane
@@ -515,7 +515,7 @@ module tb;
     unit = OUT;
     add_play(due_in(IDLE_LOAD_CYCLE + 1), 3, 40);
     unit = RO;
-    add_acquire(due_in(IDLE_LOAD_CYCLE + 1), 8'h11, 2);
+    add_acquire(due_in(IDLE_LOAD_CYCLE + 1), 'h11, 2);
   endtask
 
   task automatic build_random();
@@ -743,7 +743,7 @@ module tb;
         start_sent = '0;
       end
       tb_load = 1'b0;
-      if (load_index < LOADS && timebase + DAC_SAMPLES == LOAD_AT[load_index]) begin
+      if (load_index < LOADS && timebase + TIME_W'(DAC_SAMPLES) == LOAD_AT[load_index]) begin
         tb_load  = 1'b1;
         tb_value = LOAD_TO[load_index];
         load_index++;

@@ -105,9 +105,9 @@ package tb_frame_model_pkg;
       logic [TIME_W-1:0] cut_word;
       bit cut;
       cut = 1'b0;
-      cut_word = old_count + TIME_W'((LANE_CMD_LEAD + 1) * DAC_SAMPLES);
-      foreach (collision_words[key]) begin
-        if (!earlier(TIME_W'(key) << WORD_SHIFT, cut_word)) cut = 1'b1;
+      cut_word = old_count + (TIME_W'(LANE_CMD_LEAD) + 1) * TIME_W'(DAC_SAMPLES);
+      foreach (collision_words[word_index]) begin
+        if (!earlier(TIME_W'(word_index) << WORD_SHIFT, cut_word)) cut = 1'b1;
       end
       foreach (windows[i]) begin
         if (!earlier(windows[i].stop, cut_word)) begin
@@ -146,7 +146,7 @@ package tb_frame_model_pkg;
     endfunction
 
     function automatic longint unsigned key(logic [TIME_W-1:0] word, int slot);
-      return longint'(word >> WORD_SHIFT) * MAX_CHANNELS + slot;
+      return (longint'(word) >> WORD_SHIFT) * MAX_CHANNELS + 64'(slot);
     endfunction
 
     function automatic int changes_in(logic [TIME_W-1:0] word, int slot);
@@ -304,7 +304,7 @@ package tb_frame_model_pkg;
           notice.weight_row = acq.weight_row;
           notice.length = acq.length;
           notice.start_word = word;
-          notices[longint'(word>>WORD_SHIFT)] = notice;
+          notices[longint'(word)>>WORD_SHIFT] = notice;
           accepted++;
         end
       end
@@ -317,7 +317,8 @@ package tb_frame_model_pkg;
         end
         if (chosen < 0) begin
           collision = 1'b1;
-        end else if (pulses[chosen].size() > 0 && t - pulses[chosen][$].start < SLOT_SPACING) begin
+        end else if (pulses[chosen].size() > 0 &&
+                     t - pulses[chosen][$].start < TIME_W'(SLOT_SPACING)) begin
           collision = 1'b1;
         end else if (changes_in(word, chosen) == MAX_CHANGES) begin
           collision = 1'b1;
@@ -348,7 +349,7 @@ package tb_frame_model_pkg;
       end
       if (collision) begin
         collisions++;
-        collision_words[longint'(word>>WORD_SHIFT)] = 1'b1;
+        collision_words[longint'(word)>>WORD_SHIFT] = 1'b1;
       end
       return collision;
     endfunction
@@ -370,13 +371,13 @@ package tb_frame_model_pkg;
       return w;
     endfunction
     function automatic acq_window_t expect_notice(logic [TIME_W-1:0] word);
-      if (notices.exists(longint'(word >> WORD_SHIFT))) begin
-        return notices[longint'(word>>WORD_SHIFT)];
+      if (notices.exists(longint'(word) >> WORD_SHIFT)) begin
+        return notices[longint'(word)>>WORD_SHIFT];
       end
       return '0;
     endfunction
     function automatic bit expect_collision(logic [TIME_W-1:0] word);
-      return collision_words.exists(longint'(word >> WORD_SHIFT));
+      return collision_words.exists(longint'(word) >> WORD_SHIFT);
     endfunction
   endclass
 

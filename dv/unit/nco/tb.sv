@@ -100,14 +100,14 @@ module tb;
     int index = int'((theta >> 29) & 511);
     int delta = int'((theta >> 13) & 65535) - 32768;
     longint fine = (longint'(delta) * KD) >>> 16;
-    longint s0 = table_values[index];
-    longint c0 = table_values[511-index];
+    longint s0 = longint'(table_values[index]);
+    longint c0 = longint'(table_values[511-index]);
     longint sinq = s0 + ((c0 * fine + (64'sd1 <<< 23)) >>> 24);
     longint cosq = c0 - ((s0 * fine + (64'sd1 <<< 23)) >>> 24);
-    if (sinq > NCO_MAX) sinq = NCO_MAX;
-    if (sinq < -NCO_MAX) sinq = -NCO_MAX;
-    if (cosq > NCO_MAX) cosq = NCO_MAX;
-    if (cosq < -NCO_MAX) cosq = -NCO_MAX;
+    if (sinq > longint'(NCO_MAX)) sinq = longint'(NCO_MAX);
+    if (sinq < -longint'(NCO_MAX)) sinq = -longint'(NCO_MAX);
+    if (cosq > longint'(NCO_MAX)) cosq = longint'(NCO_MAX);
+    if (cosq < -longint'(NCO_MAX)) cosq = -longint'(NCO_MAX);
     case (quadrant)
       0: begin
         cos_value = int'(cosq);
@@ -177,16 +177,16 @@ module tb;
       longint unsigned freq = run_freq;
       for (int change = 0; change < 2; change++) begin
         if (word.change[change].valid && int'(word.change[change].offset) <= offset) begin
-          phase = word.change[change].phase;
-          freq  = word.change[change].freq;
+          phase = 64'(word.change[change].phase);
+          freq  = 64'(word.change[change].freq);
         end
       end
       item.phase[offset] = (phase + longint'(offset) * freq) & mask;
     end
     for (int change = 0; change < 2; change++) begin
       if (word.change[change].valid) begin
-        last_phase = word.change[change].phase;
-        last_freq  = word.change[change].freq;
+        last_phase = 64'(word.change[change].phase);
+        last_freq  = 64'(word.change[change].freq);
       end
     end
     if (word.active) begin
@@ -197,7 +197,7 @@ module tb;
   endfunction
 
   function automatic logic [FREQ_W-1:0] random_freq(int unsigned kind);
-    logic [FREQ_W-1:0] value = {$urandom, $urandom};
+    logic [FREQ_W-1:0] value = FREQ_W'({$urandom, $urandom});
     case (kind)
       0: return value;
       1: return FREQ_W'($urandom_range(255, 0));
@@ -216,12 +216,12 @@ module tb;
       word.change[0].valid  = 1'b1;
       word.change[0].start  = 1'(($urandom));
       word.change[0].offset = OFFSET_W'(first);
-      word.change[0].phase  = {$urandom, $urandom};
+      word.change[0].phase  = PHASE_W'({$urandom, $urandom});
       word.change[0].freq   = random_freq(kind);
       if ($urandom_range(2, 0) == 0) begin
         word.change[1].valid  = 1'b1;
         word.change[1].offset = OFFSET_W'($urandom_range(7, first));
-        word.change[1].phase  = {$urandom, $urandom};
+        word.change[1].phase  = PHASE_W'({$urandom, $urandom});
         word.change[1].freq   = random_freq(kind);
       end
     end

@@ -78,7 +78,7 @@ module tb;
 
   always_comb begin
     for (int j = 0; j < ADC_SAMPLES; j++) begin
-      adc_word[j*ADC_W+:ADC_W] = ADC_W'(adc_mem[int'(cycle%SIM_WORDS)][j]);
+      adc_word[j*ADC_W+:ADC_W] = ADC_W'(adc_mem[int'(cycle%64'(SIM_WORDS))][j]);
     end
   end
 
@@ -126,8 +126,8 @@ module tb;
     rest = theta[28:0];
     delta = {~rest[28], rest[27:13]};
     slope = (longint'(delta) * KD) >>> 16;
-    s0 = nco_table[index];
-    c0 = nco_table[TABLE_SIZE-1-index];
+    s0 = longint'(nco_table[index]);
+    c0 = longint'(nco_table[TABLE_SIZE-1-index]);
     sinq = s0 + ((c0 * slope + (64'sd1 <<< 23)) >>> 24);
     cosq = c0 - ((s0 * slope + (64'sd1 <<< 23)) >>> 24);
     if (sinq > NCO_LIMIT) sinq = NCO_LIMIT;
@@ -163,7 +163,7 @@ module tb;
   function automatic int word_cycle(logic [TIME_W-1:0] word);
     logic [TIME_W-1:0] ahead;
     ahead = word - word_of(timebase);
-    return int'(cycle + longint'(ahead >> WORD_SHIFT));
+    return int'(cycle + (longint'(ahead) >> WORD_SHIFT));
   endfunction
 
   function automatic longint wrap_acc(longint value);
@@ -205,15 +205,15 @@ module tb;
         longint s;
         longint x;
         nco(frame_phi(tone, word + TIME_W'(2 * j)), c, s);
-        x = adc_mem[word_cycle(word)%SIM_WORDS][j];
+        x = longint'(adc_mem[word_cycle(word)%SIM_WORDS][j]);
         sum_i += x * c;
         sum_q -= x * s;
       end
       demod_i = (sum_i + 64'sd32768) >>> 16;
       demod_q = (sum_q + 64'sd32768) >>> 16;
       weight_row = (row + n) % WEIGHT_ROWS;
-      weight_i = weight_mem[weight_row][tone][0];
-      weight_q = weight_mem[weight_row][tone][1];
+      weight_i = longint'(weight_mem[weight_row][tone][0]);
+      weight_q = longint'(weight_mem[weight_row][tone][1]);
       acc_i = wrap_acc(acc_i + demod_i * weight_i - demod_q * weight_q);
       acc_q = wrap_acc(acc_q + demod_i * weight_q + demod_q * weight_i);
     end
@@ -228,7 +228,7 @@ module tb;
     value_q = sat_iq(acc_q >>> shift);
     decision = longint'($signed(disc.coef_i)) * value_i + longint'($signed(disc.coef_q)) * value_q -
         (longint'($signed(disc.threshold)) <<< 16);
-    e.time_stamp = start_word + TIME_W'((length - 1) * DAC_SAMPLES);
+    e.time_stamp = start_word + (TIME_W'(length) - 1) * TIME_W'(DAC_SAMPLES);
     e.thread = thread;
     e.no_wake = no_wake;
     e.state = decision >= 0;
@@ -352,7 +352,6 @@ module tb;
 
   // a weight write of the stored value, refused or taken as expected
   task automatic weight_probe(int beat, logic refused, string what);
-    logic [AXI_DATA_W-1:0] rdata;
     mem_req.valid = 1'b1;
     mem_req.write = 1'b1;
     mem_req.addr  = MEM_ADDR_W'(beat);
@@ -364,7 +363,6 @@ module tb;
              refused ? "refused" : "taken");
       errors++;
     end
-    rdata = mem_rsp.rdata;
   endtask
 
   task automatic insert(tq_entry_t entry);
@@ -416,7 +414,7 @@ module tb;
               model_window(
               k, word_of(when), length, row, THREAD_W'(thread), no_wake, shift, ro_disc[k]));
           expected_cycle[k].push_back(longint'(word_cycle(window_end(when, length)
-                                      )) + RESULT_LATENCY);
+                                      )) + 64'(RESULT_LATENCY));
         end
       end
     end
@@ -459,7 +457,7 @@ module tb;
   endtask
 
   function automatic logic [TIME_W-1:0] window_end(logic [TIME_W-1:0] start, int length);
-    return word_of(start) + TIME_W'((length - 1) * DAC_SAMPLES);
+    return word_of(start) + (TIME_W'(length) - 1) * TIME_W'(DAC_SAMPLES);
   endfunction
 
   initial begin
@@ -628,7 +626,7 @@ module tb;
       wait_until(
           i == 0 ? last_word - TIME_W'(9 * DAC_SAMPLES) : last_word + TIME_W'(5 * DAC_SAMPLES));
       tb_load  = 1'b1;
-      tb_value = word_of(timebase) + TIME_W'((5000 + i) * DAC_SAMPLES);
+      tb_value = word_of(timebase) + (5000 + TIME_W'(i)) * TIME_W'(DAC_SAMPLES);
       next_cycle();
       repeat (40) next_cycle();
     end

@@ -57,7 +57,10 @@ module tb;
   mload_t        [         N_THR-1:0]                    sched_exec_mload;
   thread_pulse_t                                         sched_exec_start;
   thread_state_e [         N_THR-1:0]                    sched_host_state;
+  // the bench does not check the running flag
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                                                  sched_host_running;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic          [         N_THR-1:0]                    sched_host_illegal;
   logic          [         N_THR-1:0]                    sched_host_overflow;
 
@@ -104,7 +107,6 @@ module tb;
   bit active;
   int role[N_THR];
   int cfg_share[N_THR];
-  int phase_count[N_THR];
   int waker_step[N_THR];
   int waker_left[N_THR];
   int waker_lead[N_THR];
@@ -257,10 +259,10 @@ module tb;
     if (!(b.timed.op inside {TOP_PLAY, TOP_FRAME, TOP_FREQ, TOP_PHASE, TOP_VZ, TOP_ACQUIRE})) begin
       return -1;
     end
-    if (b.timed.lane < N_OUT) begin
+    if (32'(b.timed.lane) < N_OUT) begin
       return int'(b.timed.lane);
     end
-    if (b.timed.lane >= 8 && b.timed.lane < 8 + N_RO) begin
+    if (b.timed.lane >= 8 && 32'(b.timed.lane) < 8 + N_RO) begin
       return N_OUT + int'(b.timed.lane) - 8;
     end
     return -1;
@@ -269,7 +271,7 @@ module tb;
   function automatic int acq_lane_of(input logic [BUNDLE_W-1:0] raw);
     bundle_t b;
     b = raw;
-    if (b.timed.op == TOP_ACQUIRE && b.timed.lane >= 8 && b.timed.lane < 8 + N_RO) begin
+    if (b.timed.op == TOP_ACQUIRE && b.timed.lane >= 8 && 32'(b.timed.lane) < 8 + N_RO) begin
       return int'(b.timed.lane) - 8;
     end
     return -1;
@@ -534,7 +536,6 @@ module tb;
     int                  shared_view     [N_QUEUES];
     int                  dispatched;
     int                  completed_count;
-    int                  woken_now;
     int                  lowest_woken;
     int                  lowest_fresh;
     int                  lowest_spent;
@@ -1012,10 +1013,8 @@ module tb;
 
   // inputs for the next cycle
   task automatic plan_inputs();
-    int fired;
     next_event_count = '0;
     next_event_time = fb_sched_event_time;
-    fired = 0;
     if (rand_range(0, 999) < event_rate) begin
       // sometimes several threads at once
       int n;
@@ -1043,14 +1042,17 @@ module tb;
     next_free = '0;
     for (int qi = 0; qi < N_QUEUES; qi++) begin
       int n;
+      int i;
       n = 0;
-      for (int i = 0; i < queue_thread[qi].size() && n < TQ_RELEASE; i++) begin
+      i = 0;
+      while (i < queue_thread[qi].size() && n < TQ_RELEASE) begin
         if (queue_release[qi][i] <= int'(cycle)) begin
           next_free[qi][n] = '{valid: 1'b1, thread: THREAD_W'(queue_thread[qi][i])};
           queue_thread[qi].delete(i);
           queue_release[qi].delete(i);
-          i--;
           n++;
+        end else begin
+          i++;
         end
       end
     end

@@ -53,8 +53,6 @@ module tb;
   int unsigned late_insert_count;
   int unsigned same_cycle_count;
   int unsigned full_cycles;
-  bit insert_pending;
-  model_entry_t pending_entry;
   stamp_t last_key_time;
   int unsigned last_key_thread;
   bit have_last_key;
@@ -100,7 +98,7 @@ module tb;
   endfunction
 
   function automatic stamp_t word_of_time(stamp_t t);
-    return t & ~stamp_t'(DAC_SAMPLES - 1);
+    return t & ~(stamp_t'(DAC_SAMPLES) - 1);
   endfunction
 
   // release cycle R, in which the timebase equals W - 128
@@ -259,7 +257,10 @@ module tb;
   endtask
 
   task automatic idle(int unsigned cycles);
+    // an empty step passes no entry, and the step reads its entry only for an insert
+    /* verilator lint_off UNDRIVEN */
     model_entry_t none;
+    /* verilator lint_on UNDRIVEN */
     repeat (cycles) step(1'b0, 1'b0, none);
   endtask
 
@@ -274,7 +275,7 @@ module tb;
     stamp_t shared_times[4];
     foreach (shared_times[index]) begin
       shared_times[index] = timebase + 8 * $urandom_range(max_ahead, min_ahead) +
-          $urandom_range(7, 0);
+          stamp_t'($urandom_range(7, 0));
     end
     repeat (cycles) begin
       model_entry_t item;
@@ -284,11 +285,11 @@ module tb;
         time_stamp = shared_times[$urandom_range(3, 0)];
       end else begin
         time_stamp = timebase + 8 * $urandom_range(max_ahead, min_ahead) +
-            $urandom_range(7, 0);
+            stamp_t'($urandom_range(7, 0));
       end
       if ($urandom_range(15, 0) == 0) begin
         shared_times[$urandom_range(3, 0)] = timebase +
-            8 * $urandom_range(max_ahead, min_ahead) + $urandom_range(7, 0);
+            8 * $urandom_range(max_ahead, min_ahead) + stamp_t'($urandom_range(7, 0));
       end
       item = make_entry(time_stamp, $urandom_range(threads - 1, 0));
       step(1'b0, do_insert, item);
@@ -298,14 +299,15 @@ module tb;
   // n words with eight entries in the first and two in each other, so every entry
   // leaves exactly at R + 3; an extra entry goes to the last word and must be late
   task automatic burst(int unsigned words, bit extra);
-    stamp_t base = word_of_time(timebase) + 8 * (LOOKAHEAD_CYCLES + 40);
+    stamp_t base = word_of_time(timebase) + 8 * (stamp_t'(LOOKAHEAD_CYCLES) + 40);
     int unsigned count = 2 * (words + RELEASE_SLACK);
     int unsigned late_before = late_count;
     model_entry_t items[$];
     for (int unsigned index = 0; index < count + extra; index++) begin
       int unsigned word = index < 8 ? 0 : 1 + (index - 8) / 2;
       if (index == count) word = words - 1;
-      items.push_back(make_entry(base + 8 * word + $urandom_range(7, 0), $urandom_range(7, 0)));
+      items.push_back(make_entry(base + 8 * word + stamp_t'($urandom_range(7, 0)),
+                                 $urandom_range(7, 0)));
     end
     items.shuffle();
     foreach (items[index]) step(1'b0, 1'b1, items[index]);
@@ -326,10 +328,10 @@ module tb;
   task automatic same_cycle_traffic(int unsigned cycles);
     repeat (cycles) begin
       model_entry_t item;
-      stamp_t next_word = word_of_time(timebase) + LEAD + 8;
+      stamp_t next_word = word_of_time(timebase) + stamp_t'(LEAD) + 8;
       int unsigned pick = $urandom_range(3, 0);
-      stamp_t time_stamp = pick == 0 ? next_word - 8 : next_word + 8 * (pick - 1);
-      item = make_entry(time_stamp + $urandom_range(7, 0), $urandom_range(7, 0));
+      stamp_t time_stamp = pick == 0 ? next_word - 8 : next_word + 8 * (stamp_t'(pick) - 1);
+      item = make_entry(time_stamp + stamp_t'($urandom_range(7, 0)), $urandom_range(7, 0));
       step(1'b0, has_room() && $urandom_range(1, 0) == 1, item);
     end
   endtask
@@ -337,7 +339,7 @@ module tb;
   task automatic fill_queue();
     stamp_t base = timebase + 8 * 200;
     while (has_room()) begin
-      step(1'b0, 1'b1, make_entry(base + $urandom_range(40, 0), $urandom_range(7, 0)));
+      step(1'b0, 1'b1, make_entry(base + stamp_t'($urandom_range(40, 0)), $urandom_range(7, 0)));
     end
     idle(20);
   endtask
@@ -348,12 +350,12 @@ module tb;
     repeat (cycles) begin
       model_entry_t item;
       bit do_insert = $urandom_range(99, 0) < 60 && has_room();
-      stamp_t time_stamp = timebase + 8 * $urandom_range(24, 12) + $urandom_range(7, 0);
+      stamp_t time_stamp = timebase + 8 * $urandom_range(24, 12) + stamp_t'($urandom_range(7, 0));
       item = make_entry(time_stamp, $urandom_range(7, 0));
       if ($urandom_range(7, 0) == 0) begin
         int shift = $urandom_range(3, 0) == 0 ? $urandom_range(60, 0) - 30 :
             $urandom_range(8, 0) - 4;
-        request_load(timebase + stamp_t'(8 * (shift + 1)));
+        request_load(timebase + 8 * (stamp_t'(shift) + 1));
       end
       step(1'b0, do_insert, item);
     end
@@ -381,7 +383,7 @@ module tb;
     model_entry_t items[$];
     stamp_t times[3] = '{-stamp_t'(8), '0, stamp_t'(8)};
     idle(LOOKAHEAD_CYCLES + 40);
-    request_load(-stamp_t'(8 * (LOOKAHEAD_CYCLES + TQ_DEPTH + 10)));
+    request_load(-(8 * (stamp_t'(LOOKAHEAD_CYCLES) + stamp_t'(TQ_DEPTH) + 10)));
     idle(2);
     repeat (TQ_DEPTH - 4) begin
       stamp_t time_stamp = times[$urandom_range(2, 0)] + stamp_t'($urandom_range(1, 0) * 5);
@@ -400,15 +402,18 @@ module tb;
   // Two entries of one word, aborted from two cycles before to two cycles after the cycle in
   // which both are on the release port. The output lane returns their credits a cycle later.
   task automatic abort_near_release();
+    // an empty step passes no entry, and the step reads its entry only for an insert
+    /* verilator lint_off UNDRIVEN */
     model_entry_t none;
+    /* verilator lint_on UNDRIVEN */
     for (int unsigned offset = 0; offset <= 4; offset++) begin
       stamp_t word;
       stamp_t abort_at;
       idle(LOOKAHEAD_CYCLES + 40);
-      word = word_of_time(timebase) + 8 * (LOOKAHEAD_CYCLES + 20);
+      word = word_of_time(timebase) + 8 * (stamp_t'(LOOKAHEAD_CYCLES) + 20);
       abort_at = release_cycle(word) + stamp_t'(8 * offset) - 8 * 2;
-      step(1'b0, 1'b1, make_entry(word + $urandom_range(7, 0), $urandom_range(7, 0)));
-      step(1'b0, 1'b1, make_entry(word + $urandom_range(7, 0), $urandom_range(7, 0)));
+      step(1'b0, 1'b1, make_entry(word + stamp_t'($urandom_range(7, 0)), $urandom_range(7, 0)));
+      step(1'b0, 1'b1, make_entry(word + stamp_t'($urandom_range(7, 0)), $urandom_range(7, 0)));
       while (timebase + 8 != abort_at) idle(1);
       step(1'b1, 1'b0, none);
       idle(4);
@@ -438,10 +443,12 @@ module tb;
       stamp_t drive_at;
       model_entry_t item;
       drain();
-      drive_at = timebase + DAC_SAMPLES;
-      item = make_entry(word_of_time(drive_at) + LEAD + DAC_SAMPLES * (1 - late) +
-                        $urandom_range(7, 0), $urandom_range(7, 0));
-      if (model_queue.size() == 0 && is_due(item.time_stamp, drive_at + DAC_SAMPLES)) begin
+      drive_at = timebase + stamp_t'(DAC_SAMPLES);
+      item = make_entry(word_of_time(drive_at) + stamp_t'(LEAD) +
+                        DAC_SAMPLES * (1 - stamp_t'(late)) + stamp_t'($urandom_range(7, 0)),
+                        $urandom_range(7, 0));
+      if (model_queue.size() == 0 &&
+          is_due(item.time_stamp, drive_at + stamp_t'(DAC_SAMPLES))) begin
         empty_due_count++;
       end
       step(1'b0, 1'b1, item);
@@ -456,12 +463,13 @@ module tb;
     stamp_t base;
     model_entry_t item;
     drain();
-    base = word_of_time(timebase) + DAC_SAMPLES * (LOOKAHEAD_CYCLES + held + 20);
+    base = word_of_time(timebase) +
+        DAC_SAMPLES * (stamp_t'(LOOKAHEAD_CYCLES) + stamp_t'(held) + 20);
     repeat (held) begin
       step(1'b0, 1'b1, make_entry(base + DAC_SAMPLES * $urandom_range(12, 2) +
-                                  $urandom_range(7, 0), $urandom_range(7, 0)));
+                                  stamp_t'($urandom_range(7, 0)), $urandom_range(7, 0)));
     end
-    item = make_entry(to_head ? base + $urandom_range(7, 0) : base + DAC_SAMPLES * 20,
+    item = make_entry(to_head ? base + stamp_t'($urandom_range(7, 0)) : base + DAC_SAMPLES * 20,
                       $urandom_range(7, 0));
     if (model_queue.size() == held && due_heads(timebase + 2 * DAC_SAMPLES) == 0 &&
         (to_head ? key_less(item, model_queue[0]) : key_less(model_queue[held-1], item))) begin
@@ -478,10 +486,11 @@ module tb;
     stamp_t head;
     model_entry_t item;
     drain();
-    head = word_of_time(timebase) + DAC_SAMPLES * (LOOKAHEAD_CYCLES + held + 10);
+    head = word_of_time(timebase) +
+        DAC_SAMPLES * (stamp_t'(LOOKAHEAD_CYCLES) + stamp_t'(held) + 10);
     for (int unsigned index = 0; index < held; index++) begin
-      stamp_t time_stamp = index < leaving ? head + $urandom_range(7, 0) :
-          head + DAC_SAMPLES * $urandom_range(15, 5) + $urandom_range(7, 0);
+      stamp_t time_stamp = index < leaving ? head + stamp_t'($urandom_range(7, 0)) :
+          head + DAC_SAMPLES * $urandom_range(15, 5) + stamp_t'($urandom_range(7, 0));
       step(1'b0, 1'b1, make_entry(time_stamp, $urandom_range(7, 0)));
     end
     while (timebase + 2 * DAC_SAMPLES != release_cycle(head)) idle(1);
@@ -501,11 +510,13 @@ module tb;
     stamp_t head;
     model_entry_t item;
     drain();
-    head = word_of_time(timebase) + DAC_SAMPLES * (LOOKAHEAD_CYCLES + held + 10);
+    head = word_of_time(timebase) +
+        DAC_SAMPLES * (stamp_t'(LOOKAHEAD_CYCLES) + stamp_t'(held) + 10);
     for (int unsigned index = 0; index < held; index++) begin
-      stamp_t time_stamp = index < 4 ? head + DAC_SAMPLES * (index / 2) :
+      stamp_t time_stamp = index < 4 ? head + DAC_SAMPLES * (stamp_t'(index) / 2) :
           head + DAC_SAMPLES * $urandom_range(30, 10);
-      step(1'b0, 1'b1, make_entry(time_stamp + $urandom_range(7, 0), $urandom_range(7, 0)));
+      step(1'b0, 1'b1, make_entry(time_stamp + stamp_t'($urandom_range(7, 0)),
+                                  $urandom_range(7, 0)));
     end
     while (timebase != release_cycle(head)) idle(1);
     if (model_queue.size() == held - TQ_RELEASE) reset_full_count++;
@@ -515,7 +526,8 @@ module tb;
     have_last_key = 1'b0;
     idle(3);
     reset_ending = 1'b1;
-    item = make_entry(word_of_time(timebase) + LEAD + 2 * DAC_SAMPLES + $urandom_range(7, 0),
+    item = make_entry(word_of_time(timebase) + stamp_t'(LEAD) + 2 * DAC_SAMPLES +
+                      stamp_t'($urandom_range(7, 0)),
                       $urandom_range(7, 0));
     step(1'b0, 1'b1, item);
     random_traffic(200, 70, 0, 30, 8);
@@ -528,16 +540,18 @@ module tb;
     int unsigned held = TQ_DEPTH - 2;
     stamp_t head;
     drain();
-    head = word_of_time(timebase) + DAC_SAMPLES * (LOOKAHEAD_CYCLES + held + 10);
+    head = word_of_time(timebase) +
+        DAC_SAMPLES * (stamp_t'(LOOKAHEAD_CYCLES) + stamp_t'(held) + 10);
     for (int unsigned index = 0; index < held; index++) begin
-      stamp_t time_stamp = index < 4 ? head + DAC_SAMPLES * (index / 2) :
+      stamp_t time_stamp = index < 4 ? head + DAC_SAMPLES * (stamp_t'(index) / 2) :
           head + DAC_SAMPLES * $urandom_range(30, 10);
-      step(1'b0, 1'b1, make_entry(time_stamp + $urandom_range(7, 0), $urandom_range(7, 0)));
+      step(1'b0, 1'b1, make_entry(time_stamp + stamp_t'($urandom_range(7, 0)),
+                                  $urandom_range(7, 0)));
     end
     while (timebase != release_cycle(head)) idle(1);
     if (model_queue.size() == held - TQ_RELEASE) abort_full_count++;
     step(1'b1, 1'b1, make_entry(head, 0));
-    step(1'b0, 1'b1, make_entry(word_of_time(timebase) + LEAD + 2 * DAC_SAMPLES, 1));
+    step(1'b0, 1'b1, make_entry(word_of_time(timebase) + stamp_t'(LEAD) + 2 * DAC_SAMPLES, 1));
     random_traffic(200, 70, 0, 30, 8);
     drain();
   endtask
