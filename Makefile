@@ -12,16 +12,36 @@ include tools/tools.mk
 .PHONY: all lint elab test unit synth pnr clean
 all: lint test elab
 
-# lint
+# lint of each build, of each build with its checkers bound under the
+# top-level testbench, and of every unit testbench. the testbenches keep a
+# timescale that the RTL has not, so their runs give it to every file. the
+# waivers of dv/lint hold for files under dv alone.
 LINT_STEPS := $(foreach build,$(BUILD),lint-verilator-$(build) lint-slang-$(build))
-.PHONY: $(LINT_STEPS)
-lint: $(LINT_STEPS)
+LINT_TB_STEPS := $(foreach build,$(BUILD),lint-verilator-tb-$(build) lint-slang-tb-$(build))
+LINT_UNIT_STEPS := $(foreach unit,$(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f)), \
+	lint-verilator-unit-$(unit) lint-slang-unit-$(unit))
+LINT_TB_VERILATOR := --timing --timescale 1ns/1ps --top-module tb rtl/lint/verilator.vlt dv/lint/verilator.vlt
+LINT_TB_SLANG := --timescale 1ns/1ps --top tb -f rtl/lint/slang.args
+.PHONY: $(LINT_STEPS) $(LINT_TB_STEPS) $(LINT_UNIT_STEPS)
+lint: $(LINT_STEPS) $(LINT_TB_STEPS) $(LINT_UNIT_STEPS)
 
 $(filter lint-verilator-%,$(LINT_STEPS)): lint-verilator-%:
 	verilator --lint-only -Wall --quiet --top-module $(TOP) rtl/lint/verilator.vlt -f rtl/tmg_$*.f $(PARAMS_$*)
 
 $(filter lint-slang-%,$(LINT_STEPS)): lint-slang-%:
 	slang --quiet -Wextra -Werror --top $(TOP) -f rtl/lint/slang.args -f rtl/tmg_$*.f $(PARAMS_$*)
+
+$(filter lint-verilator-%,$(LINT_TB_STEPS)): lint-verilator-tb-%:
+	verilator --lint-only -Wall --quiet $(LINT_TB_VERILATOR) -f dv/tb/tb.f $(PARAMS_$*)
+
+$(filter lint-slang-%,$(LINT_TB_STEPS)): lint-slang-tb-%:
+	slang --quiet -Wextra -Werror $(LINT_TB_SLANG) -f dv/tb/tb.f $(PARAMS_$*)
+
+$(filter lint-verilator-%,$(LINT_UNIT_STEPS)): lint-verilator-unit-%:
+	verilator --lint-only -Wall --quiet $(LINT_TB_VERILATOR) -f dv/unit/$*/tb.f
+
+$(filter lint-slang-%,$(LINT_UNIT_STEPS)): lint-slang-unit-%:
+	slang --quiet -Wextra -Werror $(LINT_TB_SLANG) -f dv/unit/$*/tb.f
 
 # elaboration check
 ELAB_STEPS := $(addprefix elab-,$(BUILD))

@@ -18,6 +18,10 @@ Flow
 =============== ================================================ ====================================
 target          runs                                             passes when
 =============== ================================================ ====================================
+``lint``        Verilator ``-Wall`` and slang ``-Wextra`` on     neither tool reports a warning
+                each build alone, on each build with its         that is not waived
+                checkers bound under the top-level testbench,
+                and on every unit testbench
 ``test``        the model's own checks, the measured targets,    every test prints ``PASS`` and no
                 and every unit testbench, top-level case,        error, or is listed in
                 directed top-level test (both builds) and        ``dv/known_failing.txt``
@@ -32,6 +36,17 @@ target          runs                                             passes when
 ``mutants``     the rows of ``dv/mutants/table.csv`` whose unit  every run mutant is killed or waived
                 is in ``MUTANT_UNITS``
 =============== ================================================ ====================================
+
+``make lint`` runs both tools three ways: on the file list of each build
+with ``tmg_top`` as the top, which holds no checker and no testbench, on
+``dv/tb/tb.f`` with the parameters of each build, which binds every checker
+of ``rtl/tmg_chk.f`` into the design it checks, and on the ``tb.f`` of every
+unit testbench with the checkers of its unit. The testbench runs give every
+file the testbenches' timescale, since the RTL has none. Waivers are kept
+in ``rtl/lint/`` for the RTL and the checkers, in ``dv/lint/`` for the
+testbenches, or in ``lint_off`` comments around the lines they cover, each
+with its reason beside it. A tool that is missing or stops fails the
+target. The formal harnesses of ``dv/formal`` are not linted.
 
 ``make formal`` prints one line a proof, with its mode and depth, and
 ``N passed, N failed``. A bounded proof is named as such with its depth. A

@@ -103,7 +103,7 @@ versions.
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both builds, waivers in `rtl/lint/` |
+| `make lint` | Verilator `-Wall` and slang on both builds, on both builds with their checkers bound under the top-level testbench, and on every unit testbench, waivers in `rtl/lint/` and `dv/lint/` |
 | `make test` | unit testbenches in `dv/unit/`, top-level cases in `dv/tests/cases/`, seeded random programs of both builds (`dv/gen/`, seeds in `dv/tests/random_seeds.txt`), directed host tests on both builds, the model's own checks and the measured targets below, with every top-level run compared word for word with the reference model in `dv/model/` |
 | `make elab` | synthesis lint of both builds for latches, loops and undriven or multiply driven nets |
 | `make coverage` | line and branch coverage under Verilator of the tests of `make test`, except the model's checks and the measured targets |
