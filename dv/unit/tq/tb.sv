@@ -522,7 +522,10 @@ module tb;
   // Entries in every group and a pair on the release port when rst_n falls between two edges.
   // The insert in the first cycle after the reset is due at once.
   task automatic reset_full_queue();
+    // the reset drops the head that the fill returns
+    /* verilator lint_off UNUSEDSIGNAL */
     stamp_t head;
+    /* verilator lint_on UNUSEDSIGNAL */
     bit released;
     model_entry_t item;
     fill_to_release(TQ_DEPTH - 4, head, released);
