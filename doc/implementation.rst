@@ -179,13 +179,14 @@ Slacks are at the slow corner with ideal clocks and unbuffered nets, which
 is pessimistic on nets of high fan-out. The layout estimate of synthesis
 (its log line is named in the Tools manual) adds buffers, wires and a clock
 tree, and is the figure that the whole builds must meet. Hold is not timed
-in synthesis. Areas include the macros. Every row is of commit 9f55fb3, the
-input commit of release 1.0, from ``make synth`` (the large build and the
-units), ``make synth-small`` and the ``small_top`` run of ``make pnr``. The
-lane and readout lane keep the modules listed under Equivalence. ``make
-synth`` took 7 min 37 s and ``make synth-small`` 1 min 54 s on eight cores,
-and synthesis peaked at 8.8 GB for the large build and 4.5 GB for the small
-build.
+in synthesis. Areas include the macros. Every row is of commit 71d956b,
+whose synthesizable RTL is that of the layouts below (commit 23877f8) with
+comments and formatting changed, from ``make synth`` (the large build and
+the units), ``make synth-small`` and the ``small_top`` run of ``make
+pnr-small``. The lane and readout lane keep the modules listed under
+Equivalence. ``make synth`` took 11 min 13 s and peaked at 9.8 GB, and
+``make synth-small`` took 2 min 41 s and peaked at 5.5 GB, on eight cores
+shared with an equivalence check.
 
 .. list-table::
    :header-rows: 1
@@ -199,39 +200,39 @@ build.
      - layout estimate (ps)
    * - large build
      - ``make synth-large``
-     - 3,113,201
-     - 356,108
-     - 563,725
-     - -684.8
-     - +110
+     - 3,846,140
+     - 403,265
+     - 674,343
+     - -363.3
+     - +38
    * - small build
      - ``make synth-small``
-     - 1,015,761
-     - 124,639
-     - 179,606
-     - -315.9
-     - +8
+     - 1,195,296
+     - 136,474
+     - 206,706
+     - -412.4
+     - +13
    * - small build's top with boxes
-     - ``make synth-small_top``, run by ``make pnr``
-     - 83,359
-     - 18,536
-     - 17,743
-     - -115.3
-     - +35
+     - ``make synth-small_top``, run by ``make pnr-small``
+     - 88,590
+     - 19,633
+     - 18,504
+     - -164.7
+     - +57
    * - ``tmg_lane``
      - ``make synth-tmg_lane``
-     - 285,066
-     - 28,782
-     - 49,614
-     - -495.6
-     - +18
+     - 370,521
+     - 34,139
+     - 62,774
+     - -815.9
+     - +11
    * - ``tmg_ro``
      - ``make synth-tmg_ro``
-     - 388,058
-     - 49,362
-     - 64,036
-     - -732.0
-     - +8
+     - 387,032
+     - 49,393
+     - 64,097
+     - -703.0
+     - +13
    * - ``tmg_fetch``
      - ``make synth-tmg_fetch``
      - 29,021
@@ -255,11 +256,11 @@ build.
      - +131
    * - ``tmg_host``
      - ``make synth-tmg_host``
-     - 11,632
-     - 2,371
-     - 1,690
-     - +495.6
-     - +542
+     - 23,954
+     - 5,595
+     - 3,746
+     - -197.1
+     - +1
    * - ``tmg_fb``
      - ``make synth-tmg_fb``
      - 62,077
@@ -267,35 +268,28 @@ build.
      - 8,981
      - +597.5
      - +396
+   * - ``tmg_xt``
+     - ``make synth-tmg_xt``
+     - 14,900
+     - 1,032
+     - 1,908
+     - +741.7
+     - +589
 
-The clock gates of the lanes' banks (Power, Clock gates of the lanes)
-changed both blocks after the release. On commit ff7863b, whose RTL the
-later commits of this change keep, ``make synth-tmg_lane`` gives 284,455
-cells, 28,785 registers, an area of 49,576 um2, a worst setup slack of
--349.2 ps and a layout estimate met by 30 ps, and ``make synth-tmg_ro``
-gives 387,032 cells, 49,393 registers, 64,097 um2, -703.0 ps and an
-estimate met by 13 ps. With the predistorter, on commit 3869597, ``make
-synth-tmg_lane`` gives 370,521 cells, 34,139 registers, an area of
-62,774 um2, a worst setup slack of -815.9 ps and a layout estimate met by
-11 ps, whose latest path runs in ``tmg_pd`` from a coefficient of the
-active set into the first sum stage. On commit 46f4e90, whose RTL is
-that of 3869597, ``make synth`` synthesized the large build whole in
-7 min 23 s at a peak of 9.3 GB: 3,846,140 cells, 403,265 registers,
-674,343 um2, a worst setup slack of -363.3 ps and a layout estimate met by
-38 ps. Its units gave the figures above, and ``tmg_host`` met the estimate
-by 1 ps, on the path from ``s_axil_awaddr`` into the lane lead's load
-value ``tb_lane_load_q``. ``make synth-small`` gave 1,195,296 cells,
-136,474 registers, 206,707 um2, -412.4 ps and 13 ps in 2 min 15 s at
-5.2 GB, and ``make netlist`` passed both of its checks on that netlist.
-
-The latest path of the layout estimate runs in the large build within the
-phase pipeline of a lane's frame unit, from
-``g_lane[5].u_lane.u_frame.u_phase.side_q3`` to ``sum_y_q4`` (+110 ps), and
-in the small build within an envelope slot of a lane (+8 ps). Both builds
-meet the clock in the estimate. Synthesis is repeatable. The netlists of
-``tmg_lane``, ``tmg_ro`` and ``tmg_fetch`` written by ``make synth`` are
-byte for byte those that ``make pnr`` made and laid out. ``make netlist``
-passed on the netlist of ``make synth-small`` (Netlist checks).
+The latest path of the layout estimate runs in the large build from a
+readout lane's queue into the tone deltas of its frame unit (+38 ps), in
+the small build and its top from ``s_axil_awaddr`` into the lane lead's
+load value ``tb_lane_load_q`` of the host (+13 ps and +57 ps), which is
+also the host's own latest path (+1 ps), and in the lane within the frame
+unit's front stage (+11 ps). Every run meets the clock in the estimate.
+The figures of the large build, the small build and the lane are those
+that commit 3869597 gave before the predistorter's identity set moved into
+the package, and synthesis is repeatable: the netlists of ``tmg_lane``
+and ``tmg_ro`` written by ``make synth`` are those that the layouts below
+were made from. ``make netlist`` passed both of its checks on the netlist
+of ``make synth-small`` (Netlist checks). The release 1.0 figures, without
+the bank gates and the predistorter, were 3,113,201 cells and +110 ps for
+the large build and 285,066 cells and +18 ps for the lane.
 
 Layout
 ------
