@@ -35,6 +35,12 @@ ifeq ($(DESIGN_NAME),tmg_sched)
 export CORE_UTILIZATION = 30
 endif
 
+# the crossbar's 3,506 pins do not fit round a die sized for its cells at
+# 40%, where pin placement gives up
+ifeq ($(DESIGN_NAME),tmg_xt)
+export CORE_UTILIZATION = 8
+endif
+
 # repair before routing leaves room for the slew, load and hold time that
 # routed wires change. with 20% and no hold margin the lane ended with 3 slew
 # and 76 hold violations, with these settings with none and 7, which the
