@@ -294,6 +294,230 @@ the large build and 285,066 cells and +18 ps for the lane.
 Layout
 ------
 
+The RTL of commit 23877f8, whose synthesizable RTL is that of the landing
+apart from comments and formatting, was laid out on eight cores, with
+never two runs of the blocks or the small build at once. ``make pnr`` was started as one command. It laid out the
+lane, and it was stopped in the lane's equivalence check, whose proof of
+``tmg_pd`` had by then run for 30 minutes beside another run of the same
+proof (Equivalence). The other runs were then made by ``make pnr-<run>`` in
+the same folder, the blocks before the small build, with the settings of
+this commit. The first run of ``tmg_xt`` stopped in pin placement and was
+made again with its utilization setting. The setup and hold slacks at each
+corner are those of ``make corners-<run>``, which every layout run calls
+after its final report and which times the routed design on the
+parasitics of that report. The violation counts are those of the final
+report's ``report_check_types``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - target
+     - standard cells
+     - macros
+     - setup, WC (ps)
+     - hold, WC (ps)
+     - setup, BC (ps)
+     - hold, BC (ps)
+     - DRC
+     - unrouted
+     - slew
+     - capacitance
+     - fanout
+   * - ``tmg_lane``
+     - ``make pnr-tmg_lane``
+     - 450,004
+     - 32
+     - +326.6
+     - +49.9
+     - +1,111.2
+     - +33.9
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``tmg_ro``
+     - ``make pnr-tmg_ro``
+     - 444,389
+     - 8
+     - +455.9
+     - +27.2
+     - +1,478.0
+     - +16.6
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - small build
+     - ``make pnr-small``
+     - 197,811
+     - 7
+     - +5.8
+     - +87.0
+     - +1,104.3
+     - +37.6
+     - 0
+     - 0
+     - 8
+     - 0
+     - 0
+   * - ``tmg_fetch``
+     - ``make pnr-tmg_fetch``
+     - 46,724
+     - 16
+     - +836.5
+     - +76.7
+     - +1,706.8
+     - +37.4
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``tmg_sched``
+     - ``make pnr-tmg_sched``
+     - 24,052
+     - 0
+     - +595.6
+     - +95.0
+     - +1,234.5
+     - +38.3
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``tmg_exec``
+     - ``make pnr-tmg_exec``
+     - 29,398
+     - 0
+     - +584.8
+     - +89.2
+     - +1,554.4
+     - +38.2
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``tmg_host``
+     - ``make pnr-tmg_host``
+     - 40,053
+     - 0
+     - +922.0
+     - +91.6
+     - +1,685.2
+     - +38.0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``tmg_fb``
+     - ``make pnr-tmg_fb``
+     - 79,968
+     - 0
+     - +1,146.1
+     - +93.8
+     - +1,827.3
+     - +39.3
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+
+
+Every run routes with no DRC violation and meets setup and hold at both
+corners. The small build's top misses the slew limit of 320 ps at four
+pins, two in each lane: ``lane_host_status_o[0]`` at 468.3 ps and
+466.7 ps, and ``lane_host_mem_o[116]`` at 338.1 ps and 334.1 ps, each with
+the top's first buffer of the net behind it. The lane's timing model gives
+each of these outputs a capacitance of 40.9 fF and a transition of 391 ps
+at that load alone, before any wire of the top, because the lane's run
+places no load on its outputs and its repair sees none. The other runs meet every limit.
+The top meets setup at the slow corner by 5.8 ps.
+
+Every routed netlist is proved equal to its RTL except one module of the
+lane. The small build's top is proved equal to the reference of the boxed
+top in 80 s, and each of the six units of the large build in one check.
+The readout lane's five checks (its top, ``tmg_tq``, ``tmg_frame``,
+``tmg_nco_table`` and the routed netlist against the synthesized one) end
+equal. Of the lane's checks, the routed netlist against the synthesized
+one and every kept module but ``tmg_pd`` end equal, and the proof of
+``tmg_pd`` ends undecided (Equivalence).
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - clock latency (ps)
+     - skew (ps)
+     - hold buffers
+     - flow
+     - peak memory of the layout tool
+   * - ``tmg_lane``
+     - 662.7 to 689.6
+     - 26.9
+     - 13,014 (2.9%)
+     - 31 min 43 s
+     - 7.7 GB
+   * - ``tmg_ro``
+     - 691.8 to 719.9
+     - 28.1
+     - 7,132 (1.6%)
+     - 18 min 48 s
+     - 6.7 GB
+   * - small build
+     - 510.6 to 1,040.3
+     - 529.7
+     - 24,241 (12.3%)
+     - 11 min 14 s
+     - 5.9 GB
+   * - ``tmg_fetch``
+     - 258.3 to 329.8
+     - 71.4
+     - 6,008 (12.9%)
+     - 3 min 32 s
+     - 1.1 GB
+   * - ``tmg_sched``
+     - 166.1 to 169.5
+     - 3.3
+     - 318 (1.3%)
+     - 1 min 19 s
+     - 0.6 GB
+   * - ``tmg_exec``
+     - 208.7 to 212.6
+     - 3.9
+     - 5,157 (17.5%)
+     - 1 min 27 s
+     - 0.6 GB
+   * - ``tmg_host``
+     - 311.5 to 319.0
+     - 7.5
+     - 1,734 (4.3%)
+     - 1 min 25 s
+     - 1.0 GB
+   * - ``tmg_fb``
+     - 235.2 to 239.1
+     - 3.9
+     - 4,479 (5.6%)
+     - 2 min 25 s
+     - 1.4 GB
+
+Latency and skew are those of the clock tree step itself, before any
+repair, over every register and macro clock pin. Hold buffers are those
+that the repairs after the tree, after global routing and after detailed
+routing inserted, counted against the run's standard cells. The flow times
+are the wall times of the flow's steps from the synthesized netlist to the
+final report, with the abstract and timing models of the blocks, read from
+the flow's logs, on a machine shared with CI and equivalence checks.
+
+Release 1.0 layout
+~~~~~~~~~~~~~~~~~~
+
 Commit 9f55fb3, the input commit of release 1.0, was laid out by ``make
 pnr`` as one command. It ran the eight runs one after another and exited 0
 after 79 minutes on eight cores, which a run of CI shared during the lane's
@@ -1075,8 +1299,28 @@ synthesized module, and boxes count kept modules and macros.
      - equal
      - 3 s
 
-Both synthesized netlists are proved equal to their RTL, module by
-module. The synthesized netlist of ``tmg_fetch``, which has clock gates on
+On commit 23877f8, with the predistorter, every module of the lane but
+``tmg_pd`` and every module of the readout lane is proved equal to its RTL,
+and both routed blocks to their synthesized netlists. The lane's checks
+took 4 s (``tmg_env``, ``tmg_nco_table``) to 2 min 39 s (``tmg_frame``), and
+the routed lane 34 s. The readout lane's took 3 s to 3 min 7 s (its top),
+and the routed readout lane 18 s. These figures come from the lane's check
+run again on the routed lane of ``make pnr-tmg_lane`` by a copy of the
+module script that leaves out ``tmg_pd``, after ``make pnr`` was stopped,
+and from ``make pnr-tmg_ro``. The proof of ``tmg_pd`` was run by
+``tools/equiv.sh`` on the lane's synthesized netlist, which is the one laid
+out. It ended undecided after 3,593 s on two threads at 4.7 GB, with 3,303
+of its compare points open, the hardest over about 2,100 gates and 106
+inputs and registers. A second run, with a budget
+of 9,000 s on four threads, was stopped after 3,840 s without a verdict,
+because the layouts and CI that ran beside it needed its memory. The
+module holds 5,355 registers and 192 products of 16 by 16 bits between
+them. No routed netlist with the predistorter is therefore fully proved
+equal to its RTL. The crossbar, a unit of its own in the large build, and
+the small build's top, which holds it, are proved in one check each.
+
+The release's checks follow. Both synthesized netlists are proved equal to
+their RTL, module by module. The synthesized netlist of ``tmg_fetch``, which has clock gates on
 its instruction memory, was proved equal to its RTL in one check of 36 s by
 ``make equiv-synth UNIT=fetch``, with its 16 memory macros compared at
 their pins. That check was not run again on commit 9f55fb3, whose ``make

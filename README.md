@@ -34,13 +34,15 @@ Since the release, the register banks that an idle lane still clocked
 lane's output register and the readout lane's word control) sit behind
 clock gates, and `make power` measures the readout lane too. The layout
 settings balance the blocks' clock trees across their gates and time their
-ports from their own trees, which two layout attempts on earlier RTL
-measured. The predistorter of the requirements' later work (per-lane
-predistortion for line response and crosstalk) is built into every output
-lane with its crossbar and registers, and passes the tests, `make power`,
-`make synth`, `make synth-small` and `make netlist` below, but the layouts
-and the equivalence checks have not been run on it, so it is not yet a
-release. The measured results name the commit and
+ports from their own trees. The predistorter of the requirements' later
+work (per-lane predistortion for line response and crosstalk) is built
+into every output lane with its crossbar and registers. It passes the
+tests, `make power`, `make synth`, `make synth-small` and `make netlist`,
+and every run is laid out with it. Two checks are still open, so it is not
+yet a release: the equivalence check of the predistorter module in the
+lane's netlist ends undecided, and the small build's top misses the slew
+limit at four pins of its lanes (Known issues).
+The measured results name the commit and
 the make target of each figure. Missed targets and other limits are listed
 under Known issues.
 
@@ -161,25 +163,31 @@ cells, is too large to lay out whole.
 | line and branch coverage | 90% | 99.1% lines, 98.0% branches, 66 of 66 cover points, every random seed counted | `make coverage` |
 
 The figures of this table were measured on commit 1f2ac0b, by `bash
-.ci/run` for those of `make test` and `make coverage`, on 3869597, which
-differs from it in a comment and the documents, for the synthesis runs
-below, and on c8f5c88 for those of `make power`, which gave the figures of
-3869597 again for every lane but the predistorting one. With the predistorter, the lane meets 320 MHz in the layout
-estimate of `make synth-tmg_lane` with 11 ps to spare (370,521 cells), and
-the readout lane in that of `make synth-tmg_ro` with 13 ps. On commit
-46f4e90, with the predistorter, `make synth` synthesizes the large build
-whole, 3,846,140 cells meeting 320 MHz in the layout estimate with 38 ps
-to spare, in 7 min 23 s and 9.3 GB, and `make synth-small` the small
-build, 1,195,296 cells with 13 ps to spare, and `make netlist` passes on
-the small build's netlist. On release 1.0 `make pnr` routed every run
-with no DRC violation, met setup and hold at the slow and the fast corner
-in each, and proved each routed netlist equal to its RTL. No run has been
-laid out with the predistorter (Known issues). `make
-netlist` runs the chain case on the small build's synthesized netlist
-against the model and leaves reset with every control output known. The
-unit figures, the layout of each run and the power breakdown are in the
-Implementation manual (`doc/implementation.rst`), sections Results and
-Power.
+.ci/run` for those of `make test` and `make coverage`, on 07302f2 for
+those of `make purity` and on c8f5c88 for those of `make power`. The
+synthesizable RTL of those commits is that of the layouts below, and later
+commits changed its comments and formatting alone.
+
+On commit 71d956b `make synth` synthesizes the large build whole, 3,846,140
+cells meeting 320 MHz in the layout estimate with 38 ps to spare, in
+11 min 13 s and 9.8 GB, and `make synth-small` the small build, 1,195,296
+cells with 13 ps to spare. Every unit meets the estimate, the host by
+1 ps. `make netlist` runs the chain case on the small build's synthesized
+netlist against the model and leaves reset with every control output
+known, and passes.
+
+The RTL of commit 23877f8 was laid out run by run (`make pnr-<run>`): the
+lane and readout lane blocks, the small build from those blocks with the
+crossbar in its top, and the seven units of the large build with the
+crossbar among them. Every run routes with no DRC violation and meets
+setup and hold at the slow and the fast corner. Every run but the small
+build's top meets the slew, load and fanout limits. The blocks hold 2.9%
+(lane) and 1.6% (readout lane) hold buffers, against 16.2% and 16.8% in
+release 1.0. Every routed netlist is proved equal to its RTL, except the
+predistorter module inside the lane, whose check ends undecided (Known
+issues). The unit figures, the layout of each run and the power breakdown
+are in the Implementation manual (`doc/implementation.rst`), sections
+Results and Power.
 
 ## Known issues
 
@@ -197,24 +205,33 @@ Power.
   wakes miss the 4-cycle figure of the share target (`make share`). Their
   conditional pulses still meet the 48-cycle feedback target (`make
   feedback`).
-- The small build's top holds 18,258 hold buffers, 10.5% of its standard
-  cells (`make pnr-small`, commit d52a35e). The blocks' trees now have a
-  skew limit and their ports are timed from their own trees, so their
-  timing models ask for each input to be held for the latency of the
-  block's tree (up to 631 ps at the slow corner), while the top's tree is
-  balanced on its own registers and the block pins and its ports are timed
-  against the ideal clock edge. The top's tree would have to take in the
-  blocks' latency, and its ports be timed from its own tree, before these
-  buffers go. The blocks hold 11,762 in the lane (3.3%, `make
-  pnr-tmg_lane`, commit 6f8e45b) and 5,457 in the readout lane (1.2%,
-  `make pnr-tmg_ro`, commit 56cd38f), against 65,551 and 88,982 in release
-  1.0, and the small build with its blocks 47,239 in 1,334,070 cells
-  (3.5%). The lane keeps 40 ps of hold in hand, where the readout lane
-  keeps 10 ps, and was not laid out with the smaller margin. The layout
-  table of the Implementation manual is still that of release 1.0, and
-  these runs are listed under Block clock trees. Their RTL is that of the
-  bank gates before their final review and before the predistorter, so
-  `make pnr` has to run again on the RTL of this commit.
+- The small build's top holds 24,241 hold buffers, 12.3% of its 197,811
+  standard cells, and meets setup at the slow corner by 5.8 ps (`make
+  pnr-small`, commit 23877f8). The blocks' trees have a skew limit and their
+  ports are timed from their own trees, so their timing models ask for each
+  input to be held for the latency of the block's tree, while the top's tree
+  is balanced on its own registers and the block pins (skew 529.7 ps) and
+  its ports are timed against the ideal clock edge. The top's tree would
+  have to take in the blocks' latency, and its ports be timed from its own
+  tree, before these buffers go. The blocks hold 13,014 hold buffers in the
+  lane (2.9%) and 7,132 in the readout lane (1.6%), against 65,551 and
+  88,982 in release 1.0.
+- The small build's top misses the slew limit of 320 ps at four pins of its
+  two lanes, `lane_host_status_o[0]` (468.3 ps and 466.7 ps) and
+  `lane_host_mem_o[116]` (338.1 ps and 334.1 ps), so `make pnr-small` fails
+  its check (commit 23877f8). The lane drives each of these outputs through
+  about 41 fF of its own wire, because its run puts no load on its outputs,
+  and the top adds the wire to its first buffer. Loading the blocks'
+  outputs in their layouts is the fix under trial.
+- The equivalence check of the predistorter module (`tmg_pd`) in the
+  lane's netlist ends undecided: after 3,600 s on two threads 3,303 of its
+  compare points were open, with its 192 products between registers. A
+  second run with 9,000 s on four threads was stopped after 3,840 s without
+  a verdict, because the layouts and CI beside it needed its memory. Every
+  other module of the lane and the routed lane against its synthesized
+  netlist are proved equal (`make pnr-tmg_lane`, commit 23877f8). The
+  module is kept whole in synthesis. Split into one kept module for each
+  of the eight samples of a word, each proof would hold 24 products.
 - The equivalence checks of the small build's top and of the lane's envelope
   slot and interpolator run with their check of clock and reset logic off,
   so glitches on their clocks and resets are not looked for, because the
@@ -287,12 +304,16 @@ Power.
   the first 30 rows are on control lines and 14 on datapath lines.
 - Fetch weights its arbitration by share only coarsely. Among threads with
   equal window levels, those with a nonzero share go first.
-- The predistorter is not closed: no run has been laid out with it (`make
-  pnr`), and no equivalence check has run on it. `make power` measures one
-  non-identity set, with one of the two crosstalk sources enabled. The
-  host's unit synthesis meets the layout estimate by 1 ps, on the add of
-  the lane lead to a timebase load value written on the register port
-  (`make synth`, `tmg_host`).
+- The host's unit synthesis meets the layout estimate by 1 ps, on the add
+  of the lane lead to a timebase load value written on the register port
+  (`make synth`, `tmg_host`). `make power` measures one non-identity
+  predistorter set, with one of the two crosstalk sources enabled.
+- The predistorter's clock gate enable is formed in the cycle from the
+  lane's mixer word and the crossbar's flags and pre-cursor samples, and a
+  commit's source select runs from the host's register through the lane to
+  the crossbar and back into the lane in one cycle. The lane block's run
+  times these paths against the port budgets of the constraints only, so
+  they are timed end to end only in a layout of the whole build.
 - The register port takes one write every second cycle and the testbench
   places its writes at least three cycles apart, so a shadow write in the
   cycle of its commit, or a write in the second cycle after an abort, is not
