@@ -1005,6 +1005,16 @@ the top's tree found 5,109 endpoints short of hold, the worst by 525 ps at
 ``u_host.u_mem.rd_id_q[2]``, and inserted 11,704 hold buffers. The top's
 tree and port timing were not changed in either attempt.
 
+The settings of the second attempt are those of the layouts of commit
+23877f8 above, with the predistorter in the lane. The lane's tree reaches
+its registers and macros at 662.7 to 689.6 ps (skew 26.9 ps) and the
+readout lane's at 691.8 to 719.9 ps (skew 28.1 ps). The lane holds 13,014
+hold buffers in 450,004 standard cells (2.9%) and the readout lane 7,132
+in 444,389 (1.6%), against 65,551 (16.2%) and 88,982 (16.8%) in the
+release. The small build's top holds 24,241 in 197,811 (12.3%), with a
+skew of 529.7 ps, and counted with its blocks the small build holds 57,401
+hold buffers in 1,542,208 standard cells (3.7%).
+
 Small build
 ~~~~~~~~~~~
 
