@@ -428,7 +428,19 @@ report's ``report_check_types``.
      - 0
      - 0
      - 0
-
+   * - ``tmg_xt``
+     - ``make pnr-tmg_xt``
+     - 23,740
+     - 0
+     - +1,111.8
+     - +96.7
+     - +1,477.3
+     - +40.8
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
 
 Every run routes with no DRC violation and meets setup and hold at both
 corners. The small build's top misses the slew limit of 320 ps at four
@@ -506,6 +518,12 @@ one and every kept module but ``tmg_pd`` end equal, and the proof of
      - 4,479 (5.6%)
      - 2 min 25 s
      - 1.4 GB
+   * - ``tmg_xt``
+     - 190.3 to 197.5
+     - 7.2
+     - 201 (0.8%)
+     - 51 s
+     - 0.7 GB
 
 Latency and skew are those of the clock tree step itself, before any
 repair, over every register and macro clock pin. Hold buffers are those
