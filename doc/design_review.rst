@@ -45,7 +45,7 @@ First review
      - ``dv/unit/sched`` (dispatch and charge predicted cycle by cycle,
        directed cases 0 and 4 wake threads that have used their share, with
        shares summing to less than 64), ``target/feedback-spent-full``
-       (shares summing to 64, 82 cycles, listed as known failing)
+       (shares summing to 64, 86 cycles, listed as known failing)
    * - Eight simultaneous wakes cannot all issue within 4 cycles.
      - high
      - Waits and result branches of every woken thread complete in the wake
@@ -166,7 +166,7 @@ Third review
        The requirement stays unmet for it. The fourth review later placed
        fresh spent wakes in class 2.
      - ``make feedback-spent``. Test ``target/feedback-spent-full`` (shares
-       summing to 64) misses the target at 82 cycles and is listed in
+       summing to 64) misses the target at 86 cycles and is listed in
        ``dv/known_failing.txt``, and ``target/feedback-spent`` (shares
        summing to 56) meets it at 34 cycles
    * - A timebase load cuts released pulses and drops open windows with no

@@ -725,7 +725,7 @@ gives the outcome of the latest run of that test.
        at eight phases of the share window
      - ``make feedback-spent`` (tests ``target/feedback-spent`` and
        ``target/feedback-spent-full``)
-     - 34 cycles with shares summing to 56, and 82 cycles with shares
+     - 39 cycles with shares summing to 56, and 86 cycles with shares
        summing to 64, a missed target listed in ``dv/known_failing.txt``
    * - Purity: SFDR of 90 dBc and 1.5 LSB rms, under the identity set and
        under the line equalizer with a crosstalk term
@@ -1555,26 +1555,33 @@ Results
 =======
 
 The figures below come from one run of ``bash .ci/run`` on a clean clone of
-commit 1f2ac0b, with the clock gates of the lanes' banks and the
+commit 9f0fd99, with the clock gates of the lanes' banks and the
 predistorter in the output lanes, with an empty ``HOME``, on eight cores
-shared with another run of it. It exited 0 after 33 minutes. Lint passed
-on both builds, and the elaboration check on both with 159 warnings a
-build, all of registers that feed a clock-gate enable.
+shared with layout and equivalence runs. It exited 0 after 34 minutes.
+Lint passed on both builds, on the top-level testbench of each build with
+every checker bound, and on the eleven unit testbenches. The elaboration
+check passed on both builds, with warnings only on registers that feed a
+clock-gate enable.
 
 Tests
 -----
 
-``make test`` ran 242 tests: 11 unit testbenches, 61 top-level cases, 17
+``make test`` ran 252 tests: 11 unit testbenches, 71 top-level cases, 17
 directed tests on each build, 129 random seeds, the model's own checks and
-six measured targets. 241 passed. ``target/feedback-spent-full`` failed as
+six measured targets. 251 passed. ``target/feedback-spent-full`` failed as
 listed in ``dv/known_failing.txt``. With shares summing to 64 a woken
 thread that has spent its share gets its pulse 86 cycles after the last
 ADC word, against 48. The measured figures are those of the README, and
 the directed tests ``mem_rate`` of both builds move each 256-beat burst in
-255 cycles from first to last beat. ``make coverage`` reached 99.1% of the
-lines (3,858 of 3,892) and 98.0% of the branches (876 of 894), and hit 66
-of 66 cover points. ``make formal`` passed its 10 proofs. ``make mutants``
-killed 33 of the 34 rows, and row 02 is waived.
+255 cycles from first to last beat. ``make coverage`` ran 245 tests and
+reached 99.2% of the lines (3,855 of 3,885) and 98.0% of the branches (876
+of 894), and hit 66 of 66 cover points. ``make formal`` passed its 16
+proofs. ``make mutants`` killed 33 of the 34 rows, and row 02 is waived.
+
+On commit 1f2ac0b, before the cases and checks of the requests that meet
+on the predistorter, the exact ``CLIP`` timing, the two new proofs and the
+lint of the testbenches, the same run exited 0 after 33 minutes with 242
+tests, of which 241 passed, 99.1% of the lines and 98.0% of the branches.
 
 On release 1.0 (commit 9f55fb3) the same run exited 0 after 33 minutes
 with 198 tests, of which 197 passed, 99.3% of the lines, 98.0% of the

@@ -110,7 +110,7 @@ versions.
 | `make elab` | synthesis lint of both builds for latches, loops and undriven or multiply driven nets |
 | `make coverage` | line and branch coverage under Verilator of the tests of `make test`, except the model's checks and the measured targets |
 | `make formal` | SymbiYosys proofs in `dv/formal/` |
-| `make mutants` | the 30 planted faults of `dv/mutants/table.csv` against their tests |
+| `make mutants` | the 34 planted faults of `dv/mutants/table.csv`, deliberate test bugs applied to copies of the tree, against their tests |
 | `make feedback`, `make purity`, `make share`, `make feedback-spent`, `make pd-worth` | the measured targets, also run by `make test` |
 | `make power` | flop toggles and report_power of an idle and a playing lane, of a lane playing through a non-identity predistorter set, and of an idle and an acquiring readout lane, outside CI |
 | `make synth`, `make synth-small`, `make pnr`, `make netlist` | synthesis, layout and netlist checks, outside CI (Implementation manual, Flow) |
@@ -160,9 +160,9 @@ cells, is too large to lay out whole.
 | report_power, acquiring and idle readout lane, typical corner | recorded | 34.74 mW and 1.44 mW | `make power` |
 | host memory port, 256-beat bursts | one beat per cycle | 255 cycles from first to last beat, writes and reads, both builds | `make test` (tests `directed/mem_rate` and `directed-small/mem_rate`) |
 | predistortion, modelled line and coupling path (Verification manual, Predistorter) | none given | far-end error 32.3 dB lower with the own taps (1,038.9 to 25.2 LSB rms on DRAG-like pulses, 1,978.1 to 47.9 on 16 tones), aggressor at the victim 14.1 dB lower with the crosstalk term (111.5 to 21.9 and 213.0 to 41.9 LSB rms), in NumPy with the bit-exact model | `make pd-worth` |
-| line and branch coverage | 90% | 99.1% lines, 98.0% branches, 66 of 66 cover points, every random seed counted | `make coverage` |
+| line and branch coverage | 90% | 99.2% lines, 98.0% branches, 66 of 66 cover points, every random seed counted | `make coverage` |
 
-The figures of this table were measured on commit 1f2ac0b, by `bash
+The figures of this table were measured on commit 9f0fd99, by `bash
 .ci/run` for those of `make test` and `make coverage`, on 07302f2 for
 those of `make purity` and on c8f5c88 for those of `make power`. The
 synthesizable RTL of those commits is that of the layouts below, and later
@@ -194,10 +194,10 @@ Results and Power.
 - When the shares sum to 64 a window has no spare slot, so a woken thread
   that has already spent its share waits while any thread below its share is
   eligible, which can last to the end of the window. Its conditional pulse
-  then comes 82 cycles after the last ADC word against the 48-cycle target
+  then comes 86 cycles after the last ADC word against the 48-cycle target
   (`make feedback-spent`, test `target/feedback-spent-full`, listed in
   `dv/known_failing.txt`). With shares summing to 56, a woken thread without
-  a share takes a spare slot and its pulse comes after 34 cycles (test
+  a share takes a spare slot and its pulse comes after 39 cycles (test
   `target/feedback-spent`). A thread with share 0 beside shares that sum to
   64, whose threads stay eligible, is not dispatched at all.
 - With one dispatch per cycle, the k-th of k simultaneous wakes issues its
