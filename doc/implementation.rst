@@ -449,8 +449,23 @@ pins, two in each lane: ``lane_host_status_o[0]`` at 468.3 ps and
 the top's first buffer of the net behind it. The lane's timing model gives
 each of these outputs a capacitance of 40.9 fF and a transition of 391 ps
 at that load alone, before any wire of the top, because the lane's run
-places no load on its outputs and its repair sees none. The other runs meet every limit.
-The top meets setup at the slow corner by 5.8 ps.
+places no load on its outputs and its repair sees none. The lane's own
+final report times these outputs within the limit, while its timing model
+lumps the wire from each output buffer to the pin at the buffer. The other
+runs meet every limit. The top meets setup at the slow corner by 5.8 ps.
+
+A second attempt loaded every output of the two blocks with 20 fF in
+their layouts (``set_load`` under a setting of the blocks' configuration),
+and laid out the lane, the readout lane and the small build again. The
+lane then held 11,449 hold buffers in 451,784 standard cells (2.5%, skew
+20.4 ps) and the readout lane 7,710 in 446,428 (1.7%, skew 30.8 ps), with
+every check met and both routed netlists proved as above. The small
+build's top met setup by 165.2 ps with 23,000 hold buffers in 196,112
+standard cells (11.7%), but missed the slew limit at four other pins of
+the same kind, ``lane_host_mem_o[64]`` at 472.9 ps and 464.8 ps and
+``lane_host_mem_o[106]`` at 358.3 ps and 358.2 ps, where the lane's model
+gives 42.2 fF and 379 ps. The load was therefore not kept, and the table
+gives the first attempt.
 
 Every routed netlist is proved equal to its RTL except one module of the
 lane. The small build's top is proved equal to the reference of the boxed

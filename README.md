@@ -220,9 +220,13 @@ Results and Power.
   two lanes, `lane_host_status_o[0]` (468.3 ps and 466.7 ps) and
   `lane_host_mem_o[116]` (338.1 ps and 334.1 ps), so `make pnr-small` fails
   its check (commit 23877f8). The lane drives each of these outputs through
-  about 41 fF of its own wire, because its run puts no load on its outputs,
-  and the top adds the wire to its first buffer. Loading the blocks'
-  outputs in their layouts is the fix under trial.
+  about 41 fF of its own wire in its timing model, and the top adds the
+  wire to its first buffer. A second layout of the blocks and the small
+  build, with every block output loaded with 20 fF, missed the limit at
+  four other pins of the same kind (`lane_host_mem_o[64]` at 472.9 ps, and
+  `lane_host_mem_o[106]` at 358.3 ps), so that setting was not kept. The
+  lane's own run times these outputs within the limit, while its timing
+  model lumps the wire from each output buffer to the pin at the buffer.
 - The equivalence check of the predistorter module (`tmg_pd`) in the
   lane's netlist ends undecided: after 3,600 s on two threads 3,303 of its
   compare points were open, with its 192 products between registers. A
