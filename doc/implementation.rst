@@ -2639,9 +2639,12 @@ Not run
      - reason
    * - layout of the large build whole
      - Not run. At about three million cells it is laid out unit by unit.
-   * - blocks with their ports timed against the latency of the tree
-     - Not run. The block runs time their ports against the ideal clock
-       edge, which pads every input path for hold (see Blocks).
+   * - the small build's top with its ports timed against the latency of
+       its tree
+     - Not run. The blocks time their ports from their own trees, and the
+       top still times its ports and the block pins against the ideal
+       clock edge, which pads the block inputs for hold (see Block clock
+       trees).
    * - routed netlist simulation
      - Not run. ``make netlist`` runs on the synthesized netlist of the
        small build.
@@ -2650,11 +2653,11 @@ Not run
    * - ``report_power`` with a clock tree and wire parasitics
      - Not run. The figures under Power are of the synthesized netlist with
        an ideal clock.
-   * - synthesis, layout, equivalence and power with the predistorter in
-       the lanes
-     - Not run. Every figure of the builds, the blocks and the lane above
-       is of the lanes without it.
+   * - equivalence of the predistorter module
+     - Undecided. Its proof ran out of its budget, and a longer run was
+       stopped (Equivalence). Every other module and every routed netlist
+       against its synthesized netlist is proved.
 
-The figures above are of commit 9f55fb3 unless another commit is named
-with them. Units edited since must be measured again with ``make synth``
+The figures above are of the commit named with them, and those of the
+release sections of commit 9f55fb3. Units edited since must be measured again with ``make synth``
 and ``make pnr``.
