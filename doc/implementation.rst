@@ -1130,8 +1130,9 @@ because flattened into ``tmg_env`` they stop the proof of ``tmg_env``
 (below). Their own proofs run without the control rule, and the gate and
 its enable are proved in ``tmg_env``. ``tmg_pd`` takes the free clock and
 holds its own gate, as ``tmg_mix`` does, and is kept so that its products
-are proved apart from the rest of the lane. No proof of the lane has been
-run with it. The RAM wrapper is kept in the lane because, flattened into ``tmg_env``,
+are proved apart from the rest of the lane. Its own proof ends undecided
+(Results below). The RAM wrapper is kept in the lane because, flattened
+into ``tmg_env``,
 the check's guide through the stages stopped on the clock gates of the
 four envelope memories, which it could not pair one to one, and the proof
 of ``tmg_env`` went on without the guide for over 15 minutes before it was
@@ -2601,8 +2602,8 @@ Synthesis of the unit
 ``tmg_pd`` was synthesized alone at commit 50b3778 with the script,
 constraints and slow-corner cells of the unit runs, from the large build's
 file list with the unit added, before the lane instantiated it. The run
-took 10 s and peaked at 0.64 GB. The lane with the predistorter has not
-been synthesized.
+took 10 s and peaked at 0.64 GB. The lane with the predistorter is
+synthesized, laid out and proved as given under Results.
 
 .. list-table::
    :header-rows: 1
@@ -2625,8 +2626,8 @@ multipliers of all eight samples, through a product pair into
 ``xt_pd_precursor_i``, where the input delay of the unit's ports leaves time
 for the multiply alone, and the estimate gives them +134 ps. Synthesis keeps
 one register fewer than the table under Registers, because the top bit of
-sample 7's single pre-cursor term repeats its sign bit. Layout, equivalence
-and power of the unit were not run.
+sample 7's single pre-cursor term repeats its sign bit. The unit alone was
+not laid out, and its power is measured within the lane (Power).
 
 Not run
 =======
