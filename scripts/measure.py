@@ -453,12 +453,6 @@ def purity_sets(bins):
     return setup, sets, [amplitudes[lane] for lane in lanes]
 
 
-def same_set(one, other):
-    return (one.taps == other.taps
-            and [(s.enable, s.lane, s.taps) for s in one.sources]
-            == [(s.enable, s.lane, s.taps) for s in other.sources])
-
-
 def tone_dbfs(samples, index):
     spectrum = np.abs(np.fft.rfft(np.asarray(samples[:ideal.FFT_SIZE], dtype=float)))
     return 20 * np.log10(2 * spectrum[index] / ideal.FFT_SIZE / 32768)
@@ -484,7 +478,7 @@ def purity_pass(out, name, title, text, sets=None):
     for lane in range(len(PURITY_BINS)):
         wanted = pd.identity() if sets is None else sets[lane]
         held = commits[lane].get(0, pd.identity())
-        if not same_set(held, wanted) or any(cycle > 0 for cycle in commits[lane]):
+        if held.pack() != wanted.pack() or any(cycle > 0 for cycle in commits[lane]):
             raise Unmeasured(f"lane {lane} does not hold the intended set from the start")
     model.dac()
     clipped = [lane for lane, cycles in model.clips.items() if cycles]
