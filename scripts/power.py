@@ -197,12 +197,12 @@ def measure(args):
     print(f"{args.top}, {busy}: {rates['busy']:.2f} flop toggles per cycle")
     print(f"{args.top}, idle: {rates['idle']:.2f} flop toggles per cycle")
     print(f"{args.top}, idle/{busy}: {100 * ratio:.3f}% (limit {100 * args.limit:.0f}%) {verdict}")
-    also_verdicts = {}
+    also_ratios = {name: rates["idle"] / rates[name] for name, scope in also}
+    also_verdicts = {name: "PASS" if value <= args.limit else "FAIL"
+                     for name, value in also_ratios.items()}
     for name, scope in also:
-        also_ratio = rates["idle"] / rates[name]
-        also_verdicts[name] = "PASS" if also_ratio <= args.limit else "FAIL"
         print(f"{args.top}, {name}: {rates[name]:.2f} flop toggles per cycle")
-        print(f"{args.top}, idle/{name}: {100 * also_ratio:.3f}% "
+        print(f"{args.top}, idle/{name}: {100 * also_ratios[name]:.3f}% "
               f"(limit {100 * args.limit:.0f}%) {also_verdicts[name]}")
 
     names = [busy, "idle"] + [name for name, scope in also]
@@ -230,7 +230,7 @@ def measure(args):
         result["also"] = " ".join(name for name, scope in also)
     for name, scope in also:
         result[f"{name}_toggles"] = f"{rates[name]:.2f}"
-        result[f"{name}_ratio_percent"] = f"{100 * rates['idle'] / rates[name]:.3f}"
+        result[f"{name}_ratio_percent"] = f"{100 * also_ratios[name]:.3f}"
         result[f"{name}_verdict"] = also_verdicts[name]
         result[f"{name}_total_mw"] = f"{1e3 * tables[name]['Total'][3]:.2f}"
     (Path(args.out) / "result.txt").write_text(
