@@ -1288,6 +1288,18 @@ one cycle, and the read then returns the value from before the write. No
 write is taken while ``BVALID`` is high and no read while ``RVALID`` is
 high, so each channel takes at most one access every second cycle.
 
+A write to the address of ``PD_COMMIT`` is taken one cycle later than
+another write would be. Its handshake comes in the first cycle h in which
+the port would take another write and whose previous cycle h - 1 already
+had ``AWVALID`` and ``WVALID`` high, with h - 1 after the cycle from which
+the ready outputs can first rise (see Ports). A commit presented to an idle
+port therefore waits one cycle. A master that presents it in the cycle in
+which the response to its previous write is accepted (``BVALID`` and
+``BREADY`` high) loses no cycle, so commits too can follow other writes
+every second cycle. The block announces the commit to its lanes in the
+cycle before its handshake, and the master must hold ``AWVALID``,
+``WVALID``, ``AWADDR`` and ``WDATA`` until the handshake, as AXI requires.
+
 A write with its handshake in cycle h takes effect as follows.
 
 ======================================================== ========================================================
