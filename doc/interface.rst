@@ -1296,9 +1296,9 @@ the ready outputs can first rise (see Ports). A commit presented to an idle
 port therefore waits one cycle. A master that presents it in the cycle in
 which the response to its previous write is accepted (``BVALID`` and
 ``BREADY`` high) loses no cycle, so commits too can follow other writes
-every second cycle. The block announces the commit to its lanes in the
-cycle before its handshake, and the master must hold ``AWVALID``,
-``WVALID``, ``AWADDR`` and ``WDATA`` until the handshake, as AXI requires.
+every second cycle. The block decodes the commit from the cycle before its
+handshake, so the master must hold ``AWVALID``, ``WVALID``, ``AWADDR`` and
+``WDATA`` until the handshake, as AXI requires.
 
 A write with its handshake in cycle h takes effect as follows.
 
