@@ -307,7 +307,10 @@ module tb
       end
       if (aw_pending || w_pending) waited++;
     end
-    lite_write_latency = waited;
+    // a commit waits one cycle more at an idle port, so it does not set the latency that timed
+    // writes allow for
+    if (addr == REG_PD_COMMIT) lite_write_latency = waited > 0 ? waited - 1 : 0;
+    else lite_write_latency = waited;
     lite_write_cycle = case_cycle_now();
     if (addr == REG_CTRL)
       $display(
@@ -588,7 +591,7 @@ module tb
   task automatic timed_write(logic [15:0] addr, logic [31:0] data, longint target,
                              logic [1:0] expected = OKAY);
     logic [1:0] resp;
-    longint start = target - 1 - longint'(lite_write_latency);
+    longint start = target - 1 - longint'(lite_write_latency) - longint'(addr == REG_PD_COMMIT);
     if (start < 0 || case_cycle_now() > start) begin
       fail($sformatf("timed write %03h for cycle %0d comes too late", addr, target));
       return;
