@@ -1179,19 +1179,22 @@ addresses. The port accepts one write burst and one read burst at a time.
 A write burst ends with the beat that carries ``WLAST``, and ``AWLEN`` is
 not used.
 
-The port makes at most one memory access per cycle, shared by both
-channels. A write beat taken at its W handshake in cycle t accesses its
-memory in cycle t + 1, so a write burst with ``WVALID`` held high streams at
-one beat per cycle. Read beats access the memory in the cycles that no
-write beat uses, in burst order, from the second cycle after the AR
-handshake. They are read ahead of ``RREADY``: up to four beats of a burst
-have accessed the memory and wait for their R handshake, and a beat
-accesses the memory at least two cycles before its R handshake. A beat
-still counts among the four in the cycle of its R handshake, so a burst
-stalled with four beats waiting makes its next access in the second cycle
-after the R handshake that frees a place. A read burst with ``RREADY`` held
-high therefore returns one beat per cycle while no write beat streams, and
-pauses while one does.
+The port makes at most one memory access per cycle, shared by both channels.
+A write beat taken at its W handshake in cycle t accesses its memory in
+cycle t + 1, so a write burst with ``WVALID`` held high streams at one beat
+per cycle. ``BVALID`` rises in the third cycle after the access of the
+burst's last beat. Read beats access the memory in the cycles that no write
+beat uses, in burst order, from the second cycle after the AR handshake.
+They are read ahead of ``RREADY``, and up to four beats of a burst have
+accessed the memory and wait for their R handshake. A beat no longer counts
+among the four in the cycle of its R handshake, so beat k (k of 4 or more)
+can access the memory only in a cycle after the R handshake of beat k - 4.
+The memories answer from registers, so a beat is offered on the R channel
+from the third cycle after its access, or from the cycle after the R
+handshake of the beat before it if that is later, and its R handshake is at
+least three cycles after its access. A read burst with ``RREADY`` held high
+therefore returns one beat per cycle while no write beat streams, and pauses
+while one does.
 
 Each beat is judged on its own. Decode, strobe and burst checks are made
 at the W handshake or when the read beat is issued, and every other
