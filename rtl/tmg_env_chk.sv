@@ -13,10 +13,7 @@ module tmg_env_chk
     /* verilator lint_off UNUSEDSIGNAL */
     input mem_req_t host_lane_mem_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    // read data is checked by the testbench
-    /* verilator lint_off UNUSEDSIGNAL */
     input mem_rsp_t lane_host_mem_o,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     input logic [SLOTS-1:0][DAC_SAMPLES-1:0] env_mix_valid_o,
     input logic                              env_bank_active_o,
@@ -27,6 +24,8 @@ module tmg_env_chk
     input logic [SLOTS-1:0] slot_announced,
     input logic             host_access,
     input logic             host_bank,
+    input logic             host_read_answer,
+    input logic             host_rsp_clk_en,
     input logic             bank_active_q
 );
 
@@ -55,15 +54,33 @@ module tmg_env_chk
   default disable iff (!rst_n);
   /* verilator lint_on SYNCASYNCNET */
 
-  // host port
+  // host port, answered from registers in the second cycle after the request
   a_host_answered :
-  assert property (host_lane_mem_i.valid |=> lane_host_mem_o.ready);
+  assert property (host_lane_mem_i.valid |-> ##2 lane_host_mem_o.ready);
   a_host_asked :
-  assert property (lane_host_mem_o.ready |-> $past(host_lane_mem_i.valid));
+  assert property (lane_host_mem_o.ready |-> $past(host_lane_mem_i.valid, 2));
   a_host_error_with_ready :
   assert property (lane_host_mem_o.error |-> lane_host_mem_o.ready);
   a_host_not_active :
   assert property (host_access |-> host_bank != bank_active_q);
+
+  // read data changes only in the cycle after an accepted read, and reads zero from reset
+  a_host_rdata_held :
+  assert property (!host_read_answer |=> $stable(lane_host_mem_o.rdata));
+  a_host_read_answer :
+  assert property (host_read_answer |=> lane_host_mem_o.ready && !lane_host_mem_o.error);
+  a_host_rdata_reset :
+  assert property ($rose(rst_n) |-> lane_host_mem_o.rdata == '0);
+
+  tmg_gate_chk #(
+      .WIDTH(AXI_DATA_W)
+  ) u_host_rsp_gate_chk (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .gate_en_i   (host_rsp_clk_en),
+      .bank_write_i(host_read_answer),
+      .bank_i      (lane_host_mem_o.rdata)
+  );
 
   // banks
   a_swap_idle :
@@ -72,6 +89,7 @@ module tmg_env_chk
   ) |-> $past(
       !frame_env_word_i[0].active && !frame_env_word_i[1].active && !(|slot_announced)
   ));
+
   a_pending :
   assert property (env_bank_pending_o == (host_lane_bank_sel_i != env_bank_active_o));
 
@@ -308,5 +326,7 @@ bind tmg_env tmg_env_chk u_tmg_env_chk (
     .slot_announced      (slot_announced),
     .host_access         (host_access),
     .host_bank           (host_bank),
+    .host_read_answer    (host_read_answer),
+    .host_rsp_clk_en     (host_rsp_clk_en),
     .bank_active_q       (bank_active_q)
 );

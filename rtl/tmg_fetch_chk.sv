@@ -9,8 +9,12 @@ module tmg_fetch_chk
     input logic                               rst_n,
     input logic                               host_seq_abort_i,
     input logic                               host_req_valid,
+    input logic                               host_req_write,
     input logic                               host_rsp_ready,
     input logic                               host_rsp_error,
+    input logic [             AXI_DATA_W-1:0] host_rsp_rdata,
+    input logic                               host_read_q,
+    input logic                               host_rsp_clk_en,
     input logic                               sched_fetch_running_i,
     input logic [N_THR-1:0]                   head_valid,
     input logic [N_THR-1:0]                   sched_fetch_pop_i,
@@ -50,16 +54,36 @@ module tmg_fetch_chk
   assert property (@(posedge clk) disable iff (!rst_n || host_seq_abort_i)
       issue_kept && |(owed_q & active_q) |-> |(pick & owed_q & active_q));
 
-  // host port
+  // host port, answered from registers in the second cycle after the request
   a_host_error_answers :
   assert property (@(posedge clk) disable iff (!rst_n) host_rsp_error |-> host_rsp_ready);
   a_host_answered :
-  assert property (@(posedge clk) disable iff (!rst_n) host_req_valid |=> host_rsp_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) host_req_valid |-> ##2 host_rsp_ready);
   a_host_asked :
-  assert property (@(posedge clk) disable iff (!rst_n) host_rsp_ready |-> $past(host_req_valid));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_rsp_ready |-> $past(host_req_valid, 2));
   a_host_refused_running :
   assert property (@(posedge clk) disable iff (!rst_n)
-      host_req_valid && sched_fetch_running_i |=> host_rsp_error);
+      host_req_valid && sched_fetch_running_i |-> ##2 host_rsp_error);
+  a_host_read_ok :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_go && !host_req_write |-> ##2 host_rsp_ready && !host_rsp_error);
+
+  // read data changes only in the cycle after an accepted read, and reads zero from reset
+  a_host_rdata_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !host_read_q |=> $stable(host_rsp_rdata));
+  a_host_rdata_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(rst_n) |-> host_rsp_rdata == '0);
+
+  tmg_gate_chk #(
+      .WIDTH(AXI_DATA_W)
+  ) u_host_rsp_gate_chk (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .gate_en_i   (host_rsp_clk_en),
+      .bank_write_i(host_read_q),
+      .bank_i      (host_rsp_rdata)
+  );
   a_port_shared :
   assert property (@(posedge clk) disable iff (!rst_n) !(issue && host_go));
   a_host_stopped :
@@ -90,8 +114,12 @@ bind tmg_fetch tmg_fetch_chk #(
     .rst_n                (rst_n),
     .host_seq_abort_i     (host_seq_abort_i),
     .host_req_valid       (host_fetch_mem_i.valid),
+    .host_req_write       (host_fetch_mem_i.write),
     .host_rsp_ready       (fetch_host_mem_o.ready),
     .host_rsp_error       (fetch_host_mem_o.error),
+    .host_rsp_rdata       (fetch_host_mem_o.rdata),
+    .host_read_q          (host_read_q),
+    .host_rsp_clk_en      (host_rsp_clk_en),
     .sched_fetch_running_i(sched_fetch_running_i),
     .head_valid           (head_valid),
     .sched_fetch_pop_i    (sched_fetch_pop_i),

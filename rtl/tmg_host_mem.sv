@@ -157,6 +157,7 @@ module tmg_host_mem
   decode_t                                      rd_decode;
   beat_t                                        req_next;
   beat_t                                        req_q;
+  beat_t                                        memory_q;
   logic      [  MEM_ADDR_W-1:0]                 req_addr_q;
   logic      [  AXI_DATA_W-1:0]                 req_wdata_q;
   beat_t                                        answer_q;
@@ -173,10 +174,11 @@ module tmg_host_mem
   logic      [SLOT_COUNT_W-1:0]                 slot_claimed_q;
   logic                                         slot_push;
 
-  // writes go first, reads take the cycles between write beats
+  // writes go first, reads take the cycles between write beats. a slot freed by an R handshake
+  // is claimed again in the same cycle, or a burst could not stream at the memories' latency.
   assign wr_take = s_axi_wvalid && s_axi_wready;
-  assign rd_issue = rd_state_q == RD_ISSUE && slot_claimed_q < SLOT_COUNT_W'(READ_SLOTS)
-      && !wr_take;
+  assign rd_issue = rd_state_q == RD_ISSUE
+      && (slot_claimed_q < SLOT_COUNT_W'(READ_SLOTS) || rd_pop) && !wr_take;
 
   assign wr_decode = decode(wr_addr_q);
   assign rd_decode = decode(rd_addr_q);
@@ -193,14 +195,17 @@ module tmg_host_mem
     end
   end
 
-  // request stage, one beat a cycle to the targets
+  // request stage, one beat a cycle to the targets, answered from their registers two cycles
+  // later
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req_q <= '0;
+      memory_q <= '0;
       answer_q <= '0;
     end else begin
       req_q <= req_next;
-      answer_q <= req_q;
+      memory_q <= req_q;
+      answer_q <= memory_q;
     end
   end
 
@@ -235,7 +240,7 @@ module tmg_host_mem
     end
   end
 
-  // answer stage, the target of the last request answers
+  // answer stage, the target of the beat answers
   // a beat that its target leaves unanswered gets SLVERR, so that the burst still ends
   always_comb begin
     answer_ready = answer_q.hit[0] && fetch_host_mem_i.ready;

@@ -25,6 +25,10 @@ module tmg_ro_chk
     input logic                                  window_active_q,
     input logic                                  host_request,
     input logic                                  host_ready,
+    input logic                                  host_error,
+    input logic       [AXI_DATA_W-1:0]           host_rdata,
+    input logic                                  host_read_q,
+    input logic                                  host_rsp_clk_en,
     input ro_result_t [    TONES-1:0]            ro_fb_result_o
 );
 
@@ -346,18 +350,54 @@ module tmg_ro_chk
     failures++;
   end
 
-  // host port answers every request in the next cycle, one beat a cycle
-  assert property (@(posedge clk) disable iff (!rst_n) host_request |=> host_ready)
+  // host port answers every request from registers in the second cycle after it, one beat a
+  // cycle
+  assert property (@(posedge clk) disable iff (!rst_n) host_request |-> ##2 host_ready)
   else begin
     $error("weight port did not answer");
     failures++;
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) host_ready |-> $past(host_request))
+  assert property (@(posedge clk) disable iff (!rst_n) host_ready |-> $past(host_request, 2))
   else begin
     $error("weight port answered no request");
     failures++;
   end
+
+  assert property (@(posedge clk) disable iff (!rst_n) host_error |-> host_ready)
+  else begin
+    $error("weight port error without an answer");
+    failures++;
+  end
+
+  // read data changes only in the cycle after an accepted read, and reads zero from reset
+  assert property (@(posedge clk) disable iff (!rst_n) !host_read_q |=> $stable(host_rdata))
+  else begin
+    $error("weight port read data changed without a read");
+    failures++;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) host_read_q |=> host_ready && !host_error)
+  else begin
+    $error("weight port read answered as refused");
+    failures++;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(rst_n) |-> host_rdata == '0)
+  else begin
+    $error("weight port read data not cleared by reset");
+    failures++;
+  end
+
+  tmg_gate_chk #(
+      .WIDTH(AXI_DATA_W)
+  ) u_host_rsp_gate_chk (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .gate_en_i   (host_rsp_clk_en),
+      .bank_write_i(host_read_q),
+      .bank_i      (host_rdata)
+  );
 
 endmodule
 
@@ -384,5 +424,9 @@ bind tmg_ro tmg_ro_chk #(
     .window_active_q (window_active_q),
     .host_request    (host_ro_mem_i.valid),
     .host_ready      (ro_host_mem_o.ready),
+    .host_error      (ro_host_mem_o.error),
+    .host_rdata      (ro_host_mem_o.rdata),
+    .host_read_q     (host_read_q),
+    .host_rsp_clk_en (host_rsp_clk_en),
     .ro_fb_result_o  (ro_fb_result_o)
 );

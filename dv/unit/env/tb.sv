@@ -444,52 +444,75 @@ module tb;
   endfunction
 
   // host port driver
+  typedef struct {
+    bit                    active;
+    bit                    error;
+    logic [AXI_DATA_W-1:0] rdata;
+    host_op_t              op;
+  } host_answer_t;
+
+  localparam int unsigned HOST_LATENCY = 2;
+
+  host_answer_t host_pipe[HOST_LATENCY];
+  logic [AXI_DATA_W-1:0] host_held_rdata;
   bit host_active;
-  bit host_expect_error;
-  logic [AXI_DATA_W-1:0] host_expect_rdata;
-  host_op_t host_current;
 
   task automatic host_step(input longint c);
-    // a request is answered in the cycle after it, while the next may already be asked
-    if (lane_host_mem.ready !== host_active) begin
+    host_answer_t answer;
+    host_answer_t request;
+    // a reset loses the answers in flight and clears the read data, and no request is made in it
+    if (!rst_n) begin
+      for (int k = 0; k < HOST_LATENCY; k++) host_pipe[k].active = 1'b0;
+      host_held_rdata = '0;
+      host_lane_mem = '0;
+      host_active = 1'b0;
+      return;
+    end
+    // a request is answered in the second cycle after it, one a cycle
+    answer = host_pipe[HOST_LATENCY-1];
+    if (lane_host_mem.ready !== answer.active) begin
       errors++;
-      $error("cycle %0d: host ready %0b, expected %0b", c, lane_host_mem.ready, host_active);
+      $error("cycle %0d: host ready %0b, expected %0b", c, lane_host_mem.ready, answer.active);
     end
-    if (host_active && lane_host_mem.ready) begin
-      if (lane_host_mem.error !== host_expect_error) begin
-        errors++;
-        $error("cycle %0d: host %s bank %0d beat %0d error %0b, expected %0b", c,
-               host_current.write ? "write" : "read", host_current.bank, host_current.beat,
-               lane_host_mem.error, host_expect_error);
-      end
-      if (!host_current.write && lane_host_mem.rdata !== host_expect_rdata) begin
-        errors++;
-        $error("cycle %0d: host read bank %0d beat %0d data %h, expected %h", c, host_current.bank,
-               host_current.beat, lane_host_mem.rdata, host_expect_rdata);
-      end
+    if (answer.active && lane_host_mem.ready && lane_host_mem.error !== answer.error) begin
+      errors++;
+      $error("cycle %0d: host %s bank %0d beat %0d error %0b, expected %0b", c,
+             answer.op.write ? "write" : "read", answer.op.bank, answer.op.beat,
+             lane_host_mem.error, answer.error);
     end
-    host_active   = 1'b0;
+    // read data holds from the last accepted read, zero from reset
+    if (answer.active && !answer.error && !answer.op.write) host_held_rdata = answer.rdata;
+    if (lane_host_mem.rdata !== host_held_rdata) begin
+      errors++;
+      $error("cycle %0d: host read data %h, expected %h (%s)", c, lane_host_mem.rdata,
+             host_held_rdata, answer.active && !answer.op.write ? "read" : "held");
+    end
+    for (int k = HOST_LATENCY - 1; k > 0; k--) host_pipe[k] = host_pipe[k-1];
+
+    request = '{active: 1'b0, error: 1'b0, rdata: '0, op: host_pipe[0].op};
     host_lane_mem = '0;
     if (host_ops.size() > 0 && host_ops[0].not_before <= c) begin
-      host_current = host_ops.pop_front();
-      host_active = 1'b1;
+      request.op = host_ops.pop_front();
+      request.active = 1'b1;
       host_lane_mem.valid = 1'b1;
-      host_lane_mem.write = host_current.write;
-      host_lane_mem.addr = MEM_ADDR_W'(host_current.bank * BANK_BEATS + host_current.beat);
-      host_lane_mem.wdata = host_current.write ? host_current.data : AXI_DATA_W'({$urandom});
-      // the unit issues the request in this cycle
-      host_expect_error = (host_current.bank == model_active) || (host_current.bank == model_sel);
-      if (host_expect_error) refused_count++;
-      host_expect_rdata = '0;
+      host_lane_mem.write = request.op.write;
+      host_lane_mem.addr = MEM_ADDR_W'(request.op.bank * BANK_BEATS + request.op.beat);
+      host_lane_mem.wdata = request.op.write ? request.op.data : AXI_DATA_W'({$urandom});
+      // the unit judges and accesses in this cycle
+      request.error = (request.op.bank == model_active) || (request.op.bank == model_sel);
+      if (request.error) refused_count++;
       for (int k = 0; k < 4; k++) begin
-        if (!host_expect_error && !host_current.write) begin
-          host_expect_rdata[32*k+:32] = mem[host_current.bank][4*host_current.beat+k];
+        if (!request.error && !request.op.write) begin
+          request.rdata[32*k+:32] = mem[request.op.bank][4*request.op.beat+k];
         end
-        if (!host_expect_error && host_current.write) begin
-          mem[host_current.bank][4*host_current.beat+k] = host_current.data[32*k+:32];
+        if (!request.error && request.op.write) begin
+          mem[request.op.bank][4*request.op.beat+k] = request.op.data[32*k+:32];
         end
       end
     end
+    host_pipe[0] = request;
+    host_active = 1'b0;
+    for (int k = 0; k < HOST_LATENCY; k++) host_active |= host_pipe[k].active;
   endtask
 
   // scenario
@@ -829,6 +852,8 @@ module tb;
     checked_samples = 0;
     refused_count = 0;
     host_active = 1'b0;
+    host_held_rdata = '0;
+    for (int k = 0; k < HOST_LATENCY; k++) host_pipe[k].active = 1'b0;
     end_cycle = 0;
     for (int b = 0; b < 2; b++) for (int p = 0; p < BANK_POINTS; p++) mem[b][p] = '0;
     for (int h = 0; h < HISTORY; h++) begin

@@ -129,19 +129,19 @@ module tb;
     error = fetch_host_mem.error;
   endtask
 
-  // one read a cycle, each answered in the next
+  // one read a cycle, each answered in the second cycle after it
   task automatic host_stream_read(input int first, input int count);
     int answered = 0;
     @(posedge clk);
-    for (int k = 0; k <= count; k++) begin
+    for (int k = 0; k <= count + 1; k++) begin
       host_fetch_mem.valid <= k < count;
       host_fetch_mem.write <= 1'b0;
       host_fetch_mem.addr  <= MEM_ADDR_W'((first + k) % IMEM_DEPTH);
       @(posedge clk);
-      if (k > 0) begin
+      if (k > 1) begin
         if (!fetch_host_mem.ready || fetch_host_mem.error
-            || fetch_host_mem.rdata !== program_mem[(first + k - 1) % IMEM_DEPTH])
-          fail($sformatf("streamed read of bundle %0d", (first + k - 1) % IMEM_DEPTH));
+            || fetch_host_mem.rdata !== program_mem[(first + k - 2) % IMEM_DEPTH])
+          fail($sformatf("streamed read of bundle %0d", (first + k - 2) % IMEM_DEPTH));
         answered++;
       end
     end
@@ -204,6 +204,9 @@ module tb;
       gather = c >= CYCLES / 2;
       check_and_drive();
     end
+    // refused read while the threads have read lines of their own
+    host_access(1'b0, 6, '0, rdata, error);
+    if (!error) fail("read accepted while running");
     sched_fetch_running <= 1'b0;
     host_seq_abort <= 1'b1;
     @(posedge clk);
@@ -303,10 +306,39 @@ module tb;
     sched_fetch_brr <= '0;
   endtask
 
-  // no response without an access, from the first cycle after reset on
+  // every request answered in the second cycle after it, and none without one. read data holds
+  // from the last accepted read, zero from reset.
+  typedef struct packed {
+    logic                  valid;
+    logic                  write;
+    logic                  refused;
+    logic [MEM_ADDR_W-1:0] addr;
+  } host_seen_t;
+
+  host_seen_t [1:0] host_seen;
+  logic [BUNDLE_W-1:0] host_held;
+
   always @(negedge clk) begin
-    if (rst_n && !fetch_host_mem.ready && (fetch_host_mem.error || fetch_host_mem.rdata != '0))
-      fail("host response outside an access");
+    if (!rst_n) begin
+      host_seen = '0;
+      host_held = '0;
+    end else begin
+      if (fetch_host_mem.ready !== host_seen[1].valid
+          || fetch_host_mem.error !== (host_seen[1].valid && host_seen[1].refused))
+        fail($sformatf("host answer ready %0b error %0b, expected %0b %0b", fetch_host_mem.ready,
+                       fetch_host_mem.error, host_seen[1].valid,
+                       host_seen[1].valid && host_seen[1].refused));
+      if (host_seen[1].valid && !host_seen[1].refused && !host_seen[1].write)
+        host_held = program_mem[int'(host_seen[1].addr)%IMEM_DEPTH];
+      if (fetch_host_mem.rdata !== host_held) fail("host read data not held from the last read");
+      host_seen[1] = host_seen[0];
+      host_seen[0] = '{
+          valid: host_fetch_mem.valid,
+          write: host_fetch_mem.write,
+          refused: sched_fetch_running,
+          addr: host_fetch_mem.addr
+      };
+    end
   end
 
   initial begin

@@ -289,6 +289,31 @@ module tb;
     end
   end
 
+  // weight port answers, each in the second cycle after its request. read data holds from the
+  // last accepted read, zero from reset.
+  typedef struct {
+    logic                  write;
+    logic                  refused;
+    logic [AXI_DATA_W-1:0] rdata;
+    int                    beat;
+    string                 what;
+  } beat_check_t;
+
+  beat_check_t beat_next;
+  beat_check_t beat_pipe[2];
+  logic [1:0] beat_pipe_valid;
+  logic [AXI_DATA_W-1:0] weight_held;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beat_pipe_valid = '0;
+    end else begin
+      beat_pipe[1] = beat_pipe[0];
+      beat_pipe[0] = beat_next;
+      beat_pipe_valid = {beat_pipe_valid[0], mem_req.valid};
+    end
+  end
+
   // nothing valid in reset, checked from the second falling edge of a reset on, after the reset
   // values have settled
   logic reset_held;
@@ -302,6 +327,29 @@ module tb;
     for (int k = 0; k < TONES; k++) begin
       if (reset_held && !rst_n && result[k].valid) begin
         $error("result valid in reset");
+        errors++;
+      end
+    end
+
+    // weight port
+    if (!rst_n) begin
+      weight_held = '0;
+    end else begin
+      if (mem_rsp.ready !== beat_pipe_valid[1]) begin
+        $error("weight port ready %0b, expected %0b", mem_rsp.ready, beat_pipe_valid[1]);
+        errors++;
+      end
+      if (beat_pipe_valid[1]) begin
+        if (mem_rsp.error !== beat_pipe[1].refused) begin
+          $error("%s: weight %s %s, expected %s", beat_pipe[1].what,
+                 beat_pipe[1].write ? "write" : "read", mem_rsp.error ? "refused" : "taken",
+                 beat_pipe[1].refused ? "refused" : "taken");
+          errors++;
+        end
+        if (!beat_pipe[1].refused && !beat_pipe[1].write) weight_held = beat_pipe[1].rdata;
+      end
+      if (mem_rsp.rdata !== weight_held) begin
+        $error("weight port read data %h, expected %h", mem_rsp.rdata, weight_held);
         errors++;
       end
     end
@@ -320,23 +368,19 @@ module tb;
     while (timebase < when) next_cycle();
   endtask
 
+  // the weight port check above judges the answer, in the second cycle after the request
   task automatic mem_access(logic write, int beat, logic [AXI_DATA_W-1:0] wdata, logic expect_error,
                             output logic [AXI_DATA_W-1:0] rdata);
     mem_req.valid = 1'b1;
     mem_req.write = write;
     mem_req.addr  = MEM_ADDR_W'(beat);
     mem_req.wdata = wdata;
+    beat_next = '{write: write, refused: expect_error, rdata: weight_beat(beat), beat: beat,
+                  what: $sformatf("beat %0d", beat)};
     @(negedge clk);
     mem_req = '0;
-    if (!mem_rsp.ready) begin
-      $error("beat %0d not answered in the next cycle", beat);
-      errors++;
-    end
+    @(negedge clk);
     rdata = mem_rsp.rdata;
-    if (mem_rsp.error != expect_error) begin
-      $error("beat %0d error %0b expected %0b", beat, mem_rsp.error, expect_error);
-      errors++;
-    end
   endtask
 
   function automatic logic [AXI_DATA_W-1:0] weight_beat(int beat);
@@ -356,13 +400,9 @@ module tb;
     mem_req.write = 1'b1;
     mem_req.addr  = MEM_ADDR_W'(beat);
     mem_req.wdata = weight_beat(beat);
+    beat_next = '{write: 1'b1, refused: refused, rdata: '0, beat: beat, what: what};
     @(negedge clk);
     mem_req = '0;
-    if (!mem_rsp.ready || mem_rsp.error != refused) begin
-      $error("%s: weight write %s, expected %s", what, mem_rsp.error ? "refused" : "taken",
-             refused ? "refused" : "taken");
-      errors++;
-    end
   endtask
 
   task automatic insert(tq_entry_t entry);
@@ -572,10 +612,6 @@ module tb;
     wait_until(base + TIME_W'(4 * DAC_SAMPLES));
     mem_access(1'b1, 20, '1, 1'b1, rdata);
     mem_access(1'b0, 20, '0, 1'b1, rdata);
-    if (rdata != '0) begin
-      $error("refused read returned data");
-      errors++;
-    end
     wait_until(next_start + TIME_W'(40 * DAC_SAMPLES));
     mem_access(1'b0, 20, '0, 1'b0, rdata);
     if (rdata != weight_beat(20)) begin
