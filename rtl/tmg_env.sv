@@ -15,8 +15,7 @@ module tmg_env
     output logic [SLOTS-1:0][DAC_SAMPLES-1:0][SAMPLE_W-1:0] env_mix_i_o,
     output logic [SLOTS-1:0][DAC_SAMPLES-1:0][SAMPLE_W-1:0] env_mix_q_o,
     output logic [SLOTS-1:0][DAC_SAMPLES-1:0]               env_mix_valid_o,
-    output logic                                            env_bank_active_o,
-    output logic                                            env_bank_pending_o
+    output logic                                            env_bank_active_o
 );
 
   localparam int unsigned PAIR_W = 2 * ENV_ROW_BITS;
@@ -62,8 +61,7 @@ module tmg_env
     end
   end
 
-  assign env_bank_active_o  = bank_active_q;
-  assign env_bank_pending_o = bank_pending;
+  assign env_bank_active_o = bank_active_q;
 
   // slots
   logic [ SLOTS-1:0]                                       slot_read;

@@ -17,7 +17,6 @@ module tmg_env_chk
 
     input logic [SLOTS-1:0][DAC_SAMPLES-1:0] env_mix_valid_o,
     input logic                              env_bank_active_o,
-    input logic                              env_bank_pending_o,
 
     input logic             turn_q,
     input logic [SLOTS-1:0] slot_read,
@@ -63,6 +62,8 @@ module tmg_env_chk
   assert property (lane_host_mem_o.error |-> lane_host_mem_o.ready);
   a_host_not_active :
   assert property (host_access |-> host_bank != bank_active_q);
+  a_host_not_requested :
+  assert property (host_access |-> host_bank != host_lane_bank_sel_i);
 
   // read data changes only in the cycle after an accepted read, and reads zero from reset
   a_host_rdata_held :
@@ -89,9 +90,6 @@ module tmg_env_chk
   ) |-> $past(
       !frame_env_word_i[0].active && !frame_env_word_i[1].active && !(|slot_announced)
   ));
-
-  a_pending :
-  assert property (env_bank_pending_o == (host_lane_bank_sel_i != env_bank_active_o));
 
   // prefetch and starts, per slot
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
@@ -320,7 +318,6 @@ bind tmg_env tmg_env_chk u_tmg_env_chk (
     .lane_host_mem_o     (lane_host_mem_o),
     .env_mix_valid_o     (env_mix_valid_o),
     .env_bank_active_o   (env_bank_active_o),
-    .env_bank_pending_o  (env_bank_pending_o),
     .turn_q              (turn_q),
     .slot_read           (slot_read),
     .slot_announced      (slot_announced),

@@ -535,7 +535,7 @@ module tmg_host
         REG_BANK_STATUS: begin
           for (int lane = 0; lane < N_OUT; lane++) begin
             rd_value[lane] = lane_host_status_i[lane].bank_active;
-            rd_value[FAULT_HI+lane] = lane_host_status_i[lane].bank_pending;
+            rd_value[FAULT_HI+lane] = bank_sel_q[lane] != lane_host_status_i[lane].bank_active;
           end
         end
         REG_THREAD_STATE: begin

@@ -53,7 +53,6 @@ module tmg_lane
   logic [SLOTS-1:0][DAC_SAMPLES-1:0][SAMPLE_W-1:0] env_mix_q;
   logic [SLOTS-1:0][DAC_SAMPLES-1:0] env_mix_valid;
   logic env_bank_active;
-  logic env_bank_pending;
   logic [DAC_WORD_W-1:0] mix_lane_data;
 
   // slot activity of each word on its way to the port, index 0 one cycle after frame_word
@@ -182,8 +181,7 @@ module tmg_lane
       .env_mix_i_o         (env_mix_i),
       .env_mix_q_o         (env_mix_q),
       .env_mix_valid_o     (env_mix_valid),
-      .env_bank_active_o   (env_bank_active),
-      .env_bank_pending_o  (env_bank_pending)
+      .env_bank_active_o   (env_bank_active)
   );
 
   // activity pipeline, moving only while some word in it is active
@@ -308,8 +306,7 @@ module tmg_lane
           late: late_q,
           collision: collision_q,
           muted: muted_q,
-          bank_active: env_bank_active,
-          bank_pending: env_bank_pending
+          bank_active: env_bank_active
       };
 
 endmodule

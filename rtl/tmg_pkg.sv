@@ -351,7 +351,6 @@ package tmg_pkg;
     logic collision;
     logic muted;
     logic bank_active;
-    logic bank_pending;
   } lane_status_t;
 
   typedef struct packed {

@@ -55,7 +55,6 @@ module tb;
   logic [SLOTS-1:0][DAC_SAMPLES-1:0][SAMPLE_W-1:0] env_mix_q;
   logic [SLOTS-1:0][DAC_SAMPLES-1:0] env_mix_valid;
   logic env_bank_active;
-  logic env_bank_pending;
 
   tmg_env u_dut (
       .clk                 (clk),
@@ -69,8 +68,7 @@ module tb;
       .env_mix_i_o         (env_mix_i),
       .env_mix_q_o         (env_mix_q),
       .env_mix_valid_o     (env_mix_valid),
-      .env_bank_active_o   (env_bank_active),
-      .env_bank_pending_o  (env_bank_pending)
+      .env_bank_active_o   (env_bank_active)
   );
 
   initial begin
@@ -436,10 +434,6 @@ module tb;
     if (env_bank_active !== 1'(model_active)) begin
       errors++;
       $error("cycle %0d: active bank %0b, expected %0d", c, env_bank_active, model_active);
-    end
-    if (env_bank_pending !== (model_sel != model_active)) begin
-      errors++;
-      $error("cycle %0d: pending flag wrong", c);
     end
   endfunction
 
