@@ -679,8 +679,21 @@ module tmg_ro
     end
   end
 
-  assign ro_host_status_o.late        = fault_late_q;
-  assign ro_host_status_o.collision   = fault_collision_q;
-  assign ro_host_status_o.integrating = ro_busy;
+  // the weight lock as it stood in the cycle before
+  logic integrating_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      integrating_q <= 1'b0;
+    end else begin
+      integrating_q <= ro_busy;
+    end
+  end
+
+  assign ro_host_status_o = '{
+          late: fault_late_q,
+          collision: fault_collision_q,
+          integrating: integrating_q
+      };
 
 endmodule
