@@ -988,7 +988,7 @@ def test_imem_beats_across_run():
     model, port = imem_port(IMEM_CASE)
     assert model.stop == float("inf") and model.running_at_end
     timing = {(60, "write"): {"address": 60, "beats": list(range(61, 69))},
-              (200, "read"): {"address": 200, "beats": [204, 205, 206, 207]}}
+              (200, "read"): {"address": 200, "beats": [205, 206, 207, 208]}}
     results = port.run(timing)
     okay, slverr = tmg_model.OKAY, tmg_model.SLVERR
     assert results[0]["resp"] == [okay] * 3 + [slverr] * 5 and results[0]["bresp"] == slverr
@@ -1018,15 +1018,48 @@ def test_imem_end_of_run_open():
     assert not model.imem_refused(64) and model.imem_refused(65)
     assert model.imem_refused(66) is None and model.imem_refused(300) is None
     port.run({(60, "write"): {"address": 60, "beats": list(range(61, 69))},
-              (200, "read"): {"address": 200, "beats": [204, 205, 206, 207]}})
+              (200, "read"): {"address": 200, "beats": [205, 206, 207, 208]}})
     assert [why for _, _, why in port.undecided] == ["the end of the run is open"] * 8
 
 
 def test_read_beats_wait_for_their_r_handshake():
+    # RREADY low until cycle 110: beats 4 and 5 access in the cycle after the
+    # R handshakes of beats 0 and 1
     model, port = imem_port(IMEM_CASE)
     access = {"kind": "read", "cycle": 100, "beats": 6}
-    cycles = port.beat_cycles(access, {"address": 100, "beats": [110, 111, 112, 113, 114, 115]})
-    assert cycles == [[102], [103], [104], [105], [110, 111], [111, 112]]
+    seen = {"address": 100, "beats": [110, 111, 112, 113, 114, 115]}
+    cycles = port.beat_cycles(access, seen)
+    assert cycles == [[102], [103], [104], [105], [111], [112]]
+    assert port.offer_cycles(access, seen, cycles) == [105, 111, 112, 113, 114, 115]
+
+
+def test_read_beats_offered_third_cycle_after_access():
+    # RREADY held high: one beat a cycle from the fifth cycle after the AR
+    # handshake, and a write beat's access cycle delays the next read access
+    model, port = imem_port(IMEM_CASE)
+    access = {"kind": "read", "cycle": 100, "beats": 6}
+    seen = {"address": 100, "beats": [105, 106, 107, 108, 109, 110]}
+    cycles = port.beat_cycles(access, seen)
+    assert cycles == [[102], [103], [104], [105], [106], [107]]
+    assert port.offer_cycles(access, seen, cycles) == seen["beats"]
+    cycles = port.beat_cycles(access, seen, busy={103, 104})
+    assert cycles == [[102], [105], [106], [107], [108], [109]]
+    assert port.offer_cycles(access, seen, cycles) == [105, 108, 109, 110, 111, 112]
+
+
+def test_read_handshake_before_offer_is_a_violation():
+    model, port = imem_port(IMEM_CASE)
+    timing = {(60, "write"): {"address": 60, "beats": list(range(61, 69))},
+              (200, "read"): {"address": 200, "beats": [204, 205, 206, 207]}}
+    port.run(timing)
+    assert len(port.violations) == 4 and "offered from cycle 205" in port.violations[0]
+    port.violations.clear()
+    timing[(200, "read")]["beats"] = [205, 207, 208, 209]
+    port.run(timing)
+    assert len(port.violations) == 1 and "beat 1" in port.violations[0]
+    port.violations.clear()
+    port.run(timing, ready_held=False)
+    assert not port.violations
 
 
 def test_wave_beats_meet_the_pending_bank():
@@ -1041,13 +1074,13 @@ def test_wave_beats_meet_the_pending_bank():
     model = tmg_model.Model(case, adc.record(case)).run()
     port = tmg_model.HostPort(model)
     timing = {(60, "write"): {"address": 60, "beats": [61]},
-              (80, "read"): {"address": 80, "beats": [83]},
-              (110, "read"): {"address": 110, "beats": [113]},
+              (80, "read"): {"address": 80, "beats": [85]},
+              (110, "read"): {"address": 110, "beats": [115]},
               (146, "write"): {"address": 146, "beats": [147, 148, 149, 150]},
-              (300, "read"): {"address": 300, "beats": [303]}}
+              (300, "read"): {"address": 300, "beats": [305]}}
     results = {r["cycle"]: r for r in port.run(timing)}
     assert results[146]["resp"] == [tmg_model.OKAY] * 3 + [tmg_model.SLVERR]
-    assert not port.undecided
+    assert not port.undecided and not port.violations
 
 
 # result FIFO and stream

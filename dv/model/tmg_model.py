@@ -1497,12 +1497,12 @@ class HostPort:
                         words.add(("weight", r, (window["wrow"] + n) % 1024, k))
         return words
 
-    def beat_cycles(self, access, seen):
-        """Candidate access cycles of each beat. A write beat accesses its
-        memory in the cycle after its W handshake. Read beats follow from the
-        second cycle after the AR handshake, one a cycle, while fewer than
-        four wait for their R handshake; whether a beat whose R handshake is
-        in a cycle still waits in it is open, so both readings are kept."""
+    def beat_cycles(self, access, seen, busy=()):
+        """Access cycle of each beat, as a list of candidates. A write beat
+        accesses its memory in the cycle after its W handshake. Read beats
+        take the cycles from the second after the AR handshake that no write
+        beat uses (busy), one a cycle, and beat k waits for a cycle after the
+        R handshake of beat k - 4."""
         beats = access["beats"]
         if seen is None:
             first = access["cycle"]
@@ -1510,23 +1510,40 @@ class HostPort:
             return [list(span)] * beats
         if access["kind"] == "write":
             return [[cycle + 1] for cycle in seen["beats"]]
-        readings = []
-        for lag in (0, 1):
-            cycles = []
-            for k in range(beats):
-                low = seen["address"] + 2 if k == 0 else cycles[-1] + 1
-                if k >= 4:
-                    low = max(low, seen["beats"][k - 4] + lag)
-                cycles.append(low)
-            readings.append(cycles)
-        return [sorted(set(pair)) for pair in zip(*readings)]
+        cycles = []
+        for k in range(beats):
+            low = seen["address"] + 2 if k == 0 else cycles[-1] + 1
+            if k >= 4:
+                low = max(low, seen["beats"][k - 4] + 1)
+            while low in busy:
+                low += 1
+            cycles.append(low)
+        return [[cycle] for cycle in cycles]
 
-    def run(self, timing=None):
+    def offer_cycles(self, access, seen, cycles):
+        """Cycle from which each read beat is offered on the R channel: the
+        third after its access, or the one after the R handshake of the beat
+        before it if that is later."""
+        offers = []
+        for k in range(access["beats"]):
+            offer = cycles[k][-1] + 3
+            if k > 0:
+                offer = max(offer, seen["beats"][k - 1] + 1)
+            offers.append(offer)
+        return offers
+
+    def run(self, timing=None, ready_held=True):
         """Responses and read data of every burst, None for an edge beat.
         timing maps (cycle, kind) of a burst to the handshake cycles seen:
-        address, and beats (W or R)."""
+        address, and beats (W or R). With ready_held, RREADY was high
+        throughout, so every R handshake falls in the cycle its beat is first
+        offered."""
         used = self.used()
         results = []
+        busy = set()
+        for (_, kind), seen in (timing or {}).items():
+            if kind == "write":
+                busy.update(cycle + 1 for cycle in seen["beats"])
         for access in sorted(self.model.host, key=lambda a: a["cycle"]):
             first = access["cycle"]
             seen = None
@@ -1536,7 +1553,10 @@ class HostPort:
                     results.append({"cycle": first, "kind": access["kind"],
                                     "addr": access["addr"], "missing": True})
                     continue
-            cycles = self.beat_cycles(access, seen)
+            cycles = self.beat_cycles(access, seen, busy)
+            offers = None
+            if seen is not None and access["kind"] == "read":
+                offers = self.offer_cycles(access, seen, cycles)
             responses, data, edge = [], [], False
             for beat in range(access["beats"]):
                 address = access["addr"] + 16 * beat
@@ -1549,12 +1569,13 @@ class HostPort:
                 if None in outcomes:
                     self.undecided.append((first, address, "the end of the run is open"))
                     outcomes.discard(None)
-                if seen is not None and access["kind"] == "read" \
-                        and seen["beats"][beat] < cycles[beat][-1] + 2:
-                    self.violations.append(
-                        f"read {access['addr']:08x} at cycle {first} beat {beat}: R handshake "
-                        f"in cycle {seen['beats'][beat]}, less than two cycles after its "
-                        f"access in cycle {cycles[beat][-1]}")
+                if offers is not None:
+                    handshake = seen["beats"][beat]
+                    if handshake < offers[beat] or ready_held and handshake != offers[beat]:
+                        self.violations.append(
+                            f"read {access['addr']:08x} at cycle {first} beat {beat}: R "
+                            f"handshake in cycle {handshake}, offered from cycle "
+                            f"{offers[beat]} after its access in cycle {cycles[beat][-1]}")
                 keys = self.words(target)
                 if len(outcomes) != 1:
                     if seen is not None and outcomes:
