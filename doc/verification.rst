@@ -377,13 +377,29 @@ which the sequencer runs. The manual does not fix when the memory port
 raises its ready outputs, so the testbench records the case cycle of every
 address, W and R handshake, and the runner judges the beats after the
 simulation. A write beat accesses the memory in the cycle after its W
-handshake. Read beats access it from the second cycle after the AR
-handshake, one a cycle while fewer than four wait for their R handshake,
-and the runner also checks that each R handshake comes at least two cycles
-after its beat's access. The manual does not say whether a beat still
-waits in the cycle of its R handshake, so the model keeps both readings
-and reports a beat on which they differ as undecided. The testbench holds
-``RREADY`` high, so four beats never wait in these runs.
+handshake. Read beats access it in burst order from the second cycle after
+the AR handshake, one a cycle, skipping the cycles that write beats use,
+and beat k (k of 4 or more) accesses it no earlier than the cycle after the
+R handshake of beat k - 4. Since the memories answer from registers, a read
+beat is offered from the third cycle after its access, or from the cycle
+after the R handshake of the beat before it if that is later. The
+testbench holds ``RREADY`` high in every case and seed, so four beats never
+wait, and the runner checks that every R handshake falls exactly in the
+cycle in which its beat is first offered, which is the fifth cycle after
+the AR handshake for the first beat. ``test_read_beats_wait_for_their_r_handshake``,
+``test_read_beats_offered_third_cycle_after_access`` and
+``test_read_handshake_before_offer_is_a_violation`` check the access and
+offer cycles with ``RREADY`` stalled and held high, with write beats in
+between, and an R handshake before the offer or, with ``RREADY`` held
+high, after it.
+
+The 30 seeds tagged ``host`` pass with this rule on the RTL of commit
+8bbd40d, whose memories answer the port from registers. On the RTL of
+commit 2e7d8f3 each of them fails, and only on its R handshakes, which come
+a cycle before the offer. With the offer taken from the second cycle after
+the access they all pass there. The directed tests ``mem_rate``,
+``mem_mixed``, ``mem_read_ahead`` and ``imem_edges`` check rates, data and
+refusals but not the cycle of a beat, and pass on both RTLs in both builds.
 
 Before the simulation the model takes every beat as accessing the memory
 within 10 + 2n cycles of the cycle in which the testbench puts the address
@@ -1171,7 +1187,11 @@ response (``expect slverr``), which the testbench checks on the port and
 3 cycles apart and timed reads 4, the closest the testbench drives them,
 so no shadow write can share the cycle of its commit on the one write
 channel, and ``pd_shadow_commit`` writes 3 cycles before and after the
-commit's handshake instead. A read and a write can share a cycle, since
+commit's handshake instead. The testbench presents a write only after it
+has taken the response to the one before, which it does in the second
+cycle after that handshake, and it presents a commit a cycle ahead of its
+handshake. A commit therefore stands at least 4 cycles after the write
+before it. A read and a write can share a cycle, since
 they use separate channels. Every case compares every DAC word with the
 model, ``PD_CLIP`` and ``irq_o`` at the end, ``irq_o`` in every cycle where
 only the clip group is enabled, the write responses and the register reads
@@ -1243,6 +1263,25 @@ case                        what it sets up
                             taps that cancel
 ``pd_source_quiet``         sources on a lane that never plays, on a lane that goes idle
                             and plays again, on a muted lane and on a disabled lane
+``pd_commit_wake``          a source enabled on a victim whose slots are idle while its
+                            aggressor plays, and sources disabled on two such victims, one
+                            of them in the cycle in which its aggressor's first word
+                            crosses, so that this word's pre-cursor sample is its only input
+``pd_commit_steps``         five commits of one playing lane, each 4 cycles after a write
+                            that moves its source to another playing lane or toggles it
+``pd_commit_ring``          one commit that reverses a ring of three playing lanes and makes
+                            two more name each other from sources that were off
+``pd_commit_idle``          commits on idle lanes: in the drain of a pulse, long after the
+                            gate has closed with a source on an idle lane, and under a
+                            closed gate with the first word of a pulse in the cycle before
+                            the commit acts, in that cycle and in the next
+``pd_commit_unmute``        commits of two muted lanes acting in the cycle after and the
+                            second cycle after the first unmuted mixer word of a fault clear
+``pd_commit_enable``        a commit on a lane disabled by ``LANE_EN`` with the write that
+                            enables it 3 cycles later, and one 4 cycles after such a write
+``pd_mutual_small``         the small build's two lanes made to name each other by one
+                            commit while both play, then three commits of one lane that
+                            change its sources
 =========================== ==============================================================
 
 The requests of the interface manual's table Requests that meet on the
@@ -1254,15 +1293,19 @@ request                                         cases
 Shadow write and commit                         ``pd_shadow_commit_play``
 Refused shadow write before a commit            ``pd_refused_commit``, ``pd_refused_source``,
                                                 ``pd_refused_small``
-Commit of several lanes in one write            ``pd_commit_lanes``, ``pd_commit_load``
+Commit of several lanes in one write            ``pd_commit_lanes``, ``pd_commit_load``,
+                                                ``pd_commit_ring``, ``pd_commit_idle``
 Shadow write in the cycle of its commit         ``pd_shadow_commit_play`` (3 cycles after)
 Commit while the lane is muted or disabled      ``pd_commit_clear``, ``pd_commit_disabled``,
-                                                ``pd_commit_mute_edge``
+                                                ``pd_commit_mute_edge``, ``pd_commit_unmute``,
+                                                ``pd_commit_enable``
 Commit in the cycle in which a mute acts        ``pd_commit_mute_edge``
 Commit and abort                                ``pd_commit_abort``, ``pd_abort``
-Commit and fault clear                          ``pd_commit_clear``
-Two lanes naming each other                     ``pd_mutual_play``, ``pd_sources_same``
-Source naming a muted, disabled or idle lane    ``pd_source_quiet``, ``pd_victim_mute_mid``
+Commit and fault clear                          ``pd_commit_clear``, ``pd_commit_unmute``
+Two lanes naming each other                     ``pd_mutual_play``, ``pd_sources_same``,
+                                                ``pd_commit_ring``, ``pd_mutual_small``
+Source naming a muted, disabled or idle lane    ``pd_source_quiet``, ``pd_victim_mute_mid``,
+                                                ``pd_commit_idle``
 Clip in the cycle in which its clear acts       ``pd_clip``
 =============================================== ===============================================
 
@@ -1321,6 +1364,77 @@ The model now follows the manual, and ``test_unmute_judged_from_word_after_clear
 checks it. The model alone gave the same expected values as before for
 every other case and for both programs of every seed, so those were not run
 again.
+
+Commits around playing and idle lanes
+-------------------------------------
+
+Seven cases aim at the cycles in which a commit changes what the crossbar
+delivers to a lane or what opens the lane's gate. Each was checked on the
+model first. Moving a commit by a cycle either way changes the DAC words
+around it wherever they sound, and setting a sample that its comment names
+to zero changes the words that the comment names.
+
+In ``pd_commit_wake`` the victim L1 has no own word, so the first word of
+its new source (DAC cycle 405) is computed only if the crossbar's nonzero
+flag opens its gate in the commit cycle. It takes no sample of L0 from
+before the history boundary. L3 keeps its crosstalk through DAC word 424,
+whose last sample takes the pre-cursor sample of L2. The pulse of L4 starts
+with mixer word 440, which crosses in the commit cycle of L5, so the only
+nonzero sample of L5 is sample 7 of DAC word 444 (1.5 times the first
+sample of L4). ``pd_commit_idle`` gives L2 new tail taps from the first
+mixer word after its pulse, so the two drain words show the new set, and
+gives L4, L5 and L7 pre-cursor taps under closed gates with their first
+pulse words one cycle before, in and after the commit cycle. The word
+before the first pulse word of L5 keeps the identity and gives zero. The
+top-level testbench has no assertion on the predistorter's gate, so these
+cases check the gate only through the DAC words, the drain and first words
+and the zeros after them. ``dv/unit/pd`` checks the gate enable itself.
+
+``pd_commit_unmute`` clears ``LATE`` of two muted lanes while their muted
+pulses play, so that each unmutes at its first idle word (mixer words 336
+and 340). The commit of L1 acts in cycle 337, so its first unmuted word is
+the boundary word. Acting a cycle early would give the same words, since
+the word before is muted. The commit of L3 acts in cycle 342, so its first
+unmuted word is the last of the old set. A commit cannot act in the cycle
+after a clear acts, because the two writes stand 3 cycles apart.
+``pd_commit_enable`` puts the ``LANE_EN`` write that enables L5 3 cycles
+after its commit, the closest the testbench allows, and a commit of L7 4
+cycles after the write that enables it. The commit of L5 acts among
+disabled words, so its words show a lost commit but not its exact cycle.
+
+The port takes a write every second cycle, and a commit can follow a
+source write by 2 cycles, but the testbench places a commit no closer than
+4 cycles after the write before it (see Predistorter at the top level), so
+``pd_commit_steps`` and ``pd_mutual_small`` commit 7 cycles apart, each 4
+cycles after the source write that it copies. Commits in consecutive port
+slots are not reached by any top-level case.
+
+Two of the situations aimed at were covered already. ``pd_commit_move``
+moves a source between two playing lanes, and its last old-set word (DAC
+cycle 424) changes, alone, when the pre-cursor sample of the old lane L1 is
+set to zero. ``pd_mutual_play`` commits lanes that name each other in one
+write, and ``pd_commit_ring`` adds a write that moves every source of a
+ring.
+
+The seven cases were run alone (``make build/test/case/<name>.result``) on
+the RTL of commit 2e7d8f3, together with the 28 older ``pd_*`` cases and
+``chain``. That RTL takes a ``PD_COMMIT`` write in the cycle in which it is
+presented, a cycle before the handshake for which the testbench times it,
+so each of its commits acts a cycle early. The six large-build cases and
+``pd_mutual_small`` fail there on the DAC words of their commits, and 13
+older cases with timed commits fail the same way, eight of them also for
+the spacing given below. With the testbench as it
+stood before it presented commits a cycle early, all 35 cases and
+``chain`` pass on that RTL, and the seven new cases pass at start-state
+seeds 1 to 3. On the RTL of commit 97b4648, which takes a ``PD_COMMIT``
+write a cycle after it is presented, the seven new cases, ``chain`` and 20
+of the older cases pass with the present testbench. The other eight
+(``pd_abort``, ``pd_commit_abort``, ``pd_commit_clear``, ``pd_commit_load``,
+``pd_commit_mute_edge``, ``pd_refused_commit``, ``pd_shadow_commit`` and
+``pd_shadow_commit_play``) time a commit 3 cycles after the write before
+it. The testbench reports that commit as too late and drops it, so their
+words differ after it. No random seed, coverage, mutant, lint or synthesis
+run was made with these cases.
 
 Sets and commits seen on the DAC
 --------------------------------
