@@ -190,6 +190,8 @@ module tmg_host
   fault_clear_t [        N_RO-1:0]              ro_clear_q;
   logic                                         result_clear_q;
 
+  logic                                         wr_offer;
+  logic                                         wr_free;
   logic                                         wr_fire;
   logic         [ AXIL_ADDR_W-1:0]              wr_addr;
   access_e                                      wr_access;
@@ -206,6 +208,7 @@ module tmg_host
   logic         [ SHARE_SUM_W-1:0]              share_sum_next;
   logic                                         pd_wr_hit;
   logic                                         pd_wr_refuse;
+  logic                                         pd_wr_hold;
   logic                                         pd_rd_hit;
   logic         [ AXIL_DATA_W-1:0]              pd_rd_data;
   logic                                         pd_clip_any;
@@ -294,8 +297,10 @@ module tmg_host
     end
   end
 
-  // write handshake, address and data together
-  assign wr_fire = host_alive_q && s_axil_awvalid && s_axil_wvalid && !bvalid_q;
+  // write handshake, address and data together. a commit is held for one cycle
+  assign wr_offer = host_alive_q && s_axil_awvalid && s_axil_wvalid;
+  assign wr_free = !bvalid_q || s_axil_bready;
+  assign wr_fire = wr_offer && !bvalid_q && !pd_wr_hold;
   assign s_axil_awready = wr_fire;
   assign s_axil_wready = wr_fire;
   assign wr_addr = s_axil_awaddr;
@@ -649,6 +654,10 @@ module tmg_host
       .host_pd_wr_i       (wr_do),
       .pd_host_wr_hit_o   (pd_wr_hit),
       .pd_host_wr_refuse_o(pd_wr_refuse),
+      .host_pd_wr_offer_i (wr_offer),
+      .host_pd_wr_free_i  (wr_free),
+      .host_pd_wr_ok_i    (wr_access == ACC_OK),
+      .pd_host_wr_hold_o  (pd_wr_hold),
       .host_pd_rd_addr_i  (rd_addr),
       .pd_host_rd_hit_o   (pd_rd_hit),
       .pd_host_rd_data_o  (pd_rd_data),

@@ -2,29 +2,40 @@
 /* verilator lint_off SYNCASYNCNET */
 module tmg_host_chk
   import tmg_pkg::*;
-(
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic [     TIME_W-1:0] host_timebase_o,
-    input logic                   host_tb_load_o,
-    input logic [     TIME_W-1:0] host_tb_value_o,
-    input logic [     TIME_W-1:0] host_lane_tb_value_o,
-    input logic                   s_axil_awvalid,
-    input logic                   s_axil_awready,
-    input logic                   s_axil_wvalid,
-    input logic                   s_axil_wready,
-    input logic [            1:0] s_axil_bresp,
-    input logic                   s_axil_bvalid,
-    input logic                   s_axil_bready,
-    input logic                   s_axil_arvalid,
-    input logic                   s_axil_arready,
-    input logic [AXIL_DATA_W-1:0] s_axil_rdata,
-    input logic [            1:0] s_axil_rresp,
-    input logic                   s_axil_rvalid,
-    input logic                   s_axil_rready
+#(
+    parameter int unsigned N_OUT = 8
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     host_alive_q,
+    input logic [       TIME_W-1:0] host_timebase_o,
+    input logic                     host_tb_load_o,
+    input logic [       TIME_W-1:0] host_tb_value_o,
+    input logic [       TIME_W-1:0] host_lane_tb_value_o,
+    input logic [  AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input logic                     s_axil_awvalid,
+    input logic                     s_axil_awready,
+    // the lanes of a commit alone
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [  AXIL_DATA_W-1:0] s_axil_wdata,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [AXIL_DATA_W/8-1:0] s_axil_wstrb,
+    input logic                     s_axil_wvalid,
+    input logic                     s_axil_wready,
+    input logic [              1:0] s_axil_bresp,
+    input logic                     s_axil_bvalid,
+    input logic                     s_axil_bready,
+    input logic                     s_axil_arvalid,
+    input logic                     s_axil_arready,
+    input logic [  AXIL_DATA_W-1:0] s_axil_rdata,
+    input logic [              1:0] s_axil_rresp,
+    input logic                     s_axil_rvalid,
+    input logic                     s_axil_rready,
+    input logic [        N_OUT-1:0] host_pd_commit_o
 );
 
   localparam logic [1:0] RESP_EXOKAY = 2'b01;
+  localparam logic [AXIL_ADDR_W-1:0] REG_PD_COMMIT = 16'h064;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -90,6 +101,34 @@ module tmg_host_chk
   a_r_taken :
   assert property (s_axil_rvalid |-> read_open_q != '0);
 
+  // a PD_COMMIT write is taken a cycle after another write would be, and the commit pulse to the
+  // lanes comes in the cycle of its handshake. both hold for a master that keeps a write stable
+  // until it is taken, as AXI requires
+  logic write_offer;
+  logic commit_take;
+
+  assign write_offer = host_alive_q && s_axil_awvalid && s_axil_wvalid;
+  assign commit_take = write_take && s_axil_awaddr == REG_PD_COMMIT;
+
+  a_write_prompt :
+  assert property (write_offer && !s_axil_bvalid && s_axil_awaddr != REG_PD_COMMIT |->
+      s_axil_awready);
+  a_commit_waits :
+  assert property (commit_take |-> $past(write_offer));
+  a_commit_prompt :
+  assert property (write_offer && !s_axil_bvalid && s_axil_awaddr == REG_PD_COMMIT && $past(
+      write_offer
+  ) |-> s_axil_awready);
+  a_commit_pulse :
+  assert property (host_pd_commit_o == ((commit_take && s_axil_wstrb == '1) ?
+      s_axil_wdata[N_OUT-1:0] : '0));
+  a_commit_strobe :
+  assert property (commit_take && s_axil_wstrb != '1 |=> s_axil_bresp == AXI_RESP_SLVERR);
+
+  c_commit_after_response :
+  cover property (s_axil_bvalid && s_axil_bready && write_offer &&
+      s_axil_awaddr == REG_PD_COMMIT ##1 commit_take);
+
   // responses held until taken
   a_b_held :
   assert property (s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp));
@@ -109,15 +148,21 @@ module tmg_host_chk
 endmodule
 /* verilator lint_on SYNCASYNCNET */
 
-bind tmg_host tmg_host_chk u_tmg_host_chk (
+bind tmg_host tmg_host_chk #(
+    .N_OUT(N_OUT)
+) u_tmg_host_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
+    .host_alive_q        (host_alive_q),
     .host_timebase_o     (host_timebase_o),
     .host_tb_load_o      (host_tb_load_o),
     .host_tb_value_o     (host_tb_value_o),
     .host_lane_tb_value_o(host_lane_tb_value_o),
+    .s_axil_awaddr       (s_axil_awaddr),
     .s_axil_awvalid      (s_axil_awvalid),
     .s_axil_awready      (s_axil_awready),
+    .s_axil_wdata        (s_axil_wdata),
+    .s_axil_wstrb        (s_axil_wstrb),
     .s_axil_wvalid       (s_axil_wvalid),
     .s_axil_wready       (s_axil_wready),
     .s_axil_bresp        (s_axil_bresp),
@@ -128,5 +173,6 @@ bind tmg_host tmg_host_chk u_tmg_host_chk (
     .s_axil_rdata        (s_axil_rdata),
     .s_axil_rresp        (s_axil_rresp),
     .s_axil_rvalid       (s_axil_rvalid),
-    .s_axil_rready       (s_axil_rready)
+    .s_axil_rready       (s_axil_rready),
+    .host_pd_commit_o    (host_pd_commit_o)
 );

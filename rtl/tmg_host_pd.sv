@@ -12,6 +12,11 @@ module tmg_host_pd
     input  logic                   host_pd_wr_i,
     output logic                   pd_host_wr_hit_o,
     output logic                   pd_host_wr_refuse_o,
+    // commit acceptance, free when the port can take a write in the next cycle
+    input  logic                   host_pd_wr_offer_i,
+    input  logic                   host_pd_wr_free_i,
+    input  logic                   host_pd_wr_ok_i,
+    output logic                   pd_host_wr_hold_o,
     input  logic [AXIL_ADDR_W-1:0] host_pd_rd_addr_i,
     output logic                   pd_host_rd_hit_o,
     output logic [AXIL_DATA_W-1:0] pd_host_rd_data_o,
@@ -77,6 +82,8 @@ module tmg_host_pd
   logic wr_source_bad;
 
   pd_set_t [N_OUT-1:0] shadow_q;
+  logic commit_ahead;
+  logic commit_ready_q;
   logic [N_OUT-1:0] commit_q;
   logic [N_OUT-1:0] clip_clear_q;
   logic [N_OUT-1:0] clip_q;
@@ -129,13 +136,27 @@ module tmg_host_pd
     end
   end
 
-  // commit pulses and clip clears act in the cycle after the write
+  // a commit is held for a cycle and decoded while it waits, so that the pulse to the lanes
+  // leaves a register in the cycle of its handshake. the port takes the held write in the next
+  // cycle for certain, since the master keeps it stable and the response channel is free then
+  assign commit_ahead = host_pd_wr_offer_i && wr_dec.commit && !commit_ready_q && host_pd_wr_free_i;
+  assign pd_host_wr_hold_o = wr_dec.commit && !commit_ready_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      commit_ready_q <= 1'b0;
       commit_q <= '0;
+    end else begin
+      commit_ready_q <= commit_ahead;
+      commit_q <= (commit_ahead && host_pd_wr_ok_i) ? host_pd_wr_data_i[N_OUT-1:0] : '0;
+    end
+  end
+
+  // clip clears act in the cycle after the write
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       clip_clear_q <= '0;
     end else begin
-      commit_q <= (host_pd_wr_i && wr_dec.commit) ? host_pd_wr_data_i[N_OUT-1:0] : '0;
       clip_clear_q <= (host_pd_wr_i && wr_dec.clip) ? host_pd_wr_data_i[N_OUT-1:0] : '0;
     end
   end

@@ -10,6 +10,10 @@ module tmg_host_pd_chk
     input logic                      host_pd_wr_i,
     input logic                      pd_host_wr_hit_o,
     input logic                      pd_host_wr_refuse_o,
+    input logic                      host_pd_wr_offer_i,
+    input logic                      host_pd_wr_free_i,
+    input logic                      host_pd_wr_ok_i,
+    input logic                      pd_host_wr_hold_o,
     input logic    [AXIL_ADDR_W-1:0] host_pd_rd_addr_i,
     input logic                      pd_host_rd_hit_o,
     input logic    [AXIL_DATA_W-1:0] pd_host_rd_data_o,
@@ -17,6 +21,7 @@ module tmg_host_pd_chk
     input logic    [      N_OUT-1:0] clip_clear_q,
     input logic    [      N_OUT-1:0] clip_q,
     input pd_set_t [      N_OUT-1:0] shadow_q,
+    input logic                      commit_ready_q,
     input logic    [      N_OUT-1:0] commit_q
 );
 
@@ -37,14 +42,14 @@ module tmg_host_pd_chk
   default disable iff (!rst_n);
   /* verilator lint_on SYNCASYNCNET */
 
-  logic commit_write;
+  logic commit_addr;
   logic clip_write;
   logic write_mapped;
   logic write_source_select;
   logic read_mapped;
 
-  assign commit_write = host_pd_wr_i && host_pd_wr_addr_i == REG_PD_COMMIT;
-  assign clip_write   = host_pd_wr_i && host_pd_wr_addr_i == REG_PD_CLIP;
+  assign commit_addr = host_pd_wr_addr_i == REG_PD_COMMIT;
+  assign clip_write  = host_pd_wr_i && host_pd_wr_addr_i == REG_PD_CLIP;
 
   // the register map, lanes 0x400 to 0x7ff with the lane in bits 9 to 6 and two holes a lane
   function automatic logic mapped(input logic [AXIL_ADDR_W-1:0] addr);
@@ -79,14 +84,27 @@ module tmg_host_pd_chk
   a_read_hit :
   assert property (pd_host_rd_hit_o == read_mapped);
 
-  // one commit pulse per commit write, in the cycle after it
+  // a commit is held while it is first presented, and taken in the next cycle with the port
+  // free. the pulse comes in the cycle of the handshake with the write's own lanes, and none for
+  // a write that the port refuses for its strobes
+  a_commit_hold :
+  assert property (pd_host_wr_hold_o == (commit_addr && !commit_ready_q));
+  a_commit_ready :
+  assert property (commit_ready_q == ($past(
+      rst_n
+  ) && $past(
+      host_pd_wr_offer_i && host_pd_wr_free_i && commit_addr && !commit_ready_q
+  )));
+  a_commit_taken :
+  assert property (commit_ready_q |-> host_pd_wr_offer_i && commit_addr);
   a_commit_pulse :
-  assert property (commit_q == ($past(commit_write) ? $past(host_pd_wr_data_i[N_OUT-1:0]) : '0));
+  assert property (commit_q == ((commit_ready_q && host_pd_wr_ok_i) ?
+      host_pd_wr_data_i[N_OUT-1:0] : '0));
   a_commit_single :
   assert property (commit_q != '0 |=> commit_q == '0);
-  // the pulse presents the shadow sets as they stood at the commit write
+  // the shadow sets hold still in the cycle of the pulse and the next, in which the lanes copy
   a_commit_set :
-  assert property (commit_q != '0 |-> $stable(shadow_q));
+  assert property (commit_q != '0 |-> $stable(shadow_q) ##1 $stable(shadow_q));
   a_commit_read :
   assert property (host_pd_rd_addr_i == REG_PD_COMMIT |-> pd_host_rd_hit_o &&
       pd_host_rd_data_o == '0);
@@ -203,6 +221,10 @@ bind tmg_host_pd tmg_host_pd_chk #(
     .host_pd_wr_i       (host_pd_wr_i),
     .pd_host_wr_hit_o   (pd_host_wr_hit_o),
     .pd_host_wr_refuse_o(pd_host_wr_refuse_o),
+    .host_pd_wr_offer_i (host_pd_wr_offer_i),
+    .host_pd_wr_free_i  (host_pd_wr_free_i),
+    .host_pd_wr_ok_i    (host_pd_wr_ok_i),
+    .pd_host_wr_hold_o  (pd_host_wr_hold_o),
     .host_pd_rd_addr_i  (host_pd_rd_addr_i),
     .pd_host_rd_hit_o   (pd_host_rd_hit_o),
     .pd_host_rd_data_o  (pd_host_rd_data_o),
@@ -210,5 +232,6 @@ bind tmg_host_pd tmg_host_pd_chk #(
     .clip_clear_q       (clip_clear_q),
     .clip_q             (clip_q),
     .shadow_q           (shadow_q),
+    .commit_ready_q     (commit_ready_q),
     .commit_q           (commit_q)
 );

@@ -1,5 +1,6 @@
-# shadow sets, refusals, commit pulses, clip bits and read-back of the predistorter registers
-# against the register map, with the host's refusal and write spacing and a reset in any cycle.
+# shadow sets, refusals, commit acceptance and pulses, clip bits and read-back of the
+# predistorter registers against the register map, behind a model of the host's write channel
+# with a master that holds each write until it is taken, and a reset in any cycle.
 # prove3 (3 lanes) is the smallest that has every case, prove2 and prove8 are the two builds.
 # all three unbounded, by k-induction at depth 4
 [tasks]

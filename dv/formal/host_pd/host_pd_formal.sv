@@ -5,10 +5,13 @@ module host_pd_formal
 ) (
     input logic                   clk,
     input logic                   rst_n,
-    // a write handshake that the register port takes, before the predistorter's own refusal
-    input logic                   write_request_i,
+    // a write presented on the register port, AWVALID and WVALID together, with whole strobes
+    // or not, and BREADY
+    input logic                   write_valid_i,
     input logic [AXIL_ADDR_W-1:0] write_addr_i,
     input logic [AXIL_DATA_W-1:0] write_data_i,
+    input logic                   write_strobe_whole_i,
+    input logic                   bready_i,
     input logic [AXIL_ADDR_W-1:0] read_addr_i,
     input logic [      N_OUT-1:0] lane_clip_i
 );
@@ -32,7 +35,24 @@ module host_pd_formal
   } access_t;
 
   logic started_q = 1'b0;
-  logic write_request_q;
+
+  // the write channel of tmg_host: closed in the first cycle after reset, one write taken at a
+  // time, the next once the response is accepted, and a commit held as the predistorter asks
+  logic alive_q;
+  logic bvalid_q;
+  logic write_offer;
+  logic write_free;
+  logic write_take;
+  logic write_hold;
+
+  // the write of the cycle before, which the master holds until it is taken
+  logic reset_q;
+  logic valid_q;
+  logic taken_q;
+  logic offered_q;
+  logic [AXIL_ADDR_W-1:0] addr_q;
+  logic [AXIL_DATA_W-1:0] data_q;
+  logic strobe_q;
 
   logic host_pd_wr;
   logic wr_hit;
@@ -45,8 +65,6 @@ module host_pd_formal
 
   // reference registers, written from the map
   pd_set_t [N_OUT-1:0] shadow_q;
-  pd_set_t [N_OUT-1:0] committed_q;
-  logic [N_OUT-1:0] commit_q;
   logic [N_OUT-1:0] clear_q;
   logic [N_OUT-1:0] clip_q;
 
@@ -54,6 +72,7 @@ module host_pd_formal
   pd_set_t [N_OUT-1:0] set_before_q;
   logic [N_OUT-1:0] clip_before_q;
   logic [N_OUT-1:0] clear_before_q;
+  logic [N_OUT-1:0] commit_before_q;
   logic [N_OUT-1:0] lane_clip_q;
   logic refused_q;
   logic reset_before_q;
@@ -66,6 +85,8 @@ module host_pd_formal
   logic read_clip;
   logic write_source;
   logic expected_refuse;
+  logic expected_commit_take;
+  logic [N_OUT-1:0] expected_commit;
   logic [AXIL_DATA_W-1:0] expected_read;
 
   function automatic access_t lane_access(input logic [AXIL_ADDR_W-1:0] addr);
@@ -80,19 +101,51 @@ module host_pd_formal
     return access;
   endfunction
 
-  // the host never takes writes in two cycles in a row, and the first cycle is a reset cycle
+  // the first cycle is a reset cycle, and a reset may come in any later one
   always_ff @(posedge clk) begin
     started_q <= 1'b1;
-    write_request_q <= write_request_i;
   end
 
   always_comb begin
     if (!started_q) assume (!rst_n);
-    if (write_request_q) assume (!write_request_i);
   end
 
-  // the register port holds back a refused write, as tmg_host does
-  assign host_pd_wr = write_request_i && !wr_refuse;
+  assign write_offer = rst_n && alive_q && write_valid_i;
+  assign write_free  = !bvalid_q || bready_i;
+  assign write_take  = write_offer && !bvalid_q && !write_hold;
+
+  always_ff @(posedge clk) begin
+    alive_q <= rst_n;
+    if (!rst_n) begin
+      bvalid_q <= 1'b0;
+    end else if (write_take) begin
+      bvalid_q <= 1'b1;
+    end else if (bready_i) begin
+      bvalid_q <= 1'b0;
+    end
+  end
+
+  // a write once presented stays, unchanged, until it is taken
+  always_ff @(posedge clk) begin
+    reset_q <= !rst_n;
+    valid_q <= write_valid_i;
+    taken_q <= write_take;
+    offered_q <= write_offer;
+    addr_q <= write_addr_i;
+    data_q <= write_data_i;
+    strobe_q <= write_strobe_whole_i;
+  end
+
+  always_comb begin
+    if (rst_n && started_q && !reset_q && valid_q && !taken_q) begin
+      assume (write_valid_i && write_addr_i == addr_q && write_data_i == data_q &&
+              write_strobe_whole_i == strobe_q);
+    end
+  end
+
+  // the register port writes only with whole strobes and holds back a refused write, as tmg_host
+  // does
+  assign host_pd_wr = write_take && write_strobe_whole_i && !wr_refuse;
 
   tmg_host_pd #(
       .N_OUT(N_OUT)
@@ -104,6 +157,10 @@ module host_pd_formal
       .host_pd_wr_i       (host_pd_wr),
       .pd_host_wr_hit_o   (wr_hit),
       .pd_host_wr_refuse_o(wr_refuse),
+      .host_pd_wr_offer_i (write_offer),
+      .host_pd_wr_free_i  (write_free),
+      .host_pd_wr_ok_i    (write_strobe_whole_i),
+      .pd_host_wr_hold_o  (write_hold),
       .host_pd_rd_addr_i  (read_addr_i),
       .pd_host_rd_hit_o   (rd_hit),
       .pd_host_rd_data_o  (rd_data),
@@ -129,19 +186,24 @@ module host_pd_formal
     requested.lane = write_data_i[PD_LANE_W-1:0];
     expected_refuse = write_source && requested.enable &&
         (requested.lane == write_access.lane || 32'(requested.lane) >= N_OUT);
+    // a commit is taken in the first cycle in which the port would take another write and whose
+    // previous cycle already had the write presented with the port open, and only there. the
+    // pulse comes in that cycle, with the write's lanes for whole strobes and with none otherwise
+    expected_commit_take = write_offer && write_commit && !bvalid_q && offered_q;
+    expected_commit = (expected_commit_take && write_strobe_whole_i) ?
+        write_data_i[N_OUT-1:0] : '0;
   end
 
-  // shadow sets, commits and clip bits
+  // shadow sets and clip bits
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int unsigned lane = 0; lane < N_OUT; lane++) begin
         shadow_q[lane] <= pd_identity_set();
       end
-      commit_q <= '0;
-      clear_q  <= '0;
-      clip_q   <= '0;
+      clear_q <= '0;
+      clip_q  <= '0;
     end else begin
-      if (write_request_i && write_access.hit && !expected_refuse) begin
+      if (write_take && write_strobe_whole_i && write_access.hit && !expected_refuse) begin
         automatic int unsigned lane = int'(write_access.lane);
         automatic int unsigned offset = int'(write_access.offset);
         automatic int unsigned source = offset >= OFFSET_SOURCE + SOURCE_STRIDE ? 1 : 0;
@@ -158,12 +220,9 @@ module host_pd_formal
           shadow_q[lane].source[source].tap[tap+1] <= write_data_i[2*PD_COEF_W-1:PD_COEF_W];
         end
       end
-      commit_q <= (write_request_i && write_commit) ? write_data_i[N_OUT-1:0] : '0;
-      clear_q  <= (write_request_i && write_clip) ? write_data_i[N_OUT-1:0] : '0;
-      clip_q   <= (clip_q & ~clear_q) | lane_clip_i;
-    end
-    if (write_request_i && write_commit) begin
-      committed_q <= shadow_q;
+      clear_q <= (write_take && write_strobe_whole_i && write_clip) ?
+          write_data_i[N_OUT-1:0] : '0;
+      clip_q <= (clip_q & ~clear_q) | lane_clip_i;
     end
   end
 
@@ -194,8 +253,9 @@ module host_pd_formal
     set_before_q <= host_pd_set;
     clip_before_q <= u_host_pd.clip_q;
     clear_before_q <= u_host_pd.clip_clear_q;
+    commit_before_q <= host_pd_commit;
     lane_clip_q <= lane_clip_i;
-    refused_q <= write_request_i && wr_refuse;
+    refused_q <= write_take && wr_refuse;
     reset_before_q <= !rst_n;
   end
 
@@ -210,20 +270,29 @@ module host_pd_formal
     end
   end
 
+  // commit acceptance. a write to any other address is never held
+  always_comb begin
+    if (rst_n) begin
+      assert ((write_take && write_commit) == expected_commit_take);
+      assert (host_pd_commit == expected_commit);
+      assert (write_commit || !write_hold);
+    end
+  end
+
   // register rules
   always_comb begin
     if (rst_n) begin
       assert (host_pd_set == shadow_q);
-      assert (host_pd_commit == commit_q);
       assert (u_host_pd.clip_clear_q == clear_q);
       assert (u_host_pd.clip_q == clip_q);
       if (refused_q && !reset_before_q) begin
         assert (host_pd_set == set_before_q);
       end
+      // the lanes copy the shadow set in the cycle after the pulse, so it holds still then
+      if (commit_before_q != '0 && !reset_before_q) begin
+        assert (host_pd_set == set_before_q);
+      end
       for (int unsigned lane = 0; lane < N_OUT; lane++) begin
-        if (host_pd_commit[lane]) begin
-          assert (host_pd_set[lane] == committed_q[lane]);
-        end
         for (int unsigned source = 0; source < PD_SOURCES; source++) begin
           assert (!host_pd_set[lane].source[source].select.enable ||
               (host_pd_set[lane].source[source].select.lane != PD_LANE_W'(lane) &&
