@@ -24,6 +24,7 @@ module tmg_lane
     output pd_select_t   [PD_SOURCES-1:0]                 lane_xt_source_o,
     input  logic         [PD_SOURCES-1:0][DAC_WORD_W-1:0] xt_lane_word_i,
     input  logic         [PD_SOURCES-1:0]                 xt_lane_nonzero_i,
+    input  logic         [PD_SOURCES-1:0]                 xt_lane_source_nonzero_i,
     input  logic         [PD_SOURCES-1:0][  SAMPLE_W-1:0] xt_lane_precursor_i,
     output logic         [DAC_WORD_W-1:0]                 lane_dac_data_o
 );
@@ -288,20 +289,21 @@ module tmg_lane
       .N_OUT(MAX_OUT_LANES),
       .LANE (MAX_OUT_LANES)
   ) u_pd (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .host_seq_abort_i (host_seq_abort_i),
-      .mix_pd_word_i    (mix_pd_word_q),
-      .mix_pd_zero_i    (mix_pd_zero_q),
-      .host_pd_set_i    (host_pd_set_i),
-      .host_pd_commit_i (host_pd_commit_i),
-      .pd_xt_select_o   (lane_xt_select_o),
-      .pd_xt_source_o   (lane_xt_source_o),
-      .xt_pd_word_i     (xt_lane_word_i),
-      .xt_pd_nonzero_i  (xt_lane_nonzero_i),
-      .xt_pd_precursor_i(xt_lane_precursor_i),
-      .pd_dac_data_o    (lane_dac_data_o),
-      .pd_clip_o        (lane_host_clip_o)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .host_seq_abort_i      (host_seq_abort_i),
+      .mix_pd_word_i         (mix_pd_word_q),
+      .mix_pd_zero_i         (mix_pd_zero_q),
+      .host_pd_set_i         (host_pd_set_i),
+      .host_pd_commit_i      (host_pd_commit_i),
+      .pd_xt_select_o        (lane_xt_select_o),
+      .pd_xt_source_o        (lane_xt_source_o),
+      .xt_pd_word_i          (xt_lane_word_i),
+      .xt_pd_nonzero_i       (xt_lane_nonzero_i),
+      .xt_pd_source_nonzero_i(xt_lane_source_nonzero_i),
+      .xt_pd_precursor_i     (xt_lane_precursor_i),
+      .pd_dac_data_o         (lane_dac_data_o),
+      .pd_clip_o             (lane_host_clip_o)
   );
 
   assign lane_host_status_o = '{

@@ -18,6 +18,7 @@ module tmg_pd
     output pd_select_t [PD_SOURCES-1:0]                 pd_xt_source_o,
     input  logic       [PD_SOURCES-1:0][DAC_WORD_W-1:0] xt_pd_word_i,
     input  logic       [PD_SOURCES-1:0]                 xt_pd_nonzero_i,
+    input  logic       [PD_SOURCES-1:0]                 xt_pd_source_nonzero_i,
     input  logic       [PD_SOURCES-1:0][  SAMPLE_W-1:0] xt_pd_precursor_i,
     output logic       [DAC_WORD_W-1:0]                 pd_dac_data_o,
     output logic                                        pd_clip_o
@@ -55,7 +56,9 @@ module tmg_pd
     return PD_TAPS + source * (PD_SOURCE_TAPS - 1) + tap - 1;
   endfunction
 
+  logic commit_q;
   pd_set_t active_set_q;
+  pd_select_t [PD_SOURCES-1:0] capture_select_q;
   logic [PD_SOURCES-1:0] source_changed;
 
   logic zero_q1;
@@ -84,21 +87,42 @@ module tmg_pd
   logic [DAC_SAMPLES-1:0][SAMPLE_W-1:0] sum_sample;
   logic [DAC_SAMPLES-1:0] sum_clip;
 
-  // coefficient sets
+  // coefficient sets. the host's commit pulse comes a cycle ahead of the commit cycle, and the
+  // shadow set holds still over both cycles
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_set_q <= pd_identity_set();
-    end else if (host_pd_commit_i) begin
+    end else if (commit_q) begin
       active_set_q <= host_pd_set_i;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_q <= 1'b0;
+    end else begin
+      commit_q <= host_pd_commit_i;
+    end
+  end
+
+  // the crossbar captures the new source's word from the commit cycle on, while the old set's
+  // last word still takes its pre-cursor sample from the old source
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      // the identity set has both sources off
+      capture_select_q <= '0;
+    end else if (host_pd_commit_i) begin
+      for (int unsigned source = 0; source < PD_SOURCES; source++) begin
+        capture_select_q[source] <= host_pd_set_i.source[source].select;
+      end
     end
   end
 
   always_comb begin
     for (int unsigned source = 0; source < PD_SOURCES; source++) begin
-      source_changed[source] = host_pd_commit_i &&
-          (host_pd_set_i.source[source].select != active_set_q.source[source].select);
-      pd_xt_select_o[source] = host_pd_commit_i ? host_pd_set_i.source[source].select :
-          active_set_q.source[source].select;
+      source_changed[source] = commit_q &&
+          (capture_select_q[source] != active_set_q.source[source].select);
+      pd_xt_select_o[source] = capture_select_q[source];
       pd_xt_source_o[source] = active_set_q.source[source].select;
     end
   end
@@ -126,7 +150,7 @@ module tmg_pd
       xt_precursor[source] = zero_q1 ? '0 : xt_pd_precursor_i[source];
     end
     own_nonzero = !mix_pd_zero_i && (mix_pd_word_i != '0);
-    xt_nonzero = !zero_q1 && ((xt_pd_nonzero_i != '0) || (xt_precursor != '0));
+    xt_nonzero = !zero_q1 && ((xt_pd_nonzero_i != '0) || (xt_pd_source_nonzero_i != '0));
     flush_reload = own_nonzero || xt_nonzero || host_seq_abort_i;
     pd_clk_en = !rst_n || own_nonzero || xt_nonzero || (flush_count_q != '0);
   end

@@ -23,10 +23,13 @@ module tmg_pd_chk
     input pd_select_t [ PD_SOURCES-1:0]                               pd_xt_select_o,
     input pd_select_t [ PD_SOURCES-1:0]                               pd_xt_source_o,
     input logic       [ PD_SOURCES-1:0]                               xt_pd_nonzero_i,
+    input logic       [ PD_SOURCES-1:0]                               xt_pd_source_nonzero_i,
     input logic       [ PD_SOURCES-1:0][  SAMPLE_W-1:0]               xt_pd_precursor_i,
     input logic       [ DAC_WORD_W-1:0]                               pd_dac_data_o,
     input logic                                                       pd_clip_o,
+    input logic                                                       commit_q,
     input pd_set_t                                                    active_set_q,
+    input pd_select_t [ PD_SOURCES-1:0]                               capture_select_q,
     input logic                                                       zero_q1,
     input logic       [    FLUSH_W-1:0]                               flush_count_q,
     input logic                                                       pd_clk_en,
@@ -62,21 +65,28 @@ module tmg_pd_chk
   logic [DAC_SAMPLES-1:0] sample_full_scale;
   logic [FLUSH_W-1:0] reset_age_q;
   logic [FLUSH_W-1:0] commit_age_q;
+  pd_select_t [PD_SOURCES-1:0] select_before_q;
 
   always_comb begin
     identity = '0;
     identity.tap[PD_PRECURSOR] = PD_COEF_W'(1) << PD_FRAC_W;
     is_identity = active_set_q == identity;
     own_nonzero = !mix_pd_zero_i && (mix_pd_word_i != '0);
-    xt_nonzero = !zero_q1 && ((xt_pd_nonzero_i != '0) || (xt_pd_precursor_i != '0));
+    xt_nonzero = !zero_q1 && ((xt_pd_nonzero_i != '0) || (xt_pd_source_nonzero_i != '0));
     reload = own_nonzero || xt_nonzero || host_seq_abort_i;
     for (int unsigned source = 0; source < PD_SOURCES; source++) begin
-      source_changed[source] = host_pd_set_i.source[source].select !=
-          active_set_q.source[source].select;
+      source_changed[source] = select_before_q[source] != active_set_q.source[source].select;
     end
     for (int unsigned sample = 0; sample < DAC_SAMPLES; sample ++) begin
       sample_full_scale[sample] = pd_dac_data_o[sample*SAMPLE_W+:SAMPLE_W] == SAMPLE_MAX ||
           pd_dac_data_o[sample*SAMPLE_W+:SAMPLE_W] == SAMPLE_MIN;
+    end
+  end
+
+  // the shadow selects of the cycle before, those of the host's commit pulse in the commit cycle
+  always_ff @(posedge clk) begin
+    for (int unsigned source = 0; source < PD_SOURCES; source++) begin
+      select_before_q[source] <= host_pd_set_i.source[source].select;
     end
   end
 
@@ -89,7 +99,7 @@ module tmg_pd_chk
       if (reset_age_q != FLUSH_W'(FLUSH_DEPTH)) begin
         reset_age_q <= reset_age_q + 1'b1;
       end
-      if (host_pd_commit_i) begin
+      if (commit_q) begin
         commit_age_q <= '0;
       end else if (commit_age_q != FLUSH_W'(FLUSH_DEPTH)) begin
         commit_age_q <= commit_age_q + 1'b1;
@@ -121,20 +131,34 @@ module tmg_pd_chk
       xt_tail_q == '0 && sum_term_q3 == '0 && sum_precursor_q3 == '0 && sum_group_q4 == '0 &&
       sum_precursor_q4 == '0 && pd_dac_data_o == '0);
 
-  // commits
+  // commits. the host's pulse comes in the handshake cycle, the lane's own register acts in the
+  // next, and the shadow set holds still over both
   a_commit_spacing :
   assert property (host_pd_commit_i |=> !host_pd_commit_i);
+  a_commit_register :
+  assert property (commit_q == ($past(rst_n) && $past(host_pd_commit_i)));
+  a_commit_shadow :
+  assert property (host_pd_commit_i |=> $stable(host_pd_set_i));
   a_commit_copy :
-  assert property (host_pd_commit_i |=> active_set_q == $past(host_pd_set_i));
+  assert property (commit_q |=> active_set_q == $past(host_pd_set_i));
   a_set_held :
-  assert property (!host_pd_commit_i |=> $stable(active_set_q));
+  assert property (!commit_q |=> $stable(active_set_q));
 
+  // the crossbar selects are registers. the capture select names the new source from the commit
+  // cycle, the pre-cursor select from the cycle after it
   for (genvar source = 0; source < PD_SOURCES; source++) begin : g_source
-    a_select :
-    assert property (pd_xt_select_o[source] == (host_pd_commit_i ?
-        host_pd_set_i.source[source].select : active_set_q.source[source].select));
+    a_select_register :
+    assert property (pd_xt_select_o[source] == capture_select_q[source]);
+    a_select_commit :
+    assert property (commit_q |-> pd_xt_select_o[source] == select_before_q[source]);
+    a_select_in_force :
+    assert property (!commit_q |-> pd_xt_select_o[source] == active_set_q.source[source].select);
+    a_select_change :
+    assert property (!$stable(pd_xt_select_o[source]) |-> $past(host_pd_commit_i));
     a_source :
     assert property (pd_xt_source_o[source] == active_set_q.source[source].select);
+    a_source_change :
+    assert property (!$stable(pd_xt_source_o[source]) |-> $past(commit_q));
     // only where the instance is told its lane
     if (LANE < N_OUT) begin : g_own_lane
       a_not_own_lane :
@@ -147,12 +171,17 @@ module tmg_pd_chk
         32'(pd_xt_select_o[source].lane) < N_OUT) |-> !xt_pd_nonzero_i[source]);
     a_xt_precursor_off :
     assert property (!(pd_xt_source_o[source].enable &&
-        32'(pd_xt_source_o[source].lane) < N_OUT) |-> xt_pd_precursor_i[source] == '0);
+        32'(pd_xt_source_o[source].lane) < N_OUT) |-> xt_pd_precursor_i[source] == '0 &&
+        !xt_pd_source_nonzero_i[source]);
+    // the history of a source whose lane or enable the commit changes is zero in the next cycle
     a_history_cleared :
-    assert property (host_pd_commit_i && source_changed[source] |=> xt_tail_q[source] == '0);
+    assert property (commit_q && source_changed[source] |=> xt_tail_q[source] == '0);
 
     c_source_moved :
-    cover property (host_pd_commit_i && source_changed[source] && xt_pd_nonzero_i[source]);
+    cover property (commit_q && source_changed[source] && xt_pd_nonzero_i[source]);
+    c_old_source_reload :
+    cover property (commit_q && source_changed[source] && !xt_pd_nonzero_i[source] &&
+        xt_pd_source_nonzero_i[source] && !zero_q1);
   end
 
   // output words
@@ -191,29 +220,32 @@ bind tmg_pd tmg_pd_chk #(
     .TERM_W   (TERM_W),
     .GROUP_W  (GROUP_W)
 ) u_tmg_pd_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .host_seq_abort_i (host_seq_abort_i),
-    .mix_pd_word_i    (mix_pd_word_i),
-    .mix_pd_zero_i    (mix_pd_zero_i),
-    .host_pd_set_i    (host_pd_set_i),
-    .host_pd_commit_i (host_pd_commit_i),
-    .pd_xt_select_o   (pd_xt_select_o),
-    .pd_xt_source_o   (pd_xt_source_o),
-    .xt_pd_nonzero_i  (xt_pd_nonzero_i),
-    .xt_pd_precursor_i(xt_pd_precursor_i),
-    .pd_dac_data_o    (pd_dac_data_o),
-    .pd_clip_o        (pd_clip_o),
-    .active_set_q     (active_set_q),
-    .zero_q1          (zero_q1),
-    .flush_count_q    (flush_count_q),
-    .pd_clk_en        (pd_clk_en),
-    .own_word_q       (own_word_q),
-    .own_tail_q       (own_tail_q),
-    .xt_word_q        (xt_word_q),
-    .xt_tail_q        (xt_tail_q),
-    .sum_term_q3      (sum_term_q3),
-    .sum_precursor_q3 (sum_precursor_q3),
-    .sum_group_q4     (sum_group_q4),
-    .sum_precursor_q4 (sum_precursor_q4)
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .host_seq_abort_i      (host_seq_abort_i),
+    .mix_pd_word_i         (mix_pd_word_i),
+    .mix_pd_zero_i         (mix_pd_zero_i),
+    .host_pd_set_i         (host_pd_set_i),
+    .host_pd_commit_i      (host_pd_commit_i),
+    .pd_xt_select_o        (pd_xt_select_o),
+    .pd_xt_source_o        (pd_xt_source_o),
+    .xt_pd_nonzero_i       (xt_pd_nonzero_i),
+    .xt_pd_source_nonzero_i(xt_pd_source_nonzero_i),
+    .xt_pd_precursor_i     (xt_pd_precursor_i),
+    .pd_dac_data_o         (pd_dac_data_o),
+    .pd_clip_o             (pd_clip_o),
+    .commit_q              (commit_q),
+    .active_set_q          (active_set_q),
+    .capture_select_q      (capture_select_q),
+    .zero_q1               (zero_q1),
+    .flush_count_q         (flush_count_q),
+    .pd_clk_en             (pd_clk_en),
+    .own_word_q            (own_word_q),
+    .own_tail_q            (own_tail_q),
+    .xt_word_q             (xt_word_q),
+    .xt_tail_q             (xt_tail_q),
+    .sum_term_q3           (sum_term_q3),
+    .sum_precursor_q3      (sum_precursor_q3),
+    .sum_group_q4          (sum_group_q4),
+    .sum_precursor_q4      (sum_precursor_q4)
 );

@@ -113,6 +113,7 @@ module tmg_top
   pd_select_t [N_OUT-1:0][PD_SOURCES-1:0] lane_xt_source;
   logic [N_OUT-1:0][PD_SOURCES-1:0][DAC_WORD_W-1:0] xt_lane_word;
   logic [N_OUT-1:0][PD_SOURCES-1:0] xt_lane_nonzero;
+  logic [N_OUT-1:0][PD_SOURCES-1:0] xt_lane_source_nonzero;
   logic [N_OUT-1:0][PD_SOURCES-1:0][SAMPLE_W-1:0] xt_lane_precursor;
 
   // thread pipeline
@@ -329,45 +330,47 @@ module tmg_top
 
   for (genvar lane = 0; lane < N_OUT; lane++) begin : g_lane
     tmg_lane u_lane (
-        .clk                    (clk),
-        .rst_n                  (rst_sync_n),
-        .host_seq_abort_i       (host_seq_abort),
-        .host_timebase_i        (host_timebase),
-        .host_tb_load_i         (host_tb_load),
-        .host_tb_value_i        (host_lane_tb_value),
-        .exec_lane_insert_i     (exec_lane_insert[lane]),
-        .exec_tq_entry_i        (exec_tq_entry),
-        .lane_sched_free_o      (lane_sched_free[lane]),
-        .host_lane_enable_i     (host_lane_enable[lane]),
-        .host_lane_bank_sel_i   (host_lane_bank_sel[lane]),
-        .host_lane_fault_clear_i(host_lane_fault_clear[lane]),
-        .host_lane_mem_i        (host_lane_mem[lane]),
-        .lane_host_mem_o        (lane_host_mem[lane]),
-        .lane_host_status_o     (lane_host_status[lane]),
-        .host_pd_set_i          (host_pd_set[lane]),
-        .host_pd_commit_i       (host_pd_commit[lane]),
-        .lane_host_clip_o       (lane_host_clip[lane]),
-        .lane_xt_word_o         (lane_xt_word[lane]),
-        .lane_xt_select_o       (lane_xt_select[lane]),
-        .lane_xt_source_o       (lane_xt_source[lane]),
-        .xt_lane_word_i         (xt_lane_word[lane]),
-        .xt_lane_nonzero_i      (xt_lane_nonzero[lane]),
-        .xt_lane_precursor_i    (xt_lane_precursor[lane]),
-        .lane_dac_data_o        (dac_data_o[lane])
+        .clk                     (clk),
+        .rst_n                   (rst_sync_n),
+        .host_seq_abort_i        (host_seq_abort),
+        .host_timebase_i         (host_timebase),
+        .host_tb_load_i          (host_tb_load),
+        .host_tb_value_i         (host_lane_tb_value),
+        .exec_lane_insert_i      (exec_lane_insert[lane]),
+        .exec_tq_entry_i         (exec_tq_entry),
+        .lane_sched_free_o       (lane_sched_free[lane]),
+        .host_lane_enable_i      (host_lane_enable[lane]),
+        .host_lane_bank_sel_i    (host_lane_bank_sel[lane]),
+        .host_lane_fault_clear_i (host_lane_fault_clear[lane]),
+        .host_lane_mem_i         (host_lane_mem[lane]),
+        .lane_host_mem_o         (lane_host_mem[lane]),
+        .lane_host_status_o      (lane_host_status[lane]),
+        .host_pd_set_i           (host_pd_set[lane]),
+        .host_pd_commit_i        (host_pd_commit[lane]),
+        .lane_host_clip_o        (lane_host_clip[lane]),
+        .lane_xt_word_o          (lane_xt_word[lane]),
+        .lane_xt_select_o        (lane_xt_select[lane]),
+        .lane_xt_source_o        (lane_xt_source[lane]),
+        .xt_lane_word_i          (xt_lane_word[lane]),
+        .xt_lane_nonzero_i       (xt_lane_nonzero[lane]),
+        .xt_lane_source_nonzero_i(xt_lane_source_nonzero[lane]),
+        .xt_lane_precursor_i     (xt_lane_precursor[lane]),
+        .lane_dac_data_o         (dac_data_o[lane])
     );
   end
 
   tmg_xt #(
       .N_OUT(N_OUT)
   ) u_xt (
-      .clk              (clk),
-      .rst_n            (rst_sync_n),
-      .lane_xt_word_i   (lane_xt_word),
-      .pd_xt_select_i   (lane_xt_select),
-      .pd_xt_source_i   (lane_xt_source),
-      .xt_pd_word_o     (xt_lane_word),
-      .xt_pd_nonzero_o  (xt_lane_nonzero),
-      .xt_pd_precursor_o(xt_lane_precursor)
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .lane_xt_word_i        (lane_xt_word),
+      .pd_xt_select_i        (lane_xt_select),
+      .pd_xt_source_i        (lane_xt_source),
+      .xt_pd_word_o          (xt_lane_word),
+      .xt_pd_nonzero_o       (xt_lane_nonzero),
+      .xt_pd_source_nonzero_o(xt_lane_source_nonzero),
+      .xt_pd_precursor_o     (xt_lane_precursor)
   );
 
   for (genvar ro = 0; ro < N_RO; ro++) begin : g_ro

@@ -10,6 +10,7 @@ module tmg_xt
     input  pd_select_t [N_OUT-1:0][PD_SOURCES-1:0]                 pd_xt_source_i,
     output logic       [N_OUT-1:0][PD_SOURCES-1:0][DAC_WORD_W-1:0] xt_pd_word_o,
     output logic       [N_OUT-1:0][PD_SOURCES-1:0]                 xt_pd_nonzero_o,
+    output logic       [N_OUT-1:0][PD_SOURCES-1:0]                 xt_pd_source_nonzero_o,
     output logic       [N_OUT-1:0][PD_SOURCES-1:0][  SAMPLE_W-1:0] xt_pd_precursor_o
 );
 
@@ -38,12 +39,15 @@ module tmg_xt
     end
   end
 
-  // selects after the register, so that one word serves the old and the new source of a commit
+  // selects after the register, so that one word serves the old and the new source of a commit.
+  // the word and its flag follow the capture select, and the pre-cursor sample and the flag of
+  // its lane follow the select of the set in force
   always_comb begin
     for (int unsigned victim = 0; victim < N_OUT; victim++) begin
       for (int unsigned source = 0; source < PD_SOURCES; source++) begin
         xt_pd_word_o[victim][source] = '0;
         xt_pd_nonzero_o[victim][source] = 1'b0;
+        xt_pd_source_nonzero_o[victim][source] = 1'b0;
         xt_pd_precursor_o[victim][source] = '0;
         for (int unsigned lane = 0; lane < N_OUT; lane++) begin
           if (pd_xt_select_i[victim][source].enable &&
@@ -55,6 +59,8 @@ module tmg_xt
               pd_xt_source_i[victim][source].lane == PD_LANE_W'(lane)) begin
             xt_pd_precursor_o[victim][source] = xt_pd_precursor_o[victim][source] |
                 xt_word_q[lane][SAMPLE_W-1:0];
+            xt_pd_source_nonzero_o[victim][source] = xt_pd_source_nonzero_o[victim][source] |
+                xt_nonzero_q[lane];
           end
         end
       end

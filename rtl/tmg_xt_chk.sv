@@ -10,6 +10,7 @@ module tmg_xt_chk
     input pd_select_t [N_OUT-1:0][PD_SOURCES-1:0]                 pd_xt_source_i,
     input logic       [N_OUT-1:0][PD_SOURCES-1:0][DAC_WORD_W-1:0] xt_pd_word_o,
     input logic       [N_OUT-1:0][PD_SOURCES-1:0]                 xt_pd_nonzero_o,
+    input logic       [N_OUT-1:0][PD_SOURCES-1:0]                 xt_pd_source_nonzero_o,
     input logic       [N_OUT-1:0][PD_SOURCES-1:0][  SAMPLE_W-1:0] xt_pd_precursor_o,
     input logic       [N_OUT-1:0][DAC_WORD_W-1:0]                 xt_word_q,
     input logic       [N_OUT-1:0]                                 xt_nonzero_q
@@ -50,10 +51,32 @@ module tmg_xt_chk
       a_word_off :
       assert property (!word_named |-> xt_pd_word_o[victim][source] == '0);
       a_precursor_off :
-      assert property (!precursor_named |-> xt_pd_precursor_o[victim][source] == '0);
+      assert property (!precursor_named |-> xt_pd_precursor_o[victim][source] == '0 &&
+          !xt_pd_source_nonzero_o[victim][source]);
 
-      // the named lane's word of the previous cycle, zero in the first cycle after reset
+      // the named lane's word of the previous cycle, zero in the first cycle after reset, and
+      // every output straight from the named lane's register
       for (genvar lane = 0; lane < N_OUT; lane++) begin : g_lane
+        logic word_lane;
+        logic precursor_lane;
+
+        assign word_lane = word_named && pd_xt_select_i[victim][source].lane == PD_LANE_W'(lane);
+        assign precursor_lane = precursor_named &&
+            pd_xt_source_i[victim][source].lane == PD_LANE_W'(lane);
+
+        a_word_register :
+        assert property (word_lane |-> xt_pd_word_o[victim][source] == xt_word_q[lane] &&
+            xt_pd_nonzero_o[victim][source] == xt_nonzero_q[lane]);
+        a_precursor_register :
+        assert property (precursor_lane |->
+            xt_pd_precursor_o[victim][source] == xt_word_q[lane][SAMPLE_W-1:0] &&
+            xt_pd_source_nonzero_o[victim][source] == xt_nonzero_q[lane]);
+        a_source_nonzero :
+        assert property (precursor_lane |-> xt_pd_source_nonzero_o[victim][source] == ($past(
+            rst_n
+        ) && $past(
+            lane_xt_word_i[lane]
+        ) != '0));
         a_word :
         assert property (word_named && pd_xt_select_i[victim][source].lane == PD_LANE_W'(lane) |->
             xt_pd_word_o[victim][source] == ($past(
@@ -82,14 +105,15 @@ endmodule
 bind tmg_xt tmg_xt_chk #(
     .N_OUT(N_OUT)
 ) u_tmg_xt_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .lane_xt_word_i   (lane_xt_word_i),
-    .pd_xt_select_i   (pd_xt_select_i),
-    .pd_xt_source_i   (pd_xt_source_i),
-    .xt_pd_word_o     (xt_pd_word_o),
-    .xt_pd_nonzero_o  (xt_pd_nonzero_o),
-    .xt_pd_precursor_o(xt_pd_precursor_o),
-    .xt_word_q        (xt_word_q),
-    .xt_nonzero_q     (xt_nonzero_q)
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .lane_xt_word_i        (lane_xt_word_i),
+    .pd_xt_select_i        (pd_xt_select_i),
+    .pd_xt_source_i        (pd_xt_source_i),
+    .xt_pd_word_o          (xt_pd_word_o),
+    .xt_pd_nonzero_o       (xt_pd_nonzero_o),
+    .xt_pd_source_nonzero_o(xt_pd_source_nonzero_o),
+    .xt_pd_precursor_o     (xt_pd_precursor_o),
+    .xt_word_q             (xt_word_q),
+    .xt_nonzero_q          (xt_nonzero_q)
 );

@@ -1,7 +1,8 @@
-# crossbar words, flags and pre-cursor samples against each lane's word of the previous cycle,
-# and each lane's register held while the lane is silent, with any selects and a reset in any
-# cycle. prove3 (3 lanes) is the smallest that has every case, prove2 and prove8 are the two
-# builds. all three unbounded, by k-induction at depth 4
+# crossbar words, pre-cursor samples and both nonzero flags against each lane's word of the
+# previous cycle, each straight from the named lane's register, and each lane's register held
+# while the lane is silent, with any selects and a reset in any cycle. prove3 (3 lanes) is the
+# smallest that has every case, prove2 and prove8 are the two builds. all three unbounded, by
+# k-induction at depth 4
 [tasks]
 prove3
 prove2

@@ -14,6 +14,7 @@ module xt_formal
 
   logic [N_OUT-1:0][PD_SOURCES-1:0][DAC_WORD_W-1:0] xt_pd_word;
   logic [N_OUT-1:0][PD_SOURCES-1:0] xt_pd_nonzero;
+  logic [N_OUT-1:0][PD_SOURCES-1:0] xt_pd_source_nonzero;
   logic [N_OUT-1:0][PD_SOURCES-1:0][SAMPLE_W-1:0] xt_pd_precursor;
 
   // each lane's word of the previous cycle, zero after a reset cycle
@@ -35,14 +36,15 @@ module xt_formal
   tmg_xt #(
       .N_OUT(N_OUT)
   ) u_xt (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .lane_xt_word_i   (lane_xt_word_i),
-      .pd_xt_select_i   (pd_xt_select_i),
-      .pd_xt_source_i   (pd_xt_source_i),
-      .xt_pd_word_o     (xt_pd_word),
-      .xt_pd_nonzero_o  (xt_pd_nonzero),
-      .xt_pd_precursor_o(xt_pd_precursor)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .lane_xt_word_i        (lane_xt_word_i),
+      .pd_xt_select_i        (pd_xt_select_i),
+      .pd_xt_source_i        (pd_xt_source_i),
+      .xt_pd_word_o          (xt_pd_word),
+      .xt_pd_nonzero_o       (xt_pd_nonzero),
+      .xt_pd_source_nonzero_o(xt_pd_source_nonzero),
+      .xt_pd_precursor_o     (xt_pd_precursor)
   );
 
   always_ff @(posedge clk) begin
@@ -66,7 +68,7 @@ module xt_formal
     end
   end
 
-  // delivered words, flags and pre-cursor samples
+  // delivered words, flags and pre-cursor samples, each the named lane's register
   always_comb begin
     if (rst_n) begin
       for (int unsigned victim = 0; victim < N_OUT; victim++) begin
@@ -75,21 +77,29 @@ module xt_formal
           pd_select_t in_force;
           logic [DAC_WORD_W-1:0] expected_word;
           logic [SAMPLE_W-1:0] expected_precursor;
+          logic expected_source_nonzero;
 
           selected = pd_xt_select_i[victim][source];
           in_force = pd_xt_source_i[victim][source];
           expected_word = '0;
           expected_precursor = '0;
+          expected_source_nonzero = 1'b0;
           if (selected.enable && 32'(selected.lane) < N_OUT) begin
             expected_word = last_word_q[selected.lane];
+            assert (xt_pd_word[victim][source] == u_xt.xt_word_q[selected.lane]);
+            assert (xt_pd_nonzero[victim][source] == u_xt.xt_nonzero_q[selected.lane]);
           end
           if (in_force.enable && 32'(in_force.lane) < N_OUT) begin
             expected_precursor = last_word_q[in_force.lane][SAMPLE_W-1:0];
+            expected_source_nonzero = last_word_q[in_force.lane] != '0;
+            assert (xt_pd_precursor[victim][source] == u_xt.xt_word_q[in_force.lane][SAMPLE_W-1:0]);
+            assert (xt_pd_source_nonzero[victim][source] == u_xt.xt_nonzero_q[in_force.lane]);
           end
 
           assert (xt_pd_word[victim][source] == expected_word);
           assert (xt_pd_nonzero[victim][source] == (xt_pd_word[victim][source] != '0));
           assert (xt_pd_precursor[victim][source] == expected_precursor);
+          assert (xt_pd_source_nonzero[victim][source] == expected_source_nonzero);
         end
       end
     end

@@ -59,9 +59,11 @@ class Program:
             if words[lane] is not None and not zero[lane] and not reset:
                 row[lane] = words[lane]
         commit = [False] * LANES
+        # the host's commit pulse comes a cycle before the commit acts, and never in reset
+        after_reset = bool(self.reset) and self.reset[-1]
         for lane in range(LANES):
             # a commit and an abort are two writes, so never in one cycle
-            if self.pending[lane] is not None and not reset and not abort \
+            if self.pending[lane] is not None and not reset and not abort and not after_reset \
                     and self.cycle - self.last_commit[lane] >= 2:
                 self.sets[lane] = self.pending[lane]
                 self.pending[lane] = None
@@ -237,7 +239,7 @@ def traffic(program):
             elif name in ("abort", "abort_quiet"):
                 program.pending_abort = name
             elif name == "reset":
-                # a commit waits through the reset and acts in the first cycle after it
+                # a commit waits through the reset and acts in the second cycle after it
                 lane = int(rng.integers(0, LANES))
                 program.request(lane, program.random_set(lane))
                 for _ in range(int(rng.integers(1, 4))):
@@ -329,7 +331,9 @@ def build(seed):
     selects = [draw() for _ in range(program.cycle)]
     sources = [draw() for _ in range(program.cycle)]
     crossbar = pd.crossbar(words, program.reset, selects, sources, LANES)
-    program.crossbar = (selects, sources) + crossbar
+    # the flag of the lane that the pre-cursor select names, as the crossbar's flag of that select
+    source_nonzero = pd.crossbar(words, program.reset, sources, sources, LANES)[1]
+    program.crossbar = (selects, sources) + crossbar + (source_nonzero,)
     return program, words, zero, out, clip, closed, counts
 
 
@@ -350,13 +354,15 @@ def main():
                                f"{program.shadow[c][lane].pack():0{(pd.PACKED_BITS + 3) // 4}x}"]
                     results += [f"{pack_word(out[lane][c]):032x}", str(int(clip[lane][c])),
                                 str(int(closed[lane][c]))]
-                selects, sources, xt_word, xt_nonzero, xt_precursor = program.crossbar
+                selects, sources, xt_word, xt_nonzero, xt_precursor, xt_source_nonzero = \
+                    program.crossbar
                 for v in range(LANES):
                     for s in range(pd.SOURCES):
                         fields += [f"{int(selects[c][v][s][0]) << 4 | selects[c][v][s][1]:02x}",
                                    f"{int(sources[c][v][s][0]) << 4 | sources[c][v][s][1]:02x}"]
                         results += [f"{pack_word(xt_word[c][v][s]):032x}",
                                     str(int(xt_nonzero[c][v][s])),
+                                    str(int(xt_source_nonzero[c][v][s])),
                                     f"{int(xt_precursor[c][v][s]) & 0xFFFF:04x}"]
                 stimulus.write(" ".join(fields) + "\n")
                 expected.write(" ".join(results) + "\n")
