@@ -906,16 +906,19 @@ clock through a gate whose enable is a counter. The counter is loaded with
 7 in a cycle with a nonzero own mixer word, in a cycle in which the crossbar
 delivers a nonzero source word for an own word that is neither muted nor
 disabled, in a cycle in which an abort acts and during reset, and otherwise
-counts down to zero. In a commit cycle the old source's nonzero pre-cursor
-sample may load it too. The gate passes the clock in a cycle with a nonzero
-own or source word, during reset, and while the counter is above zero. It
-is closed from the eighth cycle after the last load, with every gated
-register at zero. A load by an abort alone opens the gate from the next
-cycle, so an idle lane takes the clock for seven cycles after an abort. A
-muted or disabled word counts as zero on every input, so the gate of a
-muted lane closes after seven cycles. Unlike the gates of Clock gating,
-the enable is formed in the same cycle from the mixer word and the
-crossbar's flags and pre-cursor samples.
+counts down to zero. In a commit cycle k the old source's mixer word of
+cycle k - 1 may load it too when that word is nonzero, because the old
+set's last word still takes its pre-cursor sample from the old source. The
+gate passes the clock in a cycle with a nonzero own or source word, during
+reset, and while the counter is above zero. It is closed from the eighth
+cycle after the last load, with every gated register at zero. A load by an
+abort alone opens the gate from the next cycle, so an idle lane takes the
+clock for seven cycles after an abort. A muted or disabled word counts as
+zero on every input, so the gate of a muted lane closes after seven cycles.
+Unlike the gates of Clock gating, the enable is formed in the same cycle,
+from registered terms alone: the lane's mixer word, zero flags and counter,
+abort, reset, and the crossbar's nonzero flags of the delivered source word
+and of the source of the pre-cursor sample.
 
 A lane is idle when its own slots are idle and its sources are disabled or
 idle. An idle lane takes no clock in its predistorter. A lane that cancels a
