@@ -172,8 +172,8 @@ def run(words, zero, reset, commits, abort=None, n_out=None):
             counts["clipped_words"] += int(clamped.any())
 
         # reloads of the gate counter, then the cycles in which it must be closed.
-        # The old source's pre-cursor sample in a commit cycle may reload the
-        # counter as well, so it counts here, which only loosens the check.
+        # The old source's word in a commit cycle may reload the counter as
+        # well, so it counts here, which only loosens the check.
         reload = reset | abort | words[victim].any(axis=1)
         for d in range(1, cycles):
             if zero[victim][d - 1] or reset[d - 1]:
@@ -183,7 +183,7 @@ def run(words, zero, reset, commits, abort=None, n_out=None):
                 if source.enable and source.lane < n_out and words[source.lane][d - 1].any():
                     reload[d] = True
             for source in active[d - 1].sources:
-                if source.enable and source.lane < n_out and words[source.lane][d - 1][0] != 0:
+                if source.enable and source.lane < n_out and words[source.lane][d - 1].any():
                     reload[d] = True
         for t in range(cycles):
             closed[victim][t] = not reload[max(0, t - GATE_DEPTH):t + 1].any()
