@@ -109,6 +109,7 @@ module tb;
   pd_select_t [LANES-1:0][PD_SOURCES-1:0] xt_source;
   logic [LANES-1:0][PD_SOURCES-1:0][DAC_WORD_W-1:0] xt_lane_word;
   logic [LANES-1:0][PD_SOURCES-1:0] xt_lane_nonzero;
+  logic [LANES-1:0][PD_SOURCES-1:0] xt_lane_source_nonzero;
   logic [LANES-1:0][PD_SOURCES-1:0][SAMPLE_W-1:0] xt_lane_precursor;
 
   always_comb begin
@@ -127,6 +128,7 @@ module tb;
       for (int unsigned source = 0; source < PD_SOURCES; source++) begin
         xt_lane_word[lane][source] = '0;
         xt_lane_precursor[lane][source] = '0;
+        xt_lane_source_nonzero[lane][source] = 1'b0;
         for (int unsigned aggressor = 0; aggressor < LANES; aggressor++) begin
           if (xt_select[lane][source].enable &&
               xt_select[lane][source].lane == PD_LANE_W'(aggressor)) begin
@@ -135,6 +137,7 @@ module tb;
           if (xt_source[lane][source].enable &&
               xt_source[lane][source].lane == PD_LANE_W'(aggressor)) begin
             xt_lane_precursor[lane][source] = xt_word_q[aggressor][SAMPLE_W-1:0];
+            xt_lane_source_nonzero[lane][source] = xt_word_q[aggressor] != '0;
           end
         end
         xt_lane_nonzero[lane][source] = xt_lane_word[lane][source] != '0;
@@ -171,6 +174,7 @@ module tb;
       .lane_xt_source_o       (xt_source[0]),
       .xt_lane_word_i         (xt_lane_word[0]),
       .xt_lane_nonzero_i      (xt_lane_nonzero[0]),
+      .xt_lane_source_nonzero_i(xt_lane_source_nonzero[0]),
       .xt_lane_precursor_i    (xt_lane_precursor[0]),
       .lane_dac_data_o        (play_dac)
   );
@@ -199,6 +203,7 @@ module tb;
       .lane_xt_source_o       (xt_source[1]),
       .xt_lane_word_i         (xt_lane_word[1]),
       .xt_lane_nonzero_i      (xt_lane_nonzero[1]),
+      .xt_lane_source_nonzero_i(xt_lane_source_nonzero[1]),
       .xt_lane_precursor_i    (xt_lane_precursor[1]),
       .lane_dac_data_o        (idle_dac)
   );
@@ -228,6 +233,7 @@ module tb;
       .lane_xt_source_o       (xt_source[PREDISTORT_LANE]),
       .xt_lane_word_i         (xt_lane_word[PREDISTORT_LANE]),
       .xt_lane_nonzero_i      (xt_lane_nonzero[PREDISTORT_LANE]),
+      .xt_lane_source_nonzero_i(xt_lane_source_nonzero[PREDISTORT_LANE]),
       .xt_lane_precursor_i    (xt_lane_precursor[PREDISTORT_LANE]),
       .lane_dac_data_o        (predistort_dac)
   );
@@ -286,10 +292,13 @@ module tb;
         $fatal(1, "envelope write refused");
       end
     end
+    // the last beat answers in the second cycle after its request
     mem_req <= '0;
-    @(posedge clk);
-    if (play_mem_rsp.error || idle_mem_rsp.error || predistort_mem_rsp.error) begin
-      $fatal(1, "envelope write refused");
+    repeat (2) begin
+      @(posedge clk);
+      if (play_mem_rsp.error || idle_mem_rsp.error || predistort_mem_rsp.error) begin
+        $fatal(1, "envelope write refused");
+      end
     end
   endtask
 
@@ -474,10 +483,11 @@ module tb;
     rst_n <= 1'b1;
     @(posedge clk);
 
+    // the lane registers the commit, so the active set follows two cycles after it
     predistort_commit <= 1'b1;
     @(posedge clk);
     predistort_commit <= 1'b0;
-    @(posedge clk);
+    repeat (2) @(posedge clk);
     if (!xt_source[PREDISTORT_LANE][0].enable) $fatal(1, "equalizer set not committed");
 
     load_envelope();

@@ -205,9 +205,12 @@ module tb;
       @(posedge clk);
       if (acquire_mem_rsp.error || idle_mem_rsp.error) $fatal(1, "weight write refused");
     end
+    // the last beat answers in the second cycle after its request
     mem_req <= '0;
-    @(posedge clk);
-    if (acquire_mem_rsp.error || idle_mem_rsp.error) $fatal(1, "weight write refused");
+    repeat (2) begin
+      @(posedge clk);
+      if (acquire_mem_rsp.error || idle_mem_rsp.error) $fatal(1, "weight write refused");
+    end
   endtask
 
   // A matched tone demodulates to about 4 A per word, so a window's result has the magnitude
