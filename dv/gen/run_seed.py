@@ -388,6 +388,8 @@ def prepare_abort(part, cut, build, name):
     summary = run_case.run_model(case_json, expected, os.path.join(folder, "model_abort.log"))
     stream_decided(summary, case_json)
     check_host(summary, case_json)
+    # the testbench drives the writes of the cut case as they stand, the abort among them
+    run_case.write_stimulus(case, expected, part["stim"])
     write_host(case, part["stim"])
     # marks past the abort are never reached
     kept = [(cycle, kind, lane) for cycle, kind, lane
