@@ -152,6 +152,9 @@ module tb
 
   int errors = 0;
   longint unsigned cycle = 0;
+  // Case cycles count from the cycle in which the restarted timebase first
+  // shows zero, so they go on counting through timebase loads.
+  longint case_origin = -1;
   longint unsigned max_cycles = 200000;
   bit traffic_kill = 1'b0;
 
@@ -178,17 +181,20 @@ module tb
   // reset quiet check
   // The first edge is not judged: flops that start from random values see
   // no falling reset edge if their synchronized reset already starts low.
+  // The readies and valids can first rise after the third edge of the
+  // release, so they are judged low at the first three edges as well.
   bit   reset_seen = 1'b0;
   logic rst_sampled_q = 1'b0;
+  int   release_edges = 0;
   always @(negedge rst_n) reset_seen = 1'b1;
   always @(posedge clk) begin
-    if (reset_seen && cycle > 0 && (!rst_n || !rst_sampled_q)) begin
+    if (reset_seen && cycle > 0 && (!rst_n || !rst_sampled_q || release_edges < 3)) begin
       if (s_axil_awready || s_axil_wready || s_axil_bvalid || s_axil_arready || s_axil_rvalid
           || s_axi_awready || s_axi_wready || s_axi_bvalid || s_axi_arready || s_axi_rvalid
           || m_axis_tvalid)
         fail($sformatf(
              {
-               "ready or valid output high in reset or in the cycle after it (cycle %0d):",
+               "ready or valid output high in reset or in the three cycles after it (cycle %0d):",
                " lite %b%b%b%b%b memory %b%b%b%b%b stream %b"
              },
              cycle,
@@ -206,19 +212,16 @@ module tb
              ));
     end
     rst_sampled_q <= rst_n;
+    release_edges <= !rst_n ? 0 : release_edges < 3 ? release_edges + 1 : release_edges;
   end
 
   // response queues
-  logic [1:0] lite_b_queue[$];
-  logic [LITE_DATA_W+1:0] lite_r_queue[$];
   logic [MEM_ID_W+1:0] mem_b_queue[$];
   logic [MEM_ID_W+MEM_DATA_W+2:0] mem_r_queue[$];
   longint mem_r_cycle_queue[$];
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (s_axil_bvalid && s_axil_bready) lite_b_queue.push_back(s_axil_bresp);
-      if (s_axil_rvalid && s_axil_rready) lite_r_queue.push_back({s_axil_rresp, s_axil_rdata});
       if (s_axi_bvalid && s_axi_bready) mem_b_queue.push_back({s_axi_bid, s_axi_bresp});
       if (s_axi_rvalid && s_axi_rready) begin
         mem_r_queue.push_back({s_axi_rid, s_axi_rlast, s_axi_rresp, s_axi_rdata});
@@ -270,8 +273,6 @@ module tb
     @(negedge clk);
     rst_n = 1'b1;
     @(posedge clk);
-    lite_b_queue.delete();
-    lite_r_queue.delete();
     mem_b_queue.delete();
     mem_r_queue.delete();
     mem_r_cycle_queue.delete();
@@ -279,73 +280,187 @@ module tb
   endtask
 
   // AXI4-Lite master
-  int lite_write_latency = 0;
-  longint lite_write_cycle;
+  // Each channel serves its accesses in order. The next access goes out in
+  // the cycle after the previous handshake at the earliest, while that
+  // response is still offered, so the port can take one every second cycle.
+  // An access with a target cycle is presented so that its handshake falls
+  // in that cycle, and fails the test where it does not.
+  lite_access write_queue[$];
+  lite_access write_open = null;
+  lite_access write_answer[$];
+  lite_access read_queue[$];
+  lite_access read_open = null;
+  lite_access read_answer[$];
   event lite_write_handshake;
+  event lite_done;
+  int lite_write_latency = 0;
+
+  // cycle in the words of a message, as a case cycle once a case counts
+  function automatic string cycle_text(longint value);
+    if (case_origin < 0) return $sformatf("cycle %0d", value);
+    return $sformatf("case cycle %0d", value - case_origin);
+  endfunction
+
+  // The port takes an access in the first cycle in which it is presented and
+  // no response of its channel is offered. An access therefore goes out in
+  // its target cycle, or in the cycle before while a response is offered
+  // then. A PD_COMMIT write is taken one cycle after it is first presented,
+  // so it always goes out in the cycle before its target.
+  function automatic longint present_cycle(lite_access access, logic response_offered);
+    if (access.write && access.addr == REG_PD_COMMIT) return access.target - 1;
+    return access.target - longint'(response_offered === 1'b1);
+  endfunction
+
+  function automatic bit present_now(lite_access access, logic response_offered);
+    longint latest;
+    if (access.target < 0) return 1'b1;
+    latest = present_cycle(access, response_offered);
+    if (longint'(cycle) > latest) begin
+      fail($sformatf("timed %s %03h for %s comes too late", access.write ? "write" : "read",
+                     access.addr, cycle_text(access.target)));
+      return 1'b1;
+    end
+    return longint'(cycle) == latest;
+  endfunction
+
+  function automatic void lite_kill_all();
+    lite_access all[$];
+    all = {write_queue, write_answer, read_queue, read_answer};
+    if (write_open != null) all.push_back(write_open);
+    if (read_open != null) all.push_back(read_open);
+    foreach (all[k]) begin
+      all[k].killed = 1'b1;
+      all[k].done   = 1'b1;
+    end
+    write_queue.delete();
+    write_answer.delete();
+    read_queue.delete();
+    read_answer.delete();
+    write_open = null;
+    read_open  = null;
+    if (all.size() > 0) ->lite_done;
+  endfunction
+
+  // presentation, half a cycle ahead of the edge that judges it
+  always @(negedge clk) begin
+    if (traffic_kill) begin
+      lite_kill_all();
+      s_axil_awvalid = 1'b0;
+      s_axil_wvalid  = 1'b0;
+      s_axil_arvalid = 1'b0;
+    end else begin
+      if (write_open == null) begin
+        if (write_queue.size() > 0 && present_now(write_queue[0], s_axil_bvalid)) begin
+          write_open = write_queue.pop_front();
+          write_open.presented = longint'(cycle);
+          s_axil_awaddr = write_open.addr;
+          s_axil_wdata = write_open.data;
+          s_axil_wstrb = write_open.strobe;
+          s_axil_awvalid = 1'b1;
+          s_axil_wvalid = 1'b1;
+        end else begin
+          s_axil_awvalid = 1'b0;
+          s_axil_wvalid  = 1'b0;
+        end
+      end
+      if (read_open == null) begin
+        if (read_queue.size() > 0 && present_now(read_queue[0], s_axil_rvalid)) begin
+          read_open = read_queue.pop_front();
+          read_open.presented = longint'(cycle);
+          s_axil_araddr = read_open.addr;
+          s_axil_arvalid = 1'b1;
+        end else s_axil_arvalid = 1'b0;
+      end
+    end
+  end
+
+  function automatic void lite_taken(lite_access access);
+    access.handshake = longint'(cycle);
+    if (access.target >= 0 && access.handshake != access.target)
+      fail($sformatf("timed %s %03h for %s took its handshake in %s",
+                     access.write ? "write" : "read", access.addr, cycle_text(access.target),
+                     cycle_text(access.handshake)));
+  endfunction
+
+  // handshakes and responses
+  always @(posedge clk) begin
+    if (rst_n && !traffic_kill) begin
+      if (s_axil_awvalid && s_axil_wvalid && (s_axil_awready || s_axil_wready)) begin
+        if (!(s_axil_awready && s_axil_wready))
+          fail($sformatf("AWREADY %b and WREADY %b apart in cycle %0d", s_axil_awready,
+                         s_axil_wready, cycle));
+        else if (write_open == null) fail($sformatf("write handshake in cycle %0d unasked", cycle));
+        else begin
+          lite_taken(write_open);
+          lite_write_latency = int'(write_open.handshake - write_open.presented);
+          if (write_open.addr == REG_CTRL)
+            $display("CTRL write %08h handshake at timebase %0d (cycle %0d, time %0t)",
+                     write_open.data, timebase_o, cycle, $time);
+          write_answer.push_back(write_open);
+          write_open = null;
+          ->lite_write_handshake;
+        end
+      end
+      if (s_axil_bvalid && s_axil_bready) begin
+        if (write_answer.size() == 0)
+          fail($sformatf("write response in cycle %0d for no write", cycle));
+        else begin
+          automatic lite_access access = write_answer.pop_front();
+          access.resp = s_axil_bresp;
+          access.done = 1'b1;
+          ->lite_done;
+        end
+      end
+      if (s_axil_arvalid && s_axil_arready) begin
+        if (read_open == null) fail($sformatf("read handshake in cycle %0d unasked", cycle));
+        else begin
+          lite_taken(read_open);
+          read_answer.push_back(read_open);
+          read_open = null;
+        end
+      end
+      if (s_axil_rvalid && s_axil_rready) begin
+        if (read_answer.size() == 0) fail($sformatf("read data in cycle %0d for no read", cycle));
+        else begin
+          automatic lite_access access = read_answer.pop_front();
+          access.resp = s_axil_rresp;
+          access.data = s_axil_rdata;
+          access.done = 1'b1;
+          ->lite_done;
+        end
+      end
+    end
+  end
+
+  // target is a cycle of the cycle counter, or -1 for the first the port takes
+  function automatic lite_access lite_post(bit write, logic [15:0] addr, logic [31:0] data = '0,
+                                           logic [3:0] strobe = '1, longint target = -1);
+    lite_access access = new(write, addr, data, strobe, target);
+    if (traffic_kill) begin
+      access.killed = 1'b1;
+      access.done   = 1'b1;
+    end else if (write) write_queue.push_back(access);
+    else read_queue.push_back(access);
+    return access;
+  endfunction
+
+  task automatic lite_wait(lite_access access);
+    while (!access.done) @(lite_done);
+  endtask
 
   task automatic lite_write(input logic [15:0] addr, input logic [31:0] data,
                             output logic [1:0] resp, input logic [3:0] strobe = '1);
-    bit aw_pending = 1'b1;
-    bit w_pending = 1'b1;
-    int waited = 0;
-    resp = 2'bxx;
-    s_axil_awaddr  <= addr;
-    s_axil_awvalid <= 1'b1;
-    s_axil_wdata   <= data;
-    s_axil_wstrb   <= strobe;
-    s_axil_wvalid  <= 1'b1;
-    while (aw_pending || w_pending) begin
-      @(posedge clk);
-      if (traffic_kill) return;
-      if (aw_pending && s_axil_awready) begin
-        aw_pending = 1'b0;
-        s_axil_awvalid <= 1'b0;
-      end
-      if (w_pending && s_axil_wready) begin
-        w_pending = 1'b0;
-        s_axil_wvalid <= 1'b0;
-      end
-      if (aw_pending || w_pending) waited++;
-    end
-    // a commit waits one cycle more at an idle port, so it does not set the latency that timed
-    // writes allow for
-    if (addr == REG_PD_COMMIT) lite_write_latency = waited > 0 ? waited - 1 : 0;
-    else lite_write_latency = waited;
-    lite_write_cycle = case_cycle_now();
-    if (addr == REG_CTRL)
-      $display(
-          "CTRL write %08h handshake at timebase %0d (cycle %0d, time %0t)",
-          data,
-          timebase_o,
-          cycle,
-          $time
-      );
-    ->lite_write_handshake;
-    while (lite_b_queue.size() == 0) begin
-      @(posedge clk);
-      if (traffic_kill) return;
-    end
-    resp = lite_b_queue.pop_front();
+    lite_access access = lite_post(1'b1, addr, data, strobe);
+    lite_wait(access);
+    resp = access.resp;
   endtask
 
   task automatic lite_read(input logic [15:0] addr, output logic [31:0] data,
                            output logic [1:0] resp);
-    logic [LITE_DATA_W+1:0] beat;
-    data = 'x;
-    resp = 2'bxx;
-    s_axil_araddr  <= addr;
-    s_axil_arvalid <= 1'b1;
-    do begin
-      @(posedge clk);
-      if (traffic_kill) return;
-    end while (!s_axil_arready);
-    s_axil_arvalid <= 1'b0;
-    while (lite_r_queue.size() == 0) begin
-      @(posedge clk);
-      if (traffic_kill) return;
-    end
-    beat = lite_r_queue.pop_front();
-    {resp, data} = beat;
+    lite_access access = lite_post(1'b0, addr);
+    lite_wait(access);
+    data = access.killed ? 'x : access.data;
+    resp = access.resp;
   endtask
 
   task automatic reg_write(logic [15:0] addr, logic [31:0] data, logic [1:0] expected = OKAY);
@@ -512,9 +627,6 @@ module tb
     endcase
   end
 
-  // Case cycles count from the cycle in which the restarted timebase first
-  // shows zero, so they go on counting through timebase loads.
-  longint case_origin = -1;
   bit dac_arm = 1'b0;
 
   function automatic longint case_cycle_now();
@@ -587,26 +699,37 @@ module tb
     repeat (count) @(posedge clk);
   endtask
 
-  // a write whose handshake falls in case cycle target
+  // writes whose handshakes fall in given case cycles, all queued at once
+  // so that each can go out while the response to the one before is offered
+  typedef struct {
+    lite_access access;
+    logic [1:0] expected;
+  } timed_write_t;
+
+  timed_write_t timed_writes[$];
+
+  function automatic void timed_write_post(logic [15:0] addr, logic [31:0] data, longint target,
+                                           logic [1:0] expected = OKAY);
+    timed_write_t write;
+    write.access = lite_post(1'b1, addr, data, '1, case_origin + target);
+    write.expected = expected;
+    timed_writes.push_back(write);
+  endfunction
+
+  task automatic timed_writes_done();
+    foreach (timed_writes[k]) begin
+      lite_wait(timed_writes[k].access);
+      if (!timed_writes[k].access.killed)
+        expect_resp($sformatf("timed register write %03h", timed_writes[k].access.addr),
+                    timed_writes[k].access.resp, timed_writes[k].expected);
+    end
+    timed_writes.delete();
+  endtask
+
   task automatic timed_write(logic [15:0] addr, logic [31:0] data, longint target,
                              logic [1:0] expected = OKAY);
-    logic [1:0] resp;
-    longint start = target - 1 - longint'(lite_write_latency) - longint'(addr == REG_PD_COMMIT);
-    if (start < 0 || case_cycle_now() > start) begin
-      fail($sformatf("timed write %03h for cycle %0d comes too late", addr, target));
-      return;
-    end
-    // a write two cycles after the previous handshake starts at once
-    while (case_cycle_now() != start) @(posedge clk);
-    lite_write(addr, data, resp);
-    expect_resp($sformatf("timed register write %03h", addr), resp, expected);
-    if (lite_write_cycle != target)
-      $display(
-          "WARNING: timed write %03h for cycle %0d took its handshake at cycle %0d",
-          addr,
-          target,
-          lite_write_cycle
-      );
+    timed_write_post(addr, data, target, expected);
+    timed_writes_done();
   endtask
 
   // case run
@@ -826,8 +949,9 @@ module tb
     join_none
     foreach (case_writes[k])
       if (case_writes[k].when >= 0)
-        timed_write(case_writes[k].addr, case_writes[k].data, case_writes[k].when,
-                    case_writes[k].resp);
+        timed_write_post(case_writes[k].addr, case_writes[k].data, case_writes[k].when,
+                         case_writes[k].resp);
+    timed_writes_done();
     while (dac_capture) @(posedge clk);
 
     drain_stream();
@@ -1057,6 +1181,14 @@ module tb
     $fclose(fd);
   endtask
 
+  function automatic bit abort_listed(longint cut_cycle);
+    foreach (case_writes[k])
+      if (case_writes[k].when == cut_cycle && case_writes[k].addr == REG_CTRL
+          && (case_writes[k].data & CTRL_ABORT) != 0)
+        return 1'b1;
+    return 1'b0;
+  endfunction
+
   task automatic run_segment(string stim, string out, longint cycles, int cut_kind,
                              longint cut_cycle, int index, int previous_cut);
     mem_burst bursts[$];
@@ -1120,21 +1252,27 @@ module tb
       drive_host(out, cut_kind == CUT_ABORT ? cycles : limit - 16);
       drive_reads(out, limit - 16);
     join_none
+    // the runner gives an aborted program's writes as they are to be driven,
+    // the abort and any writes around it included
     foreach (case_writes[k])
-      if (case_writes[k].when >= 0 && case_writes[k].when < limit - 16)
-        timed_write(case_writes[k].addr, case_writes[k].data, case_writes[k].when,
-                    case_writes[k].resp);
+      if (case_writes[k].when >= 0 && (cut_kind == CUT_ABORT || case_writes[k].when < limit - 16))
+        timed_write_post(case_writes[k].addr, case_writes[k].data, case_writes[k].when,
+                         case_writes[k].resp);
+    if (cut_kind == CUT_ABORT && !abort_listed(cut_cycle))
+      timed_write_post(REG_CTRL, CTRL_ABORT, cut_cycle);
 
     case (cut_kind)
       CUT_ABORT: begin
-        timed_write(REG_CTRL, CTRL_ABORT, cut_cycle);
+        wait_case_cycle(cut_cycle + 1);
         cut_abort_now = 1'b1;
         @(posedge clk);
         cut_abort_now = 1'b0;
         dac_zero_check = 1'b1;
+        timed_writes_done();
         while (dac_capture) @(posedge clk);
       end
       CUT_RESET: begin
+        timed_writes_done();
         wait_case_cycle(cut_cycle);
         cut_reset_now = 1'b1;
         @(posedge clk);
@@ -1149,7 +1287,10 @@ module tb
         wait_cycles(15);
         dac_zero_check = 1'b1;
       end
-      default: while (dac_capture) @(posedge clk);
+      default: begin
+        timed_writes_done();
+        while (dac_capture) @(posedge clk);
+      end
     endcase
     drain_stream();
     if (host_busy) fail("host bursts still open at the end of the segment");
@@ -1236,27 +1377,19 @@ module tb
   // read channel is apart from the writes, so this runs beside them
   task automatic drive_reads(string out, longint limit = -1);
     integer fd;
+    lite_access reads[$];
     if (case_reads.size() == 0) return;
-    fd = $fopen({out, "/reads_seen.txt"}, "w");
     foreach (case_reads[k]) begin
-      logic [31:0] value;
-      logic [ 1:0] resp;
-      longint handshake;
       if (limit >= 0 && case_reads[k].when >= limit) break;
-      if (case_cycle_now() >= case_reads[k].when - 1) begin
-        fail($sformatf("timed read %03h for cycle %0d comes too late", case_reads[k].addr,
-                       case_reads[k].when));
-        continue;
-      end
-      wait_case_cycle(case_reads[k].when - 1);
-      s_axil_araddr  <= case_reads[k].addr;
-      s_axil_arvalid <= 1'b1;
-      do @(posedge clk); while (!s_axil_arready);
-      handshake = case_cycle_now();
-      s_axil_arvalid <= 1'b0;
-      while (lite_r_queue.size() == 0) @(posedge clk);
-      {resp, value} = lite_r_queue.pop_front();
-      $fwrite(fd, "%03h %08h %0d %0d\n", case_reads[k].addr, value, resp, handshake);
+      reads.push_back(lite_post(1'b0, case_reads[k].addr, '0, '1,
+                                case_origin + case_reads[k].when));
+    end
+    fd = $fopen({out, "/reads_seen.txt"}, "w");
+    foreach (reads[k]) begin
+      lite_wait(reads[k]);
+      if (reads[k].killed) break;
+      $fwrite(fd, "%03h %08h %0d %0d\n", reads[k].addr, reads[k].data, reads[k].resp,
+              reads[k].handshake - case_origin);
     end
     $fclose(fd);
   endtask

@@ -219,7 +219,7 @@ package tmg_tb_pkg;
     MARK_KINDS
   } mark_kind_t;
 
-  // the members of both classes are read through handles, which the unused check does not follow
+  // the members of these classes are read through handles, which the unused check does not follow
   /* verilator lint_off UNUSEDSIGNAL */
 
   // one AXI4 burst
@@ -250,6 +250,36 @@ package tmg_tb_pkg;
 
     function int beats();
       return data.size();
+    endfunction
+  endclass
+
+  // one AXI4-Lite access, queued on its channel until its response. Its
+  // cycles are those of the testbench's cycle counter, -1 where none.
+  class lite_access;
+    bit write;
+    logic [LITE_ADDR_W-1:0] addr;
+    logic [LITE_DATA_W-1:0] data;
+    logic [LITE_DATA_W/8-1:0] strobe;
+    logic [1:0] resp;
+    longint target;
+    longint presented;
+    longint handshake;
+    bit done;
+    bit killed;
+
+    function new(bit is_write, logic [LITE_ADDR_W-1:0] address,
+                 logic [LITE_DATA_W-1:0] value = '0, logic [LITE_DATA_W/8-1:0] strobes = '1,
+                 longint aim = -1);
+      this.write = is_write;
+      this.addr = address;
+      this.data = value;
+      this.strobe = strobes;
+      this.resp = 2'bxx;
+      this.target = aim;
+      this.presented = -1;
+      this.handshake = -1;
+      this.done = 1'b0;
+      this.killed = 1'b0;
     endfunction
   endclass
 
