@@ -263,7 +263,11 @@ module tb
   endtask
 
   // rst_n alone; returns just after the first rising edge after release, so
-  // a valid driven by the caller is seen at the second edge
+  // a valid driven by the caller is seen at the second edge. The cycle that
+  // this edge ends is release_cycle, and the port can first take an access
+  // three cycles later.
+  longint release_cycle = -1;
+
   task automatic reset_block(int cycles_low = 8);
     traffic_kill = 1'b1;
     @(negedge clk);
@@ -273,6 +277,7 @@ module tb
     @(negedge clk);
     rst_n = 1'b1;
     @(posedge clk);
+    release_cycle = longint'(cycle);
     mem_b_queue.delete();
     mem_r_queue.delete();
     mem_r_cycle_queue.delete();

@@ -1436,6 +1436,1036 @@ task automatic test_reset_playing();
   abort_sequencer();
 endtask
 
+// register port at its full rate
+
+localparam int PD_SOURCE_OFFSETS[2] = '{'h20, 'h30};
+
+function automatic logic [15:0] pd_register(int lane, int offset);
+  return 16'(REG_PD_TAP + PD_LANE_STRIDE * lane + offset);
+endfunction
+
+// one RW register of the map with the bits that it stores
+typedef struct {
+  logic [15:0] addr;
+  logic [31:0] mask;
+} rw_register_t;
+
+function automatic void rw_registers(ref rw_register_t list[$]);
+  list.delete();
+  list.push_back('{REG_TB_LOAD_LO, 32'hFFFF_FFFF});
+  list.push_back('{REG_TB_LOAD_HI, 32'h0000_FFFF});
+  list.push_back('{REG_THREAD_EN, (32'd1 << N_THR) - 1});
+  list.push_back('{REG_LANE_EN, (32'd1 << N_OUT) - 1});
+  list.push_back('{REG_BANK_SEL, (32'd1 << N_OUT) - 1});
+  list.push_back('{REG_IRQ_EN, 32'h1F});
+  for (int t = 0; t < N_THR; t++) begin
+    list.push_back('{reg_thread_start(t), 32'h0FFF});
+    list.push_back('{reg_thread_share(t), 32'h7F});
+    list.push_back('{reg_thread_wake(t), 32'h1F_FFFF});
+  end
+  for (int r = 0; r < N_RO; r++) begin
+    list.push_back('{reg_ro_shift(r), 32'h1F});
+    for (int k = 0; k < 8; k++) begin
+      list.push_back('{reg_disc(r, k, 0), 32'h0000_FFFF});
+      list.push_back('{reg_disc(r, k, 1), 32'h0000_FFFF});
+      list.push_back('{reg_disc(r, k, 2), 32'hFFFF_FFFF});
+    end
+  end
+  for (int lane = 0; lane < N_OUT; lane++) begin
+    for (int k = 0; k < 8; k++) list.push_back('{pd_register(lane, 4 * k), 32'hFFFF_FFFF});
+    foreach (PD_SOURCE_OFFSETS[s]) begin
+      list.push_back('{pd_register(lane, PD_SOURCE_OFFSETS[s]), 32'h0000_010F});
+      list.push_back('{pd_register(lane, PD_SOURCE_OFFSETS[s] + 4), 32'hFFFF_FFFF});
+      list.push_back('{pd_register(lane, PD_SOURCE_OFFSETS[s] + 8), 32'hFFFF_FFFF});
+    end
+  end
+endfunction
+
+// a value that the register takes: a start inside the memory, shares that
+// sum to 64 at most, and a source that names another lane of the build
+function automatic logic [31:0] rw_value(rw_register_t register, int thread_count);
+  logic [31:0] value = $urandom & register.mask;
+  int offset = int'(register.addr) - REG_PD_TAP;
+  if (register.addr >= reg_thread_start(0) && register.addr < reg_thread_start(thread_count)) begin
+    if (register.addr[3:0] == 4'h0) value = value % IMEM_DEPTH;
+    if (register.addr[3:0] == 4'h4) value = value % (64 / thread_count + 1);
+  end
+  if (offset >= 0 && offset < PD_LANE_STRIDE * N_OUT
+      && (offset % PD_LANE_STRIDE == PD_SOURCE_OFFSETS[0]
+          || offset % PD_LANE_STRIDE == PD_SOURCE_OFFSETS[1]) && value[8]) begin
+    int lane = offset / PD_LANE_STRIDE;
+    value[3:0] = 4'((lane + 1 + int'(value[3:0]) % (N_OUT - 1)) % N_OUT);
+  end
+  return value;
+endfunction
+
+// A write to every RW register every second cycle, each read back in the
+// cycle after its handshake, then again with each read in the cycle of the
+// write, which returns the value from before it. Then every register is
+// written and read as fast as the port takes them, with commits among the
+// writes, and no handshake may come later than two cycles after the one
+// before.
+task automatic test_lite_full_rate();
+  rw_register_t registers[$];
+  logic [31:0] values[$];
+  logic [31:0] older[$];
+  lite_access writes[$];
+  lite_access reads[$];
+  longint first;
+  rw_registers(registers);
+  foreach (registers[k]) values.push_back(rw_value(registers[k], N_THR));
+
+  // each read in the cycle after its write
+  first = longint'(cycle) + 4;
+  foreach (registers[k]) begin
+    writes.push_back(lite_post(1'b1, registers[k].addr, values[k], '1, first + 2 * k));
+    reads.push_back(lite_post(1'b0, registers[k].addr, '0, '1, first + 2 * k + 1));
+  end
+  foreach (registers[k]) begin
+    lite_wait(reads[k]);
+    expect_resp($sformatf("write of %03h", registers[k].addr), writes[k].resp, OKAY);
+    expect_resp($sformatf("read of %03h", registers[k].addr), reads[k].resp, OKAY);
+    expect_value($sformatf("%03h read in the cycle after its write", registers[k].addr),
+                 reads[k].data, values[k]);
+  end
+
+  // each read in the cycle of its write
+  older = values;
+  foreach (registers[k]) values[k] = rw_value(registers[k], N_THR);
+  writes.delete();
+  reads.delete();
+  first = longint'(cycle) + 4;
+  foreach (registers[k]) begin
+    writes.push_back(lite_post(1'b1, registers[k].addr, values[k], '1, first + 2 * k));
+    reads.push_back(lite_post(1'b0, registers[k].addr, '0, '1, first + 2 * k));
+  end
+  foreach (registers[k]) begin
+    lite_wait(writes[k]);
+    lite_wait(reads[k]);
+    expect_resp($sformatf("write of %03h", registers[k].addr), writes[k].resp, OKAY);
+    expect_value($sformatf("%03h read in the cycle of its write", registers[k].addr),
+                 reads[k].data, older[k]);
+  end
+
+  // as fast as the port takes them, a commit of some lanes after every ninth
+  foreach (registers[k]) values[k] = rw_value(registers[k], N_THR);
+  writes.delete();
+  reads.delete();
+  foreach (registers[k]) begin
+    writes.push_back(lite_post(1'b1, registers[k].addr, values[k]));
+    if (k % 9 == 8) writes.push_back(lite_post(1'b1, REG_PD_COMMIT, $urandom & ((1 << N_OUT) - 1)));
+  end
+  foreach (writes[k]) lite_wait(writes[k]);
+  foreach (registers[k]) reads.push_back(lite_post(1'b0, registers[k].addr));
+  foreach (reads[k]) lite_wait(reads[k]);
+  check_rate_two("write", writes);
+  check_rate_two("read", reads);
+  foreach (writes[k]) expect_resp($sformatf("write %0d of the fast run", k), writes[k].resp, OKAY);
+  foreach (registers[k])
+    expect_value($sformatf("%03h after the fast run", registers[k].addr), reads[k].data, values[k]);
+  $display("full rate: %0d registers, %0d writes and %0d reads at the full rate", registers.size(),
+           writes.size(), reads.size());
+endtask
+
+function automatic void check_rate_two(string what, lite_access accesses[$]);
+  for (int k = 1; k < accesses.size(); k++)
+    if (accesses[k].handshake != accesses[k-1].handshake + 2)
+      fail($sformatf("%s %0d (%03h) taken in cycle %0d, %0d cycles after the one before", what,
+                     k, accesses[k].addr, accesses[k].handshake,
+                     accesses[k].handshake - accesses[k-1].handshake));
+endfunction
+
+// writes and reads after an abort: a read in the cycle after its handshake,
+// a write and a read in the second cycle, a RUN two cycles later, and
+// memory port accesses presented in the first cycle after it
+function automatic bundle_t spin_bundle();
+  return jump_to(0);
+endfunction
+
+task automatic wait_cycle_end(longint value);
+  while (longint'(cycle) < value) @(posedge clk);
+endtask
+
+task automatic abort_round(int round, logic [31:0] lane_enable);
+  lite_access writes[$];
+  lite_access reads[$];
+  logic [127:0] data;
+  longint abort;
+  mem_burst burst = new(IMEM_BASE + 32'(16 * (40 + round)), 1);
+  string what = $sformatf("abort round %0d", round);
+  burst.data[0] = pattern(700 + round);
+
+  start_threads(32'h1);
+  wait_cycles(30);
+  reg_check(REG_STATUS, 32'h1, 32'h1);
+  abort = longint'(cycle) + 8;
+  writes.push_back(lite_post(1'b1, reg_thread_share(0), 32'(20 + round), '1, abort - 2));
+  writes.push_back(lite_post(1'b1, REG_CTRL, CTRL_ABORT, '1, abort));
+  writes.push_back(lite_post(1'b1, REG_LANE_EN, lane_enable, '1, abort + 2));
+  writes.push_back(lite_post(1'b1, REG_CTRL, CTRL_RUN, '1, abort + 4));
+  if (round == 0) begin
+    // RUNNING still reads 1 in the cycle after the handshake
+    reads.push_back(lite_post(1'b0, REG_STATUS, '0, '1, abort + 1));
+    reads.push_back(lite_post(1'b0, REG_THREAD_STATE, '0, '1, abort + 3));
+    reads.push_back(lite_post(1'b0, REG_LANE_EN, '0, '1, abort + 5));
+  end else begin
+    reads.push_back(lite_post(1'b0, REG_STATUS, '0, '1, abort + 2));
+    reads.push_back(lite_post(1'b0, REG_LANE_EN, '0, '1, abort + 4));
+    reads.push_back(lite_post(1'b0, reg_thread_share(0), '0, '1, abort + 6));
+  end
+
+  // the memory port in the first cycle after the abort's handshake
+  wait_cycle_end(abort);
+  fork
+    begin
+      mem_write(burst);
+      expect_resp({what, ", instruction write after the abort"}, burst.resp[0], OKAY);
+    end
+    begin
+      mem_read_one(IMEM_BASE, data, OKAY);
+      if (data !== spin_bundle()) fail({what, ", instruction read after the abort"});
+    end
+  join
+  foreach (writes[k]) begin
+    lite_wait(writes[k]);
+    expect_resp($sformatf("%s, write %0d", what, k), writes[k].resp, OKAY);
+  end
+  foreach (reads[k]) lite_wait(reads[k]);
+  if (round == 0) begin
+    expect_value({what, ", STATUS.RUNNING in the cycle after"}, reads[0].data & 32'h1, 32'h1);
+    expect_value({what, ", THREAD_STATE in the third cycle"}, reads[1].data & 32'h7, ST_IDLE);
+    expect_value({what, ", LANE_EN after its write"}, reads[2].data, lane_enable);
+  end else begin
+    expect_value({what, ", STATUS.RUNNING in the second cycle"}, reads[0].data & 32'h1, 32'h0);
+    expect_value({what, ", LANE_EN after its write"}, reads[1].data, lane_enable);
+    expect_value({what, ", share written before the abort"}, reads[2].data, 32'(20 + round));
+  end
+  mem_read_one(burst.addr, data, SLVERR);
+  wait_cycles(20);
+  expect_thread_states(ST_RUNNING);
+  abort_sequencer();
+  mem_read_one(burst.addr, data, OKAY);
+  if (data !== burst.data[0]) fail({what, ", instruction beat after the abort not written"});
+endtask
+
+task automatic test_abort_access();
+  bundle_t bundles[$];
+  bundles = '{spin_bundle()};
+  load_bundles(0, bundles);
+  reg_write(reg_thread_start(0), 0);
+  reg_write(REG_THREAD_EN, 32'h1);
+  abort_round(0, 32'h1);
+  abort_round(1, 32'h0);
+endtask
+
+// the first accesses after rst_n: a register write and read, both taken in
+// the first cycle in which the port can take them (the third after the
+// release), a memory write and read presented from the cycle after the
+// release, and a commit presented from that cycle, which the port takes two
+// cycles after the others since the cycle before its handshake must come
+// after that first cycle
+task automatic first_accesses(string what, bit commit);
+  lite_access write;
+  lite_access read;
+  logic [127:0] data;
+  longint first = release_cycle + 3;
+  mem_burst burst = new(wave_addr(0, 1, 400), 2);
+  burst.data[0] = pattern(800);
+  burst.data[1] = pattern(801);
+  if (commit) write = lite_post(1'b1, REG_PD_COMMIT, 32'h1);
+  else write = lite_post(1'b1, REG_LANE_EN, 32'h1);
+  read = lite_post(1'b0, commit ? REG_PD_TAP_H4 : REG_LANE_EN);
+  fork
+    begin
+      mem_write(burst);
+      expect_resp({what, ", memory write"}, burst.resp[0], OKAY);
+    end
+    begin
+      mem_read_one(IMEM_BASE + 32'h40, data, OKAY);
+      if (data !== pattern(9)) fail({what, ", instruction read"});
+    end
+  join
+  lite_wait(write);
+  lite_wait(read);
+  expect_resp({what, ", register write"}, write.resp, OKAY);
+  expect_resp({what, ", register read"}, read.resp, OKAY);
+  if (write.handshake != first + (commit ? 2 : 0))
+    fail($sformatf("%s, %s taken in cycle %0d, the port can first take it in %0d", what,
+                   commit ? "commit" : "write", write.handshake, first + (commit ? 2 : 0)));
+  if (read.handshake != first)
+    fail($sformatf("%s, read taken in cycle %0d, the port can first take it in %0d", what,
+                   read.handshake, first));
+  expect_value({what, ", read in the first cycle"}, read.data, commit ? PD_UNITY : '0);
+  reg_check(REG_LANE_EN, commit ? '0 : 32'h1);
+  burst = new(wave_addr(0, 1, 400), 2);
+  mem_read(burst);
+  if (burst.data[0] !== pattern(800) || burst.data[1] !== pattern(801))
+    fail({what, ", memory write in the first cycles lost"});
+endtask
+
+task automatic test_reset_access();
+  mem_write_one(IMEM_BASE + 32'h40, pattern(9), OKAY);
+  reset_block();
+  first_accesses("reset at rest", 1'b0);
+  reset_block(3);
+  first_accesses("commit after reset", 1'b1);
+
+  // rst_n while both ports stream
+  reg_write(REG_IRQ_EN, 32'h7);
+  fork
+    begin
+      mem_burst load = new(wave_addr(N_OUT - 1, 1, 0), 64);
+      mem_write(load);
+    end
+    while (!traffic_kill) begin
+      lite_access writes[$];
+      lite_access reads[$];
+      for (int k = 0; k < 4; k++) begin
+        writes.push_back(lite_post(1'b1, REG_LANE_EN, $urandom | 32'h1));
+        reads.push_back(lite_post(1'b0, REG_STATUS));
+      end
+      foreach (writes[k]) lite_wait(writes[k]);
+      foreach (reads[k]) lite_wait(reads[k]);
+    end
+  join_none
+  wait_cycles(31);
+  reset_block(5);
+  wait fork;
+  first_accesses("reset in mid-traffic", 1'b0);
+  reg_check(REG_IRQ_EN, '0);
+endtask
+
+// predistorter at the register port's rate
+// Lanes 0 and 1 play pulses of an envelope with interpolation 1 on frame 0
+// in its reset state, so each mixer sample follows from one envelope point
+// by the interface manual's output sample, and the DAC words follow from
+// them by the sample rule with the set in force in each cycle.
+localparam int PD_POINTS = 4096;
+localparam int PD_LANES = 2;
+localparam int PD_REGISTERS = 14;
+
+// floor[s] is the first sample of source s that the set takes, from the
+// history boundary of the commit that changed the source, or -1
+typedef struct {
+  int h[16];
+  bit enable[2];
+  int source[2];
+  int g[2][4];
+  longint floor[2];
+} pd_set_t;
+
+typedef struct {
+  int lane;
+  longint start;
+  int length;
+  int amplitude;
+} pd_pulse_t;
+
+typedef struct {
+  int lane;
+  longint first;
+  pd_set_t set;
+} pd_commit_t;
+
+pd_pulse_t pd_pulses[$];
+pd_commit_t pd_commits[$];
+bit pd_zero[longint];
+bit pd_capture = 1'b0;
+logic [N_OUT-1:0][DAC_W-1:0] pd_dac[longint];
+logic [TIMEBASE_W-1:0] pd_time[longint];
+
+always @(posedge clk)
+  if (pd_capture) begin
+    pd_dac[longint'(cycle)]  = dac_data_o;
+    pd_time[longint'(cycle)] = timebase_o;
+  end
+
+function automatic logic [31:0] pd_point(int lane, int n);
+  int i = (n * 7919 + lane * 3001) % 24001 - 12000;
+  int q = (n * 5417 + lane * 911) % 8001 - 4000;
+  return {16'(q), 16'(i)};
+endfunction
+
+function automatic longint sat16(longint value);
+  if (value > 32767) return 32767;
+  if (value < -32768) return -32768;
+  return value;
+endfunction
+
+// cycle in which timebase_o shows a time, and the reverse, with no load between
+function automatic longint cycle_of_time(longint value);
+  return longint'(cycle) + (value - longint'(timebase_o)) / 8;
+endfunction
+
+function automatic longint time_of_cycle(longint value);
+  return longint'(timebase_o) + 8 * (value - longint'(cycle));
+endfunction
+
+function automatic longint pd_key(int lane, longint sample);
+  return ((sample >>> 3) << 7) | longint'(lane);
+endfunction
+
+// mixer words zeroed by a mute or LANE_EN, from the word of one time to that of another
+function automatic void pd_zero_span(int lane, longint first, longint last);
+  for (longint t = first & ~longint'(7); t <= last; t += 8) pd_zero[pd_key(lane, t)] = 1'b1;
+endfunction
+
+function automatic bit pd_zeroed(int lane, longint sample);
+  return pd_zero.exists(pd_key(lane, sample));
+endfunction
+
+function automatic longint pd_mixer(int lane, longint sample);
+  longint cosine;
+  longint sine;
+  longint sum = 0;
+  bit busy = 1'b0;
+  if (pd_zeroed(lane, sample)) return 0;
+  nco('0, cosine, sine);
+  foreach (pd_pulses[k]) begin
+    pd_pulse_t pulse = pd_pulses[k];
+    if (pulse.lane == lane && sample >= pulse.start
+        && sample < pulse.start + longint'(pulse.length)) begin
+      logic [31:0] point = pd_point(lane, int'(sample - pulse.start));
+      longint u_i = sat16((longint'($signed(point[15:0])) * pulse.amplitude + 16384) >>> 15);
+      longint u_q = sat16((longint'($signed(point[31:16])) * pulse.amplitude + 16384) >>> 15);
+      sum += u_i * cosine - u_q * sine;
+      busy = 1'b1;
+    end
+  end
+  return busy ? sat16((sum + 65536) >>> 17) : 0;
+endfunction
+
+function automatic logic [DAC_W-1:0] pd_word(int lane, pd_set_t set, longint first);
+  logic [DAC_W-1:0] word = '0;
+  if (pd_zeroed(lane, first)) return '0;
+  for (int j = 0; j < 8; j++) begin
+    longint sample = first + longint'(j);
+    longint sum = 0;
+    for (int k = 0; k < 16; k++)
+      sum += longint'(set.h[k]) * pd_mixer(lane, sample + 4 - longint'(k));
+    for (int s = 0; s < 2; s++)
+      if (set.enable[s])
+        for (int k = 0; k < 4; k++) begin
+          longint other = sample + 1 - longint'(k);
+          if (!pd_zeroed(lane, other) && other >= set.floor[s])
+            sum += longint'(set.g[s][k]) * pd_mixer(set.source[s], other);
+        end
+    word[16*j+:16] = 16'(sat16((sum + 8192) >>> 14));
+  end
+  return word;
+endfunction
+
+function automatic pd_set_t pd_identity();
+  pd_set_t set;
+  foreach (set.h[k]) set.h[k] = k == 4 ? 'h4000 : 0;
+  for (int s = 0; s < 2; s++) begin
+    set.enable[s] = 1'b0;
+    set.source[s] = 0;
+    set.floor[s] = -1;
+    for (int k = 0; k < 4; k++) set.g[s][k] = 0;
+  end
+  return set;
+endfunction
+
+// a main tap of about 0.75, five small taps, and source 1 on another lane
+function automatic pd_set_t pd_random_set(int source);
+  pd_set_t set = pd_identity();
+  set.h[4] = int'($urandom_range('h2C00, 'h3400));
+  for (int k = 0; k < 5; k++) begin
+    int tap = int'($urandom_range(0, 15));
+    set.h[tap] += int'($urandom_range(0, 'h600)) - 'h300;
+  end
+  set.enable[0] = 1'b1;
+  set.source[0] = source;
+  for (int k = 0; k < 4; k++) set.g[0][k] = int'($urandom_range(0, 'hC00)) - 'h600;
+  return set;
+endfunction
+
+// register k of the fourteen of a set, in the order of the map
+function automatic int pd_offset(int k);
+  return k < 8 ? 4 * k : PD_SOURCE_OFFSETS[(k - 8) / 3] + 4 * ((k - 8) % 3);
+endfunction
+
+function automatic logic [31:0] pd_value(pd_set_t set, int k);
+  int s = (k - 8) / 3;
+  if (k < 8) return {16'(set.h[2*k+1]), 16'(set.h[2*k])};
+  case ((k - 8) % 3)
+    0: return (32'(set.enable[s]) << 8) | 32'(set.source[s]);
+    1: return {16'(set.g[s][1]), 16'(set.g[s][0])};
+    default: return {16'(set.g[s][3]), 16'(set.g[s][2])};
+  endcase
+endfunction
+
+function automatic lite_access pd_post(int lane, pd_set_t set, int k, longint target = -1);
+  return lite_post(1'b1, pd_register(lane, pd_offset(k)), pd_value(set, k), '1, target);
+endfunction
+
+// the whole shadow set, as fast as the port takes it
+task automatic pd_write_set(int lane, pd_set_t set);
+  lite_access writes[$];
+  for (int k = 0; k < PD_REGISTERS; k++) writes.push_back(pd_post(lane, set, k));
+  foreach (writes[k]) begin
+    lite_wait(writes[k]);
+    expect_resp($sformatf("shadow write %03h", writes[k].addr), writes[k].resp, OKAY);
+  end
+endtask
+
+// a commit whose handshake has been seen, with no timebase load since it
+function automatic void pd_expect_commit(int lane, lite_access commit, pd_set_t set);
+  pd_set_t old_set = pd_set_at(lane, commit.handshake + 4);
+  pd_set_t new_set = set;
+  for (int s = 0; s < 2; s++)
+    if (set.enable[s] != old_set.enable[s] || set.source[s] != old_set.source[s])
+      new_set.floor[s] = time_of_cycle(commit.handshake + 5);
+    else new_set.floor[s] = old_set.floor[s];
+  pd_commits.push_back('{lane, commit.handshake + 5, new_set});
+endfunction
+
+function automatic pd_set_t pd_set_at(int lane, longint value);
+  pd_set_t set = pd_identity();
+  longint from = -1;
+  foreach (pd_commits[k])
+    if (pd_commits[k].lane == lane && pd_commits[k].first <= value && pd_commits[k].first >= from)
+    begin
+      set  = pd_commits[k].set;
+      from = pd_commits[k].first;
+    end
+  return set;
+endfunction
+
+task automatic pd_commit_now(int lane, pd_set_t set);
+  lite_access commit;
+  pd_write_set(lane, set);
+  commit = lite_post(1'b1, REG_PD_COMMIT, 32'd1 << lane);
+  lite_wait(commit);
+  expect_resp("commit before the pulses", commit.resp, OKAY);
+  pd_expect_commit(lane, commit, set);
+endtask
+
+// The stimulus must tell a commit's set from the one before it in the
+// commit's first word and in the word before, wherever either set gives a
+// word that is not zero, so a commit a cycle early or late shows.
+function automatic void pd_check_commit(string what, int lane, lite_access commit);
+  longint first = commit.handshake + 5;
+  pd_set_t new_set = pd_set_at(lane, first);
+  pd_set_t old_set = pd_set_at(lane, first - 1);
+  bit shown = 1'b0;
+  for (longint c = first - 1; c <= first; c++) begin
+    longint at = longint'(pd_time[c]);
+    logic [DAC_W-1:0] new_word = pd_word(lane, new_set, at);
+    logic [DAC_W-1:0] old_word = pd_word(lane, old_set, at);
+    if (new_word == old_word && new_word != '0)
+      fail($sformatf("%s: the stimulus does not tell the sets of lane %0d apart in cycle %0d",
+                     what, lane, c));
+    shown |= new_word != old_word;
+  end
+  if (!shown) fail($sformatf("%s: lane %0d is silent at the commit's first word", what, lane));
+endfunction
+
+task automatic pd_start();
+  reg_write(REG_BANK_SEL, 32'h3);
+  wait_cycles(10);
+  reg_check(REG_BANK_STATUS, 32'h3, 32'h0303);
+  reg_write(REG_LANE_EN, 32'h3);
+  reg_write(reg_thread_share(0), 32);
+  pd_pulses.delete();
+  pd_commits.delete();
+  pd_zero.delete();
+  pd_dac.delete();
+  pd_time.delete();
+  pd_capture = 1'b1;
+endtask
+
+task automatic pd_load_envelopes();
+  for (int lane = 0; lane < PD_LANES; lane++)
+    for (int beat = 0; beat < PD_POINTS / 4; beat += 16) begin
+      mem_burst burst = new(wave_addr(lane, 1, 4 * beat), 16);
+      for (int k = 0; k < 16; k++)
+        for (int j = 0; j < 4; j++) burst.data[k][32*j+:32] = pd_point(lane, 4 * (beat + k) + j);
+      mem_write(burst);
+      expect_resp("envelope load", burst.resp[0], OKAY);
+    end
+endtask
+
+// thread 0 plays the pulses from the bundle given, and the one numbered
+// dropped is left out of the mixer samples
+task automatic pd_program(int first, pd_pulse_t pulses[$], int dropped = -1);
+  bundle_t bundles[$];
+  longint base = pulses[0].start & ~longint'(7);
+  bundles.push_back(control_op(OP_TABS, 0, 0, 1'b1, 32'(base)));
+  foreach (pulses[k]) begin
+    bundle_t play = timed_op(TOP_PLAY, pulses[k].lane, 1'b0, int'(pulses[k].start - base),
+                             play_payload(0, pulses[k].amplitude, 0, 1, pulses[k].length));
+    bundles.push_back(k == pulses.size() - 1 ? play | halt_op() : play);
+    if (k != dropped) pd_pulses.push_back(pulses[k]);
+  end
+  load_bundles(first, bundles);
+  reg_write(reg_thread_start(0), 32'(first));
+  start_threads(32'h1);
+endtask
+
+function automatic pd_pulse_t pd_pulse(int lane, longint start, int length, int amplitude);
+  pd_pulse_t pulse;
+  pulse.lane = lane;
+  pulse.start = start;
+  pulse.length = length;
+  pulse.amplitude = amplitude;
+  return pulse;
+endfunction
+
+// every word of lanes 0 and 1 in a span of cycles against the sample rule,
+// with the time of each word from the timebase seen, or counted on from a
+// cycle whose time is given
+task automatic pd_compare(string what, longint first, longint last, longint from_cycle = -1,
+                          longint from_time = 0);
+  int nonzero = 0;
+  int wrong = 0;
+  for (int lane = 0; lane < PD_LANES; lane++)
+    for (longint c = first; c <= last; c++) begin
+      longint at = from_cycle < 0 ? longint'(pd_time[c]) : from_time + 8 * (c - from_cycle);
+      logic [DAC_W-1:0] want = pd_word(lane, pd_set_at(lane, c), at);
+      if (!pd_dac.exists(c)) begin
+        fail($sformatf("%s: no DAC word captured in cycle %0d", what, c));
+        return;
+      end
+      if (want != '0) nonzero++;
+      if (pd_dac[c][lane] !== want) begin
+        wrong++;
+        if (wrong <= 6)
+          fail($sformatf("%s: lane %0d, cycle %0d, time %0d: expected %032h, seen %032h", what,
+                         lane, c, at, want, pd_dac[c][lane]));
+      end
+    end
+  $display("%s: %0d words compared, %0d of them nonzero, %0d wrong", what,
+           PD_LANES * (last - first + 1), nonzero, wrong);
+  if (nonzero < 8) fail($sformatf("%s: too few nonzero words to judge", what));
+endtask
+
+task automatic pd_expect_ok(string what, lite_access accesses[$]);
+  foreach (accesses[k]) expect_resp($sformatf("%s, access %0d", what, k), accesses[k].resp, OKAY);
+endtask
+
+task automatic pd_wait_all(lite_access accesses[$]);
+  foreach (accesses[k]) lite_wait(accesses[k]);
+endtask
+
+// The fourteen registers of lane 0's shadow set back to back, its commit in
+// the next cycle that the port takes, and at once two more shadow writes,
+// each read back in the cycle after its handshake. A second commit copies
+// the later writes and a last write is never committed. The DAC words show
+// the first commit's set for exactly the six words before the second.
+task automatic test_pd_shadow_rate();
+  pd_set_t earlier = pd_random_set(1);
+  pd_set_t later;
+  pd_set_t unused;
+  lite_access writes[$];
+  lite_access reads[$];
+  lite_access commits[2];
+  pd_pulse_t pulses[$];
+  longint base;
+  longint first;
+  longint last;
+  pd_load_envelopes();
+  pd_start();
+  pd_commit_now(0, pd_random_set(1));
+  base = longint'(timebase_o) + 8 * 300;
+  pulses = '{pd_pulse(0, base, 1600, 'h7000), pd_pulse(1, base + 43, 1500, 'h6000)};
+  pd_program(0, pulses);
+  later = earlier;
+  later.h[4] = earlier.h[4] + 'h0800;
+  later.h[5] = earlier.h[5] - 'h0400;
+  later.g[0][2] = earlier.g[0][2] + 'h0300;
+  later.g[0][3] = earlier.g[0][3] - 'h0200;
+  unused = later;
+  unused.h[0] = later.h[0] + 'h0C00;
+
+  first = cycle_of_time(base + 8 * 60);
+  for (int k = 0; k < PD_REGISTERS; k++) begin
+    writes.push_back(pd_post(0, earlier, k, first + 2 * k));
+    reads.push_back(lite_post(1'b0, writes[k].addr, '0, '1, first + 2 * k + 1));
+  end
+  commits[0] = lite_post(1'b1, REG_PD_COMMIT, 32'h1, '1, first + 28);
+  reads.push_back(lite_post(1'b0, REG_PD_COMMIT, '0, '1, first + 29));
+  writes.push_back(pd_post(0, later, 2, first + 30));
+  reads.push_back(lite_post(1'b0, writes[$].addr, '0, '1, first + 31));
+  writes.push_back(pd_post(0, later, 10, first + 32));
+  reads.push_back(lite_post(1'b0, writes[$].addr, '0, '1, first + 33));
+  commits[1] = lite_post(1'b1, REG_PD_COMMIT, 32'h1, '1, first + 34);
+  writes.push_back(pd_post(0, unused, 0, first + 36));
+  reads.push_back(lite_post(1'b0, writes[$].addr, '0, '1, first + 37));
+  pd_wait_all(writes);
+  pd_wait_all(reads);
+  lite_wait(commits[0]);
+  lite_wait(commits[1]);
+  pd_expect_ok("shadow writes", writes);
+  pd_expect_ok("shadow reads", reads);
+  expect_resp("first commit", commits[0].resp, OKAY);
+  expect_resp("second commit", commits[1].resp, OKAY);
+  for (int k = 0; k < PD_REGISTERS; k++)
+    expect_value($sformatf("%03h read in the cycle after its write", writes[k].addr),
+                 reads[k].data, pd_value(earlier, k));
+  expect_value("PD_COMMIT read", reads[PD_REGISTERS].data, '0);
+  expect_value("main taps written after the commit", reads[PD_REGISTERS+1].data,
+               pd_value(later, 2));
+  expect_value("source taps written after the commit", reads[PD_REGISTERS+2].data,
+               pd_value(later, 10));
+  expect_value("taps written after the second commit", reads[PD_REGISTERS+3].data,
+               pd_value(unused, 0));
+  pd_expect_commit(0, commits[0], earlier);
+  pd_expect_commit(0, commits[1], later);
+
+  last = cycle_of_time(base + 1600 + 8 * 4);
+  wait_cycle_end(last + 2);
+  pd_check_commit("first commit", 0, commits[0]);
+  pd_check_commit("second commit", 0, commits[1]);
+  pd_compare("shadow writes at the full rate", first - 40, last);
+  reg_check(REG_PD_CLIP, '0);
+endtask
+
+// A commit presented to an idle port, which takes it one cycle later, one
+// presented while the response to the write before it is offered, which
+// loses no cycle, and one right after a commit. Then timed commits at an
+// idle port and back to back with a write. Each set shows from the fifth
+// cycle after its handshake.
+task automatic test_pd_commit_idle();
+  pd_set_t sets[6];
+  lite_access writes[$];
+  lite_access commits[$];
+  pd_pulse_t pulses[$];
+  longint base;
+  longint start;
+  longint first;
+  longint last;
+  pd_set_t mixed;
+  int lanes[6] = '{0, 1, 0, 1, 0, 0};
+  foreach (sets[k]) sets[k] = pd_random_set(1 - lanes[k]);
+  mixed = sets[3];
+  mixed.h[0] = sets[5].h[0];
+  mixed.h[1] = sets[5].h[1];
+  pd_load_envelopes();
+  pd_start();
+  pd_commit_now(0, sets[0]);
+  base = longint'(timebase_o) + 8 * 300;
+  pulses = '{pd_pulse(0, base, 3000, 'h7000), pd_pulse(1, base + 5, 3000, 'h6800)};
+  pd_program(0, pulses);
+  wait_time(base + 8 * 20);
+  start = longint'(cycle);
+
+  // at an idle port
+  pd_write_set(0, sets[2]);
+  wait_cycles(6);
+  commits.push_back(lite_post(1'b1, REG_PD_COMMIT, 32'h1));
+  lite_wait(commits[0]);
+  if (commits[0].handshake != commits[0].presented + 1)
+    fail($sformatf("commit presented to an idle port in cycle %0d taken in cycle %0d",
+                   commits[0].presented, commits[0].handshake));
+  pd_expect_commit(0, commits[0], sets[2]);
+
+  // while the response to a write is offered, and right after a commit
+  for (int k = 0; k < PD_REGISTERS; k++) writes.push_back(pd_post(0, sets[4], k));
+  for (int k = 0; k < PD_REGISTERS; k++) writes.push_back(pd_post(1, sets[1], k));
+  commits.push_back(lite_post(1'b1, REG_PD_COMMIT, 32'h1));
+  commits.push_back(lite_post(1'b1, REG_PD_COMMIT, 32'h2));
+  pd_wait_all(commits);
+  pd_expect_ok("shadow writes", writes);
+  if (commits[1].presented != writes[$].handshake + 1
+      || commits[1].handshake != writes[$].handshake + 2)
+    fail($sformatf("commit after a write in cycle %0d presented in %0d, taken in %0d",
+                   writes[$].handshake, commits[1].presented, commits[1].handshake));
+  if (commits[2].handshake != commits[1].handshake + 2)
+    fail($sformatf("commit after a commit in cycle %0d taken in %0d", commits[1].handshake,
+                   commits[2].handshake));
+  pd_expect_commit(0, commits[1], sets[4]);
+  pd_expect_commit(1, commits[2], sets[1]);
+
+  // timed, at an idle port and back to back
+  writes.delete();
+  for (int k = 0; k < PD_REGISTERS; k++) writes.push_back(pd_post(0, sets[5], k));
+  pd_wait_all(writes);
+  commits.push_back(lite_post(1'b1, REG_PD_COMMIT, 32'h1, '1, longint'(cycle) + 12));
+  for (int k = 0; k < PD_REGISTERS; k++) writes.push_back(pd_post(1, sets[3], k));
+  pd_wait_all(writes);
+  first = writes[$].handshake;
+  writes.push_back(lite_post(1'b1, pd_register(1, 0), pd_value(sets[5], 0), '1, first + 7));
+  commits.push_back(lite_post(1'b1, REG_PD_COMMIT, 32'h2, '1, first + 9));
+  pd_wait_all(commits);
+  pd_wait_all(writes);
+  pd_expect_ok("timed shadow writes", writes);
+  pd_expect_ok("commits", commits);
+  pd_expect_commit(0, commits[3], sets[5]);
+  pd_expect_commit(1, commits[4], mixed);
+
+  last = cycle_of_time(base + 3000 + 8 * 4);
+  wait_cycle_end(last + 2);
+  foreach (commits[k])
+    pd_check_commit($sformatf("commit %0d", k), k == 2 || k == 4 ? 1 : 0, commits[k]);
+  pd_compare("commits at an idle port and back to back", start, last);
+endtask
+
+// PD_COMMIT with partial strobes, back to back, changes no set, and a
+// commit of lanes 0 and 1 in one write changes both at one word
+task automatic test_pd_commit_strobe();
+  pd_set_t sets[4];
+  logic [3:0] strobes[4] = '{4'h1, 4'h0, 4'h7, 4'hE};
+  lite_access writes[$];
+  lite_access bad[$];
+  lite_access good;
+  pd_pulse_t pulses[$];
+  longint base;
+  longint first;
+  longint last;
+  foreach (sets[k]) sets[k] = pd_random_set(k % 2 == 0 ? 1 : 0);
+  pd_load_envelopes();
+  pd_start();
+  pd_commit_now(0, sets[0]);
+  pd_commit_now(1, sets[1]);
+  base = longint'(timebase_o) + 8 * 300;
+  pulses = '{pd_pulse(0, base, 1600, 'h7000), pd_pulse(1, base + 2, 1600, 'h7000)};
+  pd_program(0, pulses);
+  pd_write_set(0, sets[2]);
+  pd_write_set(1, sets[3]);
+  // each run of commits follows a write at once, as the full rate allows
+  first = cycle_of_time(base + 8 * 60);
+  writes.push_back(pd_post(1, sets[3], PD_REGISTERS - 1, first - 2));
+  foreach (strobes[k])
+    bad.push_back(lite_post(1'b1, REG_PD_COMMIT, 32'h3, strobes[k], first + 2 * k));
+  writes.push_back(pd_post(0, sets[2], PD_REGISTERS - 1, first + 22));
+  good = lite_post(1'b1, REG_PD_COMMIT, 32'h3, '1, first + 24);
+  lite_wait(good);
+  pd_expect_ok("shadow writes before the commits", writes);
+  foreach (bad[k])
+    expect_resp($sformatf("PD_COMMIT with strobe %04b", strobes[k]), bad[k].resp, SLVERR);
+  expect_resp("PD_COMMIT of two lanes", good.resp, OKAY);
+  pd_expect_commit(0, good, sets[2]);
+  pd_expect_commit(1, good, sets[3]);
+  reg_check(REG_PD_COMMIT, '0);
+
+  last = cycle_of_time(base + 1600 + 8 * 4);
+  wait_cycle_end(last + 2);
+  pd_check_commit("commit of two lanes", 0, good);
+  pd_check_commit("commit of two lanes", 1, good);
+  pd_compare("commits with bad strobes and of two lanes", first - 20, last);
+endtask
+
+// Commits next to mutes of lane 0, whose source 1 is lane 1, each mute in a
+// run of its own after a reset:
+// * a collision, which mutes from the word of the third play, with a commit
+//   that acts in the cycle in which the mute acts, so its first word is the
+//   last one before the mute;
+// * the LATE fault of a timebase load that cuts both pulses, raised in
+//   L + 8 and muting from the mixer word of L + 9, with a commit that acts in
+//   L + 9;
+// * a LANE_EN write that drops lane 0 for two cycles with a commit two
+//   cycles before it, and one that drops it for four cycles with a commit
+//   two cycles after it, whose first word is the first gated one.
+// After each mute the fault is cleared and new pulses play under the set
+// committed last.
+task automatic pd_mute_pulses(int first, longint base, int length);
+  pd_pulse_t pulses[$];
+  pulses = '{pd_pulse(0, base, length, 'h7000), pd_pulse(1, base + 3, length, 'h6000)};
+  pd_program(first, pulses);
+endtask
+
+task automatic pd_collision_run();
+  pd_set_t sets[2];
+  pd_pulse_t pulses[$];
+  lite_access write;
+  lite_access commit;
+  longint base;
+  longint mute;
+  longint last;
+  sets[0] = pd_random_set(1);
+  sets[1] = pd_random_set(1);
+  reset_block();
+  pd_start();
+  pd_commit_now(0, sets[0]);
+  pd_write_set(0, sets[1]);
+  base = longint'(timebase_o) + 8 * 300;
+  pulses = '{pd_pulse(0, base, 1200, 'h4000), pd_pulse(0, base + 8, 1200, 'h3800),
+             pd_pulse(1, base + 3, 1200, 'h6000), pd_pulse(0, base + 8 * 50, 100, 'h7000)};
+  pd_program(0, pulses, 3);
+  pd_zero_span(0, base + 8 * 50, base + 1208 + 8);
+  mute = cycle_of_time(base + 8 * 50);
+  write = pd_post(0, sets[1], PD_REGISTERS - 1, mute - 8);
+  commit = lite_post(1'b1, REG_PD_COMMIT, 32'h1, '1, mute - 6);
+  lite_wait(commit);
+  expect_resp("shadow write before the commit", write.resp, OKAY);
+  expect_resp("commit at the collision", commit.resp, OKAY);
+  pd_expect_commit(0, commit, sets[1]);
+  last = cycle_of_time(base + 1210 + 8 * 4);
+  wait_cycle_end(last + 2);
+  reg_check(REG_LANE_FAULT, 32'h0001_0100, 32'h0001_0101);
+  pd_check_commit("commit at the collision", 0, commit);
+  pd_compare("commit acting with the mute of a collision", mute - 30, last);
+
+  reg_write(REG_LANE_FAULT, 32'h100);
+  wait_cycles(4);
+  reg_check(REG_LANE_FAULT, '0, 32'h0001_0101);
+  base = longint'(timebase_o) + 8 * 300;
+  pd_mute_pulses(16, base, 400);
+  last = cycle_of_time(base + 400 + 8 * 4);
+  wait_cycle_end(last + 2);
+  pd_compare("pulses after the collision", cycle_of_time(base) - 4, last);
+endtask
+
+task automatic pd_load_run();
+  pd_set_t sets[2];
+  lite_access writes[$];
+  longint base;
+  longint load;
+  longint load_time;
+  longint last;
+  logic [47:0] moved;
+  sets[0] = pd_random_set(1);
+  sets[1] = pd_random_set(1);
+  reset_block();
+  pd_start();
+  pd_commit_now(0, sets[0]);
+  pd_write_set(0, sets[1]);
+  base = longint'(timebase_o) + 8 * 300;
+  pd_mute_pulses(0, base, 2000);
+  load = cycle_of_time(base + 8 * 80);
+  load_time = base + 8 * 82;
+  moved = 48'(load_time + 8 * 500);
+  reg_write(REG_TB_LOAD_LO, moved[31:0]);
+  reg_write(REG_TB_LOAD_HI, 32'(moved[47:32]));
+  writes.push_back(lite_post(1'b1, REG_TB_CTRL, TB_LOAD_NOW, '1, load));
+  writes.push_back(pd_post(0, sets[1], PD_REGISTERS - 1, load + 8));
+  writes.push_back(lite_post(1'b1, REG_PD_COMMIT, 32'h1, '1, load + 10));
+  pd_wait_all(writes);
+  pd_expect_ok("load and commit", writes);
+  pd_commits.push_back('{0, writes[2].handshake + 5, sets[1]});
+  wait_cycles(60);
+  if (timebase_o < moved) fail("the timebase load did not act");
+  reg_check(REG_LANE_FAULT, 32'h0003_0003, 32'h0003_0303);
+  // the words of L to L + 13 as without the load, and both lanes muted from L + 14
+  for (int lane = 0; lane < PD_LANES; lane++)
+    pd_zero_span(lane, load_time + 8 * 14, load_time + 8 * 300);
+  if (pd_word(0, sets[1], load_time + 8 * 13) == pd_word(0, sets[0], load_time + 8 * 13))
+    fail("commit at the load: the stimulus does not tell the sets apart");
+  pd_compare("commit acting with the mute of a load", load - 30, load + 40, load, load_time - 16);
+
+  reg_write(REG_LANE_FAULT, 32'h3);
+  wait_cycles(4);
+  reg_check(REG_LANE_FAULT, '0, 32'h0003_0303);
+  base = longint'(timebase_o) + 8 * 300;
+  pd_mute_pulses(16, base, 400);
+  last = cycle_of_time(base + 400 + 8 * 4);
+  wait_cycle_end(last + 2);
+  pd_compare("pulses after the load", cycle_of_time(base) - 4, last);
+endtask
+
+task automatic pd_lane_enable_run();
+  pd_set_t sets[3];
+  lite_access writes[$];
+  lite_access commits[2];
+  longint base;
+  longint first;
+  longint second;
+  longint last;
+  foreach (sets[k]) sets[k] = pd_random_set(1);
+  reset_block();
+  pd_start();
+  pd_commit_now(0, sets[0]);
+  pd_write_set(0, sets[1]);
+  base = longint'(timebase_o) + 8 * 300;
+  pd_mute_pulses(0, base, 2400);
+
+  // commit two cycles before LANE_EN drops the lane for two cycles
+  first = cycle_of_time(base + 8 * 60);
+  writes.push_back(pd_post(0, sets[1], PD_REGISTERS - 1, first - 2));
+  writes.push_back(lite_post(1'b1, REG_PD_COMMIT, 32'h1, '1, first));
+  writes.push_back(lite_post(1'b1, REG_LANE_EN, 32'h2, '1, first + 2));
+  writes.push_back(lite_post(1'b1, REG_LANE_EN, 32'h3, '1, first + 4));
+  pd_wait_all(writes);
+  pd_expect_ok("commit before LANE_EN", writes);
+  pd_expect_commit(0, writes[1], sets[1]);
+  commits[0] = writes[1];
+  pd_zero_span(0, time_of_cycle(first + 9), time_of_cycle(first + 10));
+
+  // commit two cycles after LANE_EN drops the lane for four cycles
+  pd_write_set(0, sets[2]);
+  second = cycle_of_time(base + 8 * 140);
+  writes.delete();
+  writes.push_back(lite_post(1'b1, REG_LANE_EN, 32'h2, '1, second));
+  writes.push_back(lite_post(1'b1, REG_PD_COMMIT, 32'h1, '1, second + 2));
+  writes.push_back(lite_post(1'b1, REG_LANE_EN, 32'h3, '1, second + 4));
+  pd_wait_all(writes);
+  pd_expect_ok("commit after LANE_EN", writes);
+  pd_expect_commit(0, writes[1], sets[2]);
+  commits[1] = writes[1];
+  pd_zero_span(0, time_of_cycle(second + 7), time_of_cycle(second + 10));
+
+  last = cycle_of_time(base + 2400 + 8 * 4);
+  wait_cycle_end(last + 2);
+  pd_check_commit("commit before LANE_EN", 0, commits[0]);
+  pd_check_commit("commit after LANE_EN", 0, commits[1]);
+  pd_compare("commits next to LANE_EN writes", first - 20, last);
+endtask
+
+task automatic test_pd_mute_rate();
+  pd_load_envelopes();
+  pd_collision_run();
+  pd_load_run();
+  pd_lane_enable_run();
+endtask
+
+// Commits of lane 0 two cycles before an abort's handshake and of lane 1
+// two cycles after it, while both lanes play. The words up to the
+// handshake keep the old sets and those from the sixteenth cycle after it
+// are zero. Pulses after a new RUN play under both new sets, so the abort
+// neither undid nor delayed either commit.
+task automatic test_pd_abort_rate();
+  pd_set_t sets[4];
+  lite_access writes[$];
+  pd_pulse_t pulses[$];
+  longint base;
+  longint abort;
+  longint last;
+  sets[0] = pd_random_set(1);
+  sets[1] = pd_random_set(0);
+  sets[2] = pd_random_set(1);
+  sets[3] = pd_random_set(0);
+  pd_load_envelopes();
+  pd_start();
+  pd_commit_now(0, sets[0]);
+  pd_commit_now(1, sets[1]);
+  pd_write_set(0, sets[2]);
+  pd_write_set(1, sets[3]);
+  base = longint'(timebase_o) + 8 * 300;
+  pulses = '{pd_pulse(0, base, 1200, 'h7000), pd_pulse(1, base + 6, 1200, 'h6800)};
+  pd_program(0, pulses);
+  abort = cycle_of_time(base + 8 * 70);
+  writes.push_back(pd_post(0, sets[2], PD_REGISTERS - 1, abort - 4));
+  writes.push_back(lite_post(1'b1, REG_PD_COMMIT, 32'h1, '1, abort - 2));
+  writes.push_back(lite_post(1'b1, REG_CTRL, CTRL_ABORT, '1, abort));
+  writes.push_back(lite_post(1'b1, REG_PD_COMMIT, 32'h2, '1, abort + 2));
+  pd_wait_all(writes);
+  pd_expect_ok("commits around the abort", writes);
+  pd_expect_commit(0, writes[1], sets[2]);
+  pd_expect_commit(1, writes[3], sets[3]);
+  wait_cycles(60);
+  expect_thread_states(ST_IDLE);
+  pd_compare("commits around an abort, up to its handshake", abort - 40, abort);
+  pd_compare_zero("after the abort", abort + 16, longint'(cycle) - 1);
+
+  base = longint'(timebase_o) + 8 * 300;
+  pulses = '{pd_pulse(0, base, 800, 'h7000), pd_pulse(1, base + 6, 800, 'h6800)};
+  pd_program(16, pulses);
+  last = cycle_of_time(base + 800 + 8 * 4);
+  wait_cycle_end(last + 2);
+  pd_compare("pulses after the abort", cycle_of_time(base) - 4, last);
+endtask
+
+task automatic pd_compare_zero(string what, longint first, longint last);
+  for (longint c = first; c <= last; c++)
+    for (int lane = 0; lane < PD_LANES; lane++)
+      if (pd_dac[c][lane] !== '0) begin
+        fail($sformatf("%s: lane %0d sounds in cycle %0d: %032h", what, lane, c, pd_dac[c][lane]));
+        return;
+      end
+endtask
+
 task automatic run_directed(string name);
   max_cycles = 100000;
   reset_block();
@@ -1459,6 +2489,14 @@ task automatic run_directed(string name);
     "abort_weights": test_abort_weights();
     "reset_burst": test_reset_burst();
     "loop_share": test_loop_share();
+    "lite_full_rate": test_lite_full_rate();
+    "abort_access": test_abort_access();
+    "reset_access": test_reset_access();
+    "pd_shadow_rate": test_pd_shadow_rate();
+    "pd_commit_idle": test_pd_commit_idle();
+    "pd_commit_strobe": test_pd_commit_strobe();
+    "pd_mute_rate": test_pd_mute_rate();
+    "pd_abort_rate": test_pd_abort_rate();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
