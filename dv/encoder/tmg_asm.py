@@ -39,13 +39,12 @@ RESPONSES = {"okay": 0, "slverr": 2, "decerr": 3}
 TB_LOAD_NOW = 1
 TB_ARM_SYNC = 2
 TIME_MASK = (1 << 48) - 1
-# a timed write takes a few cycles to its response, so writes stand apart.
-# The testbench can place a write three cycles after the previous handshake
-# at the earliest, and multi-write directives step by WRITE_SPACING.
+# the register port takes one write and one read every second cycle, and the
+# testbench places a timed access two cycles after the previous one of its
+# channel at the earliest. Multi-write directives step by WRITE_SPACING.
 WRITE_SPACING = 6
-WRITE_GAP = 3
-# and a read four cycles after the previous read's handshake
-READ_GAP = 4
+WRITE_GAP = 2
+READ_GAP = 2
 WAVE_BASE = 0x0010_0000
 WEIGHT_BASE = 0x0020_0000
 FRAC_BITS = 40
