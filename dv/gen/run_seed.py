@@ -15,8 +15,8 @@ sys.path.insert(0, HERE)
 import adc  # noqa: E402
 import run_case  # noqa: E402
 import tmg_model  # noqa: E402
-from run_case import (ABORT_GUARD, BUILDS, CUTS, STREAM_DRAIN, CaseError,  # noqa: E402
-                      read_hex, report, tail)
+from run_case import (ABORT_GUARD, BUILDS, CUTS, REG_PD_COMMIT, STREAM_DRAIN,  # noqa: E402
+                      CaseError, read_hex, report, tail)
 from tmg_gen import PROFILES, Generator, parse_knobs  # noqa: E402
 
 
@@ -28,9 +28,13 @@ MARKS = ["pair", "retune", "equal_time", "offset7", "interp16", "late", "collisi
          "host_wave_done", "host_wave_refused", "host_weight_done", "host_weight_refused",
          "result_overflow", "illegal",
          "host_imem_refused", "host_run_edge", "host_abort_edge", "host_bank_sel_edge",
-         "load_mute", "pd_commit_mid", "pd_source_move", "pd_clip"]
+         "load_mute", "pd_commit_mid", "pd_source_move", "pd_clip",
+         "pd_shadow_next", "pd_commit_collision", "pd_commit_lane_en", "pd_commit_clear",
+         "pd_commit_abort"]
 LANE_MARKS = ("pair", "retune", "equal_time", "offset7", "interp16", "reaction",
-              "pd_commit_mid")
+              "pd_commit_mid", "pd_shadow_next")
+# marks of the first word that a mute silences on a lane that sounds in the word before
+MUTE_MARKS = ("pd_commit_collision", "pd_commit_lane_en")
 
 # cycles from the last ADC word of a window to its result at the threads
 RESULT_DELAY = 14
@@ -93,6 +97,14 @@ def marks_of(plan, summary, expected, n_out):
             words = dac.get(lane, [])
             if not 0 <= cycle < len(words) or words[cycle] == 0:
                 continue
+        if name in MUTE_MARKS:
+            words = dac.get(lane, [])
+            if not 1 <= cycle < len(words) or words[cycle] != 0 or words[cycle - 1] == 0:
+                continue
+            kept.append((cycle, MARKS.index(name), lane))
+            continue
+        if name == "pd_commit_clear" and not (faults["lane_late"] or faults["lane_collision"]):
+            continue
         if name in ("late", "late_acquire"):
             if not (faults["lane_late"] or faults["ro_late"]):
                 continue
@@ -361,15 +373,42 @@ def abort_edge(case, summary, cut, name):
     return [edge, {"kind": "read", "addr": 16 * (depth - 32), "cycle": cut + 30, "beats": 16}]
 
 
-def abort_case(case, cut, edge=()):
+def abort_writes(case, cut, name):
+    """In a seed of the rate profile, register writes at the port's rate
+    around the abort: shadow writes of two lanes, a commit of the first lane
+    two cycles before the abort's handshake and one of the second lane two
+    cycles after it, then a shadow write and a commit of the first lane."""
+    if not profile_knobs(name).get("rate"):
+        return []
+    rng = random.Random(f"{name}-rate-abort")
+    first, second = rng.sample(range(case["build"]["n_out"]), 2)
+
+    def shadow(lane, cycle):
+        offset = rng.choice(range(0, 32, 4))
+        pair = [rng.uniform(0.6, 1.1) if offset == 8 and j == 0 else rng.uniform(-0.15, 0.15)
+                for j in range(2)]
+        value = sum((round(v * 0x4000) & 0xFFFF) << (16 * j) for j, v in enumerate(pair))
+        return {"addr": 0x400 + 64 * lane + offset, "value": value, "cycle": cycle}
+
+    writes = [shadow(first, cut - 12), shadow(first, cut - 10), shadow(second, cut - 8),
+              shadow(second, cut - 6), shadow(second, cut - 4),
+              {"addr": REG_PD_COMMIT, "value": 1 << first, "cycle": cut - 2},
+              {"addr": REG_PD_COMMIT, "value": 1 << second, "cycle": cut + 2},
+              shadow(first, cut + 4),
+              {"addr": REG_PD_COMMIT, "value": 1 << first, "cycle": cut + 6}]
+    return writes
+
+
+def abort_case(case, cut, edge=(), around=()):
     """The case as the testbench runs it: stimulus from 16 cycles before the
-    abort on is not driven, except the bursts across the abort, and the abort
-    handshake falls in cycle cut."""
+    abort on is not driven, except the bursts across the abort and the
+    writes around it, and the abort handshake falls in cycle cut."""
     limit = cut - 16
     cut_case = dict(case)
     cut_case["regs"] = [w for w in case["regs"] if w.get("cycle", -1) < limit]
-    cut_case["regs"].append({"addr": tmg_model.REG_CTRL, "value": tmg_model.CTRL_ABORT,
-                             "cycle": cut})
+    cut_case["regs"] += sorted(list(around) + [{"addr": tmg_model.REG_CTRL,
+                                                "value": tmg_model.CTRL_ABORT, "cycle": cut}],
+                               key=lambda w: w["cycle"])
     cut_case["triggers"] = [t for t in case.get("triggers", []) if t["cycle"] < limit]
     cut_case["syncs"] = [c for c in case.get("syncs", []) if c < limit]
     cut_case["host"] = [a for a in case.get("host", []) if a["cycle"] < limit] + list(edge)
@@ -382,7 +421,8 @@ def prepare_abort(part, cut, build, name):
     expected = os.path.join(folder, "expected_abort")
     case_json = os.path.join(folder, "case_abort.json")
     edge = abort_edge(part["case"], part["summary"], cut, name)
-    case = abort_case(part["case"], cut, edge)
+    around = abort_writes(part["case"], cut, name)
+    case = abort_case(part["case"], cut, edge, around)
     with open(case_json, "w") as handle:
         json.dump(case, handle, indent=1)
     summary = run_case.run_model(case_json, expected, os.path.join(folder, "model_abort.log"))
@@ -396,6 +436,8 @@ def prepare_abort(part, cut, build, name):
             in marks_of(part["plan"], summary, expected, build["n_out"]) if cycle <= cut]
     if edge and host_mark_kept("host_abort_edge", edge[0]["cycle"], summary):
         kept.append((edge[0]["cycle"], MARKS.index("host_abort_edge"), -1))
+    if around:
+        kept.append((cut, MARKS.index("pd_commit_abort"), -1))
     with open(os.path.join(part["stim"], "marks.txt"), "w") as handle:
         for cycle, kind, lane in sorted(kept):
             handle.write(f"{cycle} {kind} {lane}\n")

@@ -67,6 +67,10 @@ KNOBS = {
     "pd_source": 0.5,            # a crosstalk source enabled, per source
     "pd_move": 0.6,              # a mid-run commit moves an enabled source to another lane
     "pd_clip": 0.3,              # a lane with a gain near 2 that clips
+    "rate": 0,                   # register writes back to back at the port's rate
+    "rate_bursts": (2, 4),       # shadow writes, commit, shadow writes at once, second commit
+    "rate_mute": 0.8,            # commits at a collision's mute and next to a LANE_EN drop
+    "rate_clear": 0.8,           # a commit next to a fault clear
 }
 
 # knobs that a tag in a seed's name sets, as in large-200-overflow
@@ -78,6 +82,7 @@ PROFILES = {
     "overflow": {"stream_stall": 1.0, "windows": (12, 16), "all_tones": 0.8, "irq_enable": 0.7},
     "illegal": {"illegal": 0.6, "illegal_shadow": 0.4, "reserved_bits": 0.3, "irq_enable": 0.7},
     "pd": {"pd": 1.0},
+    "rate": {"pd": 1.0, "rate": 1.0, "collision": 0.3, "collision_clear": 0.9},
 }
 
 IMEM_BASE = 0x0000_0000
@@ -87,10 +92,16 @@ WEIGHT_BASE = 0x0020_0000
 FREE_WEIGHT_ROW = 128
 
 SPACING = 32
-ENTRY_GAP = 40
+ENTRY_GAP = 40            # samples between reserved intervals of one lane
 PD_TAPS = 16
 PD_WRITE_GAP = 12         # cycles between the predistorter's register writes
-PD_BOUNDARY = 5           # a commit's first word is on the DAC 5 cycles after its handshake            # samples between reserved intervals of one lane
+PD_BOUNDARY = 5           # a commit's first word is on the DAC 5 cycles after its handshake
+PORT_GAP = 2              # cycles between handshakes at the register port's rate
+REG_LANE_EN = 0x028
+REG_LANE_FAULT = 0x040
+PD_BASE = 0x400
+PD_STRIDE = 64
+PD_XT_OFFSETS = (0x24, 0x28, 0x34, 0x38)
 REACTION_MIN = 48         # words after M
 
 
@@ -144,6 +155,8 @@ class Generator:
         self.readback = []        # (address, beats) read after the program
         self.busy_until = []      # cycles through which some thread surely waits
         self.bank_sel = None
+        self.collisions = []      # (lane, sample of the offending play), relative to C0
+        self.emitted = []         # (case cycle, address, value) of the timed writes
 
     def chance(self, name):
         return self.rng.random() < self.knobs[name]
@@ -458,9 +471,11 @@ class Generator:
         marks = []
         writes = []
         play = f"play {name}.f{frame} env {env['name']} amp {self.amplitude()} len {length}"
+        offending = None
         if collide == "spacing":
             # a short pulse and a second one on its slot too soon after it
             at = start + rng.randint(8, SPACING - 1)
+            offending = at
             own += [(start, f"play {name}.f{frame} env {env['name']} amp 0.5 len 4 "
                             f"at T{words(start)}"),
                     (at, f"play {name}.f{frame} env {env['name']} amp 0.5 at T{words(at)}")]
@@ -502,6 +517,7 @@ class Generator:
             end = max(end, at + second["length"] - 1)
             if collide == "third":
                 third = at + 1
+                offending = third
                 own.append((third, f"play {name}.f{frame} env {env['name']} amp 0.5 "
                                    f"at T{words(third)}"))
             else:
@@ -558,6 +574,8 @@ class Generator:
             self.threads[partner]["pre"] += [line for _, line in partner_lines]
         self.marks += marks
         self.writes += writes
+        if offending is not None:
+            self.collisions.append((lane.index, offending))
 
     def compare_block(self, thread):
         rng = self.rng
@@ -1006,10 +1024,12 @@ class Generator:
             while any(abs(cycle - other) < 12 for other in used):
                 cycle += 4
             used.add(cycle)
+            self.emitted.append((cycle, address, value))
             out.append(f"write {address:#05x} {value:#x} at {cycle}")
             if self.bank_sel and address == 0x02C and value == self.bank_sel["value"]:
                 self.bank_sel_bursts(cycle)
         out += self.plan_pd(c0, used)
+        out += self.plan_rate(c0, used)
         out += load_lines
         out += [line for _, line in sorted(self.host_lines)]
         out += [f"host readback {address:#010x} {beats}" for address, beats in self.readback]
@@ -1124,6 +1144,130 @@ class Generator:
         for index in rng.sample([k for k in range(PD_TAPS) if k != 4], rng.randint(0, 6)):
             taps.append(f"h{index}={self.pd_value(rng, 0.15)}")
         return taps
+
+    # register writes back to back at the port's rate, drawn from a stream of
+    # their own. Each burst writes shadow registers of one lane every second
+    # cycle and commits the lane in the next cycle that the port takes.
+    # Bursts put the commit in the middle of a pulse with shadow writes at
+    # once after it and a second commit that copies them, at the mute of a
+    # collision, next to a LANE_EN write that drops the lane and next to a
+    # fault clear. Every burst keeps 12 cycles from every other write.
+    def plan_rate(self, c0, used):
+        if not (self.knobs["pd"] and self.knobs["rate"]):
+            return []
+        rng = random.Random(f"{self.seed}-rate")
+        if rng.random() >= self.knobs["rate"]:
+            return []
+        lines, taken = [], set(used)
+        lanes_mask = sum(1 << k for k in self.lane_enable)
+
+        def clear(first, last, allowed=()):
+            return first > self.run_cycle + 24 and all(
+                c not in taken or c in allowed for c in range(first - 12, last + 13))
+
+        def shadow(lane, count, first):
+            """count shadow writes of the lane, every second cycle from first"""
+            out = []
+            for k, offset in enumerate(rng.sample(list(range(0, 32, 4)) + list(PD_XT_OFFSETS),
+                                                  count)):
+                if offset >= 32:
+                    pair = [rng.uniform(-0.4, 0.4) for _ in range(2)]
+                elif offset == 8:
+                    pair = [rng.uniform(0.6, 1.1), rng.uniform(-0.15, 0.15)]
+                else:
+                    pair = [rng.uniform(-0.15, 0.15) for _ in range(2)]
+                value = sum((round(v * 0x4000) & 0xFFFF) << (16 * j) for j, v in enumerate(pair))
+                out.append((first + PORT_GAP * k, PD_BASE + PD_STRIDE * lane + offset, value))
+            return out
+
+        def pulse_cycle(lane):
+            """A case cycle whose DAC word lies inside a long pulse of the lane."""
+            spans = [(a, b) for a, b in lane.busy if b - a >= 200]
+            if not spans:
+                return None
+            first, last = rng.choice(spans)
+            return c0 + self.case_cycle(rng.randint(first + 64, last - 64) // 8)
+
+        def emit(writes, marks):
+            first = min(c for c, _, _ in writes)
+            last = max(c for c, _, _ in writes)
+            taken.update(range(first - 12, last + 13))
+            for cycle, address, value in sorted(writes):
+                if address == 0x064:
+                    lines.append(f"pd commit L{value.bit_length() - 1} at {cycle}")
+                else:
+                    lines.append(f"write {address:#05x} {value:#x} at {cycle}")
+            self.case_marks.extend(marks)
+
+        # shadow writes on both sides of a commit, in the middle of a pulse
+        wanted, placed = rng.randint(*self.knobs["rate_bursts"]), 0
+        for _ in range(6 * wanted):
+            if placed == wanted:
+                break
+            lane = self.lanes[rng.choice(self.lane_enable)]
+            cycle = pulse_cycle(lane)
+            if cycle is None:
+                continue
+            before, after = rng.randint(2, 6), rng.randint(1, 3)
+            commit = cycle - PD_BOUNDARY
+            second = commit + PORT_GAP * (after + 1) + PORT_GAP * rng.choice((0, 0, 1, 3))
+            if not clear(commit - PORT_GAP * before, second):
+                continue
+            writes = shadow(lane.index, before, commit - PORT_GAP * before)
+            writes += shadow(lane.index, after, commit + PORT_GAP)
+            writes += [(commit, 0x064, 1 << lane.index), (second, 0x064, 1 << lane.index)]
+            emit(writes, [("pd_shadow_next", commit + PD_BOUNDARY, lane.index)])
+            placed += 1
+
+        # commits that act two cycles before, in or two cycles after the
+        # cycle in which a collision's mute acts, its first muted word
+        if self.collisions and rng.random() < self.knobs["rate_mute"]:
+            for lane, sample in rng.sample(self.collisions, len(self.collisions)):
+                muted = c0 + self.case_cycle(sample // 8)
+                commit = muted - PD_BOUNDARY - 1 + PORT_GAP * rng.choice((-1, 0, 1))
+                count = rng.randint(2, 4)
+                if clear(commit - PORT_GAP * count, commit):
+                    writes = shadow(lane, count, commit - PORT_GAP * count)
+                    emit(writes + [(commit, 0x064, 1 << lane)],
+                         [("pd_commit_collision", muted, lane)])
+                    break
+
+        # LANE_EN drops the lane two cycles before or after its commit, and
+        # the next writes enable it again
+        if self.lane_enable and rng.random() < self.knobs["rate_mute"]:
+            for _ in range(12):
+                lane = self.lanes[rng.choice(self.lane_enable)]
+                cycle = pulse_cycle(lane)
+                if cycle is None:
+                    continue
+                drop = cycle - 7
+                commit = drop + PORT_GAP * rng.choice((-1, 1))
+                back = max(drop, commit) + PORT_GAP * rng.randint(1, 3)
+                count = rng.randint(2, 4)
+                first = min(drop, commit) - PORT_GAP * count
+                if clear(first, back):
+                    writes = shadow(lane.index, count, first)
+                    writes += [(commit, 0x064, 1 << lane.index),
+                               (drop, REG_LANE_EN, lanes_mask & ~(1 << lane.index)),
+                               (back, REG_LANE_EN, lanes_mask)]
+                    emit(writes, [("pd_commit_lane_en", drop + 7, lane.index)])
+                    break
+
+        # a commit of the lane whose fault is cleared, two cycles before or
+        # after the clear, with shadow writes at once before it
+        clears = [(c, v) for c, a, v in self.emitted if a == REG_LANE_FAULT and v]
+        if clears and rng.random() < self.knobs["rate_clear"]:
+            for cycle, value in rng.sample(clears, len(clears)):
+                lane = ((value & -value).bit_length() - 1) % 8
+                commit = cycle + PORT_GAP * rng.choice((-1, 1))
+                count = rng.randint(2, 4)
+                first = min(commit, cycle) - PORT_GAP * count
+                if clear(first, max(commit, cycle), allowed=(cycle,)):
+                    writes = shadow(lane, count, first)
+                    emit(writes + [(commit, 0x064, 1 << lane)], [("pd_commit_clear", commit, -1)])
+                    break
+        used |= taken
+        return lines
 
     # result stream stalls that fill the FIFO, placed between result batches
     # so that the FIFO is empty when a stall starts and drains before the next

@@ -986,9 +986,18 @@ module tb
 
   mark_t marks[$];
   bit [MARK_KINDS-1:0] mark_seen;
+  // the marks seen so far, printed after each segment, since not every
+  // simulator reports cover points
+  bit [MARK_KINDS-1:0] marks_hit = '0;
+  always @(posedge clk) marks_hit <= marks_hit | mark_seen;
   bit cut_reset_now = 1'b0;
   bit cut_abort_now = 1'b0;
   bit plan_mode = 1'b0;
+
+  function automatic bit mute_mark(int feature);
+    return feature == MARK_LOAD_MUTE || feature == MARK_PD_COMMIT_COLLISION
+        || feature == MARK_PD_COMMIT_LANE_EN;
+  endfunction
 
   // a mark is seen in its case cycle, and a mark that names a lane only
   // when that lane's DAC word is not zero, or for a mute when it is zero
@@ -1000,7 +1009,7 @@ module tb
         // automatic, or the initializer runs once at time zero and the loop never pops
         automatic mark_t mark = marks.pop_front();
         if (mark.lane < 0 || (mark.lane < N_OUT
-            && (dac_data_o[mark.lane] == '0) == (mark.feature == MARK_LOAD_MUTE)))
+            && (dac_data_o[mark.lane] == '0) == mute_mark(mark.feature)))
           mark_seen[mark.feature] <= 1'b1;
       end
     end
@@ -1048,6 +1057,12 @@ module tb
   c_random_pd_commit_mid : cover property (@(posedge clk) mark_seen[MARK_PD_COMMIT_MID]);
   c_random_pd_source_move : cover property (@(posedge clk) mark_seen[MARK_PD_SOURCE_MOVE]);
   c_random_pd_clip : cover property (@(posedge clk) mark_seen[MARK_PD_CLIP]);
+  c_random_pd_shadow_next : cover property (@(posedge clk) mark_seen[MARK_PD_SHADOW_NEXT]);
+  c_random_pd_commit_collision : cover property (@(posedge clk)
+      mark_seen[MARK_PD_COMMIT_COLLISION]);
+  c_random_pd_commit_lane_en : cover property (@(posedge clk) mark_seen[MARK_PD_COMMIT_LANE_EN]);
+  c_random_pd_commit_clear : cover property (@(posedge clk) mark_seen[MARK_PD_COMMIT_CLEAR]);
+  c_random_pd_commit_abort : cover property (@(posedge clk) mark_seen[MARK_PD_COMMIT_ABORT]);
 
   task automatic load_marks(string stim);
     integer fd;
@@ -1307,7 +1322,17 @@ module tb
     irq_fd = 0;
     $display("segment %0d done: %0d DAC words a lane, %0d records so far, %0d errors", index,
              dac_words, stream_records, errors);
+    $display("marks seen so far: %s", mark_list(marks_hit));
   endtask
+
+  function automatic string mark_list(bit [MARK_KINDS-1:0] hit);
+    string text = "";
+    for (int k = 0; k < MARK_KINDS; k++) begin
+      mark_kind_t kind = mark_kind_t'(k);
+      if (hit[k]) text = {text, text == "" ? "" : " ", kind.name()};
+    end
+    return text == "" ? "none" : text;
+  endfunction
 
   task automatic run_plan(string plan);
     integer fd;
