@@ -218,6 +218,35 @@ expects the identity (0x0000_4000), and after an abort cut it writes the
 identity into every lane, commits it and clears ``PD_CLIP``, since the
 abort keeps both sets and the bits.
 
+The ``rate`` tag (as in ``large-700-rate``) sets ``pd`` and ``rate``,
+raises ``collision`` to 0.3 and ``collision_clear`` to 0.9, and adds
+register writes at the port's rate, one every second cycle. Each burst
+writes shadow registers of one lane back to back (own taps, the main pair
+near one, or a source's taps) and commits the lane in the next cycle that
+the port takes. Two to four bursts (``rate_bursts``) put the commit in the
+middle of a long pulse of the lane, write one to three shadow registers
+more from the second cycle after its handshake on, and commit again right
+after them or 2 or 6 cycles later, so the first set shows only until the
+second. With probability ``rate_mute`` a burst commits the lane of a
+collision so that the commit acts 2 cycles before, in or 2 cycles after
+the cycle in which the collision's mute acts, and another drops a lane
+from ``LANE_EN`` in the middle of its pulse 2 cycles before or after the
+lane's commit and enables it again 2 to 6 cycles after the later of the
+two. With probability
+``rate_clear`` a burst commits a lane 2 cycles before or after a
+``LANE_FAULT`` write that clears its fault. Every burst keeps 12 cycles
+from every other write. In a seed cut by an abort the runner adds shadow
+writes of two lanes from 12 cycles before the abort's handshake, a commit
+of the first lane 2 cycles before the handshake, one of the second lane 2
+cycles after it, and a shadow write and a commit of the first lane 4 and 6
+cycles after it. Their first words fall in the span that the abort leaves
+free or later, so they are checked through their write responses and the
+cycles of their handshakes. With ``rate`` at 0 a program is the same as
+before the knob existed, because these writes are drawn from a random
+stream of their own. The first programs of all 129 seeds listed before the
+knob were generated with and without the change and were the same, text
+and plan.
+
 Both tags write ``IRQ_EN`` with random groups in most programs, and
 ``irq_o`` is compared at the end of the run. A program in which no group
 other than the predistorter clip is enabled also has ``irq_o`` compared in
@@ -346,6 +375,14 @@ alone.
    * - ``reserved_bits``
      - 0 (0.3 with ``illegal``)
      - probability per timed operation of random reserved bits
+   * - ``rate``, ``rate_bursts``
+     - 0 (1 with ``rate``), 2 to 4
+     - probability of register writes at the port's rate, and the bursts
+       with shadow writes on both sides of a commit
+   * - ``rate_mute``, ``rate_clear``
+     - 0.8, 0.8
+     - probability of commits next to a collision's mute and next to a
+       ``LANE_EN`` drop, and of one next to a fault clear
 
 A load is placed where the model decides every outcome exactly. Its span of
 the count, from 40 cycles before the load to 40 cycles past the words that
@@ -421,7 +458,9 @@ bundles and reserved bits are drawn from random streams of their own. A
 seed named with ``-reset`` or ``-abort`` runs two programs. The first is
 cut by ``rst_n`` or by a ``CTRL.ABORT`` write at a random cycle in which
 the model has some lane playing, and the second starts on the block as the
-cut left it. After an abort the testbench clears
+cut left it. The runner writes the stimulus of a program cut by an abort
+from its cut case, so the testbench drives the writes that the model takes,
+the abort among them. After an abort the testbench clears
 the shares and fault bits and the second program loads the other waveform
 bank, since the banks and registers are kept. The testbench loads a
 waveform bank that is active when loading starts (bank 0 after reset) only
@@ -520,6 +559,20 @@ gives the outcome of the latest run of that test.
      - top ``axi_decerr``, ``axi_slverr``, ``share_sum`` (directed, both
        builds)
      - passes
+   * - Register port at its full rate: a write and a read every second
+       cycle over every RW register, read-back from the cycle after the
+       write, a read in the cycle of a write
+     - top ``lite_full_rate`` (directed, both builds), random seeds tagged
+       ``rate``
+     - see Register port
+   * - ``PD_COMMIT`` taken one cycle after it is first presented at an idle
+       port, with no cycle lost after another write, and after a reset
+     - top ``pd_commit_idle`` and ``reset_access`` (directed, both builds)
+     - see Register port
+   * - Accesses on both ports in the first cycles after an abort and after
+       ``rst_n``, at rest and in mid-traffic
+     - top ``abort_access`` and ``reset_access`` (directed, both builds)
+     - see Register port
    * - Memory port refusals (instruction memory while running, active or
        pending bank, weights during a window)
      - top ``busy_refusals``, ``imem_edges`` and ``mem_read_ahead``
@@ -1167,12 +1220,13 @@ at a given cycle (``pd L1 taps h4=0.9 h5=0.1``, ``pd L0 src1 lane L1 on g
 ``pd clip read at 364``, ``irq clip``). A coefficient with a point is Q2.14,
 an integer is the register's 16 bits. A timed write can name its expected
 response (``expect slverr``), which the testbench checks on the port and
-``dv/run_case.py`` compares with the model's. Timed writes stand at least
-3 cycles apart and timed reads 4, the closest the testbench drives them,
-so no shadow write can share the cycle of its commit on the one write
-channel, and ``pd_shadow_commit`` writes 3 cycles before and after the
-commit's handshake instead. A read and a write can share a cycle, since
-they use separate channels. Every case compares every DAC word with the
+``dv/run_case.py`` compares with the model's. These cases were written
+when the testbench drove timed writes 3 cycles apart and timed reads 4, so
+``pd_shadow_commit`` writes 3 cycles before and after the commit's
+handshake. The testbench now drives both every second cycle (see Register
+port), and the directed test ``pd_shadow_rate`` takes the shadow writes
+right next to a commit. A read and a write can share a cycle, since they
+use separate channels. Every case compares every DAC word with the
 model, ``PD_CLIP`` and ``irq_o`` at the end, ``irq_o`` in every cycle where
 only the clip group is enabled, the write responses and the register reads
 that the model gives. ``pd_reset`` is cut by ``rst_n`` and
@@ -1254,21 +1308,28 @@ request                                         cases
 Shadow write and commit                         ``pd_shadow_commit_play``
 Refused shadow write before a commit            ``pd_refused_commit``, ``pd_refused_source``,
                                                 ``pd_refused_small``
-Commit of several lanes in one write            ``pd_commit_lanes``, ``pd_commit_load``
-Shadow write in the cycle of its commit         ``pd_shadow_commit_play`` (3 cycles after)
+Commit of several lanes in one write            ``pd_commit_lanes``, ``pd_commit_load``,
+                                                directed ``pd_commit_strobe``
+Shadow write in the cycle of its commit         ``pd_shadow_commit_play`` (3 cycles after),
+                                                directed ``pd_shadow_rate`` (2 cycles after)
 Commit while the lane is muted or disabled      ``pd_commit_clear``, ``pd_commit_disabled``,
-                                                ``pd_commit_mute_edge``
-Commit in the cycle in which a mute acts        ``pd_commit_mute_edge``
-Commit and abort                                ``pd_commit_abort``, ``pd_abort``
-Commit and fault clear                          ``pd_commit_clear``
+                                                ``pd_commit_mute_edge``, directed
+                                                ``pd_mute_rate``
+Commit in the cycle in which a mute acts        ``pd_commit_mute_edge``, directed
+                                                ``pd_mute_rate``, seeds tagged ``rate``
+Commit and abort                                ``pd_commit_abort``, ``pd_abort``, directed
+                                                ``pd_abort_rate``, seeds ``*-rate-abort``
+Commit and fault clear                          ``pd_commit_clear``, seeds tagged ``rate``
 Two lanes naming each other                     ``pd_mutual_play``, ``pd_sources_same``
 Source naming a muted, disabled or idle lane    ``pd_source_quiet``, ``pd_victim_mute_mid``
 Clip in the cycle in which its clear acts       ``pd_clip``
 =============================================== ===============================================
 
-With timed writes 3 cycles apart, a commit acts no closer than 3 cycles to
-an abort or a fault clear, and no closer than 2 cycles to the first word
-that a ``LANE_EN`` write gates. The model
+With timed writes 3 cycles apart, these cases put a commit no closer than
+3 cycles to an abort or a fault clear, and no closer than 2 cycles to the
+first word that a ``LANE_EN`` write gates. The directed tests
+``pd_mute_rate`` and ``pd_abort_rate`` and the seeds tagged ``rate`` put
+commits 2 cycles from each (see Register port). The model
 leaves the 15 DAC words after an abort's handshake free and does not take a
 ``RUN`` after an abort, so a commit next to an abort is compared on the DAC
 only where its boundary word comes by the handshake cycle. The commit of
@@ -1422,6 +1483,157 @@ comes three cycles after it. The design drops the play as late. Because
 the design can dispatch later than the model's bound, the case shows that
 the play is late, not the cycle in which the timer fired.
 
+Register port
+=============
+
+The register port takes one write and one read every second cycle, and
+the master in the top-level testbench (``dv/tb/tb.sv``) drives it at that
+rate. It keeps the accesses of each channel in a queue and serves them in
+order. An access is presented half a cycle ahead of the clock edge that
+judges it, from the cycle after the previous handshake of its channel on,
+which is the cycle in which that response is offered with ``BREADY`` or
+``RREADY`` high. An access with a target cycle is presented so that its
+handshake falls in that cycle by the rules of the interface manual
+(Registers):
+
+* a write or a read goes out in its target cycle, or in the cycle before
+  while a response of its channel is offered then, since the port takes
+  none while one is;
+* a ``PD_COMMIT`` write goes out in the cycle before its target, since the
+  port takes it one cycle after it is first presented, at an idle port and
+  back to back alike.
+
+A timed access whose handshake falls in any other cycle, or that cannot
+be presented in time, fails the test. Timed writes and timed reads of a
+case or program may stand 2 cycles apart, which the encoder checks, and a
+read and a write may share a cycle. ``AWREADY`` and ``WREADY`` must rise
+together, and every response must answer an access. A reset drops the
+accesses in flight, and the reset check requires every ready and valid
+output to be low at the first three clock edges after the release as well
+as in reset.
+
+The directed tests below run on both builds. Each compares its outcome
+with the interface manual, the DAC words of the predistorter tests with
+words that the testbench computes itself.
+
+==================== ===========================================================
+test                 checks
+==================== ===========================================================
+``lite_full_rate``   every RW register of the map written every second cycle
+                     with values inside its fields, each read back in the cycle
+                     after its write, then written again with each read in the
+                     cycle of its write, which returns the value before it, then
+                     written and read as fast as the port takes them, with a
+                     commit after every ninth write and every handshake 2
+                     cycles after the one before
+``pd_shadow_rate``   the fourteen shadow registers of lane 0 back to back, its
+                     commit in the next cycle that the port takes and two
+                     shadow writes at once after it, each read back in the
+                     cycle after its write, a second commit right after them
+                     and a last write that no commit copies. The first
+                     commit's set shows for exactly the six words before the
+                     second's.
+``pd_commit_idle``   a commit presented to an idle port, taken one cycle after
+                     it is first presented, one presented while the response
+                     to a write is offered and one right after a commit, each
+                     taken 2 cycles after the handshake before, and timed
+                     commits at an idle port and after a write. Each set shows
+                     from the fifth cycle after its handshake.
+``pd_commit_strobe`` four ``PD_COMMIT`` writes with partial strobes back to
+                     back, each answered SLVERR with no set changed, then one
+                     commit of lanes 0 and 1 that changes both at one word
+``pd_mute_rate``     each after a reset: a commit that acts in the cycle in
+                     which a collision's mute acts, one that acts in the cycle
+                     in which the mute by a timebase load's ``LATE`` acts
+                     (L + 9), and commits 2 cycles before and after
+                     ``LANE_EN`` writes that drop the lane for two and four
+                     cycles. Each run then clears the fault and plays pulses
+                     under the last set.
+``pd_abort_rate``    commits of two playing lanes 2 cycles before and 2 cycles
+                     after an abort's handshake. The words up to the handshake
+                     keep the old sets, the words from the sixteenth cycle
+                     after it are zero, and pulses after a new ``RUN`` play
+                     under both new sets.
+``abort_access``     two aborts of a running thread with writes 2 cycles before
+                     and after the handshake and a ``RUN`` 4 cycles after it,
+                     reads from the first cycle after it (``STATUS.RUNNING``
+                     1 in the first cycle and 0 in the second, ``THREAD_STATE``
+                     idle in the third, the values written on both sides), and
+                     an instruction write and read presented on the memory
+                     port in the first cycle after it
+``reset_access``     ``rst_n`` at rest, ``rst_n`` with a ``PD_COMMIT`` write
+                     presented from the first cycle after the release, and
+                     ``rst_n`` while both ports stream at their full rates. A
+                     register write and read are taken in the first cycle in
+                     which the port can take them, the third after the
+                     release, the commit two cycles later, and a waveform
+                     write and an instruction read presented on the memory
+                     port from the cycle after the release are done.
+==================== ===========================================================
+
+The predistorter tests play pulses on lanes 0 and 1 of an envelope with
+interpolation 1 on frame 0 in its reset state, so that each mixer sample
+follows from one envelope point by the interface manual's output sample at
+phase 0. The testbench computes every DAC word of both lanes from these
+samples by the sample rule (Predistortion), with the set in force in each
+cycle from the fifth cycle after its commit's handshake, no source sample
+under a zeroed own word, and the history boundary of a source that a
+commit enables. The sets of lane 0 take lane 1 as source 1, and those of
+lane 1, where a test commits one, take lane 0. Each set has a main tap of
+about 0.75, five small random taps and four random source taps, so no
+sample clips. For every commit whose first word is compared, the test
+checks that the old and the new set give different words in that word and
+in the one before it wherever either word is not zero, so a commit taken a
+cycle early or late shows. The words that the manual leaves open after an
+abort are not compared. After the load in ``pd_mute_rate``
+the words of L to L + 13 are computed in the count before the load, as the
+manual gives them, and from L + 14 they must be zero.
+
+Every timed commit of these tests except those of ``pd_commit_idle`` and the
+one after the reset in ``reset_access`` follows another write at once, and
+there the port takes a commit 2 cycles after the write before it under the
+old rule and the new alike. Only those two tests check the cycle in which a
+commit is taken when the port was idle. The manual has the handshake of a
+commit in the first cycle h in which another write would be taken and
+whose previous cycle h - 1 had both valids high and lay after the cycle
+from which the ready outputs can first rise. ``reset_access`` reads
+"after" as strictly after, so a commit presented from the release is taken
+two cycles after the first cycle in which another write would be.
+
+Each test, case and seed below was run alone in the simulator (``make
+build/test/<kind>/<name>.result``) on the RTL of commit 2e7d8f3, whose
+register port still takes a ``PD_COMMIT`` write in the first cycle in which
+it is presented, as the manual had it before.
+
+* Of the eight new directed tests, ``lite_full_rate``, ``pd_shadow_rate``,
+  ``pd_commit_strobe``, ``pd_mute_rate``, ``pd_abort_rate`` and
+  ``abort_access`` pass on both builds. ``pd_commit_idle`` and
+  ``reset_access`` fail on both builds on the commit's handshake alone. The
+  RTL takes a commit at an idle port in the cycle in which it is first
+  presented, and after the reset in the first cycle in which it takes
+  another write, two cycles early. The DAC words of ``pd_commit_idle`` all
+  match, since they are computed from the handshakes seen.
+* The 17 earlier directed tests pass on both builds.
+* Of the 29 ``pd_*`` cases, 13 pass and ``chain`` passes. The other 16
+  each have a timed commit at an idle port, which the RTL takes a cycle
+  early, and fail on that handshake and the DAC words that follow from it.
+  With a copy of the testbench that presents a commit in its target cycle,
+  as the old rule wants, all 16 pass.
+* The twelve seeds tagged ``rate`` and ``large-600-pd``,
+  ``large-603-pd-abort``, ``small-602-pd-abort`` and ``small-603-pd-reset``
+  fail in the same way and on nothing else, and all sixteen pass with that
+  copy, where every mark of the ``rate`` tag was seen on each build.
+  ``large-1``, ``large-2``, ``large-14-abort``, ``large-16-abort``,
+  ``large-210-illegal``, ``large-222-overflow-abort``, ``large-301-load``,
+  ``large-306-load-abort``, ``large-410-host-reset``, ``small-3``,
+  ``small-14-abort``, ``small-201-overflow`` and ``small-405-host-abort``
+  pass.
+* ``make lint`` passes, and so do the model's checks (107).
+
+None of these failures is listed in ``dv/known_failing.txt``, because each
+checks the rule of the manual that the RTL does not follow yet. Coverage,
+mutants, formal, the measured targets and the other seeds were not run.
+
 Design review
 =============
 
@@ -1442,7 +1654,8 @@ zero), and the cover point is hit when the timebase reaches that cycle, and
 for a sounding feature only when the design's DAC word of that lane is not
 zero either. They are counted in ``make coverage``, which runs every seed.
 ``make test`` runs the same seeds in the simulator, where no cover point is
-counted.
+counted, so the testbench prints the random programs' marks seen so far
+after each program (``marks seen so far``).
 
 .. list-table::
    :header-rows: 1
@@ -1530,6 +1743,14 @@ counted.
      - testbench ``c_random_pd_commit_mid``, ``c_random_pd_source_move``,
        ``c_random_pd_clip``
      - seeds tagged ``pd``
+   * - Random programs: shadow writes right after a commit shown on its
+       lane, a commit next to a collision's mute and one next to a
+       ``LANE_EN`` drop (hit on the lane's first silent word), a commit next
+       to a fault clear and commits around an abort
+     - testbench ``c_random_pd_shadow_next``,
+       ``c_random_pd_commit_collision``, ``c_random_pd_commit_lane_en``,
+       ``c_random_pd_commit_clear``, ``c_random_pd_commit_abort``
+     - seeds tagged ``rate``, the last in ``*-rate-abort``
    * - Random programs: host bursts to the waveform banks and the weights,
        done and refused
      - testbench ``c_random_host_wave_done``, ``c_random_host_wave_refused``,
