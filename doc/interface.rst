@@ -1297,9 +1297,10 @@ high, so each channel takes at most one access every second cycle.
 A write to the address of ``PD_COMMIT`` is taken one cycle later than
 another write would be. Its handshake comes in the first cycle h in which
 the port would take another write and whose previous cycle h - 1 already
-had ``AWVALID`` and ``WVALID`` high, with h - 1 after the cycle from which
-the ready outputs can first rise (see Ports). A commit presented to an idle
-port therefore waits one cycle. A master that presents it in the cycle in
+had ``AWVALID`` and ``WVALID`` high, with h - 1 no earlier than the first
+cycle in which the ready outputs can rise (see Ports). A commit presented to
+an idle port, or from the first cycle after a reset, therefore waits one
+cycle. A master that presents it in the cycle in
 which the response to its previous write is accepted (``BVALID`` and
 ``BREADY`` high) loses no cycle, so commits too can follow other writes
 every second cycle. The block decodes the commit from the cycle before its

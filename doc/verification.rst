@@ -1703,10 +1703,10 @@ there the port takes a commit 2 cycles after the write before it under the
 old rule and the new alike. Only those two tests check the cycle in which a
 commit is taken when the port was idle. The manual has the handshake of a
 commit in the first cycle h in which another write would be taken and
-whose previous cycle h - 1 had both valids high and lay after the cycle
-from which the ready outputs can first rise. ``reset_access`` reads
-"after" as strictly after, so a commit presented from the release is taken
-two cycles after the first cycle in which another write would be.
+whose previous cycle h - 1 had both valids high and was no earlier than the
+first cycle in which the ready outputs can rise, so a commit presented from
+the release is taken one cycle after the first cycle in which another write
+would be.
 
 Each test, case and seed below was run alone in the simulator (``make
 build/test/<kind>/<name>.result``) on the RTL of commit 2e7d8f3, whose

@@ -1689,9 +1689,9 @@ task automatic first_accesses(string what, bit commit);
   lite_wait(read);
   expect_resp({what, ", register write"}, write.resp, OKAY);
   expect_resp({what, ", register read"}, read.resp, OKAY);
-  if (write.handshake != first + (commit ? 2 : 0))
+  if (write.handshake != first + (commit ? 1 : 0))
     fail($sformatf("%s, %s taken in cycle %0d, the port can first take it in %0d", what,
-                   commit ? "commit" : "write", write.handshake, first + (commit ? 2 : 0)));
+                   commit ? "commit" : "write", write.handshake, first + (commit ? 1 : 0)));
   if (read.handshake != first)
     fail($sformatf("%s, read taken in cycle %0d, the port can first take it in %0d", what,
                    read.handshake, first));
