@@ -41,6 +41,26 @@ set_input_delay -min $input_delay_min -clock clk {*}$port_timing $data_inputs
 set_output_delay -max $output_delay_max -clock clk {*}$port_timing [all_outputs]
 set_output_delay -min $output_delay_min -clock clk {*}$port_timing [all_outputs]
 
+# pre-cursor sample budget. the path from the crossbar's word register or the
+# lane's select register, through the select mux and the top's wire, into the
+# lane's AND and 16 x 16 multiply is the only one across two block boundaries
+# without a register. its cycle, less the uncertainty, is shared as
+#   crossbar 1000 ps: the select's 625 ps input delay, 375 ps of decode and mux
+#   top's wire 150 ps: crossbar cells to the lane pin
+#   lane 1925 ps: pin to the product register, AND and multiply included
+set precursor_output_delay 2075
+set precursor_input_delay 1150
+set precursor_outputs [get_ports -quiet xt_pd_precursor_o*]
+if {[llength $precursor_outputs] > 0} {
+  # the top's wire and the lane's share lie behind the crossbar's port
+  set_output_delay -max $precursor_output_delay -clock clk {*}$port_timing $precursor_outputs
+}
+set precursor_inputs [get_ports -quiet xt_lane_precursor_i*]
+if {[llength $precursor_inputs] > 0} {
+  # the crossbar's share and the top's wire lie ahead of the lane's port
+  set_input_delay -max $precursor_input_delay -clock clk {*}$port_timing $precursor_inputs
+}
+
 # rst_n is asserted asynchronously and released by the reset synchronizer,
 # so no path from the port has to meet the clock
 set_false_path -from [get_ports rst_n]
