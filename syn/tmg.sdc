@@ -20,6 +20,8 @@ set_clock_uncertainty -hold 10 [get_clocks clk]
 # the depth of the tree. the pins are the synthesized names of lane_timebase_q
 # and fault_late_q.
 set block_input_delay_min 30
+set block_output_load_max 10
+set block_output_slew_max 80
 set block_reference_pins [dict create \
   tmg_lane {lane_timebase_q\[0\]$_DFF_PN0_/CLK} \
   tmg_ro {fault_late_q$_DFFE_PN0P_/CLK}]
@@ -40,6 +42,15 @@ set_input_delay -max $input_delay_max -clock clk {*}$port_timing $data_inputs
 set_input_delay -min $input_delay_min -clock clk {*}$port_timing $data_inputs
 set_output_delay -max $output_delay_max -clock clk {*}$port_timing [all_outputs]
 set_output_delay -min $output_delay_min -clock clk {*}$port_timing [all_outputs]
+
+# block outputs. the block's timing model lumps the wire from the last cell
+# to each output pin at that cell, and the top adds its own load behind the
+# pin. the load limit keeps that cell next to the pin, and the slew limit
+# keeps it strong enough for the top's wire.
+if {[dict exists $block_reference_pins $design]} {
+  set_max_capacitance $block_output_load_max [all_outputs]
+  set_max_transition $block_output_slew_max [all_outputs]
+}
 
 # pre-cursor sample budget. the path from the crossbar's word register or the
 # lane's select register, through the select mux and the top's wire, into the
