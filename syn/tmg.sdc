@@ -10,22 +10,27 @@ set input_delay_min 300
 set output_delay_min -20
 
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty -setup 50 [get_clocks clk]
-set_clock_uncertainty -hold 10 [get_clocks clk]
 
 # the lane and readout lane blocks time their ports from the clock at one of
 # their own ungated registers, at each corner, because the registers across
 # each port take the clock as late as the block's own do. an input is then
 # held only for the clock-to-output of its driver at the fast corner, not for
 # the depth of the tree. the pins are the synthesized names of lane_timebase_q
-# and fault_late_q.
+# and fault_late_q. synthesis, which reads this before the registers are
+# cells of the library, takes the ports on a virtual clock instead, which it
+# counts from the edge at the registers as layout counts from the pin.
 set block_input_delay_min 30
 set block_output_load_max 10
 set block_output_slew_max 80
 set block_reference_pins [dict create \
   tmg_lane {lane_timebase_q\[0\]$_DFF_PN0_/CLK} \
   tmg_ro {fault_late_q$_DFFE_PN0P_/CLK}]
+
+# synthesis gives the design as an object, layout by its name
 set design [current_design]
+catch {set design [get_name $design]}
+
+set port_clock clk
 set port_timing {}
 if {[dict exists $block_reference_pins $design]} {
   set reference [get_pins -quiet [dict get $block_reference_pins $design]]
@@ -33,21 +38,28 @@ if {[dict exists $block_reference_pins $design]} {
     error "$design: no register pin [dict get $block_reference_pins $design] to time the ports from"
   }
   set input_delay_min $block_input_delay_min
-  set port_timing [list -reference_pin $reference]
+  if {[llength [get_lib_cells -quiet -of_objects [get_cells -of_objects $reference]]] > 0} {
+    set port_timing [list -reference_pin $reference]
+  } else {
+    create_clock -name clk_ports -period $clock_period
+    set port_clock clk_ports
+  }
 }
+set_clock_uncertainty -setup 50 [all_clocks]
+set_clock_uncertainty -hold 10 [all_clocks]
 
 # data ports
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -max $input_delay_max -clock clk {*}$port_timing $data_inputs
-set_input_delay -min $input_delay_min -clock clk {*}$port_timing $data_inputs
-set_output_delay -max $output_delay_max -clock clk {*}$port_timing [all_outputs]
-set_output_delay -min $output_delay_min -clock clk {*}$port_timing [all_outputs]
+set_input_delay -max $input_delay_max -clock $port_clock {*}$port_timing $data_inputs
+set_input_delay -min $input_delay_min -clock $port_clock {*}$port_timing $data_inputs
+set_output_delay -max $output_delay_max -clock $port_clock {*}$port_timing [all_outputs]
+set_output_delay -min $output_delay_min -clock $port_clock {*}$port_timing [all_outputs]
 
 # block outputs. the block's timing model lumps the wire from the last cell
 # to each output pin at that cell, and the top adds its own load behind the
 # pin. the load limit keeps that cell next to the pin, and the slew limit
 # keeps it strong enough for the top's wire.
-if {[dict exists $block_reference_pins $design]} {
+if {[llength $port_timing] > 0} {
   set_max_capacitance $block_output_load_max [all_outputs]
   set_max_transition $block_output_slew_max [all_outputs]
 }
@@ -64,12 +76,12 @@ set precursor_input_delay 1150
 set precursor_outputs [get_ports -quiet xt_pd_precursor_o*]
 if {[llength $precursor_outputs] > 0} {
   # the top's wire and the lane's share lie behind the crossbar's port
-  set_output_delay -max $precursor_output_delay -clock clk {*}$port_timing $precursor_outputs
+  set_output_delay -max $precursor_output_delay -clock $port_clock {*}$port_timing $precursor_outputs
 }
 set precursor_inputs [get_ports -quiet xt_lane_precursor_i*]
 if {[llength $precursor_inputs] > 0} {
   # the crossbar's share and the top's wire lie ahead of the lane's port
-  set_input_delay -max $precursor_input_delay -clock clk {*}$port_timing $precursor_inputs
+  set_input_delay -max $precursor_input_delay -clock $port_clock {*}$port_timing $precursor_inputs
 }
 
 # rst_n is asserted asynchronously and released by the reset synchronizer,
