@@ -52,6 +52,10 @@ PNR = $(MAKE) -j1 -C $(2) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/c
 # they ended at 23 and 21 ps.
 PNR_BLOCK_CTS_ARGS := -max_skew 60
 
+# the same limit on the small build's top, whose tree is balanced against
+# the latency of the blocks' trees that their timing models give
+PNR_TOP_CTS_ARGS := -max_skew 60
+
 # equivalence of a routed netlist with its RTL, $(1) synthesis folder,
 # $(2) layout folder, $(3) top module, $(4) modules kept as black boxes
 EQUIV_EXE := eqcheck
