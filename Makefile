@@ -256,8 +256,10 @@ endef
 PNR_OF = $(call PNR,$(SYNTH_DIR)/$(or $(PNR_SYNTH_$(1)),$(1))/$(call RUN_TOP,$(1)).v,$(PNR_DIR)/$(1),$(call RUN_TOP,$(1))) \
 	$(if $(filter small,$(1)),BLOCK_DIR=$(abspath $(PNR_DIR)/$(1)/blocks))
 
-# the router's own limits on the blocks' clock trees
+# the router's own limits on the clock trees of the blocks and the small
+# build's top
 PNR_OF += $(if $(filter $(BLOCKS),$(1)),CTS_TOOL_ARGS="$(PNR_BLOCK_CTS_ARGS)")
+PNR_OF += $(if $(filter small,$(1)),CTS_TOOL_ARGS="$(PNR_TOP_CTS_ARGS)")
 
 # setup and hold at each corner of a routed run, timed on the parasitics of
 # its final report. make corners-<run> reports a run laid out before.

@@ -92,12 +92,14 @@ export POST_PDN_TCL = $(TMG_ROOT)/syn/top_obstructions.tcl
 export MACRO_PLACE_HALO = 10 10
 export CORE_UTILIZATION = 55
 
-# the top's clock tree is balanced on its own registers and the block pins.
-# balanced against the latency that the blocks' timing models carry, it put
-# the top's registers 601 to 1,503 ps behind the clock port, and the paths
-# into the blocks missed setup. override, so that no CTS_ARGS from the
-# command line or the environment reaches the top's tree.
-override export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -no_insertion_delay
+# the top's clock tree is balanced against the latency inside the blocks,
+# which their timing models give at the block clock pins, so that a register
+# of the top and one of a block take the clock together. with the blocks'
+# latency ignored, the repairs put 24,241 hold buffers on the paths into the
+# blocks. override, so that no CTS_ARGS from the command line or the
+# environment reaches the top's tree. CTS_TOOL_ARGS adds the router's own
+# options, as for the blocks.
+override export CTS_ARGS = -sink_clustering_enable -repair_clock_nets $(CTS_TOOL_ARGS)
 endif
 
 # hold, setup and limits repaired once more on the routed, extracted design

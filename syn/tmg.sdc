@@ -15,27 +15,37 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # their own ungated registers, at each corner, because the registers across
 # each port take the clock as late as the block's own do. an input is then
 # held only for the clock-to-output of its driver at the fast corner, not for
-# the depth of the tree. the pins are the synthesized names of lane_timebase_q
-# and fault_late_q. synthesis, which reads this before the registers are
-# cells of the library, takes the ports on a virtual clock instead, which it
-# counts from the edge at the registers as layout counts from the pin.
+# the depth of the tree. the small build's top, whose tree is balanced
+# against the blocks' latency, times its own ports in the same way. the pins
+# are the synthesized names of lane_timebase_q, fault_late_q and the host's
+# timebase_q. synthesis, which reads this before the registers are cells of
+# the library, takes the ports on a virtual clock instead, which it counts
+# from the edge at the registers as layout counts from the pin.
+set blocks {tmg_lane tmg_ro}
 set block_input_delay_min 30
 set block_output_load_max 10
 set block_output_slew_max 80
-set block_reference_pins [dict create \
+set reference_pins [dict create \
   tmg_lane {lane_timebase_q\[0\]$_DFF_PN0_/CLK} \
-  tmg_ro {fault_late_q$_DFFE_PN0P_/CLK}]
+  tmg_ro {fault_late_q$_DFFE_PN0P_/CLK} \
+  tmg_top {u_host.timebase_q\[3\]$_DFF_PN0_/CLK}]
 
 # synthesis gives the design as an object, layout by its name
 set design [current_design]
 catch {set design [get_name $design]}
 
+# of the two builds' tops, only the small one holds the blocks
+set own_tree [expr {$design in $blocks}]
+if {$design eq "tmg_top"} {
+  set own_tree [expr {[llength [get_cells -quiet -filter "ref_name == tmg_lane" *]] > 0}]
+}
+
 set port_clock clk
 set port_timing {}
-if {[dict exists $block_reference_pins $design]} {
-  set reference [get_pins -quiet [dict get $block_reference_pins $design]]
+if {$own_tree} {
+  set reference [get_pins -quiet [dict get $reference_pins $design]]
   if {[llength $reference] != 1} {
-    error "$design: no register pin [dict get $block_reference_pins $design] to time the ports from"
+    error "$design: no register pin [dict get $reference_pins $design] to time the ports from"
   }
   set input_delay_min $block_input_delay_min
   if {[llength [get_lib_cells -quiet -of_objects [get_cells -of_objects $reference]]] > 0} {
@@ -59,7 +69,7 @@ set_output_delay -min $output_delay_min -clock $port_clock {*}$port_timing [all_
 # to each output pin at that cell, and the top adds its own load behind the
 # pin. the load limit keeps that cell next to the pin, and the slew limit
 # keeps it strong enough for the top's wire.
-if {[llength $port_timing] > 0} {
+if {$design in $blocks && [llength $port_timing] > 0} {
   set_max_capacitance $block_output_load_max [all_outputs]
   set_max_transition $block_output_slew_max [all_outputs]
 }
