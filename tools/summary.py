@@ -131,7 +131,96 @@ def corners_row(run):
         if not found:
             sys.exit(f"{logs[0]}: no slack of {section}")
         row.append(found.group(1))
+    # the pre-cursor sample, where the run has its ports or the lanes' pins
+    for section in ("WC precursor", "BC precursor"):
+        if section not in bodies:
+            row.append("-")
+            continue
+        found = re.search(r"^-+\n\S+.*?\s(-?[\d.]+) \((?:MET|VIOLATED)\)$",
+                          bodies[section], re.M)
+        if not found:
+            sys.exit(f"{logs[0]}: no slack of {section}")
+        row.append(found.group(1))
     return row
+
+
+def clocks_row(run):
+    """the clock tree of the tree step, and the hold buffers of every repair"""
+    logs = [path for path in run.glob("logs/asap7/*/base") if path.is_dir()]
+    if not logs:
+        return [run.name, "not run"]
+    cts = logs[0] / "4_1_cts.log"
+    if not cts.exists():
+        return [run.name, "no clock tree"]
+    tree = re.search(r"CTS-0901\]\s+Latency (-?[\d.]+) - (-?[\d.]+) ps, skew (-?[\d.]+) ps",
+                     cts.read_text())
+    if not tree:
+        sys.exit(f"{cts}: no latency and skew of the tree (CTS-0901)")
+    # repairs after the tree, after global routing and after detailed routing
+    counts = []
+    for step in ("4_1_cts", "5_1_grt", "5_2_route"):
+        log = logs[0] / f"{step}.log"
+        if not log.exists():
+            return [run.name, f"no {log.name}"]
+        counts.append(sum(int(found) for found in
+                          re.findall(r"RSZ-0032\] Inserted (\d+) hold buffers", log.read_text())))
+    report = logs[0] / "6_report.json"
+    if not report.exists():
+        return [run.name, "not finished"]
+    cells = json.loads(report.read_text())["finish__design__instance__count__stdcell"]
+    return [run.name, f"{tree.group(1)} to {tree.group(2)}", tree.group(3),
+            " + ".join(map(str, counts)), str(sum(counts)), str(cells),
+            f"{100 * sum(counts) / cells:.1f}%"]
+
+
+# rows of report_check_types: pin, limit, value, slack
+CHECK_ROW = re.compile(r"^(\S+)\s+(-?[\d.]+)\s+(-?[\d.]+)\s+(-?[\d.]+) \((?:MET|VIOLATED)\)$")
+
+
+def block_pin_checks(log):
+    """worst slew, load and fanout at each block pin of a top, over the corners"""
+    pins = {}
+    text = log.read_text()
+    if not text.rstrip().endswith("block pins done"):
+        sys.exit(f"{log}: the report of the block pins did not finish")
+    sections = re.split(r"^block pin (\S+) (.+)$", text, flags=re.M)
+    for pin, rest, body in zip(sections[1::3], sections[2::3], sections[3::3]):
+        if rest == "unconnected":
+            pins.setdefault(pin, {"direction": "unconnected"})
+            continue
+        found = re.fullmatch(r"(input|output|bidirect) corner (\S+)", rest)
+        if not found:
+            sys.exit(f"{log}: unparsed line: block pin {pin} {rest}")
+        entry = pins.setdefault(pin, {"direction": found.group(1)})
+        kinds = re.split(r"^(max slew|max capacitance|max fanout)\n", body, flags=re.M)
+        for kind, rows in zip(kinds[1::2], kinds[2::2]):
+            checks = [CHECK_ROW.match(line) for line in rows.splitlines()]
+            checks = [check for check in checks if check]
+            if not checks:
+                sys.exit(f"{log}: no {kind} rows for {pin}")
+            # slew at the block pin itself, load and fanout at the net's driver
+            if kind == "max slew":
+                checks = [check for check in checks if check.group(1) == pin] or checks
+            worst = min(checks, key=lambda check: float(check.group(4)))
+            value, limit = float(worst.group(3)), float(worst.group(2))
+            if kind not in entry or limit - value < entry[kind][1] - entry[kind][0]:
+                entry[kind] = (value, limit)
+    return pins
+
+
+def pins_rows(run):
+    logs = list(run.glob("logs/asap7/*/base/6_block_pins.log"))
+    if not logs:
+        return [[run.name, "no report of the block pins"]]
+    pins = block_pin_checks(logs[0])
+    rows = []
+    for kind in ("max slew", "max capacitance", "max fanout"):
+        timed = {pin: entry[kind] for pin, entry in pins.items() if kind in entry}
+        over = [pin for pin, (value, limit) in timed.items() if value > limit]
+        worst = sorted(timed, key=lambda pin: timed[pin][1] - timed[pin][0])[:3]
+        rows.append([run.name, kind, str(len(timed)), str(len(over)),
+                     ", ".join(f"{pin} {timed[pin][0]:g} of {timed[pin][1]:g}" for pin in worst)])
+    return rows
 
 
 HEADS = {
@@ -140,10 +229,14 @@ HEADS = {
     "pnr": ["run", "std cells", "macros", "std area um2", "macro area um2",
             "setup ps (corner)", "hold ps (corner)", "DRC", "unrouted",
             "slew", "cap", "fanout", "equivalence"],
-    "corners": ["run", "setup WC ps", "hold WC ps", "setup BC ps", "hold BC ps"],
+    "corners": ["run", "setup WC ps", "hold WC ps", "setup BC ps", "hold BC ps",
+                "precursor WC ps", "precursor BC ps"],
+    "clocks": ["run", "latency ps", "skew ps", "hold buffers by repair",
+               "hold buffers", "std cells", "share"],
+    "pins": ["run", "check", "block pins", "over the limit", "closest to the limit"],
 }
 
-ROWS = {"synth": synth_row, "corners": corners_row}
+ROWS = {"synth": synth_row, "corners": corners_row, "clocks": clocks_row}
 
 
 def main():
@@ -162,15 +255,20 @@ def main():
         if args.kind == "pnr":
             row = pnr_row(run, args.synth or run.resolve().parent.parent / "synth")
             failed |= len(row) == len(HEADS["pnr"]) and row[-1].startswith("FAIL")
+            rows.append(row)
+        elif args.kind == "pins":
+            found = pins_rows(run)
+            failed |= any(len(row) > 3 and row[3] != "0" for row in found)
+            rows += found
         else:
-            row = ROWS[args.kind](run)
-        rows.append(row)
+            rows.append(ROWS[args.kind](run))
     widths = [max(len(row[i]) for row in rows if i < len(row))
               for i in range(len(rows[0]))]
     for row in rows:
         print("  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip())
     if failed:
-        sys.exit("equivalence check failed or missing")
+        sys.exit("block pins over their limit" if args.kind == "pins"
+                 else "equivalence check failed or missing")
 
 
 if __name__ == "__main__":
