@@ -240,6 +240,8 @@ pnr-%: synth-$$(or $$(PNR_SYNTH_$$*),$$*) FORCE
 	@$(call PNR_OF,$*) $(if $(filter $(BLOCKS),$*),finish generate_abstract) \
 	  > $(PNR_DIR)/$*/flow.log 2>&1 || { tail -20 $(PNR_DIR)/$*/flow.log; exit 1; }
 	@$(call PNR_CORNERS,$*)
+	@$(call IMPL_SUMMARY,clocks,$(PNR_DIR)/$*)
+	@$(if $(filter small,$*),$(call PNR_PINS,$*))
 	@$(call PNR_CHECK,$(PNR_DIR)/$*,$(call RUN_TOP,$*))
 	@$(call PNR_EQUIV,$*)
 
@@ -271,6 +273,23 @@ test -s $(PNR_DIR)/$(1)/results/asap7/$(call RUN_TOP,$(1))/base/6_final.spef || 
 $(call PNR_OF,$(1)) run RUN_SCRIPT=$(CURDIR)/syn/corners.tcl RUN_LOG_NAME_STEM=6_corners \
   > $(PNR_DIR)/$(1)/corners.log 2>&1 || { echo "$(1): the report of the corners failed, see $(PNR_DIR)/$(1)/corners.log"; exit 1; }; \
 $(call IMPL_SUMMARY,corners,$(PNR_DIR)/$(1))
+endef
+
+# clock latency and skew of the tree step and the hold buffers of the
+# repairs of a layout run
+clocks-%: FORCE
+	@$(call IMPL_SUMMARY,clocks,$(PNR_DIR)/$*)
+
+# slew, load and fanout at every block pin of the small build's top, at each
+# corner, on the parasitics of its final report
+pins-%: FORCE
+	@$(call PNR_PINS,$*)
+
+define PNR_PINS
+test -s $(PNR_DIR)/$(1)/results/asap7/$(call RUN_TOP,$(1))/base/6_final.spef || { echo "$(1): no routed layout in $(PNR_DIR)/$(1)"; exit 1; }; \
+$(call PNR_OF,$(1)) run RUN_SCRIPT=$(CURDIR)/syn/block_pins.tcl RUN_LOG_NAME_STEM=6_block_pins \
+  > $(PNR_DIR)/$(1)/block_pins.log 2>&1 || { echo "$(1): the report of the block pins failed, see $(PNR_DIR)/$(1)/block_pins.log"; exit 1; }; \
+$(call IMPL_SUMMARY,pins,$(PNR_DIR)/$(1))
 endef
 
 # abstract, timing models and layout of each block, from its own run
