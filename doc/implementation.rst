@@ -39,7 +39,19 @@ Flow
        ``pnr-tmg_lane`` and ``pnr-tmg_ro`` left.
    * - ``make corners-<run>``
      - Setup and hold at each corner of a finished layout run, timed on
-       the parasitics of its final report. Every layout run calls it.
+       the parasitics of its final report, and the worst setup slack of
+       the pre-cursor sample where the run holds its budgeted ports
+       (``tmg_lane``, ``tmg_xt``) or the lanes' pins (``small``). Every
+       layout run calls it.
+   * - ``make clocks-<run>``
+     - Clock latency and skew of a finished layout run's tree step, and
+       the hold buffers that each repair inserted, counted against the
+       run's standard cells. Every layout run calls it.
+   * - ``make pins-small``
+     - Slew, capacitance and fanout at every pin of the blocks in the small
+       build's top, at each corner, against their limits, on the parasitics
+       of its final report. ``make pnr-small`` calls it, and it fails when a
+       pin is over its limit.
    * - ``make equiv-routed-<run>``
      - The equivalence check of a finished layout run alone.
    * - ``make netlist``
@@ -101,6 +113,12 @@ timed through the blocks' models at both corners.
    * - pins
      - Block pins are placed on M4 and M5 at the block edge, where the top
        reaches them on the same layers.
+   * - block outputs
+     - Each output of a block is limited to 10 fF and 80 ps in the block's
+       own run (``syn/tmg.sdc``). The block's timing model lumps the wire
+       from the last cell to the pin at that cell, so the load limit keeps
+       the cell next to the pin and the slew limit keeps it strong enough
+       for the top's wire behind the pin.
    * - block clock trees
      - Each block's tree is balanced across its clock gates, so that the
        registers behind a gate take the clock at the latency of the
@@ -114,9 +132,12 @@ timed through the blocks' models at both corners.
      - The macro placer places the blocks and the top's memories, with a
        halo of 10 um around each.
    * - clock tree
-     - The top's tree is balanced on its own registers and the block pins,
-       without the clock latency inside the blocks that their timing
-       models carry (``CTS_ARGS`` of the top in ``syn/config.mk``).
+     - The top's tree is balanced on its own registers, its memories and
+       the blocks' registers, counting at each block clock pin the latency
+       inside the block that its timing model carries, within a skew limit
+       of 60 ps (``CTS_ARGS`` of the top in ``syn/config.mk`` and the
+       tools' setting ``PNR_TOP_CTS_ARGS``). A register of the top and one
+       of a block across a block pin then take the clock together.
 
 Repair after placement, after the clock tree and after global routing
 aims below the library's slew and capacitance limits, by 35% and 20%
@@ -148,13 +169,22 @@ Constraints
    * - output delay, max and min
      - 625 ps, -20 ps
      -
-   * - port delays of ``tmg_lane`` and ``tmg_ro``
+   * - port delays of ``tmg_lane``, ``tmg_ro`` and the small build's top
      - as above, minimum input delay 30 ps
-     - counted from the clock at one ungated register of the block
-       (``lane_timebase_q``, ``fault_late_q``), at each corner, because
-       the registers across a block port take the clock as late as the
-       block's own. 30 ps is just under the shortest clock-to-output of
-       a register at the fast corner (32 ps).
+     - counted from the clock at one ungated register of the run
+       (``lane_timebase_q``, ``fault_late_q``, the host's
+       ``timebase_q``), at each corner, because the registers across a
+       port take the clock as late as the run's own. 30 ps is just under
+       the shortest clock-to-output of a register at the fast corner
+       (32 ps).
+   * - output delay of ``xt_pd_precursor_o`` (``tmg_xt``), max
+     - 2075 ps
+     - the top's wire and the lane's share of the pre-cursor sample
+       (below) lie behind the port
+   * - input delay of ``xt_lane_precursor_i`` (``tmg_lane``), max
+     - 1150 ps
+     - the crossbar's share of the pre-cursor sample and the top's wire
+       lie ahead of the port
    * - ``rst_n``
      - false path
      - asserted asynchronously, released by the reset synchronizer
@@ -165,9 +195,51 @@ Constraints
 The other unit runs use the same figures at the unit ports, counted from
 the ideal clock edge. A unit input that comes from a flop of another unit
 therefore has 625 ps less than a full cycle, which is pessimistic for
-registered inputs. The register names of the two blocks are those of their
-synthesized netlists, and the layout stops with an error if either is
-missing.
+registered inputs. The register names are those of the synthesized
+netlists, and the layout stops with an error if one is missing. Synthesis
+of the blocks and of the small build's top with its blocks as boxes takes
+the same port delays on a virtual clock, which it counts from the clock at
+the registers, as the layout does. On the real clock it would count them
+from the clock port and give every input the depth of its estimated tree
+as extra time.
+
+The pre-cursor sample is the only path that crosses two block boundaries
+without a register. It starts at the crossbar's word register, or at the
+select register of the lane that names the source, runs through the
+crossbar's select mux and the top's wire to ``xt_lane_precursor_i``, and
+ends in a product register of the lane after the AND with the zero flag
+and a 16 x 16 multiply. Its cycle, less the setup uncertainty, is shared
+as below. The crossbar's share holds the default input delay of the
+select port, so the two port delays above are the only ones that differ
+from the default. Every other port, the crossbar's source flags
+``xt_pd_source_nonzero_o`` among them, keeps the default figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - part
+     - share (ps)
+     - path
+   * - crossbar
+     - 1000
+     - the select's input delay (625 ps), then decode and select mux to
+       ``xt_pd_precursor_o``, or the word register's clock-to-output and
+       the mux
+   * - top's wire
+     - 150
+     - from the crossbar's cells to the lane pin
+   * - lane
+     - 1925
+     - from ``xt_lane_precursor_i`` to the product register, with the AND
+       and the multiply
+   * - setup uncertainty
+     - 50
+     -
+
+In the small build's top, which holds ``tmg_xt`` flat and the lanes as
+blocks, the whole path is timed through the lane's model and must meet
+the clock there.
 
 Results
 =======
@@ -2640,12 +2712,11 @@ Not run
      - reason
    * - layout of the large build whole
      - Not run. At about three million cells it is laid out unit by unit.
-   * - the small build's top with its ports timed against the latency of
-       its tree
-     - Not run. The blocks time their ports from their own trees, and the
-       top still times its ports and the block pins against the ideal
-       clock edge, which pads the block inputs for hold (see Block clock
-       trees).
+   * - the small build's top with its tree balanced against the blocks
+       and its ports timed from its own tree, and the blocks with their
+       output limits
+     - Set in the flow (Flow, Small build, and Constraints), but not yet
+       laid out on the RTL whose figures are given above.
    * - routed netlist simulation
      - Not run. ``make netlist`` runs on the synthesized netlist of the
        small build.
