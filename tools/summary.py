@@ -168,7 +168,10 @@ def clocks_row(run):
     if not report.exists():
         return [run.name, "not finished"]
     cells = json.loads(report.read_text())["finish__design__instance__count__stdcell"]
+    # the tree's own skew, with the latency inside blocks that their models give
+    balanced = re.search(r"CTS-0912\] The tree of \S+ has a skew of (-?[\d.]+) ps", cts.read_text())
     return [run.name, f"{tree.group(1)} to {tree.group(2)}", tree.group(3),
+            balanced.group(1) if balanced else "-",
             " + ".join(map(str, counts)), str(sum(counts)), str(cells),
             f"{100 * sum(counts) / cells:.1f}%"]
 
@@ -188,10 +191,15 @@ def block_pin_checks(log):
         if rest == "unconnected":
             pins.setdefault(pin, {"direction": "unconnected"})
             continue
+        found = re.fullmatch(r"fanout (\d+)", rest)
+        if found:
+            pins.setdefault(pin, {})["loads"] = int(found.group(1))
+            continue
         found = re.fullmatch(r"(input|output|bidirect) corner (\S+)", rest)
         if not found:
             sys.exit(f"{log}: unparsed line: block pin {pin} {rest}")
-        entry = pins.setdefault(pin, {"direction": found.group(1)})
+        entry = pins.setdefault(pin, {})
+        entry["direction"] = found.group(1)
         kinds = re.split(r"^(max slew|max capacitance|max fanout)\n", body, flags=re.M)
         for kind, rows in zip(kinds[1::2], kinds[2::2]):
             checks = [CHECK_ROW.match(line) for line in rows.splitlines()]
@@ -216,6 +224,13 @@ def pins_rows(run):
     rows = []
     for kind in ("max slew", "max capacitance", "max fanout"):
         timed = {pin: entry[kind] for pin, entry in pins.items() if kind in entry}
+        if kind == "max fanout" and not timed:
+            # no fanout limit in the top: the loads of each pin's net alone
+            loads = {pin: entry["loads"] for pin, entry in pins.items() if "loads" in entry}
+            largest = sorted(loads, key=lambda pin: -loads[pin])[:3]
+            rows.append([run.name, "fanout, no limit", str(len(loads)), "-",
+                         ", ".join(f"{pin} {loads[pin]}" for pin in largest)])
+            continue
         over = [pin for pin, (value, limit) in timed.items() if value > limit]
         worst = sorted(timed, key=lambda pin: timed[pin][1] - timed[pin][0])[:3]
         rows.append([run.name, kind, str(len(timed)), str(len(over)),
@@ -231,7 +246,7 @@ HEADS = {
             "slew", "cap", "fanout", "equivalence"],
     "corners": ["run", "setup WC ps", "hold WC ps", "setup BC ps", "hold BC ps",
                 "precursor WC ps", "precursor BC ps"],
-    "clocks": ["run", "latency ps", "skew ps", "hold buffers by repair",
+    "clocks": ["run", "latency ps", "skew ps", "skew with blocks ps", "hold buffers by repair",
                "hold buffers", "std cells", "share"],
     "pins": ["run", "check", "block pins", "over the limit", "closest to the limit"],
 }
@@ -258,7 +273,7 @@ def main():
             rows.append(row)
         elif args.kind == "pins":
             found = pins_rows(run)
-            failed |= any(len(row) > 3 and row[3] != "0" for row in found)
+            failed |= any(len(row) > 3 and row[3] not in ("0", "-") for row in found)
             rows += found
         else:
             rows.append(ROWS[args.kind](run))
