@@ -19,6 +19,9 @@ foreach block $blocks {
       puts "block pin [get_property $pin full_name] unconnected"
       continue
     }
+    set loads [concat [get_pins -quiet -of_objects $net -filter "direction == input"] \
+      [get_ports -quiet -of_objects $net -filter "direction == output"]]
+    puts "block pin [get_property $pin full_name] fanout [llength $loads]"
     foreach corner $::env(CORNERS) {
       puts "block pin [get_property $pin full_name] [get_property $pin direction] corner $corner"
       report_check_types -scenes $corner -net $net -max_slew -max_capacitance -max_fanout \
