@@ -10,7 +10,8 @@ datapaths and the memory port at one beat per cycle. A fourth review took
 the dispatch of woken threads that have used their share and the clock
 gates of the memories. A fifth review took the predistorter and its
 crossbar (the architecture's Predistortion section) before their design
-began. Each row gives the failing case, its severity, the
+began. The closure of the predistorter's layout and proofs found the faults
+of the last table. Each row gives the failing case, its severity, the
 change made, and the tests or runs that check it.
 
 First review
@@ -378,3 +379,72 @@ Fifth review
        before its selects, and the manual states the boundary.
      - case ``pd_commit_move``, ``dv/unit/pd`` (commits that move sources
        between playing lanes)
+
+Predistorter closure
+====================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - failing case
+     - severity
+     - fix
+     - checked by
+   * - The lane's netlist keeps ``tmg_pd`` as one module with 192 products
+       between registers. Its equivalence check ran out of its hour with
+       3,303 compare points open, so the lane could not be proved equal to
+       its RTL.
+     - high
+     - The products, sums, rounding and saturation of each output sample sit
+       in a module of their own, ``tmg_pd_sample`` (24 products), which
+       synthesis keeps whole, so each check holds one sample. History, gate,
+       sets and output register stay in ``tmg_pd``.
+     - ``make pnr-tmg_lane`` (every kept module proved against its RTL),
+       ``dv/unit/pd_sample``, ``dv/unit/pd``, every ``pd_*`` case
+   * - A commit's source select ran from the host's commit register through
+       the lane to the crossbar's mux and back into the lane's history
+       register in one cycle, and a 16-bit compare of the crossbar's
+       pre-cursor sample fed the predistorter's gate enable. In the large
+       build such a path crosses three unit boundaries and is timed on port
+       budgets alone.
+     - medium
+     - The port takes a ``PD_COMMIT`` write a cycle after it is presented,
+       so the host sends the lanes a commit register that is high in the
+       handshake cycle. The lane loads the crossbar's capture select from
+       it and registers the commit itself, so the boundary is unchanged.
+       The gate enable takes the crossbar's registered nonzero flags. The
+       pre-cursor sample, from the crossbar's register through its mux to
+       the lane's multiplier, has a stated budget in the constraints.
+     - predistorter checker (selects and enable from registers), formal
+       proofs ``host_pd`` and ``xt``, directed ``lite_full_rate``,
+       ``pd_shadow_rate``, ``pd_commit_idle``, ``pd_commit_strobe``,
+       ``pd_mute_rate``, ``pd_abort_rate`` and ``reset_access``, cases
+       ``pd_commit_wake``, ``pd_commit_steps``, ``pd_commit_ring``,
+       ``pd_commit_idle``, ``pd_commit_unmute``, ``pd_commit_enable`` and
+       ``pd_mutual_small``, seeds tagged ``rate``, ``make corners-small``
+       (pre-cursor slack)
+   * - The lane's memory read data left ``tmg_env`` straight from the RAM
+       macros, and its swap-pending status was formed from a host input.
+       The small build's top missed the 320 ps slew limit at
+       ``lane_host_status_o[0]`` (468.3 ps) and ``lane_host_mem_o[116]``
+       (338.1 ps).
+     - medium
+     - Every memory answers the host from registers, a cycle later, and the
+       memory port still streams one beat per cycle. The lane reports its
+       active bank alone and the host forms the pending bit. Every output of
+       the lane and readout lane blocks comes from a register, and the
+       blocks' runs limit the load and slew of their outputs so that the
+       last cell stands at the pin.
+     - ``dv/unit/env``, ``dv/unit/ro``, ``dv/unit/fetch``, directed
+       ``mem_rate``, ``mem_read_ahead``, ``abort_access`` and
+       ``reset_access``, seeds tagged ``host``, ``make pins-small``
+   * - The timebase load strobe left ``tmg_host`` as an OR of its registers
+       with the block's ``sync_i`` input, so the path from ``sync_i`` through
+       the host into each lane missed setup by 207 ps in the small build's
+       layout once the top's ports were timed from its own tree.
+     - medium
+     - The host sends its arm state and its immediate load as registers,
+       and each lane, readout lane and the feedback unit forms the strobe
+       from them and ``sync_i`` itself, with unchanged timing.
+     - directed ``timebase_load``, cases ``load_*``, ``make pnr-small``
