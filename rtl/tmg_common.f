@@ -25,6 +25,7 @@ rtl/tmg_lane.sv
 rtl/tmg_mix.sv
 rtl/tmg_nco.sv
 rtl/tmg_nco_table.sv
+rtl/tmg_pd_sample.sv
 rtl/tmg_pd.sv
 rtl/tmg_ro.sv
 rtl/tmg_ro_tone.sv

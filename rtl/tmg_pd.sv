@@ -30,30 +30,13 @@ module tmg_pd
   localparam int unsigned XT_WINDOW = PD_SOURCE_TAPS - 1 + DAC_SAMPLES;
   localparam int unsigned XT_TAIL = PD_SOURCE_TAPS - 1 - PD_SOURCE_PRECURSOR;
 
-  // products in pairs, the pre-cursor crosstalk products as the last pair
-  localparam int unsigned PRODUCTS = PD_TAPS + PD_SOURCES * PD_SOURCE_TAPS;
-  localparam int unsigned TERMS = PRODUCTS / 2;
-  localparam int unsigned GROUP_TERMS = 4;
-  localparam int unsigned GROUPS = TERMS / GROUP_TERMS;
+  // sample 7 takes its pre-cursor crosstalk operands straight from the crossbar
   localparam int unsigned LAST_SAMPLE = DAC_SAMPLES - 1;
-
-  localparam int unsigned PRODUCT_W = 2 * PD_COEF_W;
-  localparam int unsigned TERM_W = PRODUCT_W + 1;
-  localparam int unsigned GROUP_W = TERM_W + 2;
-  localparam int unsigned SUM_W = GROUP_W + 1;
-  localparam logic signed [SUM_W-1:0] SUM_ROUND = SUM_W'(1) <<< (PD_FRAC_W - 1);
-  localparam logic signed [SUM_W-1:0] SAMPLE_MAX = SUM_W'((1 << (SAMPLE_W - 1)) - 1);
-  localparam logic signed [SUM_W-1:0] SAMPLE_MIN = -SAMPLE_MAX - 1;
 
   // a word stays in the three history words, the tail and the three sum stages
   localparam int unsigned SUM_STAGES = 3;
   localparam int unsigned FLUSH_DEPTH = OWN_WORDS + 1 + SUM_STAGES;
   localparam int unsigned FLUSH_W = $clog2(FLUSH_DEPTH + 1);
-
-  function automatic int unsigned xt_product(int unsigned source, int unsigned tap);
-    if (tap == 0) return PRODUCTS - PD_SOURCES + source;
-    return PD_TAPS + source * (PD_SOURCE_TAPS - 1) + tap - 1;
-  endfunction
 
   pd_set_t active_set_q;
   logic [PD_SOURCES-1:0] source_changed;
@@ -77,10 +60,7 @@ module tmg_pd
   logic [OWN_WINDOW-1:0][SAMPLE_W-1:0] own_window;
   logic [PD_SOURCES-1:0][XT_WINDOW-1:0][SAMPLE_W-1:0] xt_window;
 
-  logic [DAC_SAMPLES-1:0][TERMS-1:0][TERM_W-1:0] sum_term_q3;
-  logic [PRODUCT_W-1:0] sum_precursor_q3;
-  logic [DAC_SAMPLES-1:0][GROUPS-1:0][GROUP_W-1:0] sum_group_q4;
-  logic [PRODUCT_W-1:0] sum_precursor_q4;
+  logic [PD_SOURCES-1:0][PD_SOURCE_TAPS-1:0][PD_COEF_W-1:0] source_tap;
   logic [DAC_SAMPLES-1:0][SAMPLE_W-1:0] sum_sample;
   logic [DAC_SAMPLES-1:0] sum_clip;
 
@@ -181,87 +161,38 @@ module tmg_pd
   end
 
   // products, sums, round and saturate, per output sample
+  always_comb begin
+    for (int unsigned source = 0; source < PD_SOURCES; source++) begin
+      source_tap[source] = active_set_q.source[source].tap;
+    end
+  end
+
   for (genvar sample = 0; sample < DAC_SAMPLES; sample ++) begin : g_sample
-    logic [PRODUCTS-1:0][PD_COEF_W-1:0] coef;
-    logic [PRODUCTS-1:0][SAMPLE_W-1:0] operand;
-    logic [PRODUCTS-1:0][PRODUCT_W-1:0] product;
-    logic [TERMS-1:0][TERM_W-1:0] term;
-    logic [GROUPS-1:0][GROUP_W-1:0] group;
-    logic signed [SUM_W-1:0] sum;
-    logic signed [SUM_W-1:0] scaled;
+    logic [PD_TAPS-1:0][SAMPLE_W-1:0] own_operand;
+    logic [PD_SOURCES-1:0][PD_SOURCE_TAPS-1:0][SAMPLE_W-1:0] source_operand;
 
     always_comb begin
       for (int unsigned tap = 0; tap < PD_TAPS; tap++) begin
-        coef[tap] = active_set_q.tap[tap];
-        operand[tap] = own_window[sample+PD_TAPS-1-tap];
+        own_operand[tap] = own_window[sample+PD_TAPS-1-tap];
       end
       for (int unsigned source = 0; source < PD_SOURCES; source++) begin
         for (int unsigned tap = 0; tap < PD_SOURCE_TAPS; tap++) begin
-          coef[xt_product(source, tap)] = active_set_q.source[source].tap[tap];
-          operand[xt_product(source, tap)] = xt_window[source][sample+PD_SOURCE_TAPS-1-tap];
+          source_operand[source][tap] = xt_window[source][sample+PD_SOURCE_TAPS-1-tap];
         end
       end
     end
 
-    for (genvar index = 0; index < PRODUCTS; index++) begin : g_product
-      logic signed [PRODUCT_W-1:0] signed_product;
-
-      assign signed_product =
-          PRODUCT_W'(signed'(coef[index])) * PRODUCT_W'(signed'(operand[index]));
-      assign product[index] = unsigned'(signed_product);
-    end
-
-    // the last sample's pre-cursor crosstalk operand comes straight from the crossbar, so its
-    // two products go to the next stage without an add
-    always_comb begin
-      for (int unsigned index = 0; index < TERMS; index++) begin
-        term[index] = unsigned'(TERM_W'(signed'(product[2*index])) +
-                                TERM_W'(signed'(product[2*index+1])));
-      end
-      if (sample == LAST_SAMPLE) begin
-        term[TERMS-1] = unsigned'(TERM_W'(signed'(product[PRODUCTS-2])));
-      end
-    end
-
-    always_ff @(posedge pd_clk) begin
-      sum_term_q3[sample] <= term;
-    end
-
-    always_comb begin
-      for (int unsigned index = 0; index < GROUPS; index++) begin
-        group[index] = '0;
-        for (int unsigned part = 0; part < GROUP_TERMS; part++) begin
-          group[index] = unsigned'(signed'(group[index]) +
-                                   GROUP_W'(signed'(sum_term_q3[sample][GROUP_TERMS*index+part])));
-        end
-      end
-    end
-
-    always_ff @(posedge pd_clk) begin
-      sum_group_q4[sample] <= group;
-    end
-
-    always_comb begin
-      sum = SUM_ROUND;
-      for (int unsigned index = 0; index < GROUPS; index++) begin
-        sum = sum + SUM_W'(signed'(sum_group_q4[sample][index]));
-      end
-      if (sample == LAST_SAMPLE) begin
-        sum = sum + SUM_W'(signed'(sum_precursor_q4));
-      end
-      scaled = sum >>> PD_FRAC_W;
-      sum_clip[sample] = (scaled > SAMPLE_MAX) || (scaled < SAMPLE_MIN);
-      if (scaled > SAMPLE_MAX) sum_sample[sample] = SAMPLE_W'(unsigned'(SAMPLE_MAX));
-      else if (scaled < SAMPLE_MIN) sum_sample[sample] = SAMPLE_W'(unsigned'(SAMPLE_MIN));
-      else sum_sample[sample] = SAMPLE_W'(unsigned'(scaled));
-    end
-
-    if (sample == LAST_SAMPLE) begin : g_precursor
-      always_ff @(posedge pd_clk) begin
-        sum_precursor_q3 <= product[PRODUCTS-1];
-        sum_precursor_q4 <= sum_precursor_q3;
-      end
-    end
+    tmg_pd_sample #(
+        .LAST(sample == LAST_SAMPLE)
+    ) u_sample (
+        .clk                   (pd_clk),
+        .pd_sample_own_i       (own_operand),
+        .pd_sample_source_i    (source_operand),
+        .pd_sample_tap_i       (active_set_q.tap),
+        .pd_sample_source_tap_i(source_tap),
+        .pd_sample_value_o     (sum_sample[sample]),
+        .pd_sample_clip_o      (sum_clip[sample])
+    );
   end
 
   // output register, zero for a muted or disabled word

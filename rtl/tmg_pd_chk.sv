@@ -6,38 +6,29 @@ module tmg_pd_chk
     parameter int unsigned FLUSH_W = 3,
     parameter int unsigned OWN_WORDS = 3,
     parameter int unsigned OWN_TAIL = 3,
-    parameter int unsigned XT_TAIL = 2,
-    parameter int unsigned TERMS = 12,
-    parameter int unsigned GROUPS = 3,
-    parameter int unsigned PRODUCT_W = 32,
-    parameter int unsigned TERM_W = 33,
-    parameter int unsigned GROUP_W = 35
+    parameter int unsigned XT_TAIL = 2
 ) (
-    input logic                                                       clk,
-    input logic                                                       rst_n,
-    input logic                                                       host_seq_abort_i,
-    input logic       [ DAC_WORD_W-1:0]                               mix_pd_word_i,
-    input logic                                                       mix_pd_zero_i,
-    input pd_set_t                                                    host_pd_set_i,
-    input logic                                                       host_pd_commit_i,
-    input pd_select_t [ PD_SOURCES-1:0]                               pd_xt_select_o,
-    input pd_select_t [ PD_SOURCES-1:0]                               pd_xt_source_o,
-    input logic       [ PD_SOURCES-1:0]                               xt_pd_nonzero_i,
-    input logic       [ PD_SOURCES-1:0][  SAMPLE_W-1:0]               xt_pd_precursor_i,
-    input logic       [ DAC_WORD_W-1:0]                               pd_dac_data_o,
-    input logic                                                       pd_clip_o,
-    input pd_set_t                                                    active_set_q,
-    input logic                                                       zero_q1,
-    input logic       [    FLUSH_W-1:0]                               flush_count_q,
-    input logic                                                       pd_clk_en,
-    input logic       [  OWN_WORDS-1:0][DAC_WORD_W-1:0]               own_word_q,
-    input logic       [   OWN_TAIL-1:0][  SAMPLE_W-1:0]               own_tail_q,
-    input logic       [ PD_SOURCES-1:0][DAC_WORD_W-1:0]               xt_word_q,
-    input logic       [ PD_SOURCES-1:0][   XT_TAIL-1:0][SAMPLE_W-1:0] xt_tail_q,
-    input logic       [DAC_SAMPLES-1:0][     TERMS-1:0][  TERM_W-1:0] sum_term_q3,
-    input logic       [  PRODUCT_W-1:0]                               sum_precursor_q3,
-    input logic       [DAC_SAMPLES-1:0][    GROUPS-1:0][ GROUP_W-1:0] sum_group_q4,
-    input logic       [  PRODUCT_W-1:0]                               sum_precursor_q4
+    input logic                                                      clk,
+    input logic                                                      rst_n,
+    input logic                                                      host_seq_abort_i,
+    input logic       [DAC_WORD_W-1:0]                               mix_pd_word_i,
+    input logic                                                      mix_pd_zero_i,
+    input pd_set_t                                                   host_pd_set_i,
+    input logic                                                      host_pd_commit_i,
+    input pd_select_t [PD_SOURCES-1:0]                               pd_xt_select_o,
+    input pd_select_t [PD_SOURCES-1:0]                               pd_xt_source_o,
+    input logic       [PD_SOURCES-1:0]                               xt_pd_nonzero_i,
+    input logic       [PD_SOURCES-1:0][  SAMPLE_W-1:0]               xt_pd_precursor_i,
+    input logic       [DAC_WORD_W-1:0]                               pd_dac_data_o,
+    input logic                                                      pd_clip_o,
+    input pd_set_t                                                   active_set_q,
+    input logic                                                      zero_q1,
+    input logic       [   FLUSH_W-1:0]                               flush_count_q,
+    input logic                                                      pd_clk_en,
+    input logic       [ OWN_WORDS-1:0][DAC_WORD_W-1:0]               own_word_q,
+    input logic       [  OWN_TAIL-1:0][  SAMPLE_W-1:0]               own_tail_q,
+    input logic       [PD_SOURCES-1:0][DAC_WORD_W-1:0]               xt_word_q,
+    input logic       [PD_SOURCES-1:0][   XT_TAIL-1:0][SAMPLE_W-1:0] xt_tail_q
 );
 
   // the own taps reach two words back, and the last word then takes the latency to the port
@@ -60,6 +51,7 @@ module tmg_pd_chk
   logic reload;
   logic [PD_SOURCES-1:0] source_changed;
   logic [DAC_SAMPLES-1:0] sample_full_scale;
+  logic [DAC_SAMPLES-1:0] sample_empty;
   logic [FLUSH_W-1:0] reset_age_q;
   logic [FLUSH_W-1:0] commit_age_q;
 
@@ -115,11 +107,23 @@ module tmg_pd_chk
   a_enable_known :
   assert property (!$isunknown(pd_clk_en));
 
+  // sum registers of each sample
+  for (genvar sample = 0; sample < DAC_SAMPLES; sample ++) begin : g_sample
+    if (sample == DAC_SAMPLES - 1) begin : g_last
+      assign sample_empty[sample] = tmg_pd.g_sample[sample].u_sample.sum_term_q3 == '0 &&
+          tmg_pd.g_sample[sample].u_sample.sum_group_q4 == '0 &&
+          tmg_pd.g_sample[sample].u_sample.g_precursor.sum_precursor_q3 == '0 &&
+          tmg_pd.g_sample[sample].u_sample.g_precursor.sum_precursor_q4 == '0;
+    end else begin : g_inner
+      assign sample_empty[sample] = tmg_pd.g_sample[sample].u_sample.sum_term_q3 == '0 &&
+          tmg_pd.g_sample[sample].u_sample.sum_group_q4 == '0;
+    end
+  end
+
   // the clock stops only with every gated register at zero
   a_closed_empty :
   assert property (!pd_clk_en |-> own_word_q == '0 && own_tail_q == '0 && xt_word_q == '0 &&
-      xt_tail_q == '0 && sum_term_q3 == '0 && sum_precursor_q3 == '0 && sum_group_q4 == '0 &&
-      sum_precursor_q4 == '0 && pd_dac_data_o == '0);
+      xt_tail_q == '0 && sample_empty == '1 && pd_dac_data_o == '0);
 
   // commits
   a_commit_spacing :
@@ -184,12 +188,7 @@ bind tmg_pd tmg_pd_chk #(
     .FLUSH_W  (FLUSH_W),
     .OWN_WORDS(OWN_WORDS),
     .OWN_TAIL (OWN_TAIL),
-    .XT_TAIL  (XT_TAIL),
-    .TERMS    (TERMS),
-    .GROUPS   (GROUPS),
-    .PRODUCT_W(PRODUCT_W),
-    .TERM_W   (TERM_W),
-    .GROUP_W  (GROUP_W)
+    .XT_TAIL  (XT_TAIL)
 ) u_tmg_pd_chk (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -211,9 +210,5 @@ bind tmg_pd tmg_pd_chk #(
     .own_word_q       (own_word_q),
     .own_tail_q       (own_tail_q),
     .xt_word_q        (xt_word_q),
-    .xt_tail_q        (xt_tail_q),
-    .sum_term_q3      (sum_term_q3),
-    .sum_precursor_q3 (sum_precursor_q3),
-    .sum_group_q4     (sum_group_q4),
-    .sum_precursor_q4 (sum_precursor_q4)
+    .xt_tail_q        (xt_tail_q)
 );

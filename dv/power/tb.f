@@ -16,6 +16,7 @@ rtl/tmg_env_slot.sv
 rtl/tmg_env_interp.sv
 rtl/tmg_env.sv
 rtl/tmg_mix.sv
+rtl/tmg_pd_sample.sv
 rtl/tmg_pd.sv
 rtl/tmg_lane.sv
 dv/power/tb.sv

@@ -1,5 +1,6 @@
 rtl/tmg_pkg.sv
 rtl/tmg_clk_gate.sv
+rtl/tmg_pd_sample.sv
 rtl/tmg_pd.sv
 rtl/tmg_xt.sv
 rtl/tmg_pd_chk.sv
