@@ -859,6 +859,38 @@ SEED    seeds    words and flags  closed-gate cycles  mismatches result
 21      21 to 24 20,991           728                 0          pass
 ======= ======== ================ =================== ========== ======
 
+``dv/unit/pd_sample`` checks the datapath of one output sample,
+``tmg_pd_sample``, at its ports. Two instances, one with ``LAST`` at 0 and
+one at 1, take the same own and source operands and coefficients of one
+sample a cycle, back to back, and each one's value and clip flag are
+compared two cycles later. The registers start from random values and the
+first two cycles are not compared. ``dv/unit/pd_sample/vectors.py`` writes
+the vectors of four seeds, SEED to SEED + 3, into the test's folder. It
+places the operands of each sample in the mixer streams of a victim lane
+and its two sources and takes the expected value from ``dv/model/pd.py``.
+Because the model flags clips per word, the flag of one sample is the
+model's rounding and saturation of its sum, and the generator fails unless
+the eight flags of every word agree with the model's flag for the word and
+every value agrees with the sample rule worked out apart from the model.
+Each seed holds 1,610 samples:
+
+* 1,280 random samples, half with coefficients and operands drawn over the
+  full range and half at scales of 2^8 to 2^15 with edge values mixed in;
+* the identity at every sample offset, which must return the operand of
+  h4 bit for bit;
+* coefficients of -2 and 0x7FFF against operands of -32768 and 32767, so
+  that sums saturate at both signs and reach the largest magnitude that
+  the sum can take;
+* sums one and two LSBs either side of both saturation limits;
+* rounding ties (sums of 2^13 modulo 2^14) above and below zero, and sums
+  one LSB off each tie;
+* zero coefficients against nonzero operands;
+* each of the 24 taps alone, at 1.0, at -2 against -32768 and at a random
+  value, with nonzero operands on every other tap.
+
+The generator fails when its seeds miss a clip of either sign, an unclipped
+sample, a tie or a sum at a saturation limit.
+
 Predistorter in the model
 -------------------------
 
