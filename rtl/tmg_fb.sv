@@ -8,7 +8,9 @@ module tmg_fb
     input logic                     rst_n,
     input logic                     host_seq_abort_i,
     input logic        [TIME_W-1:0] host_timebase_i,
-    input logic                     host_tb_load_i,
+    input logic                     sync_i,
+    input logic                     host_tb_armed_i,
+    input logic                     host_tb_load_now_i,
     input logic        [TIME_W-1:0] host_tb_value_i,
     input thread_cfg_t [ N_THR-1:0] host_thread_cfg_i,
 
@@ -45,6 +47,12 @@ module tmg_fb
   localparam int unsigned BANK_ROW_W = $clog2(BANK_ROWS);
   localparam int unsigned RANK_W = $clog2(RECORDS + 1);
   localparam int unsigned RECORD_PAD_W = 5;
+
+  // timebase load strobe, formed here from sync_i and the host's arm and load registers as the
+  // host forms its own, so that no path runs from sync_i through the host into this block
+  logic tb_load;
+
+  assign tb_load = host_tb_load_now_i || (host_tb_armed_i && sync_i);
 
   // result stage 1
   ro_result_t [RECORDS-1:0] result_q1;
@@ -138,7 +146,7 @@ module tmg_fb
 
   // timebase two cycles on, unless a load comes in between
   always_ff @(posedge clk) begin
-    timebase_ahead_q <= host_tb_load_i ? host_tb_value_i + TIME_W'(2 * DAC_SAMPLES) :
+    timebase_ahead_q <= tb_load ? host_tb_value_i + TIME_W'(2 * DAC_SAMPLES) :
         host_timebase_i + TIME_W'(3 * DAC_SAMPLES);
   end
 
@@ -150,7 +158,7 @@ module tmg_fb
     assign timer_arm[t] = exec_fb_timer_i.valid && (exec_fb_timer_i.thread == THREAD_W'(t));
     assign timer_load_due[t] = !time_before(host_tb_value_i, word_of(timer_time_q[t]));
     assign timer_fire[t] = timer_ready_q[t] && !timer_arm[t] &&
-        (host_tb_load_i ? timer_load_due[t] : timer_next_due_q[t]);
+        (tb_load ? timer_load_due[t] : timer_next_due_q[t]);
 
     // a new time is compared in the cycle after its arm and can fire from the next one
     always_ff @(posedge clk or negedge rst_n) begin
@@ -175,7 +183,7 @@ module tmg_fb
 
     always_ff @(posedge clk) begin
       if (timer_armed_q[t]) begin
-        timer_next_due_q[t] <= host_tb_load_i ? !time_before(host_tb_value_i, timer_lead_q[t]) :
+        timer_next_due_q[t] <= tb_load ? !time_before(host_tb_value_i, timer_lead_q[t]) :
             !time_before(timebase_ahead_q, word_of(timer_time_q[t]));
       end
     end

@@ -63,7 +63,8 @@ module tmg_host
     output logic irq_o,
 
     output logic         [TIME_W-1:0]              host_timebase_o,
-    output logic                                   host_tb_load_o,
+    output logic                                   host_tb_armed_o,
+    output logic                                   host_tb_load_now_o,
     output logic         [TIME_W-1:0]              host_tb_value_o,
     output logic         [TIME_W-1:0]              host_lane_tb_value_o,
     output logic                                   host_seq_run_o,
@@ -465,7 +466,9 @@ module tmg_host
   end
 
   // timebase. the output lanes take a load value with their lead added, registered from the
-  // same write so that it is ready for a sync in the next cycle.
+  // same write so that it is ready for a sync in the next cycle. the units that follow the
+  // timebase form the same strobe from sync_i and the two registers, so no path runs from
+  // sync_i through the host.
   assign tb_load = tb_load_now_q || (tb_armed_q && sync_i);
 
   always_comb begin
@@ -622,7 +625,8 @@ module tmg_host
   // outputs
   assign irq_o = irq_q;
   assign host_timebase_o = timebase_q;
-  assign host_tb_load_o = tb_load;
+  assign host_tb_armed_o = tb_armed_q;
+  assign host_tb_load_now_o = tb_load_now_q;
   assign host_tb_value_o = word_of(tb_load_q);
   assign host_lane_tb_value_o = tb_lane_load_q;
   assign host_seq_run_o = ctrl_run_q;

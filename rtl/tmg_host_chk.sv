@@ -9,7 +9,7 @@ module tmg_host_chk
     input logic                     rst_n,
     input logic                     host_alive_q,
     input logic [       TIME_W-1:0] host_timebase_o,
-    input logic                     host_tb_load_o,
+    input logic                     tb_load,
     input logic [       TIME_W-1:0] host_tb_value_o,
     input logic [       TIME_W-1:0] host_lane_tb_value_o,
     input logic [  AXIL_ADDR_W-1:0] s_axil_awaddr,
@@ -45,9 +45,9 @@ module tmg_host_chk
   // the load strobe comes one cycle ahead of the loaded value
   // disable iff reads rst_n as it is, so the steps also wait for its sampled value
   a_tb_loaded :
-  assert property (host_tb_load_o |=> host_timebase_o == $past(host_tb_value_o));
+  assert property (tb_load |=> host_timebase_o == $past(host_tb_value_o));
   a_tb_steps :
-  assert property (rst_n && !host_tb_load_o |=> host_timebase_o == $past(
+  assert property (rst_n && !tb_load |=> host_timebase_o == $past(
       host_timebase_o
   ) + TIME_W'(DAC_SAMPLES));
   // output lanes load their own time with the predistorter's lead added
@@ -155,7 +155,7 @@ bind tmg_host tmg_host_chk #(
     .rst_n               (rst_n),
     .host_alive_q        (host_alive_q),
     .host_timebase_o     (host_timebase_o),
-    .host_tb_load_o      (host_tb_load_o),
+    .tb_load             (tb_load),
     .host_tb_value_o     (host_tb_value_o),
     .host_lane_tb_value_o(host_lane_tb_value_o),
     .s_axil_awaddr       (s_axil_awaddr),

@@ -5,7 +5,9 @@ module tmg_lane
     input  logic                                          rst_n,
     input  logic                                          host_seq_abort_i,
     input  logic         [    TIME_W-1:0]                 host_timebase_i,
-    input  logic                                          host_tb_load_i,
+    input  logic                                          sync_i,
+    input  logic                                          host_tb_armed_i,
+    input  logic                                          host_tb_load_now_i,
     input  logic         [    TIME_W-1:0]                 host_tb_value_i,
     input  logic                                          exec_lane_insert_i,
     input  tq_entry_t                                     exec_tq_entry_i,
@@ -37,6 +39,7 @@ module tmg_lane
   // port through the predistorter on time while the queue and frame unit keep their leads
   localparam int unsigned TIME_AHEAD = PD_LATENCY * DAC_SAMPLES;
 
+  logic tb_load;
   logic [TIME_W-1:0] lane_timebase_q;
   tq_release_t [TQ_RELEASE-1:0] tq_frame_release;
   slot_word_t [SLOTS-1:0] frame_word;
@@ -80,12 +83,16 @@ module tmg_lane
   logic mix_pd_zero_q;
   logic [DAC_WORD_W-1:0] mix_pd_word_q;
 
+  // timebase load strobe, formed here from sync_i and the host's arm and load registers as the
+  // host forms its own, so that no path runs from sync_i through the host into this block
+  assign tb_load = host_tb_load_now_i || (host_tb_armed_i && sync_i);
+
   // own time, a step ahead of the timebase plus the predistorter's lead. the host adds that
   // lead to the load value.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lane_timebase_q <= TIME_W'(TIME_AHEAD);
-    end else if (host_tb_load_i) begin
+    end else if (tb_load) begin
       lane_timebase_q <= host_tb_value_i;
     end else begin
       lane_timebase_q <= host_timebase_i + TIME_W'(DAC_SAMPLES + TIME_AHEAD);
@@ -97,7 +104,7 @@ module tmg_lane
       .rst_n             (rst_n),
       .host_seq_abort_i  (host_seq_abort_i),
       .lane_tq_timebase_i(lane_timebase_q),
-      .lane_tq_tb_load_i (host_tb_load_i),
+      .lane_tq_tb_load_i (tb_load),
       .lane_tq_tb_value_i(host_tb_value_i),
       .lane_tq_insert_i  (exec_lane_insert_i),
       .lane_tq_entry_i   (exec_tq_entry_i),
@@ -126,7 +133,7 @@ module tmg_lane
       .rst_n                (rst_n),
       .host_seq_abort_i     (host_seq_abort_i),
       .lane_frame_timebase_i(lane_timebase_q),
-      .lane_frame_tb_load_i (host_tb_load_i),
+      .lane_frame_tb_load_i (tb_load),
       .lane_frame_tb_value_i(host_tb_value_i),
       .tq_frame_release_i   (tq_frame_release),
       .frame_word_o         (frame_word),

@@ -5,7 +5,9 @@ module tmg_ro
     input logic              rst_n,
     input logic              host_seq_abort_i,
     input logic [TIME_W-1:0] host_timebase_i,
-    input logic              host_tb_load_i,
+    input logic              sync_i,
+    input logic              host_tb_armed_i,
+    input logic              host_tb_load_now_i,
     input logic [TIME_W-1:0] host_tb_value_i,
 
     input  logic                       exec_ro_insert_i,
@@ -65,6 +67,12 @@ module tmg_ro
     logic [WEIGHT_ROW_W-1:0] row;
   } word_ctrl_t;
 
+  // timebase load strobe, formed here from sync_i and the host's arm and load registers as the
+  // host forms its own, so that no path runs from sync_i through the host into this block
+  logic tb_load;
+
+  assign tb_load = host_tb_load_now_i || (host_tb_armed_i && sync_i);
+
   // queue and tone frames
   tq_release_t [TQ_RELEASE-1:0] tq_frame_release;
   slot_word_t [TONES-1:0] frame_word;
@@ -82,7 +90,7 @@ module tmg_ro
       .rst_n             (rst_n),
       .host_seq_abort_i  (host_seq_abort_i),
       .lane_tq_timebase_i(host_timebase_i),
-      .lane_tq_tb_load_i (host_tb_load_i),
+      .lane_tq_tb_load_i (tb_load),
       .lane_tq_tb_value_i(host_tb_value_i),
       .lane_tq_insert_i  (exec_ro_insert_i),
       .lane_tq_entry_i   (exec_tq_entry_i),
@@ -96,7 +104,7 @@ module tmg_ro
       .rst_n                (rst_n),
       .host_seq_abort_i     (host_seq_abort_i),
       .lane_frame_timebase_i(host_timebase_i),
-      .lane_frame_tb_load_i (host_tb_load_i),
+      .lane_frame_tb_load_i (tb_load),
       .lane_frame_tb_value_i(host_tb_value_i),
       .tq_frame_release_i   (tq_frame_release),
       .frame_word_o         (frame_word),

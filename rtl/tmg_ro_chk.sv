@@ -12,7 +12,7 @@ module tmg_ro_chk
     input logic                                  rst_n,
     input logic                                  host_seq_abort_i,
     input logic       [   TIME_W-1:0]            host_timebase_i,
-    input logic                                  host_tb_load_i,
+    input logic                                  tb_load,
     input logic       [CTRL_STAGES:0][TONES-1:0] word_tones,
     input logic       [CTRL_STAGES:0][TONES-1:0] last_tones,
     input logic       [CTRL_STAGES:0]            ctrl_valid,
@@ -65,7 +65,7 @@ module tmg_ro_chk
   /* verilator lint_on PROCASSINIT */
 
   always @(posedge clk) begin
-    if (host_tb_load_i) begin
+    if (tb_load) begin
       load_age <= 0;
     end else if (load_age <= RESULT_CYCLES + LANE_CMD_LEAD) begin
       load_age <= load_age + 1;
@@ -411,7 +411,7 @@ bind tmg_ro tmg_ro_chk #(
     .rst_n           (rst_n),
     .host_seq_abort_i(host_seq_abort_i),
     .host_timebase_i (host_timebase_i),
-    .host_tb_load_i  (host_tb_load_i),
+    .tb_load         (tb_load),
     .word_tones      (word_tones),
     .last_tones      (last_tones),
     .ctrl_valid      (ctrl_valid),

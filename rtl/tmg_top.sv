@@ -82,7 +82,8 @@ module tmg_top
 
   // host side
   logic [TIME_W-1:0] host_timebase;
-  logic host_tb_load;
+  logic host_tb_armed;
+  logic host_tb_load_now;
   logic [TIME_W-1:0] host_tb_value;
   logic [TIME_W-1:0] host_lane_tb_value;
   logic host_seq_run;
@@ -220,7 +221,8 @@ module tmg_top
       .sync_i                   (sync_i),
       .irq_o                    (irq_o),
       .host_timebase_o          (host_timebase),
-      .host_tb_load_o           (host_tb_load),
+      .host_tb_armed_o          (host_tb_armed),
+      .host_tb_load_now_o       (host_tb_load_now),
       .host_tb_value_o          (host_tb_value),
       .host_lane_tb_value_o     (host_lane_tb_value),
       .host_seq_run_o           (host_seq_run),
@@ -334,7 +336,9 @@ module tmg_top
         .rst_n                   (rst_sync_n),
         .host_seq_abort_i        (host_seq_abort),
         .host_timebase_i         (host_timebase),
-        .host_tb_load_i          (host_tb_load),
+        .sync_i                  (sync_i),
+        .host_tb_armed_i         (host_tb_armed),
+        .host_tb_load_now_i      (host_tb_load_now),
         .host_tb_value_i         (host_lane_tb_value),
         .exec_lane_insert_i      (exec_lane_insert[lane]),
         .exec_tq_entry_i         (exec_tq_entry),
@@ -379,7 +383,9 @@ module tmg_top
         .rst_n                (rst_sync_n),
         .host_seq_abort_i     (host_seq_abort),
         .host_timebase_i      (host_timebase),
-        .host_tb_load_i       (host_tb_load),
+        .sync_i               (sync_i),
+        .host_tb_armed_i      (host_tb_armed),
+        .host_tb_load_now_i   (host_tb_load_now),
         .host_tb_value_i      (host_tb_value),
         .exec_ro_insert_i     (exec_ro_insert[ro]),
         .exec_tq_entry_i      (exec_tq_entry),
@@ -404,7 +410,9 @@ module tmg_top
       .rst_n                    (rst_sync_n),
       .host_seq_abort_i         (host_seq_abort),
       .host_timebase_i          (host_timebase),
-      .host_tb_load_i           (host_tb_load),
+      .sync_i                   (sync_i),
+      .host_tb_armed_i          (host_tb_armed),
+      .host_tb_load_now_i       (host_tb_load_now),
       .host_tb_value_i          (host_tb_value),
       .host_thread_cfg_i        (host_thread_cfg),
       .ro_fb_result_i           (ro_fb_result),

@@ -17,6 +17,10 @@ module tb;
   logic host_seq_abort;
   logic [TIME_W-1:0] timebase;
   logic tb_load;
+  logic tb_load_now;
+  logic tb_armed;
+  logic sync;
+  logic load_on_sync_q;
   logic [TIME_W-1:0] tb_value;
   longint cycle;
   logic ro_insert;
@@ -37,7 +41,9 @@ module tb;
       .rst_n                (rst_n),
       .host_seq_abort_i     (host_seq_abort),
       .host_timebase_i      (timebase),
-      .host_tb_load_i       (tb_load),
+      .sync_i               (sync),
+      .host_tb_armed_i      (tb_armed),
+      .host_tb_load_now_i   (tb_load_now),
       .host_tb_value_i      (tb_value),
       .exec_ro_insert_i     (ro_insert),
       .exec_tq_entry_i      (ro_entry),
@@ -64,6 +70,22 @@ module tb;
       timebase <= tb_load ? tb_value : timebase + TIME_W'(DAC_SAMPLES);
       cycle    <= cycle + 1;
     end
+  end
+
+  // a load alternates between the immediate form and an armed sync_i. between loads the arm
+  // state and sync_i are each high alone in some cycles, and must not load
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_on_sync_q <= 1'b0;
+    end else if (tb_load) begin
+      load_on_sync_q <= !load_on_sync_q;
+    end
+  end
+
+  always_comb begin
+    tb_load_now = tb_load && !load_on_sync_q;
+    tb_armed = cycle[1] || (tb_load && load_on_sync_q);
+    sync = tb_load ? (cycle[0] || load_on_sync_q) : (cycle[0] && !cycle[1]);
   end
 
   int errors;
