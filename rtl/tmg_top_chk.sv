@@ -1,7 +1,8 @@
 module tmg_top_chk
   import tmg_pkg::*;
 #(
-    parameter int unsigned N_OUT = 8
+    parameter int unsigned N_OUT = 8,
+    parameter int unsigned N_RO  = 2
 ) (
     input logic                                   clk,
     input logic                                   rst_n,
@@ -18,6 +19,20 @@ module tmg_top_chk
   /* verilator lint_off SYNCASYNCNET */
   default disable iff (!rst_n);
   /* verilator lint_on SYNCASYNCNET */
+
+  // every unit that follows the timebase loads in exactly the host's cycles
+  for (genvar lane = 0; lane < N_OUT; lane++) begin : g_lane_load
+    a_lane_tb_load :
+    assert property (tmg_top.g_lane[lane].u_lane.tb_load == tmg_top.u_host.tb_load);
+  end
+
+  for (genvar ro = 0; ro < N_RO; ro++) begin : g_ro_load
+    a_ro_tb_load :
+    assert property (tmg_top.g_ro[ro].u_ro.tb_load == tmg_top.u_host.tb_load);
+  end
+
+  a_fb_tb_load :
+  assert property (tmg_top.u_fb.tb_load == tmg_top.u_host.tb_load);
 
   // The lane block is built once for every lane and does not know its index, so the own-lane
   // rule of its predistorter is asserted here, where each lane's index is known.
@@ -51,7 +66,8 @@ module tmg_top_chk
 endmodule
 
 bind tmg_top tmg_top_chk #(
-    .N_OUT(N_OUT)
+    .N_OUT(N_OUT),
+    .N_RO (N_RO)
 ) u_tmg_top_chk (
     .clk           (clk),
     .rst_n         (rst_sync_n),
