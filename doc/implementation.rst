@@ -256,9 +256,10 @@ whose synthesizable RTL is that of the layouts below (commit 23877f8) with
 comments and formatting changed, from ``make synth`` (the large build and
 the units), ``make synth-small`` and the ``small_top`` run of ``make
 pnr-small``. The lane and readout lane keep the modules listed under
-Equivalence. ``make synth`` took 11 min 13 s and peaked at 9.8 GB, and
-``make synth-small`` took 2 min 41 s and peaked at 5.5 GB, on eight cores
-shared with an equivalence check.
+Equivalence, except that on that commit the lane keeps ``tmg_pd`` whole,
+without its per-sample modules. ``make synth`` took 11 min 13 s and peaked
+at 9.8 GB, and ``make synth-small`` took 2 min 41 s and peaked at 5.5 GB, on
+eight cores shared with an equivalence check.
 
 .. list-table::
    :header-rows: 1
@@ -515,8 +516,8 @@ report's ``report_check_types``.
      - 0
 
 Every run routes with no DRC violation and meets setup and hold at both
-corners. The small build's top misses the slew limit of 320 ps at four
-pins, two in each lane: ``lane_host_status_o[0]`` at 468.3 ps and
+corners. On that RTL the small build's top misses the slew limit of 320 ps
+at four pins, two in each lane: ``lane_host_status_o[0]`` at 468.3 ps and
 466.7 ps, and ``lane_host_mem_o[116]`` at 338.1 ps and 334.1 ps, each with
 the top's first buffer of the net behind it. The lane's timing model gives
 each of these outputs a capacitance of 40.9 fF and a transition of 391 ps
@@ -526,18 +527,21 @@ final report times these outputs within the limit, while its timing model
 lumps the wire from each output buffer to the pin at the buffer. The other
 runs meet every limit. The top meets setup at the slow corner by 5.8 ps.
 
-A second attempt loaded every output of the two blocks with 20 fF in
-their layouts (``set_load`` under a setting of the blocks' configuration),
-and laid out the lane, the readout lane and the small build again. The
-lane then held 11,449 hold buffers in 451,784 standard cells (2.5%, skew
-20.4 ps) and the readout lane 7,710 in 446,428 (1.7%, skew 30.8 ps), with
-every check met and both routed netlists proved as above. The small
-build's top met setup by 165.2 ps with 23,000 hold buffers in 196,112
-standard cells (11.7%), but missed the slew limit at four other pins of
-the same kind, ``lane_host_mem_o[64]`` at 472.9 ps and 464.8 ps and
-``lane_host_mem_o[106]`` at 358.3 ps and 358.2 ps, where the lane's model
-gives 42.2 fF and 379 ps. The load was therefore not kept, and the table
-gives the first attempt.
+A second attempt, on the synthesizable RTL of the same commit, loaded every
+output of the two blocks with 20 fF in their layouts (``set_load`` under a
+setting of the blocks' configuration), and laid out the lane, the readout
+lane and the small build again. The lane then held 11,449 hold buffers in
+451,784 standard cells (2.5%, skew 20.4 ps) and the readout lane 7,710 in
+446,428 (1.7%, skew 30.8 ps), with every check met and both routed netlists
+proved as above. The small build's top met setup by 165.2 ps with 23,000
+hold buffers in 196,112 standard cells (11.7%), but missed the slew limit at
+four other pins of the same kind, ``lane_host_mem_o[64]`` at 472.9 ps and
+464.8 ps and ``lane_host_mem_o[106]`` at 358.3 ps and 358.2 ps, where the
+lane's model gives 42.2 fF and 379 ps. The load was therefore not kept, and
+the table gives the first attempt. In the present RTL,
+``lane_host_status_o`` and ``lane_host_mem_o`` leave registers, and the
+blocks' runs limit the load and slew of every output (Flow, Small build). No
+layout of the present RTL is recorded yet (Not run).
 
 Every routed netlist is proved equal to its RTL except one module of the
 lane. The small build's top is proved equal to the reference of the boxed
@@ -1188,8 +1192,9 @@ the modules below whole, with the ports of the RTL.
    * - ``tmg_lane``
      - ``tmg_env``, ``tmg_env_slot`` (2 instances in ``tmg_env``),
        ``tmg_env_interp`` (2 instances in ``tmg_env``), ``tmg_frame``,
-       ``tmg_mix``, ``tmg_pd``, ``tmg_tq``, ``tmg_nco_table`` (32
-       instances), ``tmg_ram_sp`` (4 instances in ``tmg_env``)
+       ``tmg_mix``, ``tmg_pd``, ``tmg_pd_sample`` (8 instances in
+       ``tmg_pd``), ``tmg_tq``, ``tmg_nco_table`` (32 instances),
+       ``tmg_ram_sp`` (4 instances in ``tmg_env``)
    * - ``tmg_ro``
      - ``tmg_frame``, ``tmg_tq``, ``tmg_nco_table`` (64 instances)
 
@@ -1197,18 +1202,23 @@ the modules below whole, with the ports of the RTL.
 gated clocks at their ports. A module with two clock inputs can be compared
 alone only without the control rule, while in the top their registers sit
 behind the same clock gate cells as in the RTL. The envelope slot and
-interpolator take the slot's gated clock as well, but they are kept,
-because flattened into ``tmg_env`` they stop the proof of ``tmg_env``
-(below). Their own proofs run without the control rule, and the gate and
-its enable are proved in ``tmg_env``. ``tmg_pd`` takes the free clock and
-holds its own gate, as ``tmg_mix`` does, and is kept so that its products
-are proved apart from the rest of the lane. Its own proof ends undecided
-(Results below). The RAM wrapper is kept in the lane because, flattened
-into ``tmg_env``,
-the check's guide through the stages stopped on the clock gates of the
-four envelope memories, which it could not pair one to one, and the proof
-of ``tmg_env`` went on without the guide for over 15 minutes before it was
-stopped. Kept, each memory gate is proved with its wrapper alone. The
+interpolator take the slot's gated clock as well, but they are kept, because
+flattened into ``tmg_env`` they stop the proof of ``tmg_env`` (below). Their
+own proofs run without the control rule, and the gate and its enable are
+proved in ``tmg_env``. ``tmg_pd`` takes the free clock and holds its own
+gate, as ``tmg_mix`` does. The products, sums, rounding and saturation of
+each of its eight output samples sit in a ``tmg_pd_sample`` of their own,
+which is kept, so that each of its checks holds the 24 products of one
+sample. The check of ``tmg_pd`` then holds the history, gate, sets and
+output register, with the eight instances compared at their pins. A sample
+module takes the predistorter's gated clock at its one clock port, and the
+gate and its enable are proved in ``tmg_pd``. On commit 23877f8 ``tmg_pd``
+was kept whole, with all 192 products, and its proof ended undecided
+(Results below). The RAM wrapper is kept in the lane because, flattened into
+``tmg_env``, the check's guide through the stages stopped on the clock gates
+of the four envelope memories, which it could not pair one to one, and the
+proof of ``tmg_env`` went on without the guide for over 15 minutes before it
+was stopped. Kept, each memory gate is proved with its wrapper alone. The
 readout lane's weight memory is proved within its top.
 
 The check builds every kept module and the unit's top once more on its
@@ -1433,7 +1443,9 @@ because the layouts and CI that ran beside it needed its memory. The
 module holds 5,355 registers and 192 products of 16 by 16 bits between
 them. No routed netlist with the predistorter is therefore fully proved
 equal to its RTL. The crossbar, a unit of its own in the large build, and
-the small build's top, which holds it, are proved in one check each.
+the small build's top, which holds it, are proved in one check each. The
+per-sample modules, which split this proof into eight checks of one sample,
+have no recorded layout or proof yet (Not run).
 
 The release's checks follow. Both synthesized netlists are proved equal to
 their RTL, module by module. The synthesized netlist of ``tmg_fetch``, which has clock gates on
@@ -1937,16 +1949,25 @@ The data banks of the lanes and their larger control banks sit behind
 ``tmg_clk_gate`` instances, so an idle lane clocks none of them. A gate
 passes the clock in every cycle in which a register of its bank can load,
 and each register keeps its own load condition, so an extra edge changes
-nothing. Banks with an
-asynchronous reset also take the clock while ``rst_n`` is low, because a
-simulation that starts in reset gives the asynchronous clear no edge, and
-the clear then comes from the clock. No enable uses the timebase load strobe,
-which is combinational from ``sync_i``. The tables give the gates of the
-output lane (``tmg_lane``) and the readout lane (``tmg_ro``) with the flop
-count of each bank, taken from the widths of the elaborated RTL.
-Synthesis trims unread bits, so its counts are slightly lower. A
-"registered" enable is a flop loaded one cycle ahead from the lane's word
-pipeline, and the others are ORs of flops and of ports driven by flops.
+nothing. Banks with an asynchronous reset also take the clock while
+``rst_n`` is low, because a simulation that starts in reset gives the
+asynchronous clear no edge, and the clear then comes from the clock.
+
+No enable uses the timebase load strobe. Every lane, readout lane and the
+feedback unit forms that strobe itself from the host's registers
+``host_tb_load_now_o`` and ``host_tb_armed_o`` and the block's ``sync_i``
+(an immediate load, or ``sync_i`` while armed). The strobe is therefore
+combinational from ``sync_i`` inside each unit, but no path runs from
+``sync_i`` through the host into another unit.
+
+The tables give the gates of the output lane (``tmg_lane``) and the readout
+lane (``tmg_ro``) with the flop count of each bank, taken from the widths
+of the elaborated RTL. Synthesis trims unread bits, so its counts are
+slightly lower. A "registered" enable is a flop loaded one cycle ahead from
+the lane's word pipeline. The enable of the memory port's read data is a
+flop, or an AND of flops, that marks the cycle in which the memory's data
+for a read beat are ready, and the others are ORs of flops and of ports
+driven by flops.
 
 Timestamp queue
 ~~~~~~~~~~~~~~~
@@ -1994,12 +2015,12 @@ Frame unit
 
 The frame unit of every output and readout lane takes the clock of each
 register bank through a ``tmg_clk_gate`` with its test enable tied low,
-placed in the module that holds the bank. An enable is an OR of flops and
-of ports driven from flops (the queue's release register, the abort
-register of the host). No enable uses the timebase load strobe, which is
-combinational from ``sync_i``. Every flop keeps its own load condition, so a
-gate only removes edges in cycles in which no flop of its bank loads, and
-an extra edge is harmless. The three banks with an asynchronous reset (frame
+placed in the module that holds the bank. An enable is an OR of flops and of
+ports driven from flops (the queue's release register, the abort register of
+the host). No enable uses the timebase load strobe, which each lane forms
+from ``sync_i`` (above). Every flop keeps its own load condition, so a gate
+only removes edges in cycles in which no flop of its bank loads, and an
+extra edge is harmless. The three banks with an asynchronous reset (frame
 state, phase state and word registers) have ``!rst_n`` in their enable.
 Their flops clear with the gate closed, and the reset term only keeps the
 gated clock running through reset. It is needed in simulation, where the
@@ -2146,10 +2167,16 @@ Lane datapath and readout pipeline
      - 128
      - a word in the last two stages of the activity pipeline, abort, reset
    * - predistorter
-     - history, term, group and output registers of ``tmg_pd``
+     - history and output registers of ``tmg_pd``, term and group
+       registers of its eight ``tmg_pd_sample`` instances
      - 4,952
      - a nonzero own or source input, the seven cycles after, reset (see
        Predistorter)
+   * - memory port read data (``tmg_env``)
+     - ``host_rsp_rdata_q``
+     - 128
+     - the cycle after the access of a read beat that is not refused,
+       reset
    * - waveform memory, one per bank and half
      - macro
      - none
@@ -2192,6 +2219,11 @@ Lane datapath and readout pipeline
      - 593
      - a window notice, a window being walked, a word in the control
        pipeline, abort, reset
+   * - memory port read data
+     - ``host_rsp_rdata_q``
+     - 128
+     - the cycle after the access of a weight read beat that is not
+       refused (a flop), reset
    * - weight memory
      - macro
      - none
@@ -2202,10 +2234,12 @@ load of its bank falls in a cycle with the enable high and that no register
 of the bank changes while the enable is low. The gated banks with an
 asynchronous reset (mixer word register, envelope control, word control)
 are also asserted to be zero from the second cycle of a reset, and so is
-``lane_dac_data_o``, the predistorter's output register.
+``lane_dac_data_o``, the predistorter's output register. The read data of
+the memory port are asserted to be zero in the first cycle after a reset
+and to hold between read beats.
 
 What an idle lane still clocks on the free clock, counted the same way,
-is 748 flops in an output lane and 727 in a readout lane.
+is 761 flops in an output lane and 730 in a readout lane.
 
 .. list-table::
    :header-rows: 1
@@ -2238,24 +2272,24 @@ is 748 flops in an output lane and 727 in a readout lane.
      - 35
      - none
      - control with reset, a few flops each
-   * - predistorter active set, zero flags, flush counter and clip
-       (``tmg_pd``)
-     - 402
+   * - predistorter active set, commit register, capture select, zero
+       flags, flush counter and clip (``tmg_pd``)
+     - 413
      - none
-     - the active set loads only on a commit, and the rest is control
-       with reset
+     - the sets load only on a commit, and the rest is control with reset
    * - readout control: gate enables and their history, accumulate
-       controls, window walk, weight lock, result valid bits, faults, host
-       port
+       controls, window walk, weight lock and its status flag, result
+       valid bits, faults, host port and its ready and error answers
      - none
-     - 109
+     - 112
      - the enables of the gates above and the control that forms them
    * - NCO and mixer valid bits
      - 25
      - 32
      - drive the gate enables of their own data
-   * - envelope read turn, bank select and host port (``tmg_env``)
-     - 13
+   * - envelope read turn, bank select, host port and its ready and error
+       answers (``tmg_env``)
+     - 15
      - none
      - change with host accesses and bank swaps, one flop or two each
 
@@ -2304,9 +2338,11 @@ Predistorter
 Every output lane places a predistorter (``tmg_pd``) between its mixer and
 ``lane_dac_data_o``, and the top places one crossbar (``tmg_xt``) that
 carries each lane's mixer word to the lanes that cancel it. The predistorter
-adds 5 cycles (``PD_LATENCY``) from the mixer to the DAC port. No figure of
-the builds above includes the two units, because the builds have not been
-synthesized or laid out with them.
+adds 5 cycles (``PD_LATENCY``) from the mixer to the DAC port. The
+synthesis and layout figures under Results hold both units, with
+``tmg_pd`` as one module and the crossings of the lane's ports as they
+stood at commit 23877f8. The per-sample modules and the registered
+crossings below have no recorded synthesis or layout yet (Not run).
 
 Lane and top
 ------------
@@ -2323,18 +2359,19 @@ muted must still refuse its source words. ``lane_dac_data_o`` is the
 predistorter's output register, and its ``pd_clip_o`` goes to the host as
 ``lane_host_clip_o``.
 
-The lane keeps its own time 40 samples (five words) ahead of
-``timebase_o``. ``lane_timebase_q`` leaves reset at 40, steps to
-``host_timebase_i`` + 48, and loads ``host_lane_tb_value_o``, which the
-host forms with the 40 samples already added. The queue, the frame unit and
-the envelope work in lane time with their leads unchanged (a release lead
-of 16 cycles, a slack of 3, a command lead of 8), so word W is in the mixer
-word register in the cycle in which ``timebase_o`` equals W - 40, and on
-``dac_data_o`` five cycles later, in its own cycle. Against ``timebase_o``
-the release lead of an output lane is therefore 21 cycles, and every step
-that the lane times against its own time (bank swaps, load cuts, slot
-retirement) comes five cycles earlier than before. Readout lanes and the
-feedback unit keep ``timebase_o`` and ``host_tb_value_o``.
+The lane keeps its own time 40 samples (five words) ahead of ``timebase_o``.
+``lane_timebase_q`` leaves reset at 40, steps to ``host_timebase_i`` + 48,
+and loads ``host_lane_tb_value_o``, which the host forms with the 40 samples
+already added, in the cycles of the load strobe that the lane forms from
+``sync_i`` and the host's registers (Clock gates of the lanes). The queue,
+the frame unit and the envelope work in lane time with their leads unchanged
+(a release lead of 16 cycles, a slack of 3, a command lead of 8), so word W
+is in the mixer word register in the cycle in which ``timebase_o`` equals
+W - 40, and on ``dac_data_o`` five cycles later, in its own cycle. Against
+``timebase_o`` the release lead of an output lane is therefore 21 cycles,
+and every step that the lane times against its own time (bank swaps, load
+cuts, slot retirement) comes five cycles earlier than before. Readout lanes
+and the feedback unit keep ``timebase_o`` and ``host_tb_value_o``.
 
 The host adds the 40 samples to the load value, because an add in the lane
 would sit ahead of the queue's load-limit compare, already a long path. It
@@ -2350,8 +2387,9 @@ asserted on the host's shadow sets, which every commit copies.
 
 ``tmg_top`` connects every lane's ``lane_xt_word_o``, ``lane_xt_select_o``
 and ``lane_xt_source_o`` to ``tmg_xt``, and returns the selected words,
-nonzero flags and pre-cursor samples to the lane. Each lane also takes its
-shadow set and commit pulse from the host.
+their nonzero flags, the pre-cursor samples and the nonzero flags of the
+pre-cursor samples' lanes (``xt_lane_source_nonzero_i``) to the lane. Each
+lane also takes its shadow set and commit pulse from the host.
 
 Host registers
 --------------
@@ -2364,6 +2402,14 @@ its registers and whether the write's value is refused. ``tmg_host`` then
 answers OKAY, SLVERR for a bad strobe or a refused value, or DECERR as for
 any other address, and passes the taken write back (``host_pd_wr_i``).
 
+A ``PD_COMMIT`` write is held back for one cycle (``pd_host_wr_hold_o``).
+The module decodes it in a cycle in which it is presented and the write
+response channel will be free in the next, sets ``commit_ready_q``, and
+loads ``commit_q`` with the written bits when the strobes are whole. The
+port takes the held write in the next cycle h, because the master keeps it
+presented and the response channel is then free, so the commit pulse leaves
+a register in the handshake cycle. Every other write keeps its timing.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 15 55
@@ -2374,10 +2420,14 @@ any other address, and passes the taken write back (``host_pd_wr_i``).
    * - ``shadow_q``
      - 394 a lane
      - shadow sets, identity after reset, kept by an abort, read back
+   * - ``commit_ready_q``
+     - 1
+     - a ``PD_COMMIT`` write decoded in the cycle before, taken in this
+       cycle
    * - ``commit_q``
      - N_OUT
-     - ``PD_COMMIT`` bits in the cycle after the write, to each lane's
-       ``host_pd_commit_i``
+     - ``PD_COMMIT`` bits in the cycle of the write's handshake, to each
+       lane's ``host_pd_commit_i``
    * - ``clip_clear_q``
      - N_OUT
      - ``PD_CLIP`` clears in the cycle after the write
@@ -2400,24 +2450,28 @@ the large build and 788 in the small build.
 Paths across the lane's ports
 -----------------------------
 
-Three paths of the predistorter now cross the lane's ports and have not
-been timed in the lane. The commit pulse selects between the shadow and
-the active set for ``lane_xt_select_o``, and that select runs through the
-crossbar's AND-OR trees back into ``xt_word_q`` and into the gate enable.
-The pre-cursor sample from ``tmg_xt`` feeds the multipliers of sample 7,
-which kept 134 ps in the unit's layout estimate with the same port budget.
-The source nonzero flags reach the gate enable directly. The lane met its
-layout estimate with 18 ps to spare on the RTL of release 1.0, before the
-predistorter joined it, and the predistorter alone met its own with 5 ps.
+Every path of the predistorter across the lane's ports starts at a
+register. The commit pulse ``host_pd_commit_i`` is ``commit_q`` of the host.
+The word select ``lane_xt_select_o`` is the lane's ``capture_select_q`` and
+the pre-cursor select ``lane_xt_source_o`` comes from ``active_set_q``. Each
+runs through the crossbar's AND-OR trees, which choose among the crossbar's
+word registers, back into ``xt_word_q`` or the gate enable of the lane. The
+gate enable takes the crossbar's two nonzero flags, each a flag register
+behind a select mux, and compares no crossbar data. The longest of these
+paths is the pre-cursor sample, which runs on into the multipliers of
+sample 7 in the same cycle and has a stated budget (Constraints).
 
 Pipeline
 --------
 
-The mixer word X(w) of a lane is on ``mix_pd_word_i`` in cycle c, the
-source words A(w) of the same cycle reach the lane one cycle later through
-the register of ``tmg_xt``, and the output word Y(w) is on
-``pd_dac_data_o`` in cycle c + 5. The table gives the registers loaded at
-the end of each cycle for word w.
+The mixer word X(w) of a lane is on ``mix_pd_word_i`` in cycle c, the source
+words A(w) of the same cycle reach the lane one cycle later through the
+register of ``tmg_xt``, and the output word Y(w) is on ``pd_dac_data_o`` in
+cycle c + 5. The table gives the registers loaded at the end of each cycle
+for word w. The sum registers of cycles c + 2 and c + 3, and the adds and
+saturation of c + 4, are those of the eight ``tmg_pd_sample`` instances
+(``g_sample[j].u_sample``, ``LAST`` set for sample 7), which take the clock
+of the predistorter's gate. The other registers are in ``tmg_pd``.
 
 .. list-table::
    :header-rows: 1
@@ -2435,10 +2489,10 @@ the end of each cycle for word w.
      - A(w) from the crossbar, forced to zero when word w is muted or
        disabled (``zero_q1``)
    * - c + 2
-     - ``sum_term_q3``, ``sum_precursor_q3``, ``zero_q3``
+     - ``sum_term_q3``, ``sum_precursor_q3`` (sample 7), ``zero_q3``
      - 192 products and the first adds
    * - c + 3
-     - ``sum_group_q4``, ``sum_precursor_q4``, ``zero_q4``
+     - ``sum_group_q4``, ``sum_precursor_q4`` (sample 7), ``zero_q4``
      - sums of four terms
    * - c + 4
      - ``pd_dac_data_o``, ``pd_clip_o``
@@ -2467,14 +2521,21 @@ full precision. A product takes 32 bits, a pair 33, a group 35 and the sum
 than 2^35. Each stage has at most one multiply and one add, or two levels
 of adds, in its path.
 
-The active set (``active_set_q``) is loaded with the shadow set in the
-commit cycle k. In that cycle ``pd_xt_select_o`` already names the new
-sources, so ``xt_word_q`` takes the new lane's word, and ``xt_tail_q`` of a
-source whose select changes is loaded with zero. The products of cycle
-k + 1 use the new set, and their word is the one on ``pd_dac_data_o`` in
-cycle k + 4. ``pd_xt_source_o`` follows the active set, so the pre-cursor
-sample of cycle k, which belongs to the last word of the old set, still
-comes from the old lane.
+A ``PD_COMMIT`` write with its handshake in cycle h reaches the lane as
+``host_pd_commit_i``, high in h. At the end of h the lane loads the capture
+select ``capture_select_q`` with the sources of the shadow set, and its own
+``commit_q``, which is high in the commit cycle k = h + 1. At the end of k
+the active set (``active_set_q``) is loaded with the shadow set. Both loads
+see the same shadow set, because the port takes no other write in h and a
+write taken in k stores its fields only at the end of k. In k,
+``pd_xt_select_o``, the capture select, already names the new sources, so
+``xt_word_q`` takes the new lane's word, and ``xt_tail_q`` of a source whose
+select changes is loaded with zero. The products of cycle k + 1 use the new
+set, and their word is the one on ``pd_dac_data_o`` in cycle k + 4.
+``pd_xt_source_o``, the pre-cursor select, follows the active set, so the
+pre-cursor sample of cycle k, which belongs to the last word of the old set,
+still comes from the old lane. In every other cycle the two selects are
+equal.
 
 Clock gate
 ----------
@@ -2485,14 +2546,14 @@ Its enable is
    pd_clk_en = not rst_n or own_nonzero or xt_nonzero or (flush_count_q != 0)
 
 where ``own_nonzero`` is a nonzero ``mix_pd_word_i`` with its zero flag
-clear, and ``xt_nonzero`` is either source's ``xt_pd_nonzero_i`` or a
-nonzero ``xt_pd_precursor_i`` while ``zero_q1`` is clear. The counter
+clear, and ``xt_nonzero`` is either source's ``xt_pd_nonzero_i`` or
+``xt_pd_source_nonzero_i`` while ``zero_q1`` is clear. The counter
 ``flush_count_q`` (3 bits) is loaded with 7 in a cycle with ``own_nonzero``,
 ``xt_nonzero`` or an abort, and otherwise counts down to zero. Reset sets it
 to 7. Reset also holds the gate open, as in the other gates of the lane,
 because a simulation that starts in reset gives the asynchronous clears no
-edge. Unlike the banks of the other gates, the predistorter's registers
-have no load condition of their own. They load in every cycle that the gate
+edge. Unlike the banks of the other gates, the predistorter's registers have
+no load condition of their own. They load in every cycle that the gate
 passes, which is safe because every input of the pipeline is zero from the
 cycle after the last nonzero word on.
 
@@ -2503,12 +2564,16 @@ in cycle c opens. The gate is therefore closed from cycle c + 8 when no
 reload follows, and every gated register then holds zero, the output
 register included. A source word needs two edges fewer.
 
-In a commit cycle that moves a source, ``xt_pd_nonzero_i`` already shows
-the new lane while the pre-cursor sample comes from the old one. A nonzero
-pre-cursor sample therefore reloads the counter by itself, because a closed
-gate would otherwise drop the old lane's last pre-cursor product. In every
-other cycle both ports show the same word and the pre-cursor sample adds
-no reload.
+In a commit cycle that moves a source, ``xt_pd_nonzero_i`` already shows the
+new lane while the pre-cursor sample comes from the old one.
+``xt_pd_source_nonzero_i`` is the crossbar's flag of the old lane's word, so
+a nonzero word of the old lane reloads the counter by itself, because a
+closed gate would otherwise drop the old lane's last pre-cursor product. The
+flag covers the whole word, so it also reloads the counter when only samples
+other than sample 0 are nonzero, which keeps the gate open longer and
+changes no output. In every other cycle both flags belong to the same lane
+and the source flag adds no reload. Both flags are crossbar registers behind
+a select mux, so the enable compares no crossbar data.
 
 A muted or disabled word is forced to zero at the own input, and the
 source words and pre-cursor samples taken for it are forced to zero by
@@ -2538,6 +2603,14 @@ Registers
      - 394
      - free, loaded by a commit
      - identity set
+   * - ``commit_q``
+     - 1
+     - free
+     - zero
+   * - ``capture_select_q``
+     - 10
+     - free, loaded by the host's commit pulse
+     - both sources off
    * - ``zero_q1`` to ``zero_q4``
      - 4
      - free
@@ -2558,11 +2631,11 @@ Registers
      - 320
      - gated
      - zero
-   * - ``sum_term_q3``, ``sum_precursor_q3``
+   * - ``sum_term_q3``, ``sum_precursor_q3`` (``tmg_pd_sample``)
      - 3,200
      - gated
      - none
-   * - ``sum_group_q4``, ``sum_precursor_q4``
+   * - ``sum_group_q4``, ``sum_precursor_q4`` (``tmg_pd_sample``)
      - 872
      - gated
      - none
@@ -2571,22 +2644,26 @@ Registers
      - gated
      - zero
    * - total
-     - 5,354
+     - 5,365
      - 4,952 gated
      -
 
 A lane computes 192 signed 16 x 16 products a cycle (8 samples of 16 own
 and 2 x 4 crosstalk taps), 95 pair adds of 33 bits, 24 sums of four terms
-and 8 final sums of 36 bits with their saturation.
+and 8 final sums of 36 bits with their saturation. Each ``tmg_pd_sample``
+holds the products, pair adds, group sums, final sum and saturation of one
+sample, with its term and group registers.
 
 ``tmg_xt`` holds every lane's mixer word and its nonzero flag, 129 flops a
 lane (1,032 in the large build, 258 in the small build), with an
 asynchronous reset to zero. A lane's register is loaded while the new word
 or the held word is nonzero, so it stays still while the lane is silent.
 The selects follow the register as AND-OR trees. Each source of each lane
-takes the word and flag of the lane named by its ``pd_xt_select_i`` entry,
-and sample 0 of the lane named by its ``pd_xt_source_i`` entry, with zero
-for a disabled source or a lane at or above N_OUT.
+takes the word and flag of the lane named by its ``pd_xt_select_i`` entry
+(``xt_pd_word_o``, ``xt_pd_nonzero_o``), and sample 0 and the flag of the
+lane named by its ``pd_xt_source_i`` entry (``xt_pd_precursor_o``,
+``xt_pd_source_nonzero_o``), with zero for a disabled source or a lane at
+or above N_OUT.
 
 Checks
 ------
@@ -2606,13 +2683,19 @@ The bound checkers ``tmg_pd_chk``, ``tmg_xt_chk``, ``tmg_lane_chk``,
        counter is 7 after reset and after a reload, and otherwise one less
        or zero.
    * - commit
-     - The active set changes only at the end of a commit cycle and then
-       equals that cycle's shadow set. Commits are at least two cycles
-       apart. Where the instance is given its lane (in the unit
-       testbench), no enabled source names the lane itself. A source whose
-       select a commit changes has an empty tail in the next cycle. The
-       select ports follow the shadow set in a commit cycle and the active
-       set otherwise.
+     - The host's commit pulse is never high in two consecutive cycles, and
+       the shadow set holds still in the cycle after it. ``commit_q`` is
+       the pulse of the cycle before. The active set changes only at the
+       end of a cycle with ``commit_q`` and then equals that cycle's shadow
+       set. Where the instance is given its lane (in the unit testbench),
+       no enabled source names the lane itself. A source whose select a
+       commit changes has an empty tail in the next cycle.
+   * - selects
+     - The word select is ``capture_select_q``. It equals the shadow select
+       of the host's pulse in the commit cycle and the active set's select
+       in every other cycle, and changes only in the cycle after a pulse.
+       The pre-cursor select is the active set's and changes only in the
+       cycle after a commit cycle.
    * - own lane
      - For every lane of the build and both of its sources, neither the
        select of a commit, nor the select on the crossbar's word port, nor
@@ -2623,7 +2706,8 @@ The bound checkers ``tmg_pd_chk``, ``tmg_xt_chk``, ``tmg_lane_chk``,
        instantiated.
    * - crossbar inputs
      - A disabled source, or one at or above N_OUT, brings no nonzero flag
-       and a zero pre-cursor sample.
+       on the word port, and a zero pre-cursor sample and no source flag on
+       the pre-cursor port.
    * - output
      - The output is zero in the first five cycles after reset and five
        cycles after a zero-flagged word. With the identity set active and
@@ -2637,15 +2721,21 @@ The bound checkers ``tmg_pd_chk``, ``tmg_xt_chk``, ``tmg_lane_chk``,
        leaves register and flag unchanged. Each selected word and
        pre-cursor sample is the named lane's word of the previous cycle,
        or zero for a disabled source, a lane at or above N_OUT, or the
-       first cycle after reset. The nonzero flag matches the selected
-       word.
+       first cycle after reset. The selected word and its flag, and the
+       pre-cursor sample and the source flag, are those of the named
+       lane's register and flag. The nonzero flag matches the selected
+       word, and the source flag is set exactly when the word of the lane
+       that the pre-cursor select names was nonzero in the previous
+       cycle.
    * - lane
      - The lane's time equals ``timebase_o`` + 40, loads included. A muted
        word has its zero flag set, a zero-flagged mixer word is zero, and
        so is the word on ``lane_dac_data_o`` five cycles later. A word cut
        by a load reaches the mixer word register as zero. The mixer word
        register keeps the rules of its gate, and ``lane_dac_data_o`` is
-       zero from the second cycle of a reset.
+       zero from the second cycle of a reset. The load strobe that each
+       lane, readout lane and the feedback unit forms equals the host's in
+       every cycle (``tmg_top_chk``).
    * - host
      - A refused write is not taken, and no shadow register changes
        without a taken write to a predistorter register. Write and read
@@ -2655,17 +2745,26 @@ The bound checkers ``tmg_pd_chk``, ``tmg_xt_chk``, ``tmg_lane_chk``,
        and only a source write is refused. A taken write to a tap, source
        or crosstalk tap register stores its fields in the next cycle, and
        every register reads back its fields, ``PD_COMMIT`` zero and
-       ``PD_CLIP`` the clip bits. A ``PD_COMMIT`` write gives one commit
-       pulse with its bits in the next cycle, in which the shadow sets are
-       those of the write's cycle, and a ``PD_CLIP`` clear likewise. No
-       enabled shadow source names its own lane or one at or above N_OUT. ``CLIP`` is set in the cycle after a
-       clip, held without a clear, cleared by a clear without a clip, and
-       set by nothing else. The output lanes' load value is the load value
-       plus 40 (``tmg_host_chk``).
+       ``PD_CLIP`` the clip bits. A ``PD_COMMIT`` write is held until the
+       cycle after one in which it is presented with the port free in the
+       next cycle, and is still presented then. No other write is held.
+       Its commit pulse comes in the cycle of its handshake with the
+       written bits, or with none for a partial strobe, and lasts one
+       cycle, and the shadow sets hold still in that cycle and the next. A
+       ``PD_CLIP`` clear pulse comes in the cycle after its write. No
+       enabled shadow source names its own lane or one at or above N_OUT.
+       ``CLIP`` is set in the cycle after a clip, held without a clear,
+       cleared by a clear without a clip, and set by nothing else. At the
+       port, a write to any other address is taken in the first cycle in
+       which it is presented with no response offered, and a ``PD_COMMIT``
+       write in the first such cycle that follows a cycle in which it was
+       presented. A commit with a partial strobe gets SLVERR. The output
+       lanes' load value is the load value plus 40 (``tmg_host_chk``).
 
 Covers are placed on a gate closing eight cycles after a nonzero own word,
 a reload by a source word while the own word is zero and the counter has
 run out, a commit that changes a source while the source word is nonzero,
+a commit cycle in which only the old source's flag reloads the counter,
 and a clip.
 
 Synthesis of the unit
@@ -2673,8 +2772,9 @@ Synthesis of the unit
 
 ``tmg_pd`` was synthesized alone at commit 50b3778 with the script,
 constraints and slow-corner cells of the unit runs, from the large build's
-file list with the unit added, before the lane instantiated it. The run
-took 10 s and peaked at 0.64 GB. The lane with the predistorter is
+file list with the unit added, before the lane instantiated it. The run took
+10 s and peaked at 0.64 GB. The lane with the predistorter of commit
+23877f8, before the per-sample modules and the registered crossings, is
 synthesized, laid out and proved as given under Results.
 
 .. list-table::
@@ -2691,15 +2791,15 @@ synthesized, laid out and proved as given under Results.
      - -352.6
      - +5
 
-The layout estimate meets the clock. Its latest path runs from a
-coefficient of the active set (``active_set_q[257]``), which drives the
-multipliers of all eight samples, through a product pair into
-``sum_term_q3`` (+5 ps). The worst paths with an ideal clock start at
-``xt_pd_precursor_i``, where the input delay of the unit's ports leaves time
-for the multiply alone, and the estimate gives them +134 ps. Synthesis keeps
-one register fewer than the table under Registers, because the top bit of
-sample 7's single pre-cursor term repeats its sign bit. The unit alone was
-not laid out, and its power is measured within the lane (Power).
+The layout estimate meets the clock. Its latest path runs from a coefficient
+of the active set (``active_set_q[257]``), which drives the multipliers of
+all eight samples, through a product pair into ``sum_term_q3`` (+5 ps). The
+worst paths with an ideal clock start at ``xt_pd_precursor_i``, where the
+input delay of the unit's ports leaves time for the multiply alone, and the
+estimate gives them +134 ps. Synthesis kept one register fewer than that RTL
+holds (5,354), because the top bit of sample 7's single pre-cursor term
+repeats its sign bit. The unit alone was not laid out, and its power is
+measured within the lane (Power).
 
 Not run
 =======
@@ -2717,6 +2817,11 @@ Not run
        output limits
      - Set in the flow (Flow, Small build, and Constraints), but not yet
        laid out on the RTL whose figures are given above.
+   * - synthesis, layout, equivalence and power of the present RTL
+     - The figures above are of the commits named with them, which come
+       before the per-sample modules of the predistorter, the registered
+       crossings between the host, the lanes and the crossbar, the
+       registered memory answers and the load strobe formed in each unit.
    * - routed netlist simulation
      - Not run. ``make netlist`` runs on the synthesized netlist of the
        small build.
@@ -2725,10 +2830,13 @@ Not run
    * - ``report_power`` with a clock tree and wire parasitics
      - Not run. The figures under Power are of the synthesized netlist with
        an ideal clock.
-   * - equivalence of the predistorter module
-     - Undecided. Its proof ran out of its budget, and a longer run was
+   * - equivalence of the predistorter
+     - Undecided on commit 23877f8, where ``tmg_pd`` held all 192
+       products. Its proof ran out of its budget, and a longer run was
        stopped (Equivalence). Every other module and every routed netlist
-       against its synthesized netlist is proved.
+       against its synthesized netlist is proved. No result of the checks
+       of the eight ``tmg_pd_sample`` instances and of ``tmg_pd`` around
+       them is recorded yet.
 
 The figures above are of the commit named with them, and those of the
 release sections of commit 9f55fb3. Units edited since must be measured again with ``make synth``
