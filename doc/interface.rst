@@ -651,9 +651,9 @@ Clock gating
 The register groups of an output lane take their clock through clock gates.
 A gate passes the clock in the cycles listed below, which include every
 cycle in which a register of its group loads, and in reset. Each enable is
-a register, an OR of a few registers of the same clock, or a port driven
-from a register, so it adds nothing to the clock period, and no pipeline
-changes its latency.
+a register, a few registers of the same clock combined by an OR or an AND,
+or a port driven from a register, so it adds nothing to the clock period,
+and no pipeline changes its latency.
 
 .. list-table::
    :header-rows: 1
@@ -695,13 +695,17 @@ changes its latency.
    * - mixer word
      - the register of the mixer word that the predistorter takes
      - while a word of a pulse reaches it, and in an abort
+   * - memory port read data
+     - the register that holds the data of a waveform read beat for the
+       host memory port
+     - in the cycle after the access of a read beat that is not refused
 
-An idle lane therefore clocks none of these groups. What stays on the free
-clock is its timebase copy, the queue's limits, which are judged again in
-every cycle, and a few hundred flags, valid bits and fault bits (the
-Implementation manual, Clock gates of the lanes). The NCO takes five cycles
-(``NCO_LAT``), the envelope five (``ENV_LAT``) and the mixer two
-(``MIX_LAT``).
+An idle lane therefore clocks none of these groups, except the memory port's
+read data for host reads. What stays on the free clock is its timebase copy,
+the queue's limits, which are judged again in every cycle, and a few hundred
+flags, valid bits and fault bits (the Implementation manual, Clock gates of
+the lanes). The NCO takes five cycles (``NCO_LAT``), the envelope five
+(``ENV_LAT``) and the mixer two (``MIX_LAT``).
 
 Each waveform memory (one per bank and half) also takes its clock through a
 gate. Its clock runs only in a cycle in which the memory is read for the
@@ -709,7 +713,9 @@ slots or accessed by the host. The gate's enable is the memory's request,
 which is combinational and is latched by the gate before the rising edge,
 so accesses, their cycles and the read data are the same as on the free
 clock. An idle lane's waveform memories take no clock except for host
-accesses.
+accesses. The read data of a beat stay in their register until the next
+read beat that is not refused, and the beat's ready and error answers are
+registers on the free clock.
 
 Mute, faults and unmute
 -----------------------
@@ -1054,7 +1060,8 @@ window data, drop FIFO and word control have gates of their own. The gates
 of the table below take an enable that is a register loaded one cycle ahead
 from the lane's word pipeline. No gate adds to the clock period, and no
 pipeline changes its latency. The window walk's flags, the drop registers,
-the weight memory's port and the faults stay on the free clock.
+the control of the weight memory's port with its ready and error answers,
+and the faults stay on the free clock.
 
 .. list-table::
    :header-rows: 1
@@ -1093,6 +1100,13 @@ combinational and is latched by the gate before the rising edge, so reads,
 writes and their timing are the same as on the free clock. In synthesis
 each of its rows of macros has its own gate and only the row addressed is
 clocked.
+
+The register that holds the data of a weight read beat for the host memory
+port takes its clock through a gate as well. Its enable is a register
+loaded in the access cycle of a read beat that is not refused, so the clock
+runs only in the cycle after such an access, and the data stay in the
+register until the next one. An idle readout lane clocks it only for host
+reads.
 
 Results
 -------
