@@ -826,15 +826,16 @@ gives the outcome of the latest run of that test.
        eight-wake program at M + 47
      - top cases ``pd_*``, random seeds tagged ``pd``, ``make feedback``
      - see Predistorter at the top level
-   * - Crossbar words, nonzero flags and pre-cursor samples against the
-       named lanes, with any selects, and each lane's register held while
-       the lane is silent
+   * - Crossbar words, pre-cursor samples and both nonzero flags against
+       the named lanes, each straight from the named lane's register, with
+       any selects, and each lane's register held while the lane is silent
      - proofs ``xt@prove2``, ``xt@prove3``, ``xt@prove8``, and
        ``tmg_xt_chk`` in every simulation
      - three proofs pass (see Formal under Results)
    * - Predistorter registers: refusal of a source naming its own lane or
        one outside the build, the map's hits and holes, stored fields and
-       read-back, commit and clear pulses, ``CLIP`` set and clear
+       read-back, a commit held for a cycle and taken in the next, commit
+       and clear pulses, ``CLIP`` set and clear
      - proofs ``host_pd@prove2``, ``host_pd@prove3``, ``host_pd@prove8``,
        and ``tmg_host_pd_chk`` in every top-level simulation
      - three proofs pass (see Formal under Results)
@@ -855,7 +856,9 @@ the lanes (see Predistorter in the model).
 wired as the lanes and the top will wire them, with the bound checkers of
 both units. The testbench stands in for the mixers and the host. It drives
 every lane's mixer word and zero flag, the shadow sets, the commit pulses,
-the abort and the reset, with all inputs zero while ``rst_n`` is low.
+the abort and the reset, with all inputs zero while ``rst_n`` is low. As the
+host does, it pulses each commit in the cycle before the commit acts and
+holds the shadow set over both cycles.
 
 ``dv/unit/pd/vectors.py`` writes the stimulus and the expected output for
 four seeds, SEED to SEED + 3, into the test's folder before the simulation,
@@ -865,13 +868,13 @@ The unit rule of the Makefile runs it for every unit folder that holds a
 and clip flag, and it checks that each lane's gate enable ``pd_clk_en`` is
 low in every cycle that follows seven cycles without a reload of the
 counter. Reloads are a nonzero own word, a nonzero source word under an own
-word that is neither muted nor disabled, the old source's nonzero
-pre-cursor sample in a commit cycle, an abort and reset. A second
-``tmg_xt`` takes the same lane words with selects drawn every cycle,
-lanes 3, 7 and 15 and a victim's own lane among them, which the host would
-refuse, and its six selected words, nonzero flags and pre-cursor samples
-are compared with the model's crossbar in every cycle. The testbench prints
-``PASS`` only if every comparison holds.
+word that is neither muted nor disabled, the old source's nonzero word in a
+commit cycle, an abort and reset. A second ``tmg_xt`` takes the same lane
+words with selects drawn every cycle, lanes 3, 7 and 15 and a victim's own
+lane among them, which the host would refuse, and its six selected words,
+pre-cursor samples and both nonzero flags are compared with the model's
+crossbar in every cycle. The testbench prints ``PASS`` only if every
+comparison holds.
 
 Each seed holds about 1,750 cycles:
 
@@ -894,7 +897,8 @@ Each seed holds about 1,750 cycles:
   is closed;
 * two aborts in mid-traffic, one with traffic in the next cycle and one
   followed by zero words, and two resets of one to three cycles with
-  traffic in the first cycle after each and a commit in that cycle.
+  traffic in the first cycle after each and a commit pulsed in that cycle,
+  which acts in the next.
 
 The generator fails when its four seeds miss a saturation of either sign,
 a tie, a moved source, a history clear, a source sample under a muted word,
@@ -912,10 +916,10 @@ reset and kept by an abort, the gate closing eight cycles after a one-word
 pulse, and agreement with the double-precision filter of
 ``dv/model/ideal.py`` within half an LSB.
 
-``make unit UNIT=pd`` was run six times in the simulator on the
-testbench's last commit, with the results below. No checker assertion
-fired, and the model's checks pass. No top-level test, coverage, mutant,
-lint or synthesis run was made on the predistorter.
+``make unit UNIT=pd`` was run six times in the simulator on the testbench
+and RTL of commit 7336d2c, before the second crossbar and the lane's commit
+register, with the results below. No checker assertion fired, and the
+model's checks passed.
 
 ======= ======== ================ =================== ========== ======
 SEED    seeds    words and flags  closed-gate cycles  mismatches result
@@ -1489,12 +1493,11 @@ after its commit, the closest the testbench allows, and a commit of L7 4
 cycles after the write that enables it. The commit of L5 acts among
 disabled words, so its words show a lost commit but not its exact cycle.
 
-The port takes a write every second cycle, and a commit can follow a
-source write by 2 cycles, but the testbench places a commit no closer than
-4 cycles after the write before it (see Predistorter at the top level), so
-``pd_commit_steps`` and ``pd_mutual_small`` commit 7 cycles apart, each 4
-cycles after the source write that it copies. Commits in consecutive port
-slots are not reached by any top-level case.
+The port takes a write every second cycle, and a commit can follow a source
+write by 2 cycles. ``pd_commit_steps`` and ``pd_mutual_small`` commit 7
+cycles apart, each 4 cycles after the source write that it copies. Commits
+in consecutive port slots are placed by the directed tests and the seeds
+tagged ``rate`` (see Register port), not by these cases.
 
 Two of the situations aimed at were covered already. ``pd_commit_move``
 moves a source between two playing lanes, and its last old-set word (DAC
@@ -1503,25 +1506,12 @@ set to zero. ``pd_mutual_play`` commits lanes that name each other in one
 write, and ``pd_commit_ring`` adds a write that moves every source of a
 ring.
 
-The seven cases were run alone (``make build/test/case/<name>.result``) on
-the RTL of commit 2e7d8f3, together with the 28 older ``pd_*`` cases and
-``chain``. That RTL takes a ``PD_COMMIT`` write in the cycle in which it is
-presented, a cycle before the handshake for which the testbench times it,
-so each of its commits acts a cycle early. The six large-build cases and
-``pd_mutual_small`` fail there on the DAC words of their commits, and 13
-older cases with timed commits fail the same way, eight of them also for
-the spacing given below. With the testbench as it
-stood before it presented commits a cycle early, all 35 cases and
-``chain`` pass on that RTL, and the seven new cases pass at start-state
-seeds 1 to 3. On the RTL of commit 97b4648, which takes a ``PD_COMMIT``
-write a cycle after it is presented, the seven new cases, ``chain`` and 20
-of the older cases pass with the present testbench. The other eight
-(``pd_abort``, ``pd_commit_abort``, ``pd_commit_clear``, ``pd_commit_load``,
-``pd_commit_mute_edge``, ``pd_refused_commit``, ``pd_shadow_commit`` and
-``pd_shadow_commit_play``) time a commit 3 cycles after the write before
-it. The testbench reports that commit as too late and drops it, so their
-words differ after it. No random seed, coverage, mutant, lint or synthesis
-run was made with these cases.
+The testbench presents every timed commit of these cases in the cycle
+before its target, since the port takes a commit one cycle after it is
+presented, and fails a case whose commit handshake falls in another cycle
+(see Register port). A commit that acts a cycle early or late also changes
+the DAC words around its boundary, as given above, which the model's
+comparison finds.
 
 Sets and commits seen on the DAC
 --------------------------------
@@ -1731,48 +1721,23 @@ manual gives them, and from L + 14 they must be zero.
 
 Every timed commit of these tests except those of ``pd_commit_idle`` and the
 one after the reset in ``reset_access`` follows another write at once, and
-there the port takes a commit 2 cycles after the write before it under the
-old rule and the new alike. Only those two tests check the cycle in which a
-commit is taken when the port was idle. The manual has the handshake of a
-commit in the first cycle h in which another write would be taken and
-whose previous cycle h - 1 had both valids high and was no earlier than the
-first cycle in which the ready outputs can rise, so a commit presented from
-the release is taken one cycle after the first cycle in which another write
-would be.
+there the port takes a commit 2 cycles after the write before it. Only those
+two tests check the cycle in which a commit is taken when the port was idle.
+The manual has the handshake of a commit in the first cycle h in which
+another write would be taken and whose previous cycle h - 1 had both valids
+high and was no earlier than the first cycle in which the ready outputs can
+rise, so a commit presented from the release is taken one cycle after the
+first cycle in which another write would be.
 
-Each test, case and seed below was run alone in the simulator (``make
-build/test/<kind>/<name>.result``) on the RTL of commit 2e7d8f3, whose
-register port still takes a ``PD_COMMIT`` write in the first cycle in which
-it is presented, as the manual had it before.
-
-* Of the eight new directed tests, ``lite_full_rate``, ``pd_shadow_rate``,
-  ``pd_commit_strobe``, ``pd_mute_rate``, ``pd_abort_rate`` and
-  ``abort_access`` pass on both builds. ``pd_commit_idle`` and
-  ``reset_access`` fail on both builds on the commit's handshake alone. The
-  RTL takes a commit at an idle port in the cycle in which it is first
-  presented, and after the reset in the first cycle in which it takes
-  another write, two cycles early. The DAC words of ``pd_commit_idle`` all
-  match, since they are computed from the handshakes seen.
-* The 17 earlier directed tests pass on both builds.
-* Of the 29 ``pd_*`` cases, 13 pass and ``chain`` passes. The other 16
-  each have a timed commit at an idle port, which the RTL takes a cycle
-  early, and fail on that handshake and the DAC words that follow from it.
-  With a copy of the testbench that presents a commit in its target cycle,
-  as the old rule wants, all 16 pass.
-* The twelve seeds tagged ``rate`` and ``large-600-pd``,
-  ``large-603-pd-abort``, ``small-602-pd-abort`` and ``small-603-pd-reset``
-  fail in the same way and on nothing else, and all sixteen pass with that
-  copy, where every mark of the ``rate`` tag was seen on each build.
-  ``large-1``, ``large-2``, ``large-14-abort``, ``large-16-abort``,
-  ``large-210-illegal``, ``large-222-overflow-abort``, ``large-301-load``,
-  ``large-306-load-abort``, ``large-410-host-reset``, ``small-3``,
-  ``small-14-abort``, ``small-201-overflow`` and ``small-405-host-abort``
-  pass.
-* ``make lint`` passes, and so do the model's checks (107).
-
-None of these failures is listed in ``dv/known_failing.txt``, because each
-checks the rule of the manual that the RTL does not follow yet. Coverage,
-mutants, formal, the measured targets and the other seeds were not run.
+The tests that check the cycle in which the port takes a commit at an idle
+port are ``pd_commit_idle`` and ``reset_access`` among the directed tests,
+every ``pd_*`` case with a timed commit at an idle port, and the seeds
+tagged ``rate`` with ``large-600-pd``, ``large-603-pd-abort``,
+``small-602-pd-abort`` and ``small-603-pd-reset``. Each fails on a commit
+whose handshake falls in any other cycle, and on the DAC words that follow
+from it. The other directed tests check commits that follow another write
+at once, and the register map, read-back and first accesses given in the
+table above.
 
 Design review
 =============
@@ -2125,7 +2090,12 @@ after a reset cycle, and the proofs show that:
   ``pd_xt_select_i``, or zero for a disabled source or a lane at or above
   N_OUT, and its nonzero flag agrees with the word;
 * each source's pre-cursor sample is sample 0 of the register of the lane
-  named by ``pd_xt_source_i``, the set in force, with the same zero cases.
+  named by ``pd_xt_source_i``, the set in force, and its source flag is
+  set exactly when that lane's word of the previous cycle was nonzero, with
+  the same zero cases;
+* the word, the pre-cursor sample and both flags of a named lane are its
+  register and flag themselves, so no logic but the select lies between
+  the crossbar's registers and its outputs.
 
 The register properties make the others inductive. Three lanes are enough
 for every case, because the crossbar repeats one piece of logic for every
@@ -2138,12 +2108,16 @@ name can lie outside the build while it fits the two bits of a lane index
 
 The register proofs run ``tmg_host_pd`` against a reference of the
 register map of the interface manual (Predistorter registers), which the
-harness takes from the map and not from the RTL. Any address, data and
-clip input is allowed, and a reset in any cycle after the first. The
-harness holds back a write that the unit refuses, as ``tmg_host`` does,
-and presents a write at most every second cycle, as the register port
-does. Both are assumptions of the proof, and ``a_refused_unchanged`` of
-``tmg_host_pd_chk`` checks the first in simulation. The proofs show that:
+harness takes from the map and not from the RTL. Any address, data, strobe,
+``BREADY`` and clip input is allowed, and a reset in any cycle after the
+first. The harness models the write channel of ``tmg_host``: it takes no
+write in the first cycle after a reset, one write at a time until its
+response is accepted, and holds a ``PD_COMMIT`` write back while the unit
+asks. It passes a taken write with whole strobes to the unit unless the
+unit refuses it, as ``tmg_host`` does, which ``a_refused_unchanged`` of
+``tmg_host_pd_chk`` checks in simulation. The one assumption besides the
+reset is the master's, which holds each write presented and unchanged until
+it is taken. The proofs show that:
 
 * the refusal is raised exactly for an enabled source that names its own
   lane or a lane at or above N_OUT;
@@ -2154,10 +2128,13 @@ does. Both are assumptions of the proof, and ``a_refused_unchanged`` of
   changes only its own fields;
 * read data equal the reference, ``PD_COMMIT`` reads zero and ``PD_CLIP``
   the clip bits;
-* a commit pulse comes in the cycle after its write with the written
-  bits, and the shadow set on the port in that cycle is the one of the
-  write's cycle, so a commit copies every write before its own and none
-  after it;
+* a ``PD_COMMIT`` write is taken exactly in the first cycle in which the
+  port would take another write and whose previous cycle already had it
+  presented with the port open, and no other write is held;
+* the commit pulse comes in the cycle of that handshake with the written
+  bits, or with none for a partial strobe, and the shadow sets hold still
+  in the next cycle, in which the lanes copy them, so a commit copies
+  every write before its own and none after it;
 * a clear pulse comes in the cycle after its write, and ``CLIP`` is set in
   the cycle after a clip, held without a clear, cleared by a clear without
   a clip and set by nothing else;
@@ -2181,6 +2158,10 @@ through the word select, the register loaded only on a nonzero word, the
 lane number compared on two bits and the flag stuck at one. In the
 registers there were seven faults of the refusal, the decode, the field
 placement and the clip rule. The six tasks took 4 to 143 seconds each.
+These runs, and the results of the six proofs in the table above, are of
+the harnesses and units of commit 9f0fd99, before the crossbar's source
+flag and before the register unit held a commit and gave its pulse in the
+handshake cycle.
 
 Coverage
 --------
