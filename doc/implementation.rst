@@ -203,8 +203,13 @@ the registers, as the layout does. On the real clock it would count them
 from the clock port and give every input the depth of its estimated tree
 as extra time.
 
-The pre-cursor sample is the only path that crosses two block boundaries
-without a register. It starts at the crossbar's word register, or at the
+Every signal between the host, a lane and the crossbar leaves a register
+and reaches a register or a clock-gate enable through no more than the
+crossbar's select mux, so the paths from a lane's select register through
+the mux back into a lane's history register cross two block boundaries on
+the port budgets alone. The pre-cursor sample is the one path of that kind
+that ends in a multiplier rather than a register. It starts at the
+crossbar's word register, or at the
 select register of the lane that names the source, runs through the
 crossbar's select mux and the top's wire to ``xt_lane_precursor_i``, and
 ends in a product register of the lane after the AND with the zero flag
