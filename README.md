@@ -36,12 +36,16 @@ clock gates, and `make power` measures the readout lane too. The layout
 settings balance the blocks' clock trees across their gates and time their
 ports from their own trees. The predistorter of the requirements' later
 work (per-lane predistortion for line response and crosstalk) is built
-into every output lane with its crossbar and registers. It passes the
-tests, `make power`, `make synth`, `make synth-small` and `make netlist`,
-and every run is laid out with it. Two checks are still open, so it is not
-yet a release: the equivalence check of the predistorter module in the
-lane's netlist ends undecided, and the small build's top misses the slew
-limit at four pins of its lanes (Known issues).
+into every output lane with its crossbar and registers. Its products,
+sums, rounding and saturation sit in kept modules of one output sample
+each (`tmg_pd_sample`). Every signal between the host, a lane and the
+crossbar leaves a register, so a `PD_COMMIT` write is taken a cycle after
+it is presented, with its effect on the DAC words unchanged. Every memory
+answers the host memory port from registers, a cycle later, and every
+output of the lane and readout lane blocks comes from a register. The
+tests pass on this RTL. Its layouts, equivalence checks, synthesis and
+power runs are not yet all repeated, so predistortion is not yet a release
+(Known issues).
 The measured results name the commit and
 the make target of each figure. Missed targets and other limits are listed
 under Known issues.
@@ -205,37 +209,22 @@ Results and Power.
   wakes miss the 4-cycle figure of the share target (`make share`). Their
   conditional pulses still meet the 48-cycle feedback target (`make
   feedback`).
-- The small build's top holds 24,241 hold buffers, 12.3% of its 197,811
-  standard cells, and meets setup at the slow corner by 5.8 ps (`make
-  pnr-small`, commit 23877f8). The blocks' trees have a skew limit and their
-  ports are timed from their own trees, so their timing models ask for each
-  input to be held for the latency of the block's tree, while the top's tree
-  is balanced on its own registers and the block pins (skew 529.7 ps) and
-  its ports are timed against the ideal clock edge. The top's tree would
-  have to take in the blocks' latency, and its ports be timed from its own
-  tree, before these buffers go. The blocks hold 13,014 hold buffers in the
-  lane (2.9%) and 7,132 in the readout lane (1.6%), against 65,551 and
-  88,982 in release 1.0.
-- The small build's top misses the slew limit of 320 ps at four pins of its
-  two lanes, `lane_host_status_o[0]` (468.3 ps and 466.7 ps) and
-  `lane_host_mem_o[116]` (338.1 ps and 334.1 ps), so `make pnr-small` fails
-  its check (commit 23877f8). The lane drives each of these outputs through
-  about 41 fF of its own wire in its timing model, and the top adds the
-  wire to its first buffer. A second layout of the blocks and the small
-  build, with every block output loaded with 20 fF, missed the limit at
-  four other pins of the same kind (`lane_host_mem_o[64]` at 472.9 ps, and
-  `lane_host_mem_o[106]` at 358.3 ps), so that setting was not kept. The
-  lane's own run times these outputs within the limit, while its timing
-  model lumps the wire from each output buffer to the pin at the buffer.
-- The equivalence check of the predistorter module (`tmg_pd`) in the
-  lane's netlist ends undecided: after 3,600 s on two threads 3,303 of its
-  compare points were open, with its 192 products between registers. A
-  second run with 9,000 s on four threads was stopped after 3,840 s without
-  a verdict, because the layouts and CI beside it needed its memory. Every
-  other module of the lane and the routed lane against its synthesized
-  netlist are proved equal (`make pnr-tmg_lane`, commit 23877f8). The
-  module is kept whole in synthesis. Split into one kept module for each
-  of the eight samples of a word, each proof would hold 24 products.
+- The layouts, equivalence checks, synthesis, netlist and power runs of
+  the present RTL are not all repeated. The figures below and in the
+  Implementation manual are of the commits they name. On commit 23877f8,
+  before the predistorter's closure, three checks failed. The small build's
+  top held 24,241 hold buffers (12.3% of its 197,811 cells). It missed the
+  320 ps slew limit at four lane pins (`lane_host_status_o[0]` at 468.3 ps,
+  `lane_host_mem_o[116]` at 338.1 ps, and `lane_host_mem_o[64]` at 472.9 ps
+  in a second attempt with loaded outputs). The equivalence check of the
+  whole predistorter module ended undecided after 3,600 s with 3,303
+  compare points open. The present RTL answers each of these: the small
+  top's tree is balanced against the blocks' latency, the block outputs
+  come from registers with their load and slew limited in the block runs,
+  and each output sample of the predistorter is a kept module of its own,
+  whose check as a unit alone ends equal in seconds. The runs that measure
+  them (`make pnr-tmg_lane`, `make pnr-tmg_ro`, `make pnr-small`, `make
+  pins-small`, `make clocks-small`) have not yet been made on it.
 - The equivalence checks of the small build's top and of the lane's envelope
   slot and interpolator run with their check of clock and reset logic off,
   so glitches on their clocks and resets are not looked for, because the
@@ -312,16 +301,12 @@ Results and Power.
   of the lane lead to a timebase load value written on the register port
   (`make synth`, `tmg_host`). `make power` measures one non-identity
   predistorter set, with one of the two crosstalk sources enabled.
-- The predistorter's clock gate enable is formed in the cycle from the
-  lane's mixer word and the crossbar's flags and pre-cursor samples, and a
-  commit's source select runs from the host's register through the lane to
-  the crossbar and back into the lane in one cycle. The lane block's run
-  times these paths against the port budgets of the constraints only, so
-  they are timed end to end only in a layout of the whole build.
-- The register port takes one write every second cycle and the testbench
-  places its writes at least three cycles apart, so a shadow write in the
-  cycle of its commit, or a write in the second cycle after an abort, is not
-  driven.
+- The crossbar's select paths, from a lane's select register through the
+  crossbar's mux into a lane's history register or gate enable, cross two
+  block boundaries and are timed on the port budgets of the constraints in
+  the large build, whose top is never laid out whole. The pre-cursor sample,
+  which runs from the crossbar's register through the mux into a lane's
+  multiplier, has a stated budget (Implementation manual, Constraints).
 - The rest of the requirements' later work is not built: baseband flux
   lanes, the link that shares results between chips, full-rate
   matched-filter readout and chirped frames.
