@@ -74,17 +74,27 @@ def equiv_cell(run, top, synth_dir):
         return f"FAIL: unparsed line in {summary}"
     if len(expected) == 1 and set(jobs) != {top}:
         return f"FAIL: {len(jobs)} jobs where one was expected (no {kept})"
+    # a kept module that the unit holds with several sets of parameters has
+    # a job for each, named by the module and its parameters
+    def module_of(name):
+        return name if name.startswith("routed ") else name.split()[0]
+
     faults = []
+    counted = 0
     for name in expected:
-        if name not in jobs:
+        found = [job for job in jobs if module_of(job) == name]
+        if not found:
             faults.append(f"{name} missing")
-        elif jobs[name] != 0:
-            faults.append(f"{name} {EQUIV_EXITS.get(jobs[name], f'exit {jobs[name]}')}")
-    faults += [f"{name} not expected" for name in jobs if name not in expected]
-    equal = sum(1 for name in expected if jobs.get(name) == 0)
+            counted += 1
+        for job in found:
+            counted += 1
+            if jobs[job] != 0:
+                faults.append(f"{job} {EQUIV_EXITS.get(jobs[job], f'exit {jobs[job]}')}")
+    faults += [f"{name} not expected" for name in jobs if module_of(name) not in expected]
+    equal = sum(1 for name in jobs if module_of(name) in expected and jobs[name] == 0)
     if len(expected) == 1:
         return f"FAIL: {faults[0]}" if faults else "equal"
-    text = f"{equal} of {len(expected)} equal"
+    text = f"{equal} of {counted} equal"
     if faults:
         return f"FAIL: {text}, {', '.join(faults)}"
     return text
