@@ -31,8 +31,11 @@ ELAB = $(ELAB_EXE) lint --top $(TOP) --rules chip --no-latches --portable --blac
 # although they take the slot's gated clock at a port, because flattened
 # into tmg_env they stop the guide of its check at the first step. their
 # checks run without the control rule. tmg_nco and tmg_ro_tone stay flat,
-# since their units' tops prove them with the control rule.
-export SYNTH_KEEP_tmg_lane := tmg_env tmg_env_slot tmg_env_interp tmg_frame tmg_mix tmg_pd tmg_tq tmg_nco_table tmg_ram_sp
+# since their units' tops prove them with the control rule. each output
+# sample of the predistorter is kept, so that no check holds more than the
+# 24 products of one sample.
+export SYNTH_KEEP_tmg_lane := tmg_env tmg_env_slot tmg_env_interp tmg_frame tmg_mix tmg_pd tmg_pd_sample tmg_tq \
+	tmg_nco_table tmg_ram_sp
 export SYNTH_KEEP_tmg_ro := tmg_frame tmg_tq tmg_nco_table
 
 # synthesis, $(1) top module, $(2) file list, $(3) output folder,
