@@ -794,7 +794,7 @@ gives the outcome of the latest run of that test.
        at eight phases of the share window
      - ``make feedback-spent`` (tests ``target/feedback-spent`` and
        ``target/feedback-spent-full``)
-     - 39 cycles with shares summing to 56, and 86 cycles with shares
+     - 39 cycles with shares summing to 56, and 88 cycles with shares
        summing to 64, a missed target listed in ``dv/known_failing.txt``
    * - Purity: SFDR of 90 dBc and 1.5 LSB rms, under the identity set and
        under the line equalizer with a crosstalk term

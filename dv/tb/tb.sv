@@ -299,6 +299,10 @@ module tb
   event lite_write_handshake;
   event lite_done;
   int lite_write_latency = 0;
+  // cycle and timebase of the last write handshake, taken at its edge, because a process woken
+  // by lite_write_handshake may run before or after that edge's updates
+  longint lite_write_cycle = -1;
+  logic [TIMEBASE_W-1:0] lite_write_timebase;
 
   // cycle in the words of a message, as a case cycle once a case counts
   function automatic string cycle_text(longint value);
@@ -398,6 +402,8 @@ module tb
         else begin
           lite_taken(write_open);
           lite_write_latency = int'(write_open.handshake - write_open.presented);
+          lite_write_cycle = write_open.handshake;
+          lite_write_timebase = timebase_o;
           if (write_open.addr == REG_CTRL)
             $display("CTRL write %08h handshake at timebase %0d (cycle %0d, time %0t)",
                      write_open.data, timebase_o, cycle, $time);

@@ -410,7 +410,7 @@ task automatic test_abort_mid();
     reg_write(REG_CTRL, CTRL_ABORT);
     begin
       @(lite_write_handshake);
-      abort_time = 64'(timebase_o);
+      abort_time = 64'(lite_write_timebase);
       fork
         reg_check(REG_LANE_EN, 32'h1);
         begin
@@ -831,7 +831,7 @@ task automatic imem_burst_across(input int first, input logic [31:0] command,
         reg_write(REG_CTRL, command);
         begin
           @(lite_write_handshake);
-          command_cycle = int'(cycle);
+          command_cycle = int'(lite_write_cycle);
         end
       join
     end
@@ -1110,8 +1110,8 @@ task automatic test_abort_weights();
           reg_write(REG_CTRL, CTRL_ABORT);
           begin
             @(lite_write_handshake);
-            abort_cycle = longint'(cycle);
-            abort_time  = longint'(timebase_o);
+            abort_cycle = lite_write_cycle;
+            abort_time  = longint'(lite_write_timebase);
           end
         join
       end
