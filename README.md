@@ -292,9 +292,13 @@ Results and Power.
   the free clock, because the drops that a timebase load cuts are formed
   from the load strobe, which is combinational from `sync_i` and is kept
   out of every gate enable.
-- One of the 34 mutants is waived as equivalent without a proof (row 02 of
-  `dv/mutants/table.csv` gives the reason). After rows were replaced, 16 of
-  the first 30 rows are on control lines and 14 on datapath lines.
+- Two of the 34 mutants are waived as equivalent without a formal proof,
+  the most the table allows (rows 02 and 03 of `dv/mutants/table.csv` give
+  the reasons). Row 03, a wrong reset value of the fetch unit's host error
+  flag, survived once the unit answered the host from registers, because
+  the flag reaches the port only after it has been loaded again. After rows
+  were replaced, 16 of the first 30 rows are on control lines and 14 on
+  datapath lines.
 - Fetch weights its arbitration by share only coarsely. Among threads with
   equal window levels, those with a nonzero share go first.
 - The host's unit synthesis meets the layout estimate by 1 ps, on the add
