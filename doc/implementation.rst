@@ -372,6 +372,80 @@ the large build and 285,066 cells and +18 ps for the lane.
 Layout
 ------
 
+Closure runs
+~~~~~~~~~~~~
+
+Commit 32f060f, whose RTL, constraints and layout settings are those of the
+present main, was laid out run by run with ``make pnr-<run>``, one block at
+a time, on eight cores shared with CI and equivalence checks. Each run
+routed with no DRC violation and no net left unrouted, and met setup and
+hold at both corners with no slew, capacitance or fanout violation. The
+slacks are those of ``make corners-<run>``, and the pre-cursor column is the
+worst slack of the path that its budget covers (Constraints). The clock
+figures are those of ``make clocks-<run>``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - standard cells
+     - setup, WC (ps)
+     - hold, WC (ps)
+     - setup, BC (ps)
+     - hold, BC (ps)
+     - pre-cursor, WC (ps)
+     - tree latency (ps)
+     - skew (ps)
+     - hold buffers
+   * - ``tmg_lane``
+     - 462,616
+     - +212.2
+     - +31.5
+     - +1,089.2
+     - +32.1
+     - +212.2
+     - 739.0 to 762.5
+     - 23.5
+     - 11,689 (2.5%)
+   * - ``tmg_ro``
+     - 447,208
+     - +415.6
+     - +28.1
+     - +1,494.6
+     - +11.0
+     - none
+     - 622.2 to 642.9
+     - 20.7
+     - 7,376 (1.6%)
+   * - ``tmg_xt``
+     - 24,176
+     - +67.5
+     - +95.2
+     - +226.6
+     - +40.0
+     - +67.5
+     - 199.9 to 204.4
+     - 4.4
+     - 205 (0.8%)
+
+The lane's flow took 23 min 30 s with 7.5 GB at its peak, and the readout
+lane's 24 min 19 s with 7.8 GB. The worst setup path of the lane and of
+the crossbar is the pre-cursor sample. ``make pnr-tmg_ro`` and ``make
+pnr-tmg_xt`` passed as a whole: every equivalence job of the readout lane
+(its top, ``tmg_tq``, ``tmg_frame``, ``tmg_nco_table`` and the routed
+netlist against the synthesized one) and the crossbar's single job ended
+equal. Of the lane's jobs, the top, ``tmg_tq``, ``tmg_env``,
+``tmg_env_slot``, ``tmg_env_interp``, ``tmg_frame``, ``tmg_mix``,
+``tmg_pd``, ``tmg_nco_table`` and ``tmg_ram_sp`` ended equal. The check
+was cut after 45 minutes on the first ``tmg_pd_sample`` variant, when the
+build machine's disk filled, so the two variants and the routed netlist
+against the synthesized one have no verdict, and ``make pnr-tmg_lane`` has
+not yet passed as a whole. The small build's run on this commit was cut by
+the same full disk in global routing.
+
+Commit 23877f8
+~~~~~~~~~~~~~~
+
 The RTL of commit 23877f8, whose synthesizable RTL is that of the landing
 apart from comments and formatting, was laid out on eight cores, with
 never two runs of the blocks or the small build at once. ``make pnr`` was started as one command. It laid out the

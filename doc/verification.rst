@@ -1881,28 +1881,41 @@ Results
 =======
 
 The figures below come from one run of ``bash .ci/run`` on a clean clone of
-commit 9f0fd99, with the clock gates of the lanes' banks and the
-predistorter in the output lanes, with an empty ``HOME``, on eight cores
-shared with layout and equivalence runs. It exited 0 after 34 minutes.
-Lint passed on both builds, on the top-level testbench of each build with
-every checker bound, and on the eleven unit testbenches. The elaboration
-check passed on both builds, with warnings only on registers that feed a
-clock-gate enable.
+commit 0e8c1a6, the RTL of the predistorter's closure, with an empty
+``HOME``, on eight cores shared with layout and equivalence runs. It exited
+2 after 46 minutes, for two reasons that later commits removed. Lint,
+elaboration, ``make test`` and ``make formal`` passed.
 
 Tests
 -----
 
-``make test`` ran 252 tests: 11 unit testbenches, 71 top-level cases, 17
-directed tests on each build, 129 random seeds, the model's own checks and
-six measured targets. 251 passed. ``target/feedback-spent-full`` failed as
+``make test`` ran 288 tests: 12 unit testbenches, 78 top-level cases, 25
+directed tests on each build, 141 random seeds, the model's own checks and
+six measured targets. 287 passed. ``target/feedback-spent-full`` failed as
 listed in ``dv/known_failing.txt``. With shares summing to 64 a woken
-thread that has spent its share gets its pulse 86 cycles after the last
-ADC word, against 48. The measured figures are those of the README, and
-the directed tests ``mem_rate`` of both builds move each 256-beat burst in
-255 cycles from first to last beat. ``make coverage`` ran 245 tests and
-reached 99.2% of the lines (3,855 of 3,885) and 98.0% of the branches (876
-of 894), and hit 66 of 66 cover points. ``make formal`` passed its 16
-proofs. ``make mutants`` killed 33 of the 34 rows, and row 02 is waived.
+thread that has spent its share gets its pulse 88 cycles after the last
+ADC word, against 48, the latest of its eight window phases. The other
+measured figures are those of the README, and the directed tests
+``mem_rate`` of both builds move each 256-beat burst in 255 cycles from
+first to last beat. Under the coverage simulator the directed tests
+``imem_edges`` and ``abort_weights`` of both builds failed. Each read the
+cycle of a write handshake after waking on the testbench's handshake
+event, and that simulator ran the woken process after the edge's updates,
+so it took the next cycle. Commit 82217eb takes the cycle and timebase that
+the driver records at the edge, and the four runs then passed in both
+simulators. ``make coverage`` reached 99.6% of the lines (3,932 of 3,948)
+and 97.7% of the branches (885 of 906), counting the data of those four
+runs, and hit 73 of 73 cover points. ``make formal`` passed its 16 proofs.
+``make mutants`` killed 32 of the 34 rows and waived row 02. Row 03
+survived, because the fetch unit's registered answers leave the reset value
+of its error flag unobservable, and commit f31871b waives it with that
+reason. No complete run of ``bash .ci/run`` was made on the commits after
+these two fixes before this text was written.
+
+On commit 9f0fd99, before the predistorter's closure, the same run exited 0
+after 34 minutes with 252 tests, of which 251 passed, 99.2% of the lines,
+98.0% of the branches and 66 of 66 cover points, and ``make mutants``
+killed 33 of the 34 rows.
 
 On commit 1f2ac0b, before the cases and checks of the requests that meet
 on the predistorter, the exact ``CLIP`` timing, the two new proofs and the

@@ -164,13 +164,18 @@ cells, is too large to lay out whole.
 | report_power, acquiring and idle readout lane, typical corner | recorded | 34.74 mW and 1.44 mW | `make power` |
 | host memory port, 256-beat bursts | one beat per cycle | 255 cycles from first to last beat, writes and reads, both builds | `make test` (tests `directed/mem_rate` and `directed-small/mem_rate`) |
 | predistortion, modelled line and coupling path (Verification manual, Predistorter) | none given | far-end error 32.3 dB lower with the own taps (1,038.9 to 25.2 LSB rms on DRAG-like pulses, 1,978.1 to 47.9 on 16 tones), aggressor at the victim 14.1 dB lower with the crosstalk term (111.5 to 21.9 and 213.0 to 41.9 LSB rms), in NumPy with the bit-exact model | `make pd-worth` |
-| line and branch coverage | 90% | 99.2% lines, 98.0% branches, 66 of 66 cover points, every random seed counted | `make coverage` |
+| line and branch coverage | 90% | 99.6% lines (3,932 of 3,948), 97.7% branches (885 of 906), 73 of 73 cover points, every random seed counted | `make coverage` |
 
-The figures of this table were measured on commit 9f0fd99, by `bash
-.ci/run` for those of `make test` and `make coverage`, on 07302f2 for
-those of `make purity` and on c8f5c88 for those of `make power`. The
-synthesizable RTL of those commits is that of the layouts below, and later
-commits changed its comments and formatting alone.
+The figures of `make test` and `make coverage` in this table were
+measured by `bash .ci/run` on commit 0e8c1a6, whose RTL is that of the
+present main. In that run four directed tests failed under the coverage
+simulator on a race of the testbench, which commit 82217eb removed, and the
+coverage figures count the data of those four runs. The power figures were
+measured on commit c8f5c88, before the predistorter's closure, and `make
+power` has not been run again on the present RTL (Known issues).
+
+The synthesis and layout figures below, but for those of the closure
+runs, are of the RTL before the predistorter's closure.
 
 On commit 71d956b `make synth` synthesizes the large build whole, 3,846,140
 cells meeting 320 MHz in the layout estimate with 38 ps to spare, in
@@ -193,6 +198,19 @@ issues). The unit figures, the layout of each run and the power breakdown
 are in the Implementation manual (`doc/implementation.rst`), sections
 Results and Power.
 
+The present RTL (commit 32f060f, whose RTL and settings are those of main)
+was laid out as the lane block, the readout lane block and the crossbar
+unit (`make pnr-tmg_lane`, `make pnr-tmg_ro`, `make pnr-tmg_xt`). Each
+routes with no DRC violation and no slew, capacitance or fanout violation
+and meets setup and hold at both corners: the lane by +212.2 ps and
++31.5 ps at the slow corner with 2.5% hold buffers, the readout lane by
++415.6 ps and +28.1 ps with 1.6%, and the crossbar by +67.5 ps and
++95.2 ps. The worst path of the lane and of the crossbar is the pre-cursor
+sample, within its budget. The readout lane's and the crossbar's
+equivalence checks ended equal in every job. Of the lane's twelve jobs ten
+ended equal, and the two per-sample predistorter jobs and the routed netlist
+against the synthesized one have no verdict yet (Known issues).
+
 ## Known issues
 
 - When the shares sum to 64 a window has no spare slot, so a woken thread
@@ -209,22 +227,29 @@ Results and Power.
   wakes miss the 4-cycle figure of the share target (`make share`). Their
   conditional pulses still meet the 48-cycle feedback target (`make
   feedback`).
-- The layouts, equivalence checks, synthesis, netlist and power runs of
-  the present RTL are not all repeated. The figures below and in the
-  Implementation manual are of the commits they name. On commit 23877f8,
-  before the predistorter's closure, three checks failed. The small build's
-  top held 24,241 hold buffers (12.3% of its 197,811 cells). It missed the
-  320 ps slew limit at four lane pins (`lane_host_status_o[0]` at 468.3 ps,
-  `lane_host_mem_o[116]` at 338.1 ps, and `lane_host_mem_o[64]` at 472.9 ps
-  in a second attempt with loaded outputs). The equivalence check of the
-  whole predistorter module ended undecided after 3,600 s with 3,303
-  compare points open. The present RTL answers each of these: the small
-  top's tree is balanced against the blocks' latency, the block outputs
-  come from registers with their load and slew limited in the block runs,
-  and each output sample of the predistorter is a kept module of its own,
-  whose check as a unit alone ends equal in seconds. The runs that measure
-  them (`make pnr-tmg_lane`, `make pnr-tmg_ro`, `make pnr-small`, `make
-  pins-small`, `make clocks-small`) have not yet been made on it.
+- Predistortion is not yet a release. On the present RTL, `make
+  pnr-tmg_lane`, `make pnr-tmg_ro` and `make pnr-tmg_xt` laid out their runs
+  and every timing, DRC and electrical check passed, and `make pnr-tmg_ro`
+  and `make pnr-tmg_xt` passed as a whole. The lane's equivalence check has
+  no verdict for its two `tmg_pd_sample` variants and for its routed netlist
+  against the synthesized one. That check was cut after 45 minutes on the
+  first variant, when the build machine's disk filled beside CI. Each
+  variant alone is proved equal to its RTL in about 8 s, but inside the
+  lane's netlist a variant took about 2,850 s of its 3,600 s budget in an
+  earlier trial, so the proof may run out on a loaded machine. The small
+  build, the other units of the large build, `make synth`, `make
+  synth-small`, `make netlist` and `make power` have not been run on the
+  present RTL. On commit 23877f8, before the closure, the small build's top
+  held 24,241 hold buffers (12.3%) and missed the 320 ps slew limit at four
+  lane pins (`lane_host_status_o[0]` at 468.3 ps, `lane_host_mem_o[116]` at
+  338.1 ps). The present RTL and settings answer both (registered block
+  outputs, limited output load and slew in the block runs, the top's tree
+  balanced against the blocks), and trial layouts of the settings on the
+  earlier RTL cleared the slew limit at every block pin (worst 190.7 ps) and
+  brought the top's hold buffers to 5.5%, but that run missed setup by
+  207 ps on the path from `sync_i` through the host into the lanes, which
+  the present RTL removes. None of these trial figures is of the present
+  RTL.
 - The equivalence checks of the small build's top and of the lane's envelope
   slot and interpolator run with their check of clock and reset logic off,
   so glitches on their clocks and resets are not looked for, because the
