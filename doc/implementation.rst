@@ -440,8 +440,11 @@ equal. Of the lane's jobs, the top, ``tmg_tq``, ``tmg_env``,
 was cut after 45 minutes on the first ``tmg_pd_sample`` variant, when the
 build machine's disk filled, so the two variants and the routed netlist
 against the synthesized one have no verdict, and ``make pnr-tmg_lane`` has
-not yet passed as a whole. The small build's run on this commit was cut by
-the same full disk in global routing.
+not yet passed as a whole. The small build's first run on this commit was
+cut by the same full disk. Its second run ended in global routing with
+congestion beside the readout lane block, where 97 nets must cross an edge
+that offers 102 tracks and the tightest area asks for twice what detailed
+routing can fill, so the small build is not laid out on this commit.
 
 Commit 23877f8
 ~~~~~~~~~~~~~~

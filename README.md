@@ -233,11 +233,16 @@ against the synthesized one have no verdict yet (Known issues).
   and `make pnr-tmg_xt` passed as a whole. The lane's equivalence check has
   no verdict for its two `tmg_pd_sample` variants and for its routed netlist
   against the synthesized one. That check was cut after 45 minutes on the
-  first variant, when the build machine's disk filled beside CI. Each
-  variant alone is proved equal to its RTL in about 8 s, but inside the
-  lane's netlist a variant took about 2,850 s of its 3,600 s budget in an
-  earlier trial, so the proof may run out on a loaded machine. The small
-  build, the other units of the large build, `make synth`, `make
+  first variant, when the build machine's disk filled beside CI. `make
+  pnr-small` on the same commit ended in global routing with congestion
+  beside the readout lane block, where 97 nets must cross an edge that
+  offers 102 tracks, so the small build is not laid out on the present RTL.
+  That was the first attempt, and the next changes the blocks' places or
+  the placement density. Each per-sample variant alone is proved equal to
+  its RTL in about 8 s, but inside the lane's netlist a variant took about
+  2,850 s of its 3,600 s budget in an
+  earlier trial, so the proof may run out on a loaded machine. The other
+  units of the large build, `make synth`, `make
   synth-small`, `make netlist` and `make power` have not been run on the
   present RTL. On commit 23877f8, before the closure, the small build's top
   held 24,241 hold buffers (12.3%) and missed the 320 ps slew limit at four
