@@ -1144,9 +1144,10 @@ records that arrive from the next cycle on. The FIFO holds 64 records, and
 one more can be offered on the stream, so a stalled stream holds 65 records
 while ``RESULT_LEVEL`` reads 64. A record that finds the FIFO full is
 dropped, sets the sticky ``RESULT_OVERFLOW``
-flag and adds one to ``RESULT_DROPS`` (saturating). The routing of results
-to threads is never delayed or dropped. The stream holds ``m_axis_tvalid``
-and its record stable until ``m_axis_tready``.
+flag and adds one to ``RESULT_DROPS`` (saturating). It is counted in
+C + 14, so ``RESULT_DROPS`` and ``RESULT_OVERFLOW`` show it from C + 15.
+The routing of results to threads is never delayed or dropped. The stream
+holds ``m_axis_tvalid`` and its record stable until ``m_axis_tready``.
 
 Timebase loads on a readout lane
 --------------------------------
