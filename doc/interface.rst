@@ -316,9 +316,11 @@ that thread's pending count, with two exceptions. A result of an
 ``acquire`` whose no-wake bit is set is not posted to the thread that
 issued it, and a timer is only posted to its own thread. Several events in
 one cycle add their number. The count saturates at 15. An event that finds
-the count at 15 is lost and sets the thread's ``EVENT_OVERFLOW`` fault. The
-thread keeps running. When a ``wait`` consumes an event in the cycle in which
-new events arrive, the consume is applied first and the saturation after it.
+the count at 15 is lost and sets the thread's ``EVENT_OVERFLOW`` fault. Its
+time is still recorded as the latest event's (see below), so the next
+``wait`` loads it into M. The thread keeps running. When a ``wait`` consumes
+an event in the cycle in which new events arrive, the consume is applied
+first and the saturation after it.
 
 Each thread also records the time of the latest event posted to it. For a
 result it is the result time M of the window, for a timer it is the armed
