@@ -101,7 +101,8 @@ ignored), either at once or at the next ``sync_i`` pulse after arming. With
 ``TB_CTRL.LOAD_NOW`` the value appears on ``timebase_o`` in the second cycle
 after the register write handshake. With ``TB_CTRL.ARM_SYNC``, if ``sync_i``
 is high in a cycle in which the block is armed, ``timebase_o`` equals the
-load value in the next cycle and the block disarms. Chips that share the
+load value in the next cycle and the block disarms from the load cycle, so
+``sync_i`` held high for several cycles loads once. Chips that share the
 clock and ``sync_i`` therefore load identical timebases.
 
 ``ARM_SYNC`` arms the block and ``DISARM`` disarms it from the cycle after

@@ -309,13 +309,10 @@ against the synthesized one have no verdict yet (Known issues).
   follow cycle by cycle.
 - The model stops with an error where a thread reaches a bundle that the
   case does not load, because the interface manual gives instruction memory
-  that was never written no content. The manual does not say from which
-  cycle the load of a `sync_i` pulse disarms the block. The model disarms it
-  from the load cycle, and no case holds `sync_i` high for two cycles. The
-  model places a timer's event no earlier than three cycles after its arm at
-  its lower bound of the dispatch cycle, so case `timer_first_fire` shows
-  that the play after such a wake is late, not the cycle in which the design
-  fired the timer.
+  that was never written no content. The model places a timer's event no
+  earlier than three cycles after its arm at its lower bound of the dispatch
+  cycle, so case `timer_first_fire` shows that the play after such a wake is
+  late, not the cycle in which the design fired the timer.
 - The frame proofs cover the closed-form multiplier and the phase it gives
   against a running accumulator, not the frame unit's phase pipeline around
   it, which the frame unit testbench and every top-level test check against
