@@ -1371,11 +1371,12 @@ handshake ``THREAD_STATE`` reads IDLE for every thread and
 counts, outstanding counts, timers, queues, frames, slots, windows,
 integrations, unsent result records and the scheduler's window restart.
 Registers, memories, the timebase, bank selections, fault bits and the drop
-count are kept. A record already offered on the result stream stays offered
-until it is accepted. Pulses that were playing stop, and every lane outputs
-zero from the sixteenth cycle after the handshake at the latest until new
-pulses start. The AXI ports keep working through an abort, and an access in
-the first cycle after it is served normally.
+count are kept. A record offered on the result stream before the cycle in
+which the abort acts stays offered until it is accepted. Pulses that were
+playing stop, and every lane outputs zero from the sixteenth cycle after the
+handshake at the latest until new pulses start. The AXI ports keep working
+through an abort, and an access in the first cycle after it is served
+normally.
 
 Where requests meet
 ===================
@@ -1408,6 +1409,7 @@ Fault raised in the cycle in which its clear acts   the fault stays set (see Reg
 ``THREAD_WAKE`` write near an event                 the new mask counts for results and trigger edges posted from the third cycle after the handshake, and for timers from the second
 Bad strobe, burst or alignment outside the map      DECERR on the register port, SLVERR on the memory port
 Illegal bundle or pending overflow as an abort acts no fault is set, since the abort discards the bundle and the count
+Record moving to the stream as an abort acts        discarded with the other unsent records
 =================================================== ==========================================================================
 
 Feedback latency
