@@ -327,7 +327,9 @@ Each thread also records the time of the latest event posted to it. For a
 result it is the result time M of the window, for a timer it is the armed
 time t, and for a trigger it is the value of ``timebase_o`` when the
 synchronized edge is seen. For a ``trig_i`` rise first sampled high at the
-end of the cycle in which ``timebase_o`` equals X, that time is X + 16. When
+end of the cycle in which ``timebase_o`` equals X, that time is X + 16. A
+trigger edge is posted in the second cycle after the one in which
+``timebase_o`` shows its time (X + 16). When
 several events are posted in one cycle, the latest time among them is
 recorded.
 
@@ -441,8 +443,10 @@ path dispatches 5 cycles after the branch at the earliest. At most one
 branch dispatches per cycle, so these refills never wait for each other.
 
 A WOKEN thread with c < s that stays eligible dispatches its first bundle
-within 4 cycles of the event that woke it, unless more than four threads
-wake within those 4 cycles (see Known limits).
+within 4 cycles of the cycle in which the event that woke it is posted,
+which is C + 14 for a result with its last ADC word in cycle C (see Feedback
+latency), unless more than four threads wake within those 4 cycles (see
+Known limits).
 
 Lane queues
 ===========
@@ -1417,12 +1421,12 @@ Feedback latency
 
 The feedback figure is counted from the cycle in which the last ADC word of
 a window is on ``adc_data_i`` to the cycle in which the first DAC word of a
-conditional pulse is on ``dac_data_o``. A result reaches the thread pipeline
-14 cycles after its last ADC word. A woken thread with share left in the
-window (c < s at the wake) issues its timed operation within 4 cycles, the
-insert follows 2 cycles later, and the entry must be inserted at least one
-cycle before its release cycle, 21 cycles before its word on an output
-lane. The shortest on-time delay after M is therefore 42 cycles (M + 336
+conditional pulse is on ``dac_data_o``. A result reaches the thread pipeline,
+and its event is posted, 14 cycles after its last ADC word. A woken thread
+with share left in the window (c < s at the wake) issues its timed
+operation within 4 cycles, the insert follows 2 cycles later, and the entry
+must be inserted at least one cycle before its release cycle, 21 cycles
+before its word on an output lane. The shortest on-time delay after M is therefore 42 cycles (M + 336
 samples) for one woken thread and 46 cycles (M + 368 samples) for the last
 of eight simultaneous wakes whose threads each resolve a ``brr``, taken or
 not, since a ``brr`` target is read before the result arrives (see
