@@ -38,7 +38,9 @@ leaves reset at the second rising clock edge after ``rst_n`` rises, and its
 ready outputs can first rise after the third. Until then every ready and
 valid output of the block is low, so no port accepts or offers a transfer
 while the logic behind it is in reset. All other inputs except ``trig_i``
-are synchronous to ``clk``.
+are synchronous to ``clk``. Each high and each low level of ``trig_i`` must
+last at least two cycles of ``clk``. A shorter level can be missed or merged
+with the next, and a thread that waits for its edge is then not woken by it.
 
 ======================== ====== ============================ ===========================================
 port                     dir    width                        description
