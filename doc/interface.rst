@@ -296,9 +296,10 @@ A bundle is illegal, and has no effect, when any of the following holds:
 * a ``brr`` names a readout lane that is not in the build;
 * a ``wait`` or ``brr`` bundle has a timed operation other than ``nop``.
 
-An illegal bundle puts its thread in the FAULTED state and sets the
-thread's ``ILLEGAL`` fault. Nothing of it, and nothing of any later bundle
-of that thread, reaches a register, a queue or a timer.
+An illegal bundle puts its thread in the FAULTED state and sets the thread's
+``ILLEGAL`` fault, which reads set from the fourth cycle after the bundle is
+dispatched. Nothing of it, and nothing of any later bundle of that thread,
+reaches a register, a queue or a timer.
 
 Events, wait and result branches
 --------------------------------
@@ -314,16 +315,17 @@ source      event
 20          the thread's own timer
 =========== ======================================
 
-Every event whose source bit is set in a thread's wake mask adds one to
-that thread's pending count, with two exceptions. A result of an
-``acquire`` whose no-wake bit is set is not posted to the thread that
-issued it, and a timer is only posted to its own thread. Several events in
-one cycle add their number. The count saturates at 15. An event that finds
-the count at 15 is lost and sets the thread's ``EVENT_OVERFLOW`` fault. Its
-time is still recorded as the latest event's (see below), so the next
-``wait`` loads it into M. The thread keeps running. When a ``wait`` consumes
-an event in the cycle in which new events arrive, the consume is applied
-first and the saturation after it.
+Every event whose source bit is set in a thread's wake mask adds one to that
+thread's pending count, with two exceptions. A result of an ``acquire``
+whose no-wake bit is set is not posted to the thread that issued it, and a
+timer is only posted to its own thread. Several events in one cycle add
+their number. The count saturates at 15. An event that finds the count at 15
+is lost and sets the thread's ``EVENT_OVERFLOW`` fault, which reads set from
+the second cycle after the event is posted. The lost event's time is still
+recorded as the latest event's (see below), so the next ``wait`` loads it
+into M. The thread keeps running. When a ``wait`` consumes an event in the
+cycle in which new events arrive, the consume is applied first and the
+saturation after it.
 
 Each thread also records the time of the latest event posted to it. For a
 result it is the result time M of the window, for a timer it is the armed
@@ -729,19 +731,21 @@ registers on the free clock.
 Mute, faults and unmute
 -----------------------
 
-``LATE`` and ``COLLISION`` are sticky. A collision mutes the lane from the
-word of the offending entry. A late entry raises ``LATE`` in the cycle after
-it leaves the queue, so ``LANE_FAULT`` shows it from the second cycle after
-it leaves, and the lane mutes from the mixer word of that cycle, which is
-on ``dac_data_o`` 5 cycles later. This can come before the late entry's own
+``LATE`` and ``COLLISION`` are sticky. A collision of any kind mutes the
+lane from the word of the offending entry, and ``COLLISION`` reads set from
+the cycle of that word's mixer word, 5 cycles before the word is on
+``dac_data_o``. A late entry raises ``LATE`` in the cycle after it leaves
+the queue, so ``LANE_FAULT`` shows it from the second cycle after it leaves,
+and the lane mutes from the mixer word of that cycle, which is on
+``dac_data_o`` 5 cycles later. This can come before the late entry's own
 word, and then also silences the words of earlier pulses up to it. Writing
 one to a lane's fault bits clears them. The lane then unmutes at the first
-mixer word in which no fault bit is set and both slots are idle in all
-eight samples, so the DAC never receives a pulse from its middle. While
-muted the lane keeps processing its queue, so frames, slots and banks stay
-in step. ``MUTED`` follows the mixer words, so it reads set from the cycle
-of the first muted mixer word, 5 cycles before that word is on
-``dac_data_o``, and reads clear from the cycle of the first unmuted one.
+mixer word in which no fault bit is set and both slots are idle in all eight
+samples, so the DAC never receives a pulse from its middle. While muted the
+lane keeps processing its queue, so frames, slots and banks stay in step.
+``MUTED`` follows the mixer words, so it reads set from the cycle of the
+first muted mixer word, 5 cycles before that word is on ``dac_data_o``, and
+reads clear from the cycle of the first unmuted one.
 
 Timebase loads on an output lane
 --------------------------------
@@ -1002,10 +1006,11 @@ integration window at a time.
 
 ``acquire`` at time t starts a window at word w0, the word of t (the sample
 offset is ignored). The window covers ``length`` words w0, w0 + 8, and so
-on, and its result time is M = w0 + 8 (length - 1), the time of its last
-ADC word. An ``acquire`` whose first word is not after the last word of the
+on, and its result time is M = w0 + 8 (length - 1), the time of its last ADC
+word. An ``acquire`` whose first word is not after the last word of the
 lane's current or accepted window is dropped, clears its outstanding marks,
-and sets the lane's ``COLLISION`` fault. Back-to-back windows, with w0 one
+and sets the lane's ``COLLISION`` fault, which reads set from the ninth
+cycle after the acquire's release cycle. Back-to-back windows, with w0 one
 word after the previous M, are accepted. A readout lane holds every window
 it accepts. Windows do not overlap and an ``acquire`` leaves the queue at
 most 16 cycles before its first word, so at most 17 windows are open or
