@@ -38,7 +38,9 @@ leaves reset at the second rising clock edge after ``rst_n`` rises, and its
 ready outputs can first rise after the third. Until then every ready and
 valid output of the block is low, so no port accepts or offers a transfer
 while the logic behind it is in reset. All other inputs except ``trig_i``
-are synchronous to ``clk``.
+are synchronous to ``clk``. Each high and each low level of ``trig_i`` must
+last at least two cycles of ``clk``. A shorter level can be missed or merged
+with the next, and a thread that waits for its edge is then not woken by it.
 
 ======================== ====== ============================ ===========================================
 port                     dir    width                        description
@@ -101,7 +103,8 @@ ignored), either at once or at the next ``sync_i`` pulse after arming. With
 ``TB_CTRL.LOAD_NOW`` the value appears on ``timebase_o`` in the second cycle
 after the register write handshake. With ``TB_CTRL.ARM_SYNC``, if ``sync_i``
 is high in a cycle in which the block is armed, ``timebase_o`` equals the
-load value in the next cycle and the block disarms. Chips that share the
+load value in the next cycle and the block disarms from the load cycle, so
+``sync_i`` held high for several cycles loads once. Chips that share the
 clock and ``sync_i`` therefore load identical timebases.
 
 ``ARM_SYNC`` arms the block and ``DISARM`` disarms it from the cycle after
@@ -293,9 +296,10 @@ A bundle is illegal, and has no effect, when any of the following holds:
 * a ``brr`` names a readout lane that is not in the build;
 * a ``wait`` or ``brr`` bundle has a timed operation other than ``nop``.
 
-An illegal bundle puts its thread in the FAULTED state and sets the
-thread's ``ILLEGAL`` fault. Nothing of it, and nothing of any later bundle
-of that thread, reaches a register, a queue or a timer.
+An illegal bundle puts its thread in the FAULTED state and sets the thread's
+``ILLEGAL`` fault, which reads set from the fourth cycle after the bundle is
+dispatched. Nothing of it, and nothing of any later bundle of that thread,
+reaches a register, a queue or a timer.
 
 Events, wait and result branches
 --------------------------------
@@ -311,20 +315,25 @@ source      event
 20          the thread's own timer
 =========== ======================================
 
-Every event whose source bit is set in a thread's wake mask adds one to
-that thread's pending count, with two exceptions. A result of an
-``acquire`` whose no-wake bit is set is not posted to the thread that
-issued it, and a timer is only posted to its own thread. Several events in
-one cycle add their number. The count saturates at 15. An event that finds
-the count at 15 is lost and sets the thread's ``EVENT_OVERFLOW`` fault. The
-thread keeps running. When a ``wait`` consumes an event in the cycle in which
-new events arrive, the consume is applied first and the saturation after it.
+Every event whose source bit is set in a thread's wake mask adds one to that
+thread's pending count, with two exceptions. A result of an ``acquire``
+whose no-wake bit is set is not posted to the thread that issued it, and a
+timer is only posted to its own thread. Several events in one cycle add
+their number. The count saturates at 15. An event that finds the count at 15
+is lost and sets the thread's ``EVENT_OVERFLOW`` fault, which reads set from
+the second cycle after the event is posted. The lost event's time is still
+recorded as the latest event's (see below), so the next ``wait`` loads it
+into M. The thread keeps running. When a ``wait`` consumes an event in the
+cycle in which new events arrive, the consume is applied first and the
+saturation after it.
 
 Each thread also records the time of the latest event posted to it. For a
 result it is the result time M of the window, for a timer it is the armed
 time t, and for a trigger it is the value of ``timebase_o`` when the
 synchronized edge is seen. For a ``trig_i`` rise first sampled high at the
-end of the cycle in which ``timebase_o`` equals X, that time is X + 16. When
+end of the cycle in which ``timebase_o`` equals X, that time is X + 16. A
+trigger edge is posted in the second cycle after the one in which
+``timebase_o`` shows its time (X + 16). When
 several events are posted in one cycle, the latest time among them is
 recorded.
 
@@ -438,8 +447,10 @@ path dispatches 5 cycles after the branch at the earliest. At most one
 branch dispatches per cycle, so these refills never wait for each other.
 
 A WOKEN thread with c < s that stays eligible dispatches its first bundle
-within 4 cycles of the event that woke it, unless more than four threads
-wake within those 4 cycles (see Known limits).
+within 4 cycles of the cycle in which the event that woke it is posted,
+which is C + 14 for a result with its last ADC word in cycle C (see Feedback
+latency), unless more than four threads wake within those 4 cycles (see
+Known limits).
 
 Lane queues
 ===========
@@ -720,19 +731,21 @@ registers on the free clock.
 Mute, faults and unmute
 -----------------------
 
-``LATE`` and ``COLLISION`` are sticky. A collision mutes the lane from the
-word of the offending entry. A late entry raises ``LATE`` in the cycle after
-it leaves the queue, so ``LANE_FAULT`` shows it from the second cycle after
-it leaves, and the lane mutes from the mixer word of that cycle, which is
-on ``dac_data_o`` 5 cycles later. This can come before the late entry's own
+``LATE`` and ``COLLISION`` are sticky. A collision of any kind mutes the
+lane from the word of the offending entry, and ``COLLISION`` reads set from
+the cycle of that word's mixer word, 5 cycles before the word is on
+``dac_data_o``. A late entry raises ``LATE`` in the cycle after it leaves
+the queue, so ``LANE_FAULT`` shows it from the second cycle after it leaves,
+and the lane mutes from the mixer word of that cycle, which is on
+``dac_data_o`` 5 cycles later. This can come before the late entry's own
 word, and then also silences the words of earlier pulses up to it. Writing
 one to a lane's fault bits clears them. The lane then unmutes at the first
-mixer word in which no fault bit is set and both slots are idle in all
-eight samples, so the DAC never receives a pulse from its middle. While
-muted the lane keeps processing its queue, so frames, slots and banks stay
-in step. ``MUTED`` follows the mixer words, so it reads set from the cycle
-of the first muted mixer word, 5 cycles before that word is on
-``dac_data_o``, and reads clear from the cycle of the first unmuted one.
+mixer word in which no fault bit is set and both slots are idle in all eight
+samples, so the DAC never receives a pulse from its middle. While muted the
+lane keeps processing its queue, so frames, slots and banks stay in step.
+``MUTED`` follows the mixer words, so it reads set from the cycle of the
+first muted mixer word, 5 cycles before that word is on ``dac_data_o``, and
+reads clear from the cycle of the first unmuted one.
 
 Timebase loads on an output lane
 --------------------------------
@@ -993,10 +1006,11 @@ integration window at a time.
 
 ``acquire`` at time t starts a window at word w0, the word of t (the sample
 offset is ignored). The window covers ``length`` words w0, w0 + 8, and so
-on, and its result time is M = w0 + 8 (length - 1), the time of its last
-ADC word. An ``acquire`` whose first word is not after the last word of the
+on, and its result time is M = w0 + 8 (length - 1), the time of its last ADC
+word. An ``acquire`` whose first word is not after the last word of the
 lane's current or accepted window is dropped, clears its outstanding marks,
-and sets the lane's ``COLLISION`` fault. Back-to-back windows, with w0 one
+and sets the lane's ``COLLISION`` fault, which reads set from the ninth
+cycle after the acquire's release cycle. Back-to-back windows, with w0 one
 word after the previous M, are accepted. A readout lane holds every window
 it accepts. Windows do not overlap and an ``acquire`` leaves the queue at
 most 16 cycles before its first word, so at most 17 windows are open or
@@ -1144,9 +1158,10 @@ records that arrive from the next cycle on. The FIFO holds 64 records, and
 one more can be offered on the stream, so a stalled stream holds 65 records
 while ``RESULT_LEVEL`` reads 64. A record that finds the FIFO full is
 dropped, sets the sticky ``RESULT_OVERFLOW``
-flag and adds one to ``RESULT_DROPS`` (saturating). The routing of results
-to threads is never delayed or dropped. The stream holds ``m_axis_tvalid``
-and its record stable until ``m_axis_tready``.
+flag and adds one to ``RESULT_DROPS`` (saturating). It is counted in
+C + 14, so ``RESULT_DROPS`` and ``RESULT_OVERFLOW`` show it from C + 15.
+The routing of results to threads is never delayed or dropped. The stream
+holds ``m_axis_tvalid`` and its record stable until ``m_axis_tready``.
 
 Timebase loads on a readout lane
 --------------------------------
@@ -1367,11 +1382,12 @@ handshake ``THREAD_STATE`` reads IDLE for every thread and
 counts, outstanding counts, timers, queues, frames, slots, windows,
 integrations, unsent result records and the scheduler's window restart.
 Registers, memories, the timebase, bank selections, fault bits and the drop
-count are kept. A record already offered on the result stream stays offered
-until it is accepted. Pulses that were playing stop, and every lane outputs
-zero from the sixteenth cycle after the handshake at the latest until new
-pulses start. The AXI ports keep working through an abort, and an access in
-the first cycle after it is served normally.
+count are kept. A record offered on the result stream before the cycle in
+which the abort acts stays offered until it is accepted. Pulses that were
+playing stop, and every lane outputs zero from the sixteenth cycle after the
+handshake at the latest until new pulses start. The AXI ports keep working
+through an abort, and an access in the first cycle after it is served
+normally.
 
 Where requests meet
 ===================
@@ -1404,6 +1420,7 @@ Fault raised in the cycle in which its clear acts   the fault stays set (see Reg
 ``THREAD_WAKE`` write near an event                 the new mask counts for results and trigger edges posted from the third cycle after the handshake, and for timers from the second
 Bad strobe, burst or alignment outside the map      DECERR on the register port, SLVERR on the memory port
 Illegal bundle or pending overflow as an abort acts no fault is set, since the abort discards the bundle and the count
+Record moving to the stream as an abort acts        discarded with the other unsent records
 =================================================== ==========================================================================
 
 Feedback latency
@@ -1411,12 +1428,12 @@ Feedback latency
 
 The feedback figure is counted from the cycle in which the last ADC word of
 a window is on ``adc_data_i`` to the cycle in which the first DAC word of a
-conditional pulse is on ``dac_data_o``. A result reaches the thread pipeline
-14 cycles after its last ADC word. A woken thread with share left in the
-window (c < s at the wake) issues its timed operation within 4 cycles, the
-insert follows 2 cycles later, and the entry must be inserted at least one
-cycle before its release cycle, 21 cycles before its word on an output
-lane. The shortest on-time delay after M is therefore 42 cycles (M + 336
+conditional pulse is on ``dac_data_o``. A result reaches the thread pipeline,
+and its event is posted, 14 cycles after its last ADC word. A woken thread
+with share left in the window (c < s at the wake) issues its timed
+operation within 4 cycles, the insert follows 2 cycles later, and the entry
+must be inserted at least one cycle before its release cycle, 21 cycles
+before its word on an output lane. The shortest on-time delay after M is therefore 42 cycles (M + 336
 samples) for one woken thread and 46 cycles (M + 368 samples) for the last
 of eight simultaneous wakes whose threads each resolve a ``brr``, taken or
 not, since a ``brr`` target is read before the result arrives (see
