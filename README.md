@@ -152,7 +152,7 @@ cells, is too large to lay out whole.
 | feedback, eighth thread with seven busy | at most 48 cycles | 39 cycles | `make feedback` |
 | feedback, last of eight simultaneous wakes | at most 48 cycles | 46 cycles, 47 when each thread runs `wait` before its result branch | `make feedback`, cases `wake_eight`, `wake_eight_wait` and `pd_wake_eight` |
 | feedback, woken thread without share beside seven busy threads (shares summing to 56) | at most 48 cycles | 39 cycles, latest of eight window phases | `make feedback-spent` (test `target/feedback-spent`) |
-| feedback, woken thread that has spent its share of 1 in a window's first cycle, the result's event in window cycle 1 (shares summing to 64) | at most 48 cycles | 101 cycles (missed, see Known issues) | none |
+| feedback, woken thread that has spent its share of 1 in a window's first cycle, the other threads holding 63 in loops (shares summing to 64) | at most 48 cycles | 103 cycles with the result's event in the last cycle of the window before, 101 with it in window cycle 1 (missed, see Known issues) | none, measured by cases outside the suite |
 | feedback, woken thread that has spent its share of 8 (shares summing to 64) | at most 48 cycles | 88 cycles, latest of eight window phases (missed, see Known issues) | `make feedback-spent` (test `target/feedback-spent-full`) |
 | SFDR, full-scale tones across the band | at least 90 dBc | 107.8 to 118.9 dBc with identity coefficients, 93.1 to 118.8 dBc through the line equalizer of `make pd-worth` with a crosstalk term on one lane, on commit 07302f2 (Verification manual, Purity with the predistorter) | `make purity` |
 | error against the double-precision model with the same coefficients | at most 1.5 LSB rms | 0.23 to 0.31 LSB rms with identity coefficients, 0.66 to 0.95 LSB rms through the line equalizer, on commit 07302f2 | `make purity` |
@@ -221,7 +221,9 @@ against the synthesized one have no verdict yet (Known issues).
   other threads hold 63 and run loops, and the result's event comes in
   window cycle 1. The thread's first bundle then issues 63 cycles after the
   event, and its conditional pulse comes 101 cycles after the last ADC word
-  against the 48-cycle target. No make target measures that case. Test
+  against the 48-cycle target. With the event in the last cycle of the window
+  before, the pulse comes after 103 cycles, the latest of the event phases
+  tried. No make target measures that case. Test
   `target/feedback-spent-full` of `make feedback-spent` measures a thread
   that spends a share of 8 after a timer wake, at eight phases of the
   window, and gets 88 cycles at the latest (listed in
