@@ -360,6 +360,120 @@ def test_overlap_dropped_and_back_to_back():
     assert model.branches[0]["m"] == 8 * (96 + 3)
 
 
+# readout tone frames inside a window, with 1000 in every ADC sample and a
+# weight of one raw unit, so that I and Q are the sums of dI and dQ
+
+TONE_CASE = """
+start 64
+run 500
+shift r0 0
+weights w0 lane r0 row 0 len 2 tones 3 wi 0.000030517578125 wq 0
+stim r0 seed 1 noise 0 tau 0
+stim r0.t0 freq 0 MHz amp 1000 phase0 0 phase1 0
+shot r0 at 0 state 0
+"""
+
+# NCO at 5/16 turn: q = 1, i = 128, r = 0, so d = -32768 and e = -25736, with
+# S[128] = 50344 and S[383] = 121017
+COS_5_16 = -(50344 + ((121017 * -25736 + (1 << 23)) >> 24))
+SIN_5_16 = 121017 - ((50344 * -25736 + (1 << 23)) >> 24)
+
+
+def tone_record(program):
+    model = run_text(TONE_CASE + program)
+    assert model.faults()["ro_collision"] == [] and len(model.records) == 1
+    return model.records[0]["i"], model.records[0]["q"]
+
+
+def test_nco_five_sixteenths():
+    assert (COS_5_16, SIN_5_16) == (-50158, 121094)
+    cos, sin = dp.nco([0x50_0000_0000])
+    assert (int(cos[0]), int(sin[0])) == (COS_5_16, SIN_5_16)
+
+
+def test_tone_step_ahead_of_acquire_in_first_word():
+    # phases 0, 1/4, 1/4, 1/4
+    record = tone_record("""
+thread t0 share 64/64
+        tabs 300
+        phase r0.t3 0.25 at T+0.2
+        acquire r0 tones 3 weights w0 at T+0.5 len 1
+        halt
+""")
+    assert record == ((1000 * 131071 + (1 << 15)) >> 16, (-3000 * 131071 + (1 << 15)) >> 16)
+    assert record == (2000, -6000)
+
+
+def test_tone_step_at_acquire_time_either_thread_order():
+    # phases 0, 0, 0, 1/4 whichever thread issues the acquire
+    want = ((3000 * 131071 + (1 << 15)) >> 16, (-1000 * 131071 + (1 << 15)) >> 16)
+    assert want == (6000, -2000)
+    for step, acquire in ((0, 1), (1, 0)):
+        record = tone_record(f"""
+thread t{step} share 32/64
+        tabs 300
+        phase r0.t3 0.25 at T+0.6
+        halt
+thread t{acquire} share 32/64
+        tabs 300
+        acquire r0 tones 3 weights w0 at T+0.6 len 1
+        halt
+""")
+        assert record == want
+
+
+def test_three_changes_in_first_word():
+    # word 0 at phases 0, 1/4, 5/16, 5/16 and word 1 at 5/16
+    record = tone_record("""
+thread t0 share 64/64
+        tabs 300
+        acquire r0 tones 3 weights w0 at T+0 len 2
+        phase r0.t3 0.25 at T+0.2
+        vz r0.t3 0.0625 at T+0.4
+        halt
+""")
+    first = ((1000 * 131071 + 2000 * COS_5_16 + (1 << 15)) >> 16,
+             (-1000 * 131071 - 2000 * SIN_5_16 + (1 << 15)) >> 16)
+    second = ((4000 * COS_5_16 + (1 << 15)) >> 16, (-4000 * SIN_5_16 + (1 << 15)) >> 16)
+    assert (first, second) == ((469, -5695), (-3061, -7391))
+    assert record == (first[0] + second[0], first[1] + second[1]) == (-2592, -13086)
+
+
+def test_five_changes_in_one_word():
+    # four steps after the window's start, two at sample 4, give phases 0,
+    # 1/4, 0, 1/4. Losing the last gives 0, 1/4, 0, 0, I = 6000, Q = -2000
+    record = tone_record("""
+thread t0 share 64/64
+        tabs 300
+        acquire r0 tones 3 weights w0 at T+0 len 1
+        vz r0.t3 0.25 at T+0.2
+        vz r0.t3 0.25 at T+0.4
+        vz r0.t3 0.5 at T+0.4
+        vz r0.t3 0.25 at T+0.6
+        halt
+""")
+    assert record == ((2000 * 131071 + (1 << 15)) >> 16, (-2000 * 131071 + (1 << 15)) >> 16)
+    assert record == (4000, -4000)
+
+
+def test_tone_ops_at_one_sample_in_queue_order():
+    # phase 1/2 then vz 1/4 leaves 3/4 from sample 2, vz then phase leaves 1/2
+    program = """
+thread t0 share 64/64
+        tabs 300
+        acquire r0 tones 3 weights w0 at T+0 len 1
+        {first} at T+0.2
+        {second} at T+0.2
+        halt
+"""
+    phase, step = "phase r0.t3 0.5", "vz r0.t3 0.25"
+    record = tone_record(program.format(first=phase, second=step))
+    assert record == ((1000 * 131071 + (1 << 15)) >> 16, (3000 * 131071 + (1 << 15)) >> 16)
+    assert record == (2000, 6000)
+    record = tone_record(program.format(first=step, second=phase))
+    assert record == ((-2000 * 131071 + (1 << 15)) >> 16, 0) == (-4000, 0)
+
+
 def test_illegal_bundle():
     case = tmg_asm.assemble("thread t0 share 1/64\n        halt\n")
     case["imem"] = ["e8" + "0" * 30]
