@@ -71,6 +71,8 @@ KNOBS = {
     "rate_bursts": (2, 4),       # shadow writes, commit, shadow writes at once, second commit
     "rate_mute": 0.8,            # commits at a collision's mute and next to a LANE_EN drop
     "rate_clear": 0.8,           # a commit next to a fault clear
+    "tone_ops": 0,               # frame operations of the reader on a window's tones, per window
+    "tone_groups": (1, 3),       # groups of them around one window
 }
 
 # knobs that a tag in a seed's name sets, as in large-200-overflow
@@ -83,6 +85,7 @@ PROFILES = {
     "illegal": {"illegal": 0.6, "illegal_shadow": 0.4, "reserved_bits": 0.3, "irq_enable": 0.7},
     "pd": {"pd": 1.0},
     "rate": {"pd": 1.0, "rate": 1.0, "collision": 0.3, "collision_clear": 0.9},
+    "frames": {"tone_ops": 0.9, "windows": (2, 4), "late_acquire": 0},
 }
 
 IMEM_BASE = 0x0000_0000
@@ -266,7 +269,8 @@ class Generator:
                     self.marks.append(("adjacent_windows", window["m"] + 8 * 14, -1))
             self.windows[r] = accepted
             for window in accepted:
-                info["pre"].append(self.acquire_text(window))
+                window["text"] = self.acquire_text(window)
+                info["pre"].append(window["text"])
                 self.add_entry(lane, thread, window["w0"])
             # a dropped acquire starting inside an accepted window
             if self.chance("overlap"):
@@ -294,9 +298,82 @@ class Generator:
 
     def acquire_text(self, window):
         tones = [k for k in range(8) if (window["mask"] >> k) & 1]
+        window["t"] = window["w0"] + self.rng.randint(0, 7)
         text = (f"acquire r{window['lane']} tones {tones[0]}-{tones[-1]} row {window['row']} "
-                f"len {window['len']} at T{words(window['w0'] + self.rng.randint(0, 7))}")
+                f"len {window['len']} at T{words(window['t'])}")
         return text + (" nowake" if window.get("nowake") else "")
+
+    # Frame operations of a reader on the tones of its windows, around and
+    # inside them. They come from their own stream, so that programs without
+    # them stay as they were, and tones that no window takes are not set up,
+    # to leave the reader room in its queue.
+    def plan_tone_ops(self):
+        rng = random.Random(f"{self.seed}-frames")
+        for r, thread in enumerate(self.readers):
+            lane = self.ro_lanes[r]
+            info = self.threads[thread]
+            used = 0
+            for window in self.windows[r]:
+                used |= window["mask"]
+            for k in range(8):
+                if not (used >> k) & 1:
+                    info["pre"].remove(f"frame r{r}.t{k} freq {self.tone_freq[(r, k)]} MHz "
+                                       f"phase 0 at T+{k}")
+                    lane.entries[thread] -= 1
+                    lane.words.remove(k)
+            for window in self.windows[r]:
+                if rng.random() >= self.knobs["tone_ops"]:
+                    continue
+                for _ in range(rng.randint(*self.knobs["tone_groups"])):
+                    group = self.tone_group(rng, window)
+                    samples = [t for t, _ in group]
+                    if not self.room(lane, thread, len(group)) or not self.burst_ok(lane, samples):
+                        continue
+                    for t, tone in group:
+                        self.add_entry(lane, thread, t)
+                        line = self.tone_op(rng, r, tone, t)
+                        at = info["pre"].index(window["text"]) + rng.randint(0, 1)
+                        info["pre"].insert(at, line)
+
+    def tone_group(self, rng, window):
+        """(sample, tone) pairs of one group of frame operations."""
+        tones = [k for k in range(8) if (window["mask"] >> k) & 1]
+        w0, last, length = window["w0"], window["m"], window["len"]
+        kind = rng.choice(("before", "first", "first", "later", "several", "tones", "edge"))
+        if kind == "before":
+            return [(w0 - rng.randint(1, 16), rng.choice(tones))]
+        if kind == "first":
+            # the acquire's own sample half the time, so queue order decides
+            offset = window["t"] - w0
+            samples = [offset if rng.random() < 0.5 else rng.randint(0, 7)]
+            samples += [rng.randint(0, 7) for _ in range(rng.randint(0, 2))]
+            return [(w0 + s, rng.choice(tones)) for s in samples]
+        if kind == "later" and length > 1:
+            word = w0 + 8 * rng.randint(1, length - 1)
+            return [(word + rng.randint(0, 7), rng.choice(tones))]
+        if kind == "several":
+            word = w0 + 8 * rng.randint(0, length - 1)
+            tone = rng.choice(tones)
+            return [(word + rng.randint(0, 7), tone) for _ in range(rng.randint(3, 6))]
+        if kind == "tones":
+            word = w0 + 8 * rng.randint(0, length - 1)
+            return [(word + rng.randint(0, 7), tone) for tone in tones[:4]
+                    for _ in range(rng.randint(1, 2))]
+        word = rng.choice((last, last + 8))
+        tone = rng.choice(tones)
+        return [(word + rng.randint(0, 7), tone) for _ in range(rng.randint(2, 4))]
+
+    def tone_op(self, rng, r, tone, t):
+        name = f"r{r}.t{tone}"
+        op = rng.choice(("frame", "freq", "phase", "vz", "vz"))
+        freq = round(self.tone_freq[(r, tone)] + rng.uniform(-40, 40), 3)
+        if op == "frame":
+            return f"frame {name} freq {freq} MHz phase {round(rng.random(), 4)} at T{words(t)}"
+        if op == "freq":
+            return f"freq {name} {freq} MHz at T{words(t)}"
+        if op == "phase":
+            return f"phase {name} {round(rng.random(), 4)} at T{words(t)}"
+        return f"vz {name} {round(rng.uniform(-0.5, 0.5), 4)} at T{words(t)}"
 
     # a play of both outcomes of a wake at event time m (samples)
     def reaction(self, thread, m):
@@ -644,6 +721,8 @@ class Generator:
         self.plan_setup()
         self.span = rng.randint(*self.knobs["span_words"])
         self.plan_readout()
+        if self.knobs["tone_ops"]:
+            self.plan_tone_ops()
         self.plan_branches()
         self.plan_waiters()
         for thread in range(self.n_thr):
