@@ -247,6 +247,23 @@ stream of their own. The first programs of all 129 seeds listed before the
 knob were generated with and without the change and were the same, text
 and plan.
 
+The ``frames`` tag (as in ``large-800-frames``) sets ``tone_ops`` to 0.9,
+``windows`` to 2 to 4 and ``late_acquire`` to 0. For most windows the reader
+then issues one to three groups of frame operations on the window's tones:
+one just before the window, one to three in its first word (the first at
+the acquire's own sample half the time, so that queue order decides), one
+in a later word, three to six of one tone in one word, one or two each for
+up to four tones in one word, or two to four on the window's last word or
+the word after it. Each operation is a ``frame``, ``freq``, ``phase`` or
+``vz`` with random values, placed just before or just after the window's
+``acquire`` in the reader's program. A group is dropped when the reader's
+queue room or the release rate would not hold it, and tones that no window
+takes are not set up, to leave the reader room. With ``tone_ops`` at 0 a
+program is the same as before the knob existed, because these operations
+are drawn from a random stream of their own. The first and second programs
+of all 141 seeds listed before the knob were generated with and without the
+change and were the same.
+
 Both tags write ``IRQ_EN`` with random groups in most programs, and
 ``irq_o`` is compared at the end of the run. A program in which no group
 other than the predistorter clip is enabled also has ``irq_o`` compared in
@@ -383,6 +400,10 @@ alone.
      - 0.8, 0.8
      - probability of commits next to a collision's mute and next to a
        ``LANE_EN`` drop, and of one next to a fault clear
+   * - ``tone_ops``, ``tone_groups``
+     - 0 (0.9 with ``frames``), 1 to 3
+     - probability per window of frame operations of its reader on its
+       tones, and the groups of them wanted
 
 A load is placed where the model decides every outcome exactly. Its span of
 the count, from 40 cycles before the load to 40 cycles past the words that
@@ -782,6 +803,22 @@ gives the outcome of the latest run of that test.
    * - Back-to-back acquisitions, and a ``wait`` loop over results
      - top cases ``acquire_pair``, ``wait_loop``, ``example_shots``
      - passes
+   * - A frame operation on a readout tone frame takes effect at its own
+       sample in every word of a window, the first included, ahead of the
+       ``acquire`` in queue order or behind it
+     - top cases ``ro_frame_ahead``, ``ro_frame_ahead_sweep`` and
+       ``ro_frame_behind`` (each also ``_small``), the model's checks
+       ``test_tone_step_*``, random seeds tagged ``frames``
+     - see Readout tone frames
+   * - Several changes of one readout tone in one word of a window, with
+       ``COLLISION`` only for an overlapping ``acquire``
+     - top cases ``ro_frame_three``, ``ro_frame_three_later`` and
+       ``ro_frame_many`` (each also ``_small``), the model's checks
+       ``test_three_changes_in_first_word``,
+       ``test_five_changes_in_one_word`` and
+       ``test_tone_ops_at_one_sample_in_queue_order``, random seeds tagged
+       ``frames``
+     - see Readout tone frames
    * - Feedback within 48 cycles, also for the last of eight wakes that
        each run ``wait`` and ``brr``
      - ``make feedback``
@@ -1738,6 +1775,81 @@ whose handshake falls in any other cycle, and on the DAC words that follow
 from it. The other directed tests check commits that follow another write
 at once, and the register map, read-back and first accesses given in the
 table above.
+
+Readout tone frames
+===================
+
+A frame operation on a readout tone frame acts at its own sample, also
+inside the first word of a window, which the window covers whole whatever
+the sample offset of its ``acquire``. Its queue order relative to the
+``acquire`` does not change that, and a tone may take any number of
+operations in one word. The cases of this section drive 1000 into every
+ADC sample and give the tones a weight of one raw unit (wI = 1, wQ = 0) and
+``RO_SHIFT`` 0, so that I and Q are the sums of dI and dQ over the window.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 50 24
+
+   * - case
+     - program
+     - result on commit 494b449
+   * - ``ro_frame_ahead``
+     - ``phase`` 1/4 turn on r0.t3 at T + 2, then ``acquire`` at T + 5 of
+       one word. Expected I = 2000, Q = -6000
+     - fails, I = 0, Q = -8000
+   * - ``ro_frame_ahead_sweep``
+     - ``frame``, ``freq``, ``phase`` and ``vz`` on four tones at every
+       sample s below the acquire offset a, for a = 1 to 7 (28 windows a
+       lane), and at the acquire's own time from a lower-numbered thread
+       (7 windows a lane), on both lanes of the large build
+     - fails in every window but the seven with s = 0, with no fault
+   * - ``ro_frame_behind``
+     - the same four operations behind the ``acquire`` in queue order, at
+       every sample s from the acquire offset a to 7, for a = 0 to 7, and
+       at the acquire's time from a higher-numbered thread
+     - passes
+   * - ``ro_frame_three``
+     - ``acquire`` at T of two words, ``phase`` 1/4 turn at T + 2 and
+       ``vz`` 1/16 turn at T + 4. Expected I = -2592, Q = -13086 and no
+       fault
+     - fails, ``COLLISION`` of lane 0, I = 2000, Q = -14000
+   * - ``ro_frame_three_later``
+     - three changes of a tone at T + 9, T + 10 and T + 12 of a window from
+       T, with ``freq`` as the third on the large build's lane 1
+     - fails, ``COLLISION`` of each lane, every record wrong
+   * - ``ro_frame_many``
+     - four to eight changes of one tone in one word (first, later and last
+       words, two pairs at one sample), two changes each of four tones in
+       one word, and changes on a window's last word, on the word after it
+       and in the first word of a back-to-back window
+     - fails, ``COLLISION`` of each lane, wrong in every window with three
+       or more changes of a tone in one word, right in the window with two
+       changes of each tone
+   * - seeds ``*-frames``
+     - 12 seeds of both builds, two of them cut by an abort and two by a
+       reset
+     - each fails
+   * - model's checks
+     - the two filed programs, the step at the acquire's own time from
+       either thread, five changes in one word and two operations at one
+       sample in both orders, each against values worked from the NCO
+       table (the table values at 5/16 turn are checked on their own)
+     - passes
+
+Each ``_small`` case runs the same program on the small build's lane and
+fails or passes as its large twin. Every record that a ``frames`` seed gets
+wrong belongs to a window and tone that either has an operation ahead of
+the ``acquire`` after the first sample of its first word or three changes
+or more in one word, every such record is wrong, and ``COLLISION`` shows
+on exactly the lanes with three changes or more in one word. The failing
+cases and seeds are listed in ``dv/known_failing.txt``.
+
+The sweeps keep each thread's queue to one window by sleeping on its timer
+until the window's word. Their windows are 96 words apart, and the threads
+of the two groups wake 48 words apart, because the model's dispatch bound
+does not count threads that wake together and share dispatch. With windows
+64 words apart, four windows of the large build's sweep were late.
 
 Design review
 =============
