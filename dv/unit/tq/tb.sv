@@ -44,7 +44,8 @@ module tb;
   // model of the queue, in release order
   model_entry_t model_queue[$];
   bit released_tags[int unsigned];
-  bit live_tags[int unsigned];
+  // copies queued of each tag
+  int unsigned live_tags[int unsigned];
   int unsigned next_tag;
   int unsigned cycle;
   int unsigned errors;
@@ -73,6 +74,8 @@ module tb;
   int unsigned refill_count;
   int unsigned reset_full_count;
   int unsigned abort_full_count;
+  int unsigned copy_insert_count;
+  int unsigned copy_pair_count;
 
   initial begin
     clk = 1'b0;
@@ -162,10 +165,14 @@ module tb;
         if (!is_due(release_port[index].entry.time_stamp, now)) begin
           report($sformatf("tag %0d released early", tag));
         end
-        if (released_tags.exists(tag)) report($sformatf("tag %0d released twice", tag));
-        if (!live_tags.exists(tag)) report($sformatf("tag %0d was never queued", tag));
+        if (!live_tags.exists(tag)) begin
+          if (released_tags.exists(tag)) report($sformatf("tag %0d released once too often", tag));
+          else report($sformatf("tag %0d was never queued", tag));
+        end else begin
+          live_tags[tag]--;
+          if (live_tags[tag] == 0) live_tags.delete(tag);
+        end
         released_tags[tag] = 1'b1;
-        live_tags.delete(tag);
         if (!head.late) begin
           if (have_last_key && (earlier(head.time_stamp, last_key_time) ||
               (head.time_stamp == last_key_time && head.thread < last_key_thread))) begin
@@ -185,6 +192,9 @@ module tb;
         end
       end
     end
+    if (release_port[1].valid && release_port[1].entry === release_port[0].entry) begin
+      copy_pair_count++;
+    end
   endtask
 
   task automatic model_insert(model_entry_t item);
@@ -196,7 +206,7 @@ module tb;
       end
     end
     model_queue.insert(position, item);
-    live_tags[item.tag] = 1'b1;
+    live_tags[item.tag] = live_tags.exists(item.tag) ? live_tags[item.tag] + 1 : 1;
   endtask
 
   function automatic model_entry_t make_entry(stamp_t time_stamp, int unsigned thread);
@@ -245,6 +255,7 @@ module tb;
     end
     if (do_insert) begin
       if (model_queue.size() >= TQ_DEPTH) $fatal(1, "test bench overfilled the queue");
+      if (live_tags.exists(item.tag)) copy_insert_count++;
       item.late = !earlier(timebase, release_cycle(item.time_stamp));
       if (item.late) late_insert_count++;
       if (model_queue.size() > 0 &&
@@ -271,7 +282,7 @@ module tb;
   // random traffic, times in words ahead of the timebase
   task automatic random_traffic(int unsigned cycles, int unsigned insert_percent,
                                 int unsigned min_ahead, int unsigned max_ahead,
-                                int unsigned threads);
+                                int unsigned threads, int unsigned copy_percent = 0);
     stamp_t shared_times[4];
     foreach (shared_times[index]) begin
       shared_times[index] = timebase + 8 * $urandom_range(max_ahead, min_ahead) +
@@ -292,6 +303,9 @@ module tb;
             8 * $urandom_range(max_ahead, min_ahead) + stamp_t'($urandom_range(7, 0));
       end
       item = make_entry(time_stamp, $urandom_range(threads - 1, 0));
+      if (model_queue.size() > 0 && $urandom_range(99, 0) < copy_percent) begin
+        item = model_queue[$urandom_range(model_queue.size() - 1, 0)];
+      end
       step(1'b0, do_insert, item);
     end
   endtask
@@ -557,6 +571,46 @@ module tb;
     drain();
   endtask
 
+  // Identical entries, with one time, thread and payload. A copy goes into a queue that holds
+  // copies of it once the entry ahead of them has left, copies follow an entry into an empty
+  // queue, and an entry with the same key and its own payload goes between two copies.
+  task automatic identical_entries();
+    stamp_t head;
+    model_entry_t item;
+    model_entry_t other;
+
+    // copies queued behind another entry, and one more after that entry has left
+    drain();
+    head = word_of_time(timebase) + DAC_SAMPLES * (stamp_t'(LOOKAHEAD_CYCLES) + 10);
+    step(1'b0, 1'b1, make_entry(head, 0));
+    item = make_entry(head + DAC_SAMPLES * 12 + 3, 1);
+    repeat (3) step(1'b0, 1'b1, item);
+    while (model_queue.size() == 4) idle(1);
+    repeat (2) step(1'b0, 1'b1, item);
+    drain();
+
+    // copies of the first entry of an empty queue, leaving in pairs and alone, and a late copy
+    // inserted while they leave
+    head = word_of_time(timebase) + DAC_SAMPLES * (stamp_t'(LOOKAHEAD_CYCLES) + 10);
+    item = make_entry(head + 5, 2);
+    repeat (5) step(1'b0, 1'b1, item);
+    while (model_queue.size() == 5) idle(1);
+    step(1'b0, 1'b1, item);
+    drain();
+
+    // the key of a queued entry with another payload, between two copies of that entry, and
+    // then between a pair of copies and a third
+    for (int unsigned ahead = 1; ahead <= 2; ahead++) begin
+      head = word_of_time(timebase) + DAC_SAMPLES * (stamp_t'(LOOKAHEAD_CYCLES) + 10);
+      item = make_entry(head + 1, 3);
+      other = make_entry(head + 1, 3);
+      repeat (ahead) step(1'b0, 1'b1, item);
+      step(1'b0, 1'b1, other);
+      step(1'b0, 1'b1, item);
+      drain();
+    end
+  endtask
+
   task automatic reset_dut();
     rst_n  = 1'b0;
     abort  = 1'b0;
@@ -638,11 +692,17 @@ module tb;
     reset_full_queue();
     abort_full_queue();
 
+    // identical entries
+    identical_entries();
+    random_traffic(3000, 70, 0, 30, 3, 30);
+    drain();
+
     if (model_queue.size() != 0) report("entries left in the model");
     if (live_tags.num() != 0) report("entries never released");
     if (late_insert_count == 0 || late_count == 0 || full_cycles == 0 || same_cycle_count == 0 ||
         load_release_count == 0 || held_back_count == 0 || pulled_in_count == 0 ||
-        wrap_release_count == 0 || blocked_count == 0 || abort_release_count == 0)
+        wrap_release_count == 0 || blocked_count == 0 || abort_release_count == 0 ||
+        copy_insert_count == 0 || copy_pair_count == 0)
       report("a scenario was not reached");
     if (empty_due_count != 2 || boundary_count != 2 * (GROUPS - 1) ||
         refill_count != 2 * GROUPS || reset_full_count != 1 || abort_full_count != 1) begin
@@ -662,6 +722,8 @@ module tb;
     $display("releases past the wrap %0d, cycles with a blocked head %0d", wrap_release_count,
              blocked_count);
     $display("aborts with an entry on the release port %0d", abort_release_count);
+    $display("inserts beside a copy %0d, pairs of copies released %0d", copy_insert_count,
+             copy_pair_count);
     $display("gate edges: empty %0d, boundaries %0d, refills %0d, reset %0d, abort %0d",
              empty_due_count, boundary_count, refill_count, reset_full_count, abort_full_count);
     if (errors == 0) $display("PASS");
