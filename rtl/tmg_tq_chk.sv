@@ -160,9 +160,11 @@ module tmg_tq_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       host_seq_abort_i |=> held == '0 && tq_frame_release_o[0].valid == 1'b0);
 
-  // one entry is watched at a time, from its insertion until no copy of it is left. its copies
-  // in the queue and on the ports must match the count inserted and released, and a later entry
-  // with the same key and no live copy is its follower and must not leave ahead of it.
+  // one entry is watched at a time, from an insert with no copy (same time, thread and payload)
+  // in the queue or on the ports until no copy of it is left. its copies in the queue and on the
+  // ports must match the count inserted and released. a later entry with the same key and no
+  // live copy is its follower. the copies live at the follower's insert leave ahead of it, and
+  // no copy inserted behind it leaves first.
   localparam int unsigned LIVE_W = $clog2(DEPTH + TQ_RELEASE + 1);
 
   function automatic logic [LIVE_W-1:0] copies(
@@ -184,45 +186,64 @@ module tmg_tq_chk
   tq_entry_t watched_q;
   tq_entry_t follower_q;
   logic [LIVE_W-1:0] watched_live_q;
+  logic [LIVE_W-1:0] follower_ahead_q;
   logic follower_valid_q;
   logic [LIVE_W-1:0] watched_queued;
   logic [LIVE_W-1:0] watched_out;
+  logic [LIVE_W-1:0] watched_out_ahead;
   logic follower_out;
+  logic insert_alone;
   logic new_follower;
 
   assign watched_queued = copies(watched_q, tq_valid_q, tq_entry_q);
   assign watched_out = released_copies(watched_q, tq_frame_release_o);
   assign follower_out = released_copies(follower_q, tq_frame_release_o) != '0;
-  assign new_follower = inserting && watched_live_q != '0 && !follower_valid_q &&
-      lane_tq_entry_i != watched_q &&
-      lane_tq_entry_i.time_stamp == watched_q.time_stamp &&
-      lane_tq_entry_i.thread == watched_q.thread &&
-      copies(
+  assign insert_alone = inserting && copies(
       lane_tq_entry_i, tq_valid_q, tq_entry_q
   ) == '0 && released_copies(
       lane_tq_entry_i, tq_frame_release_o
   ) == '0;
+  assign new_follower = insert_alone && watched_live_q != '0 && !follower_valid_q &&
+      lane_tq_entry_i != watched_q &&
+      lane_tq_entry_i.time_stamp == watched_q.time_stamp &&
+      lane_tq_entry_i.thread == watched_q.thread;
+
+  // copies of the watched entry on the ports ahead of the follower
+  always_comb begin
+    logic follower_seen;
+    follower_seen = 1'b0;
+    watched_out_ahead = '0;
+    for (int unsigned index = 0; index < TQ_RELEASE; index++) begin
+      follower_seen |= tq_frame_release_o[index].valid &&
+          tq_frame_release_o[index].entry == follower_q;
+      watched_out_ahead += LIVE_W'(!follower_seen && tq_frame_release_o[index].valid &&
+                                   tq_frame_release_o[index].entry == watched_q);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       watched_live_q <= '0;
       follower_valid_q <= 1'b0;
+      follower_ahead_q <= '0;
       watched_q <= '0;
       follower_q <= '0;
     end else if (host_seq_abort_i) begin
       watched_live_q   <= '0;
       follower_valid_q <= 1'b0;
     end else if (watched_live_q == '0) begin
-      watched_live_q <= LIVE_W'(inserting);
-      watched_q <= lane_tq_entry_i;
+      watched_live_q <= LIVE_W'(insert_alone);
+      if (insert_alone) watched_q <= lane_tq_entry_i;
       follower_valid_q <= 1'b0;
     end else begin
       watched_live_q <= watched_live_q + LIVE_W'(inserting && lane_tq_entry_i == watched_q) -
           watched_out;
+      follower_ahead_q <= (follower_ahead_q > watched_out) ? follower_ahead_q - watched_out : '0;
       if (follower_out) follower_valid_q <= 1'b0;
       if (new_follower) begin
         follower_valid_q <= 1'b1;
         follower_q <= lane_tq_entry_i;
+        follower_ahead_q <= watched_live_q - watched_out;
       end
     end
   end
@@ -233,9 +254,8 @@ module tmg_tq_chk
 
   a_follower_behind :
   assert property (@(posedge clk) disable iff (!rst_n)
-      follower_valid_q && follower_out |-> watched_queued == '0 &&
-      !(tq_frame_release_o[1].valid && tq_frame_release_o[1].entry == watched_q &&
-        tq_frame_release_o[0].entry == follower_q));
+      follower_valid_q |-> watched_out_ahead <= follower_ahead_q &&
+      (!follower_out || watched_out_ahead == follower_ahead_q));
 
   // valid entries first, sorted
   for (genvar slot = 1; slot < DEPTH; slot++) begin : g_sorted
