@@ -655,6 +655,17 @@ gives the outcome of the latest run of that test.
      - ``dv/unit/tq``, proofs ``tq@prove``, ``tq@far``, ``tq@prove6``
        (unbounded) and ``tq@bmc`` (bounded, depth 14)
      - testbench passes, the four proofs pass
+   * - Identical queue entries (one time, thread and payload): a thread
+       that fills its whole allowance of a lane's queue with a frame, pairs
+       of phase operations and one of two equal plays, whose second waits
+       for room and is inserted beside its copy when the frame leaves, the
+       same fill twelve times without a reset, a phase operation between
+       copies of another, and copies in random traffic
+     - top cases ``queue_copies``, ``queue_copies_small``,
+       ``queue_copies_rounds``, ``queue_copies_rounds_small`` and
+       ``queue_copies_between``, ``dv/unit/tq`` with ``tmg_tq_chk``
+       (``a_watched_count``, ``a_follower_behind``)
+     - passes
    * - Queue clock gates: every load of an entry group, and of the release
        register for group 0, in a cycle with the group's enable high, a
        group with its enable low unchanged in the next cycle, the valid bits
@@ -2046,21 +2057,27 @@ proof              kind                                     result
 ================== ======================================== ======
 
 The queue proofs run ``tmg_tq`` with its times cut to 10 bits, so that the
-timebase wraps every 128 cycles (12 bits and 512 cycles in
-``tq@prove6``). The timebase
-either steps one word a cycle or, after the load strobe, takes any
-word-aligned value. The harness can mark one inserted entry and a later one
-in their data fields. The proofs show that no entry leaves before its
+timebase wraps every 128 cycles (12 bits and 512 cycles in ``tq@prove6``).
+The timebase either steps one word a cycle or, after the load strobe, takes
+any word-aligned value. The harness can mark one inserted entry and a later
+one in their data fields. The proofs show that no entry leaves before its
 release cycle, that the late flag is set exactly when the entry was
 inserted in or after its release cycle or leaves after R + 3, that a marked
 entry leaves once and is never lost, that a pair leaves in key order, that
-no entry left in the queue comes before one released, and that the later
-of two marked entries with one key never leaves first. The queue's own
-invariants are asserted as well: valid entries first, each entry in order
-with the one ahead of it, stored late flags, and the limit registers
-against the timebase. With them the properties are inductive at depth 4.
-The smtbmc engine with Bitwuzla runs the unbounded proofs and ABC's
-``bmc3`` the bounded one.
+no entry left in the queue comes before one released, and that the later of
+two marked entries with one key never leaves first. The queue never reads
+the data field, so a marked entry stands for any entry, identical copies
+included. The bound checker ``tmg_tq_chk`` checks loss, duplicates and the
+order of one key in simulation, where entries carry no marks. It watches an
+entry that has no copy (same time, thread and payload) in the queue or on
+the release ports when it is inserted, counts the copies inserted and
+released after it, and requires that the copies live when a follower with
+its key is inserted leave ahead of the follower and that no later copy
+leaves first. The queue's own invariants are asserted as well: valid
+entries first, each entry in order with the one ahead of it, stored late
+flags, and the limit registers against the timebase. With them the
+properties are inductive at depth 4. The smtbmc engine with Bitwuzla runs
+the unbounded proofs and ABC's ``bmc3`` the bounded one.
 
 The proofs run the queue with two entries a gate (``GATE_ENTRIES``), so
 that 4, 6 and 8 entries make 2, 3 and 4 groups and every group boundary is
