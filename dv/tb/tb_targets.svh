@@ -46,6 +46,77 @@ function automatic void timer_loop(int first, longint start, int step, bit timed
   end
 endfunction
 
+// +test=share_target with +programs=<file> runs the programs that file
+// lists, one line "<program> <log>" each, every one from a reset. A program
+// file holds lines "bundle <address> <hex>" and "reg <address> <value>" (both
+// in hex) and "cycles <count>". The log takes every dispatch of the run, then
+// the thread states, the faults and every result record.
+task automatic share_program(string path, string out);
+  string kind;
+  integer fd;
+  integer log_fd;
+  int address;
+  bundle_t word;
+  logic [31:0] register_address;
+  logic [31:0] value;
+  longint run_cycles = 0;
+  stream_record record;
+
+  fd = $fopen(path, "r");
+  if (fd == 0) $fatal(1, "cannot open %s", path);
+  while ($fscanf(fd, "%s", kind) == 1) begin
+    case (kind)
+      "bundle": begin
+        if ($fscanf(fd, "%h %h", address, word) != 2) $fatal(1, "%s: bad bundle line", path);
+        mem_write_one(IMEM_BASE + 32'(16 * address), word, OKAY);
+      end
+      "reg": begin
+        if ($fscanf(fd, "%h %h", register_address, value) != 2)
+          $fatal(1, "%s: bad reg line", path);
+        reg_write(16'(register_address), value);
+      end
+      "cycles": if ($fscanf(fd, "%d", run_cycles) != 1) $fatal(1, "%s: bad cycles line", path);
+      default: $fatal(1, "%s: unknown line %s", path, kind);
+    endcase
+  end
+  $fclose(fd);
+  if (run_cycles <= 0) $fatal(1, "%s: no cycles line", path);
+  max_cycles = cycle + longint'(run_cycles) + 20_000;
+  while (stream_box.num() > 0) void'(stream_box.try_get(record));
+
+  log_fd = $fopen(out, "w");
+  if (log_fd == 0) $fatal(1, "cannot open %s", out);
+  issue_fd = log_fd;
+  reg_write(REG_CTRL, CTRL_RUN);
+  $fwrite(log_fd, "# start %0d\n", timebase_o >> 3);
+  wait_cycles(int'(run_cycles));
+  $fwrite(log_fd, "# end %0d\n", timebase_o >> 3);
+  issue_fd = 0;
+
+  reg_read(REG_THREAD_STATE, value);
+  $fwrite(log_fd, "# state %08h\n", value);
+  reg_read(REG_THREAD_FAULT, value);
+  $fwrite(log_fd, "# thread_fault %08h\n", value);
+  reg_read(REG_RO_FAULT, value);
+  $fwrite(log_fd, "# ro_fault %08h\n", value);
+  while (stream_box.try_get(record) != 0)
+    $fwrite(log_fd, "# record %032h %0d\n", record.data, record.time_seen >> 3);
+  $fclose(log_fd);
+  abort_sequencer();
+endtask
+
+task automatic share_programs(string list);
+  string path;
+  string out;
+  integer fd = $fopen(list, "r");
+  if (fd == 0) $fatal(1, "cannot open %s", list);
+  while ($fscanf(fd, "%s %s", path, out) == 2) begin
+    reset_block();
+    share_program(path, out);
+  end
+  $fclose(fd);
+endtask
+
 // +share_config=A: eight loops, shares summing to 64
 // +share_config=B: eight loops, shares summing to 50
 // +share_config=C: six loops and two timer threads, shares summing to 64
@@ -62,7 +133,12 @@ task automatic test_share_target();
   longint first_event;
   longint log_cycles = 100_032 + 256;
   int share_sum = 0;
+  string programs;
 
+  if ($value$plusargs("programs=%s", programs)) begin
+    share_programs(programs);
+    return;
+  end
   if (!$value$plusargs("share_config=%s", config_name)) config_name = "A";
   if (!$value$plusargs("out=%s", out)) out = ".";
   if (N_THR != 8) $fatal(1, "share target needs the large build");
