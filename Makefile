@@ -62,7 +62,8 @@ UNITS := $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f))
 CASE_RUNNER := dv/run_case.py
 TOP_CASES ?= $(if $(wildcard $(CASE_RUNNER)),$(basename $(notdir $(wildcard dv/tests/cases/*.tmg))))
 DIRECTED ?= $(if $(wildcard $(CASE_RUNNER)),$(shell python3 $(CASE_RUNNER) --list))
-MEASURED := feedback feedback-spent feedback-spent-full purity share pd-worth
+MEASURED := feedback feedback-spent feedback-spent-full purity share share-loops \
+	share-loops-small pd-worth
 # a random seed is named <build>-<number>, with its profile tags and -reset
 # or -abort added for a seed whose program is cut by that in mid-run.
 # dv/gen/run_seed.py runs it
@@ -471,8 +472,15 @@ mutants:
 # make test runs them too. the share run observes dispatch at the
 # scheduler's issue port by name.
 .PHONY: $(MEASURED)
-$(filter-out feedback-spent,$(MEASURED)):
+$(filter-out feedback-spent share,$(MEASURED)):
 	@TMG_SIM="$(SIM) $(call SIM_RANDOM_START,$(TOP))" python3 scripts/measure.py $@ --out $(OUT)
+
+# the share of straight-line code and timer wakes, and the share of threads
+# in loops on each build, each with its own verdict
+share:
+	@status=0; for target in share share-loops share-loops-small; do \
+	  TMG_SIM="$(SIM) $(call SIM_RANDOM_START,$(TOP))" python3 scripts/measure.py $$target --out $(OUT) || status=1; \
+	done; exit $$status
 
 # both share tables of a woken thread that has used its share, each with its
 # own verdict

@@ -2,6 +2,7 @@
 import argparse
 import json
 import os
+import random
 import shlex
 import subprocess
 import sys
@@ -11,10 +12,12 @@ import numpy as np
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+sys.path.insert(0, os.path.join(ROOT, "dv", "encoder"))
 
 import adc  # noqa: E402
 import ideal  # noqa: E402
 import pd  # noqa: E402
+import tmg_asm  # noqa: E402
 from tmg_model import Model  # noqa: E402
 
 RUNNER = os.path.join(ROOT, "dv", "run_case.py")
@@ -697,6 +700,371 @@ def share(out):
     return ok
 
 
+# share of threads that run loops. thread 0 runs a counted loop of two to
+# four bundles, beside busy threads in loops of one to three bundles or
+# halted ones, and after each count it takes tnow and an acquisition whose
+# record carries the dispatch cycle of the tnow to the result stream. the mix
+# gives every thread a loop drawn from a fixed seed.
+LOOP_WINDOWS = 100
+LOOP_LEAD = 3
+MIX_WINDOWS = -(-SHARE_CYCLES // WINDOW)
+MIX_SEED = 7
+LOOP_ORG = 64
+BUSY_ORG = 512
+MIX_ORG = 64
+MIX_SPACING = 32
+# words from the tnow to its acquisition
+ACQUIRE_LEAD = 64
+FILLERS = ("add r2 r2 1", "xor r3 r3 r2")
+BUSY = ("add r4 r4 1", "xor r5 r5 r4")
+STRAIGHT_LENGTH = 400
+RUNNING = 1
+HALTED = 4
+# cycles before the end of the log after which an acquisition may have no
+# record yet
+RECORD_DRAIN = 200
+TIME_MASK = (1 << 48) - 1
+
+
+def loop_thread(thread, share, body, **info):
+    """body: code lines, the first under the thread's label."""
+    name = f"t{thread}"
+    lines = [f"thread {name} share {share}/64 start {name}", f"org {info.pop('org')}",
+             f"{name}: {body[0]}"] + [f"        {line}" for line in body[1:]]
+    return {"thread": thread, "share": share, "lines": lines, "state": RUNNING} | info
+
+
+def counted(thread, share, org, length, count, acquire=True):
+    """A loop of length bundles run count times. Its bne is predicted taken, so
+    only the exit is mispredicted."""
+    name = f"t{thread}"
+    body = [f"mov r1 {count}", f"{name}_loop: sub r1 r1 1", *FILLERS[:length - 2],
+            f"bne r1 0 {name}_loop"]
+    if acquire:
+        body += [f"{name}_exit: tnow 0",
+                 f"jmp {name} || acquire r0 tones 0 row 0 at T+{ACQUIRE_LEAD} len 1 nowake"]
+        info = {"tnow": f"{name}_exit", "iteration": count * length + 3}
+    else:
+        body.append(f"{name}_exit: jmp {name}")
+        info = {}
+    return loop_thread(thread, share, body, org=org, exit=f"{name}_exit", **info)
+
+
+def closed(thread, share, org, length):
+    return loop_thread(thread, share, [*BUSY[:length - 1], f"jmp t{thread}"], org=org)
+
+
+def endless(thread, share, org, length):
+    """r1 counts down from zero, so the loop ends after 2^32 turns."""
+    body = ["sub r1 r1 1", *FILLERS[:length - 2], f"bne r1 0 t{thread}"]
+    return loop_thread(thread, share, body, org=org)
+
+
+def straight(thread, share, org):
+    body = [f"add r{1 + k % 8} r{1 + (k + 3) % 8} {1 + k % 7}" for k in range(STRAIGHT_LENGTH)]
+    return loop_thread(thread, share, body + [f"jmp t{thread}"], org=org)
+
+
+def halted(thread, org):
+    return loop_thread(thread, 0, ["halt"], org=org) | {"state": HALTED}
+
+
+def loop_org(aligned):
+    """The org of thread 0's code, so that its loop starts on an even bundle or
+    an odd one."""
+    return LOOP_ORG - 1 if aligned else LOOP_ORG
+
+
+ALIGNMENT = {True: "even", False: "odd"}
+
+
+def loop_configs(build):
+    threads = tmg_asm.BUILDS[build]["n_thr"]
+    busy_threads = range(1, threads)
+    # shares of the busy threads beside thread 0 at 50
+    spare = [(64 - 50) // len(busy_threads) + (k < (64 - 50) % len(busy_threads))
+             for k in range(len(busy_threads))]
+    configs = []
+
+    def add(name, title, first, others, windows=LOOP_WINDOWS):
+        configs.append({"name": name, "title": title, "build": build, "windows": windows,
+                        "threads": [first] + others})
+
+    for share in (50, 64):
+        for length in (2, 3, 4):
+            for aligned in (True, False):
+                for busy in (1, 2, 3):
+                    count = 256 if share == 64 else 200
+                    others = [closed(t, spare[k] if share == 50 else 0, BUSY_ORG + 8 * t, busy)
+                              for k, t in enumerate(busy_threads)]
+                    add(f"s{share}-l{length}-{ALIGNMENT[aligned]}-b{busy}",
+                        f"share {share}, {length}-bundle loop from an {ALIGNMENT[aligned]} "
+                        f"bundle, beside {busy}-bundle loops",
+                        counted(0, share, loop_org(aligned), length, count), others)
+    for length in (2, 3, 4):
+        for aligned in (True, False):
+            add(f"s64-l{length}-{ALIGNMENT[aligned]}-alone",
+                f"share 64, {length}-bundle loop from an {ALIGNMENT[aligned]} bundle, the other "
+                "threads halted",
+                counted(0, 64, loop_org(aligned), length, 300),
+                [halted(t, BUSY_ORG + 8 * t) for t in busy_threads])
+    add("s50-straight-b1", "share 50 in straight-line code, beside 1-bundle loops",
+        straight(0, 50, LOOP_ORG),
+        [closed(t, spare[k], BUSY_ORG + 8 * t, 1) for k, t in enumerate(busy_threads)])
+    configs.append(mix_config(build, threads))
+    return configs
+
+
+def mix_config(build, threads):
+    rng = random.Random(MIX_SEED + threads)
+    cuts = sorted(rng.randint(0, 64) for _ in range(threads - 1))
+    shares = [b - a for a, b in zip([0] + cuts, cuts + [64])]
+    members = []
+    for t, share in enumerate(shares):
+        org = MIX_ORG + MIX_SPACING * t + rng.randint(0, 7)
+        kind = rng.choice(("closed", "endless", "counted"))
+        if kind == "closed":
+            members.append(closed(t, share, org, rng.randint(1, 4)))
+        elif kind == "endless":
+            members.append(endless(t, share, org, rng.randint(2, 4)))
+        else:
+            members.append(counted(t, share, org, rng.randint(2, 4), rng.randint(20, 120),
+                                   acquire=False))
+    title = f"{threads} threads in loops drawn from seed {MIX_SEED + threads}, shares summing to 64"
+    return {"name": "mix", "title": title, "build": build, "windows": MIX_WINDOWS,
+            "threads": members}
+
+
+def loop_program(config):
+    text = [f"build {config['build']}"]
+    for member in config["threads"]:
+        text += member["lines"]
+    return "\n".join(text) + "\n"
+
+
+def loop_prepare(config, out):
+    """Encodes the configuration into the program file of the testbench, and
+    returns its cycles and labels."""
+    name = config["name"]
+    text = loop_program(config)
+    with open(os.path.join(out, f"{name}.tmg"), "w") as handle:
+        handle.write(text)
+    try:
+        case = tmg_asm.assemble(text)
+    except tmg_asm.AsmError as error:
+        raise Unmeasured(f"{name}: {error}") from None
+    cycles = WINDOW * (LOOP_LEAD + config["windows"] + 1)
+    with open(os.path.join(out, f"{name}.program"), "w") as handle:
+        for address, word in enumerate(case["imem"]):
+            if word is not None:
+                handle.write(f"bundle {address:x} {word}\n")
+        for write in case["regs"]:
+            if "cycle" not in write:
+                handle.write(f"reg {write['addr']:x} {write['value']:x}\n")
+        handle.write(f"cycles {cycles}\n")
+    return cycles, case["labels"]
+
+
+def loop_batch(names, out, build, index):
+    """One simulation runs the programs of names in turn, each from a reset."""
+    programs = os.path.join(out, f"batch{index}.txt")
+    with open(programs, "w") as handle:
+        for name in names:
+            handle.write(f"{os.path.join(out, name + '.program')} "
+                         f"{os.path.join(out, name + '.issues')}\n")
+    size = tmg_asm.BUILDS[build]
+    params = [f"-GN_OUT={size['n_out']}", f"-GN_RO={size['n_ro']}",
+              f"-GN_THR={size['n_thr']}", f"-GIMEM_DEPTH={size['imem_depth']}"]
+    log = os.path.join(out, f"batch{index}.log")
+    command = sim_command() + ["-f", "dv/tb/tb.f", "--top", "tb"] + params + [
+        "+test=share_target", f"+programs={programs}"]
+    with open(log, "w") as handle:
+        status = subprocess.run(command, cwd=ROOT, stdout=handle,
+                                stderr=subprocess.STDOUT).returncode
+    with open(log, errors="replace") as handle:
+        passed = any(line.strip() == "PASS" for line in handle)
+    if status != 0 or not passed:
+        raise Unmeasured(f"share run of {', '.join(names)} failed, see {log}")
+
+
+def read_loop_log(path):
+    issues, marks, records = [], {}, []
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split()
+            if not fields:
+                continue
+            if fields[0] != "#":
+                issues.append(tuple(int(f) for f in fields))
+            elif fields[1] == "record":
+                records.append(int(fields[2], 16))
+            elif fields[1] in ("start", "end"):
+                marks[fields[1]] = int(fields[2])
+            else:
+                marks[fields[1]] = int(fields[2], 16)
+    missing = {"start", "end", "state", "thread_fault", "ro_fault"} - set(marks)
+    if missing:
+        raise Unmeasured(f"{path}: no {', '.join(sorted(missing))} in the log")
+    return np.array(issues, dtype=np.int64).reshape(-1, 3), marks, records
+
+
+def not_ready(mine, branch, exit_pc, first, count):
+    """Windows in which the thread waits for the right path after the
+    mispredicted exit of its loop: from the dispatch of the branch to that
+    of the exit bundle."""
+    cycles, pcs = mine[:, 0], mine[:, 2]
+    branches = cycles[pcs == branch]
+    skipped = np.zeros(count, dtype=bool)
+    for end in cycles[pcs == exit_pc]:
+        before = branches[branches <= end]
+        begin = before[-1] if before.size else end
+        low, high = (begin - first) // WINDOW, (end - first) // WINDOW
+        skipped[max(low, 0):max(min(high + 1, count), 0)] = True
+    return skipped
+
+
+def loop_check(config, path, labels):
+    issues, marks, records = read_loop_log(path)
+    name = config["name"]
+    start, end = marks["start"], marks["end"]
+    first = (start // WINDOW + LOOP_LEAD) * WINDOW
+    count = config["windows"]
+    if first + WINDOW * count > end:
+        raise Unmeasured(f"{path}: log shorter than {count} windows")
+    if marks["thread_fault"] or marks["ro_fault"]:
+        raise Unmeasured(f"{name}: thread faults {marks['thread_fault']:x}, readout faults "
+                         f"{marks['ro_fault']:x}")
+    issues = issues[(issues[:, 0] >= start) & (issues[:, 0] < end)]
+    threads = {}
+    for member in config["threads"]:
+        t = member["thread"]
+        state = (marks["state"] >> (4 * t)) & 0xF
+        if state != member["state"]:
+            raise Unmeasured(f"{name}: thread {t} ends in state {state}, not {member['state']}")
+        mine = issues[issues[:, 1] == t]
+        result = {"share": member["share"], "rate": None}
+        if member["share"]:
+            counts = window_counts(issues, t, first, count)
+            skipped = np.zeros(count, dtype=bool)
+            if "exit" in member:
+                exit_pc = labels[member["exit"]]
+                skipped = not_ready(mine, exit_pc - 1, exit_pc, first, count)
+            judged = counts[~skipped]
+            if judged.size == 0:
+                raise Unmeasured(f"{name}: thread {t} has no window without a loop exit")
+            result |= {"fewest": int(judged.min()), "short": int(np.sum(judged < member["share"])),
+                       "judged": int(judged.size)}
+        if "tnow" in member:
+            result["rate"] = tnow_rate(name, member, mine, labels, records, end)
+        threads[t] = result
+    return threads
+
+
+def tnow_rate(name, member, mine, labels, records, end):
+    """Bundles a window from one tnow to the next, with each tnow's dispatch
+    cycle taken from its record and checked against the dispatch log."""
+    t = member["thread"]
+    logged = mine[mine[:, 2] == labels[member["tnow"]], 0]
+    seen = sorted(((r & TIME_MASK) >> 3) - ACQUIRE_LEAD for r in records
+                  if (r >> 56) & 0x7 == t)
+    expected = [int(c) for c in logged if c < end - RECORD_DRAIN]
+    if seen[:len(expected)] != expected or not set(seen) <= set(int(c) for c in logged):
+        raise Unmeasured(f"{name}: thread {t}: tnow dispatches {expected[:4]} in the log, "
+                         f"{seen[:4]} from the records")
+    if len(seen) < 2:
+        return (len(seen), None)
+    return (len(seen), member["iteration"] * (len(seen) - 1) * WINDOW / (seen[-1] - seen[0]))
+
+
+def loop_line(config, threads):
+    parts = []
+    for t, result in sorted(threads.items()):
+        if result["share"]:
+            parts.append(f"t{t} {result['share']}/{result['fewest']}"
+                         + (f" ({result['short']} of {result['judged']} windows short)"
+                            if result["short"] else ""))
+    rate = threads[0]["rate"]
+    if rate:
+        records, value = rate
+        parts.append(f"{value:.1f} a window from tnow to tnow over {records - 1} turns"
+                     if value else f"{records} tnow records, too few for a rate")
+    ok = all(not r["share"] or r["short"] == 0 for r in threads.values())
+    return ok, f"{config['name']}: {config['title']}: " + ", ".join(parts) + f": {verdict(ok)}"
+
+
+def loop_figures(build, results):
+    def fewest(name):
+        return results[name][0]["fewest"]
+
+    def rate(name):
+        value = results[name][0]["rate"]
+        return f"{value[1]:.1f}" if value and value[1] else "none"
+
+    lines = []
+    if build == "large":
+        lines.append(
+            "case A (thread 0 at 50 in a 2-bundle loop of 200, seven 1-bundle loops at 2): "
+            f"fewest {fewest('s50-l2-even-b1')} of 50 in a window with the loop from an even "
+            f"bundle, {fewest('s50-l2-odd-b1')} from an odd one ({rate('s50-l2-even-b1')} and "
+            f"{rate('s50-l2-odd-b1')} a window from tnow to tnow)")
+    lines.append(
+        "case B (thread 0 alone at 64 in a 2-bundle loop of 300): fewest "
+        f"{fewest('s64-l2-even-alone')} of 64 from an even bundle, "
+        f"{fewest('s64-l2-odd-alone')} from an odd one ({rate('s64-l2-even-alone')} and "
+        f"{rate('s64-l2-odd-alone')} a window from tnow to tnow), and beside 3-bundle loops "
+        f"at share 0 fewest {fewest('s64-l2-even-b3')} and {fewest('s64-l2-odd-b3')}")
+    matrix = [name for name in results if name not in ("mix", "s50-straight-b1")]
+    short = [name for name in matrix if not all(
+        not r["share"] or r["short"] == 0 for r in results[name].values())]
+    worst = {share: min(fewest(name) for name in matrix
+                        if results[name][0]["share"] == share) for share in (50, 64)}
+    lines.append(
+        f"{len(short)} of {len(matrix)} loop configurations short (loops of 2 to 4 bundles "
+        "from even and odd bundles at shares 50 and 64, beside loops of 1 to 3 bundles or "
+        f"halted threads), thread 0 fewest {worst[50]} of 50 and {worst[64]} of 64")
+    mix = results["mix"]
+    windows = sum(r["judged"] for r in mix.values() if r["share"])
+    missed = sum(r["short"] for r in mix.values() if r["share"])
+    lines.append(
+        f"mix over {MIX_WINDOWS * WINDOW:,} cycles with shares summing to 64: {missed} of "
+        f"{windows:,} thread windows short, share/fewest "
+        + " ".join(f"t{t} {r['share']}/{r['fewest']}" for t, r in sorted(mix.items())
+                   if r["share"]))
+    lines.append(f"straight-line code at 50: fewest {fewest('s50-straight-b1')}")
+    return lines
+
+
+def share_loops(out, build):
+    os.makedirs(out, exist_ok=True)
+    configs = loop_configs(build)
+    prepared = {config["name"]: loop_prepare(config, out) for config in configs}
+
+    # the longest runs first, each to the batch with the fewest cycles
+    batches = [[0, []] for _ in range(SHARE_JOBS)]
+    for name in sorted(prepared, key=lambda name: -prepared[name][0]):
+        batch = min(batches, key=lambda batch: batch[0])
+        batch[0] += prepared[name][0]
+        batch[1].append(name)
+    with ThreadPoolExecutor(SHARE_JOBS) as pool:
+        list(pool.map(lambda item: loop_batch(item[1][1], out, build, item[0]),
+                      enumerate(batches)))
+
+    ok = True
+    results = {}
+    for config in configs:
+        name = config["name"]
+        results[name] = loop_check(config, os.path.join(out, f"{name}.issues"),
+                                   prepared[name][1])
+        passed, line = loop_line(config, results[name])
+        ok &= passed
+        print(line)
+    print(f"share-loops ({build} build): every thread at its share in every window: "
+          f"{verdict(ok)}")
+    for line in loop_figures(build, results):
+        print(f"figure: {line}")
+    return ok
+
+
 # predistortion worth. the requirements give no figure, so the target passes
 # when the predistorter lowers both residuals.
 SAMPLE_RATE = 2560.0
@@ -946,7 +1314,8 @@ def pd_worth(out):
 def main(argv):
     parser = argparse.ArgumentParser(description="measure a target of the requirements")
     parser.add_argument("target", choices=("feedback", "feedback-spent", "feedback-spent-full",
-                                           "purity", "share", "pd-worth"))
+                                           "purity", "share", "share-loops",
+                                           "share-loops-small", "pd-worth"))
     parser.add_argument("--out", default=os.path.join(ROOT, "build"))
     args = parser.parse_args(argv)
     out = os.path.abspath(os.path.join(args.out, args.target))
@@ -954,7 +1323,10 @@ def main(argv):
         ok = {"feedback": feedback,
               "feedback-spent": lambda out: feedback_spent(out, "spent"),
               "feedback-spent-full": lambda out: feedback_spent(out, "spent-full"),
-              "purity": purity, "share": share, "pd-worth": pd_worth}[args.target](out)
+              "purity": purity, "share": share,
+              "share-loops": lambda out: share_loops(out, "large"),
+              "share-loops-small": lambda out: share_loops(out, "small"),
+              "pd-worth": pd_worth}[args.target](out)
     except (Unmeasured, OSError, ValueError, KeyError) as error:
         print(f"{args.target}: cannot measure: {error}: FAIL")
         print("figure: not measured")
