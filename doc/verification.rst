@@ -615,6 +615,14 @@ gives the outcome of the latest run of that test.
    * - Instruction window refill by level and share
      - ``dv/unit/fetch``
      - passes
+   * - Share of threads in loops of two to four bundles from even and odd
+       bundles, at 50 and 64 slots beside busy loops or halted threads, and
+       of a mix of loops with shares summing to 64
+     - ``make share`` (tests ``target/share-loops`` and
+       ``target/share-loops-small``), top cases ``share_loop_a``,
+       ``share_loop_b`` and ``share_loop_b_small``
+     - fail, listed in ``dv/known_failing.txt`` (see Share of threads in
+       loops)
    * - Share classes, round robin and the share of every thread in every
        window
      - ``dv/unit/sched``, proofs ``sched@prove2``, ``sched@prove3``,
@@ -1738,6 +1746,161 @@ whose handshake falls in any other cycle, and on the DAC words that follow
 from it. The other directed tests check commits that follow another write
 at once, and the register map, read-back and first accesses given in the
 table above.
+
+Share of threads in loops
+=========================
+
+``make share`` measures the share target on two kinds of program, each with
+its own verdict. Test ``target/share`` runs straight-line ALU loops and
+timer wakes on the large build. Tests ``target/share-loops`` (large build)
+and ``target/share-loops-small`` (small build) run threads in loops of one
+to four bundles, in which every taken branch needs another fetch.
+``scripts/measure.py`` writes each program in the assembler syntax, encodes
+it, and runs the programs in three simulations, each program from a reset.
+Dispatch is logged at the scheduler's issue port, as for the straight-line
+programs.
+
+Thread 0 runs a counted loop of ``sub``, up to two ALU bundles and a
+backward ``bne``, starting on an even or an odd bundle. It holds 50 slots
+beside busy threads in loops of one, two or three bundles that share the
+other 14, or 64 slots beside busy threads of share 0 or beside halted
+threads. After each count it runs ``tnow`` and a ``jmp`` back that carries
+an ``acquire`` 64 words after T, so each result record gives the dispatch
+cycle of its ``tnow``. Those cycles must equal the ones in the dispatch
+log, which ties the log to a port. A further program runs thread 0 in
+straight-line code at 50 slots. The mix gives every thread of the build a
+loop drawn from a fixed seed, closed by ``jmp``, by a ``bne`` that never
+falls through, or counted with an exit, with shares drawn to sum to 64.
+
+Each thread's dispatches are counted in every aligned 64-cycle window from
+the third window after the start, over 100 windows a program and 1,563
+(100,032 cycles) for the mix. A window in which a loop exits is not judged
+for that thread, because the thread waits for its mispredicted ``bne``
+from the dispatch of the branch to that of the bundle after the loop.
+Every other window must hold at least s dispatches of a thread with share
+s. A thread that ends in a state other than the one planned, a thread or
+readout fault, or a record that disagrees with the log fails the
+measurement. The figures give the fewest dispatches of a thread in a window
+against its share.
+
+The top-level cases ``share_loop_a`` (large build) and ``share_loop_b``
+(both builds, ``share_loop_b_small`` on the small one) check the same at
+the ports against the model. Thread 0 runs a two-bundle loop from an odd
+bundle, at 50 slots beside seven one-bundle loops of 2 or alone at 64, and
+then plays at an absolute time. Its share brings it to the play at least
+60 cycles before the release cycle, so a design that meets the share
+plays exactly the model's words, and one that does not leaves the lane
+silent.
+
+On the RTL of commit 494b449 every program of straight-line code met its
+share, and thread 0 in a loop did not in every configuration. The table
+gives its fewest dispatches in a judged window on the large and the small
+build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 14 16 16 16 14
+
+   * - share
+     - loop
+     - first bundle
+     - beside 1-bundle loops
+     - beside 2-bundle loops
+     - beside 3-bundle loops
+     - others halted
+   * - 50
+     - 2 bundles
+     - even
+     - 50 / 50
+     - 50 / 50
+     - 50 / 50
+     -
+   * - 50
+     - 2 bundles
+     - odd
+     - 9 / 21
+     - 39 / 39
+     - 39 / 37
+     -
+   * - 50
+     - 3 bundles
+     - even
+     - 50 / 50
+     - 50 / 50
+     - 50 / 50
+     -
+   * - 50
+     - 3 bundles
+     - odd
+     - 43 / 50
+     - 50 / 50
+     - 50 / 50
+     -
+   * - 50
+     - 4 bundles
+     - even
+     - 50 / 50
+     - 50 / 50
+     - 50 / 50
+     -
+   * - 50
+     - 4 bundles
+     - odd
+     - 38 / 50
+     - 44 / 50
+     - 44 / 50
+     -
+   * - 64
+     - 2 bundles
+     - even
+     - 63 / 64
+     - 64 / 64
+     - 64 / 64
+     - 64 / 64
+   * - 64
+     - 2 bundles
+     - odd
+     - 21 / 21
+     - 32 / 42
+     - 42 / 42
+     - 42 / 42
+   * - 64
+     - 3 bundles
+     - even
+     - 64 / 63
+     - 62 / 63
+     - 62 / 62
+     - 64 / 63
+   * - 64
+     - 3 bundles
+     - odd
+     - 48 / 48
+     - 64 / 64
+     - 63 / 64
+     - 64 / 64
+   * - 64
+     - 4 bundles
+     - even
+     - 64 / 64
+     - 64 / 64
+     - 64 / 64
+     - 64 / 64
+   * - 64
+     - 4 bundles
+     - odd
+     - 51 / 51
+     - 64 / 64
+     - 64 / 64
+     - 64 / 64
+
+Seventeen of the 42 loop programs of the large build and 13 of the small
+build's were short. Over a two-bundle loop from an odd bundle thread 0
+took 10.0 dispatches a window from one ``tnow`` to the next at 50 slots
+beside one-bundle loops, and 42.6 alone at 64. The mix met every share on
+the large build, and on the small build thread 0 (57 slots, a three-bundle loop
+closed by ``jmp`` from an odd bundle) was short in 13 of its 1,563 windows,
+with 55 at the fewest. The two tests and the three cases fail and are listed in
+``dv/known_failing.txt``.
 
 Design review
 =============
