@@ -215,9 +215,9 @@ synth-%: FORCE
 # boxed top, all from syn/config.mk and syn/tmg.sdc. the lane and readout
 # lane are laid out first, and their abstracts and timing models are placed
 # in the small build as macros. a run passes with every net routed, no
-# router DRC violation, no setup or hold violation at either corner, no
-# slew, load or fanout violation, and a routed netlist proved equal to its
-# RTL. UNIT=<name> lays out one unit.
+# router DRC violation, no setup, hold, recovery or removal violation at
+# either corner, no slew, load or fanout violation, and a routed netlist
+# proved equal to its RTL. UNIT=<name> lays out one unit.
 PNR_DIR := $(OUT)/pnr
 PNR_UNITS := tmg_lane tmg_ro tmg_fetch tmg_sched tmg_exec tmg_host tmg_fb tmg_xt
 PNR_RUNS := $(if $(UNIT_MODULE),$(UNIT_MODULE),$(BLOCKS) small $(filter-out $(BLOCKS),$(PNR_UNITS)))
@@ -263,8 +263,10 @@ PNR_OF = $(call PNR,$(SYNTH_DIR)/$(or $(PNR_SYNTH_$(1)),$(1))/$(call RUN_TOP,$(1
 PNR_OF += $(if $(filter $(BLOCKS),$(1)),CTS_TOOL_ARGS="$(PNR_BLOCK_CTS_ARGS)")
 PNR_OF += $(if $(filter small,$(1)),CTS_TOOL_ARGS="$(PNR_TOP_CTS_ARGS)")
 
-# setup and hold at each corner of a routed run, timed on the parasitics of
-# its final report. make corners-<run> reports a run laid out before.
+# setup, hold, recovery and removal at each corner of a routed run, and the
+# paths through the crossbar's select mux against their budgets, timed on the
+# parasitics of its final report. a negative slack or a missing section of
+# the report fails the run. make corners-<run> reports a run laid out before.
 corners-%: FORCE
 	@$(call PNR_CORNERS,$*)
 
@@ -305,8 +307,9 @@ for block in $(BLOCKS); do \
 done
 endef
 
-# every net routed with no DRC violation left, no negative slack, and no
-# slew, load or fanout violation in the final report
+# every net routed with no DRC violation left, no negative setup or hold
+# slack, and no slew, load or fanout violation in the final report. recovery
+# and removal are judged in the report of the corners.
 define PNR_CHECK
 reports=$(1)/reports/asap7/$(2)/base; logs=$(1)/logs/asap7/$(2)/base; \
 test -f $$reports/6_finish.rpt || { echo "$(1): no final report"; exit 1; }; \
