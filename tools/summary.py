@@ -129,29 +129,51 @@ def pnr_row(run, synth_dir):
             verdict]
 
 
-def corners_row(run):
+# sections of syn/corners.tcl: the checks of every run, then the paths
+# through the crossbar's select mux where the run has them
+CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold", "recovery", "removal")
+BUDGETS = ("precursor", "select", "gate")
+
+
+def section_slack(section, body):
+    """worst slack of one section, None where it reports no path"""
+    if section in CHECKS:
+        # report_check_types -format slack_only: a line a path group
+        slacks = re.findall(r"^\S+\s+(-?[\d.]+)$", body.split("\n---", 1)[-1], re.M)
+    else:
+        # report_checks -format end: a line an endpoint
+        slacks = re.findall(r"\s(-?[\d.]+) \((?:MET|VIOLATED)\)$", body, re.M)
+    return min(map(float, slacks)) if slacks else None
+
+
+def corners_rows(run):
+    """one row a corner, and the faults: a missing section or negative slack"""
     logs = list(run.glob("logs/asap7/*/base/6_corners.log"))
     if not logs:
-        return [run.name, "no report of the corners"]
-    sections = re.split(r"^corner (\S+ \S+)\n", logs[0].read_text(), flags=re.M)
-    bodies = dict(zip(sections[1::2], sections[2::2]))
-    row = [run.name]
-    for section in ("WC setup", "WC hold", "BC setup", "BC hold"):
-        found = re.search(r"^-+\n\S+\s+(-?[\d.]+)$", bodies.get(section, ""), re.M)
-        if not found:
-            sys.exit(f"{logs[0]}: no slack of {section}")
-        row.append(found.group(1))
-    # the pre-cursor sample, where the run has its ports or the lanes' pins
-    for section in ("WC precursor", "BC precursor"):
-        if section not in bodies:
-            row.append("-")
-            continue
-        found = re.search(r"^-+\n\S+.*?\s(-?[\d.]+) \((?:MET|VIOLATED)\)$",
-                          bodies[section], re.M)
-        if not found:
-            sys.exit(f"{logs[0]}: no slack of {section}")
-        row.append(found.group(1))
-    return row
+        return [[run.name, "no report of the corners"]], [f"{run}: no report of the corners"]
+    sections = re.split(r"^corner (\S+) (\S+)\n", logs[0].read_text(), flags=re.M)
+    bodies = {(corner, section): body for corner, section, body
+              in zip(sections[1::3], sections[2::3], sections[3::3])}
+    rows, faults = [], []
+    for corner in CORNERS:
+        row = [run.name, corner]
+        for section in CHECKS + BUDGETS:
+            if (corner, section) not in bodies:
+                row.append("-")
+                if section in CHECKS:
+                    faults.append(f"no {section} section at {corner}")
+                continue
+            slack = section_slack(section, bodies[corner, section])
+            if slack is None:
+                row.append("none")
+                faults.append(f"no {section} path at {corner}")
+                continue
+            row.append(f"{slack:.1f}")
+            if slack < 0:
+                faults.append(f"{section} {slack:.1f} ps at {corner}")
+        rows.append(row)
+    return rows, [f"{logs[0]}: {fault}" for fault in faults]
 
 
 def clocks_row(run):
@@ -254,14 +276,13 @@ HEADS = {
     "pnr": ["run", "std cells", "macros", "std area um2", "macro area um2",
             "setup ps (corner)", "hold ps (corner)", "DRC", "unrouted",
             "slew", "cap", "fanout", "equivalence"],
-    "corners": ["run", "setup WC ps", "hold WC ps", "setup BC ps", "hold BC ps",
-                "precursor WC ps", "precursor BC ps"],
+    "corners": ["run", "corner"] + [f"{section} ps" for section in CHECKS + BUDGETS],
     "clocks": ["run", "latency ps", "skew ps", "skew with blocks ps", "hold buffers by repair",
                "hold buffers", "std cells", "share"],
     "pins": ["run", "check", "block pins", "over the limit", "closest to the limit"],
 }
 
-ROWS = {"synth": synth_row, "corners": corners_row, "clocks": clocks_row}
+ROWS = {"synth": synth_row, "clocks": clocks_row}
 
 
 def main():
@@ -276,8 +297,13 @@ def main():
 
     rows = [HEADS[args.kind]]
     failed = False
+    faults = []
     for run in args.runs:
-        if args.kind == "pnr":
+        if args.kind == "corners":
+            found, run_faults = corners_rows(run)
+            rows += found
+            faults += run_faults
+        elif args.kind == "pnr":
             row = pnr_row(run, args.synth or run.resolve().parent.parent / "synth")
             failed |= len(row) == len(HEADS["pnr"]) and row[-1].startswith("FAIL")
             rows.append(row)
@@ -291,6 +317,8 @@ def main():
               for i in range(len(rows[0]))]
     for row in rows:
         print("  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip())
+    if faults:
+        sys.exit("\n".join(faults))
     if failed:
         sys.exit("block pins over their limit" if args.kind == "pins"
                  else "equivalence check failed or missing")
