@@ -20,8 +20,8 @@ Flow
      - what it runs
    * - ``make synth``
      - Synthesis of the large build whole, and of ``tmg_lane``, ``tmg_ro``,
-       ``tmg_fetch``, ``tmg_sched``, ``tmg_exec``, ``tmg_host`` and
-       ``tmg_fb`` alone at the parameters of the large build, which are
+       ``tmg_fetch``, ``tmg_sched``, ``tmg_exec``, ``tmg_host``, ``tmg_fb``
+       and ``tmg_xt`` alone at the parameters of the large build, which are
        their defaults. Prints cells, area and worst setup slack of each run.
    * - ``make synth UNIT=<name>``
      - Synthesis of one unit (``tmg_lane`` or ``lane``).
@@ -30,19 +30,22 @@ Flow
    * - ``make pnr``
      - Layout of ``tmg_lane`` and ``tmg_ro`` as blocks, then of the small
        build from its top with the blocks placed as macros (``pnr-small``),
-       then of ``tmg_fetch``, ``tmg_sched``, ``tmg_exec``, ``tmg_host`` and
-       ``tmg_fb`` alone. Each routed netlist is then checked for
+       then of ``tmg_fetch``, ``tmg_sched``, ``tmg_exec``, ``tmg_host``,
+       ``tmg_fb`` and ``tmg_xt`` alone. Each routed netlist is then checked for
        equivalence against its RTL.
    * - ``make pnr-<run>``, ``make pnr UNIT=<name>``
      - Layout and equivalence check of one run (``small`` or a unit).
        ``make pnr-small`` takes the abstracts that the last runs of
        ``pnr-tmg_lane`` and ``pnr-tmg_ro`` left.
    * - ``make corners-<run>``
-     - Setup and hold at each corner of a finished layout run, timed on
-       the parasitics of its final report, and the worst setup slack of
-       the pre-cursor sample where the run holds its budgeted ports
-       (``tmg_lane``, ``tmg_xt``) or the lanes' pins (``small``). Every
-       layout run calls it.
+     - Setup, hold, recovery and removal at each corner of a finished
+       layout run, timed on the parasitics of its final report, and the
+       worst setup slack of the select paths (Constraints) where the run
+       holds their ports (``tmg_lane``, ``tmg_xt``) or the lanes' pins
+       (``small``): the pre-cursor sample, the word and flags, and in the
+       lane the predistorter's gate enable. It fails on a negative slack,
+       and on a missing section or one that finds no path. Every layout
+       run calls it.
    * - ``make clocks-<run>``
      - Clock latency and skew of a finished layout run's tree step, and
        the hold buffers that each repair inserted, counted against the
@@ -70,8 +73,9 @@ Every synthesis and layout run starts afresh. Results go to
 ``syn/config.mk`` and ``syn/tmg.sdc``, with settings per design chosen by
 ``DESIGN_NAME``. A layout run passes when the final report has no setup or
 hold violation at either corner and no max slew, capacitance or fanout
-violation, the router leaves no DRC violation and has taken every net of
-the design, and the routed netlist is proved equal to the RTL. An
+violation, the report of ``make corners-<run>`` passes, the router leaves
+no DRC violation and has taken every net of the design, and the routed
+netlist is proved equal to the RTL. An
 equivalence check that runs past its hour fails.
 
 Small build
@@ -150,6 +154,15 @@ that the final report times.
 Constraints
 ===========
 
+Every run reads ``syn/tmg.sdc``. Each unit run, the lane and readout lane
+blocks and the small build's top time their ports from the clock at one of
+their own ungated registers (the reference register below), at each
+corner, because the registers across each port take the clock as late as
+the run's own do. The two runs on either side of a port then count from
+the same clock, and an input is held only for the clock-to-output of its
+driver, not for the depth of the tree. The large build's top, which is
+synthesized but never laid out, times its ports from the clock port.
+
 .. list-table::
    :header-rows: 1
    :widths: 40 20 40
@@ -164,87 +177,155 @@ Constraints
      - 50 ps, 10 ps
      -
    * - input delay, max and min
-     - 625 ps, 300 ps
-     - the driving flops sit behind a clock tree as deep as the block's
+     - 625 ps, 20 ps
+     - An input is taken to change no earlier than an output of the run
+       across the port is made to hold.
    * - output delay, max and min
      - 625 ps, -20 ps
-     -
-   * - port delays of ``tmg_lane``, ``tmg_ro`` and the small build's top
-     - as above, minimum input delay 30 ps
-     - counted from the clock at one ungated register of the run
-       (``lane_timebase_q``, ``fault_late_q``, the host's
-       ``timebase_q``), at each corner, because the registers across a
-       port take the clock as late as the run's own. 30 ps is just under
-       the shortest clock-to-output of a register at the fast corner
-       (32 ps).
-   * - output delay of ``xt_pd_precursor_o`` (``tmg_xt``), max
-     - 2075 ps
-     - the top's wire and the lane's share of the pre-cursor sample
-       (below) lie behind the port
-   * - input delay of ``xt_lane_precursor_i`` (``tmg_lane``), max
-     - 1150 ps
-     - the crossbar's share of the pre-cursor sample and the top's wire
-       lie ahead of the port
-   * - ``rst_n``
-     - false path
-     - asserted asynchronously, released by the reset synchronizer
+     - An output holds its value 20 ps past the clock at the reference
+       register, which a register's clock-to-output (32 ps at the fast
+       corner) gives with the hold uncertainty to spare.
+   * - select paths through the crossbar, max
+     - see below
+     - The cycle is shared between the lane and the crossbar.
+   * - ``rst_n`` of ``tmg_top``
+     - false path to ``u_rst_sync.meta_q`` and ``u_rst_sync.sync_q``
+     - The port feeds the reset synchronizer alone, which takes it
+       asynchronously and releases it on the clock.
+   * - ``rst_n`` of every other run
+     - input delays as above
+     - The port carries the synchronizer's output, a register's, into
+       asynchronous clears and clock-gate enables. Layout times recovery
+       and removal at the clears and setup and hold at the enables.
+   * - synchronized reset in synthesis
+     - false path from ``rst_n``, or from ``u_rst_sync.sync_q`` in the tops
+     - The reset net has no buffers before the layout's repair, so
+       synthesis would time it unbuffered.
    * - ``trig_i``
      - false path
      - asynchronous, enters through two-flop synchronizers
 
-The other unit runs use the same figures at the unit ports, counted from
-the ideal clock edge. A unit input that comes from a flop of another unit
-therefore has 625 ps less than a full cycle, which is pessimistic for
-registered inputs. The register names are those of the synthesized
-netlists, and the layout stops with an error if one is missing. Synthesis
-of the blocks and of the small build's top with its blocks as boxes takes
-the same port delays on a virtual clock, which it counts from the clock at
-the registers, as the layout does. On the real clock it would count them
-from the clock port and give every input the depth of its estimated tree
-as extra time.
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - reference register
+   * - ``tmg_lane``
+     - ``lane_timebase_q[0]``
+   * - ``tmg_ro``
+     - ``fault_late_q``
+   * - ``tmg_fetch``
+     - ``rr_q[0]``
+   * - ``tmg_sched``
+     - ``win_q[0]``
+   * - ``tmg_exec``
+     - ``timebase_q1[3]``
+   * - ``tmg_host``
+     - ``timebase_q[3]``
+   * - ``tmg_fb``
+     - ``timebase_ahead_q[3]``
+   * - ``tmg_xt``
+     - ``xt_nonzero_q[0]``
+   * - small build's top
+     - the host's ``timebase_q[3]``
+
+The register names are those of the synthesized netlists, and a run stops
+with an error if its register is missing. A module that the equivalence
+check synthesizes alone has no reference register. Synthesis, which reads
+the constraints before the registers are cells of the library, takes the
+port delays on a virtual clock, which it counts from the clock at the
+registers, as the layout does. On the real clock it would count them from
+the clock port and give every input the depth of its estimated tree as
+extra time. The lane and readout lane blocks also limit each output to
+10 fF and 80 ps (Small build).
+
+Select paths
+------------
 
 Every signal between the host, a lane and the crossbar leaves a register
-and reaches a register or a clock-gate enable through no more than the
-crossbar's select mux, so the paths from a lane's select register through
-the mux back into a lane's history register cross two block boundaries on
-the port budgets alone. The pre-cursor sample is the one path of that kind
-that ends in a multiplier rather than a register. It starts at the
-crossbar's word register, or at the
-select register of the lane that names the source, runs through the
-crossbar's select mux and the top's wire to ``xt_lane_precursor_i``, and
-ends in a product register of the lane after the AND with the zero flag
-and a 16 x 16 multiply. Its cycle, less the setup uncertainty, is shared
-as below. The crossbar's share holds the default input delay of the
-select port, so the two port delays above are the only ones that differ
-from the default. Every other port, the crossbar's source flags
-``xt_pd_source_nonzero_o`` among them, keeps the default figures.
+and reaches a register or a clock-gate enable, except the paths through
+the crossbar's select mux. A lane's select registers (``capture_select_q``
+on ``lane_xt_select_o`` and ``active_set_q`` on ``lane_xt_source_o``) choose
+among the crossbar's word and flag registers, and the chosen word, flags and
+pre-cursor sample go back into the lane's ``xt_word_q``, its flush count
+and the predistorter's gate enable, or through the AND with the zero flag
+and a 16 x 16 multiply into a product register, with no register between.
+These paths cross two block boundaries, so their cycle, less the setup
+uncertainty, is shared out and each run times its own share.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 15 55
+   :widths: 20 15 15 50
 
    * - part
-     - share (ps)
+     - word and flags (ps)
+     - pre-cursor sample (ps)
      - path
-   * - crossbar
-     - 1000
-     - the select's input delay (625 ps), then decode and select mux to
-       ``xt_pd_precursor_o``, or the word register's clock-to-output and
-       the mux
+   * - lane
+     - 475
+     - 475
+     - from the select register to ``lane_xt_select_o`` or
+       ``lane_xt_source_o``
    * - top's wire
+     - 150
+     - 150
+     - from the lane pin to the crossbar's cells
+   * - crossbar
+     - 625
+     - 375
+     - decode and select mux to ``xt_pd_*_o``, from the select's arrival at
+       625 ps. A word register of the crossbar has the lane's share and
+       the wire's as well.
+   * - top's wire
+     - 150
      - 150
      - from the crossbar's cells to the lane pin
    * - lane
+     - 1675
      - 1925
-     - from ``xt_lane_precursor_i`` to the product register, with the AND
-       and the multiply
+     - from ``xt_lane_*_i`` to ``xt_word_q``, the flush count or the gate
+       enable, or to the product register
    * - setup uncertainty
+     - 50
      - 50
      -
 
-In the small build's top, which holds ``tmg_xt`` flat and the lanes as
-blocks, the whole path is timed through the lane's model and must meet
-the clock there.
+The shares give these maximum port delays. Every other port keeps the
+default figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - run
+     - delay, max (ps)
+   * - ``lane_xt_select_o``, ``lane_xt_source_o``
+     - ``tmg_lane``
+     - output 2600
+   * - ``pd_xt_select_i``, ``pd_xt_source_i``
+     - ``tmg_xt``
+     - input 625
+   * - ``xt_pd_word_o``, ``xt_pd_nonzero_o``, ``xt_pd_source_nonzero_o``
+     - ``tmg_xt``
+     - output 1825
+   * - ``xt_pd_precursor_o``
+     - ``tmg_xt``
+     - output 2075
+   * - ``xt_lane_word_i``, ``xt_lane_nonzero_i``,
+       ``xt_lane_source_nonzero_i``
+     - ``tmg_lane``
+     - input 1400
+   * - ``xt_lane_precursor_i``
+     - ``tmg_lane``
+     - input 1150
+
+The two nonzero flags end at the enable of the predistorter's clock gate
+(``u_pd.u_gate_pd``), whose clock pin takes the clock earlier than the
+registers behind it by the depth of the gated branch, so the lane's share
+must also cover that depth and the gate's setup. ``make corners-<run>``
+reports this path on its own. In the small build's top, which holds
+``tmg_xt`` flat and the lanes as blocks, each path is timed whole through
+the lane's timing model and must meet the clock there.
 
 Results
 =======
@@ -368,6 +449,146 @@ were made from. ``make netlist`` passed both of its checks on the netlist
 of ``make synth-small`` (Netlist checks). The release 1.0 figures, without
 the bank gates and the predistorter, were 3,113,201 cells and +110 ps for
 the large build and 285,066 cells and +18 ps for the lane.
+
+Constraint checks
+-----------------
+
+The constraints of commit ce25a41 were checked on every unit synthesized
+alone (``make synth-<run>``, ``small_top`` included) and on two layouts.
+No synthesis run warned of a constraint it could not apply, and every run
+met the clock in the layout estimate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - cells
+     - layout estimate (ps)
+   * - ``tmg_lane``
+     - 384,185
+     - +13
+   * - ``tmg_ro``
+     - 388,681
+     - +14
+   * - ``tmg_fetch``
+     - 29,202
+     - +14
+   * - ``tmg_sched``
+     - 18,204
+     - +123
+   * - ``tmg_exec``
+     - 21,228
+     - +92
+   * - ``tmg_host``
+     - 23,903
+     - +5
+   * - ``tmg_fb``
+     - 62,237
+     - +228
+   * - ``tmg_xt``
+     - 15,118
+     - +1
+   * - ``small_top``
+     - 88,716
+     - +26
+
+OpenSTA timed each synthesized netlist with ``syn/tmg.sdc`` at the slow
+corner with ideal clocks, where the constraints take the form that layout
+gives them. No endpoint or port was left unconstrained, but for the inputs
+of the trigger synchronizers and, in ``small_top``, the outputs of the
+lane boxes, which have no timing model there. Every unit had recovery and
+removal checks at its clears, from ``rst_n`` or, in ``small_top``, from the
+reset synchronizer. The constraints before commit ce25a41 gave none in any
+of the eight unit runs. The select paths met their budgets with
+ideal clocks, as below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - path
+     - slack (ps)
+   * - ``tmg_lane``
+     - select registers to ``lane_xt_select_o``, ``lane_xt_source_o``
+     - +367.4
+   * - ``tmg_lane``
+     - word and flags into ``xt_word_q`` and the flush count
+     - +1,421.2
+   * - ``tmg_lane``
+     - nonzero flags to the predistorter's gate enable
+     - +1,469.1
+   * - ``tmg_lane``
+     - pre-cursor sample to the product register
+     - +237.7
+   * - ``tmg_xt``
+     - to ``xt_pd_word_o``, ``xt_pd_nonzero_o``, ``xt_pd_source_nonzero_o``
+     - +225.2
+   * - ``tmg_xt``
+     - to ``xt_pd_precursor_o``
+     - +116.1
+
+With ideal clocks at the fast corner, no data port of ``tmg_xt``,
+``tmg_sched``, ``tmg_exec`` or ``tmg_fb`` falls short of hold at the 20 ps
+figure on either side. At 30 ps, 147 outputs of ``tmg_exec``, 536 of
+``tmg_sched`` and 1,204 of ``tmg_fb`` would.
+
+``make pnr-tmg_sched`` (commit 515bda3) and ``make pnr-tmg_xt`` (commit
+4f7670a) passed as a whole, each in about two minutes and under 0.8 GB.
+Both routed with no DRC violation and no slew, capacitance or fanout
+violation, and both routed netlists were proved equal to the RTL. The
+slacks are those of ``make corners-<run>``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - corner
+     - setup (ps)
+     - hold (ps)
+     - recovery (ps)
+     - removal (ps)
+     - pre-cursor (ps)
+     - word and flags (ps)
+   * - ``tmg_sched``
+     - WC
+     - +612.9
+     - +72.8
+     - +2,106.6
+     - +88.9
+     -
+     -
+   * - ``tmg_sched``
+     - BC
+     - +1,239.2
+     - +34.6
+     - +2,286.0
+     - +49.4
+     -
+     -
+   * - ``tmg_xt``
+     - WC
+     - +31.0
+     - +77.8
+     - +1,853.5
+     - +77.4
+     - +31.0
+     - +128.9
+   * - ``tmg_xt``
+     - BC
+     - +208.8
+     - +40.6
+     - +2,158.4
+     - +44.8
+     - +208.8
+     - +363.4
+
+The scheduler holds 783 hold buffers (3.2% of 24,681 cells) and the
+crossbar 2,560 (9.7% of 26,294), against 205 in the crossbar's run of
+commit 32f060f. The crossbar's inputs, most of which go straight into
+``xt_word_q``, are now held 20 ps past its reference register's clock
+rather than 300 ps past the ideal edge, and the repair keeps 40 ps of hold
+in hand (``HOLD_SLACK_MARGIN``). The lane, the readout lane, the other
+units and the small build have not been laid out on these constraints.
 
 Layout
 ------
@@ -2541,7 +2762,8 @@ word registers, back into ``xt_word_q`` or the gate enable of the lane. The
 gate enable takes the crossbar's two nonzero flags, each a flag register
 behind a select mux, and compares no crossbar data. The longest of these
 paths is the pre-cursor sample, which runs on into the multipliers of
-sample 7 in the same cycle and has a stated budget (Constraints).
+sample 7 in the same cycle. Each of them has a stated budget (Constraints,
+Select paths).
 
 Pipeline
 --------
