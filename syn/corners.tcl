@@ -38,6 +38,25 @@ if {[llength [get_ports -quiet xt_pd_precursor_o*]] > 0} {
   lappend sections select [list [list -to $word_pins]]
 }
 
+# the scheduler's grant paths against their budget, from the units that
+# drive the scheduler, through the scheduler, or into the fetch unit
+set grant [list \
+  -to {fetch_sched_head_o* exec_redirect_o* exec_sched_halt_o* exec_sched_illegal_o*
+    fb_sched_event_count_o* fb_sched_result_o* fb_sched_drop_o* fb_sched_bit_o*
+    host_seq_abort_o*} \
+  -to {sched_fetch_pop_o* sched_fetch_brr_o*} \
+  -from {sched_fetch_pop_i* sched_fetch_brr_i*}]
+set reports {}
+foreach {direction names} $grant {
+  set ports [get_ports -quiet $names]
+  if {[llength $ports] > 0} {
+    lappend reports [list $direction $ports]
+  }
+}
+if {[llength $reports] > 0} {
+  lappend sections grant $reports
+}
+
 foreach corner $::env(CORNERS) {
   foreach {section reports} $sections {
     puts "corner $corner $section"

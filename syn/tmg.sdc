@@ -104,27 +104,54 @@ if {$design in $blocks && $mapped} {
 #   lane 1675 (word and flags) or 1925 (pre-cursor sample): xt_lane_*_i to
 #     the history register or the gate enable, or through the AND and the
 #     16 x 16 multiply to the product register
-set select_output_delay 2600
+set register_output_delay 2600
 set select_input_delay 625
 set word_output_delay 1825
 set word_input_delay 1400
 set precursor_output_delay 2075
 set precursor_input_delay 1150
-set select_budgets [dict create \
+
+# scheduler grant paths. the grant pops the head of the granted thread's
+# fetch window, and a result-bit branch that completes in the scheduler
+# swaps in the thread's taken-path buffer, both in the cycle of the grant.
+# the paths run from registers of the fetch, exec, feedback and host units
+# through the scheduler into the fetch unit's window registers with no
+# register between, across two unit boundaries, and their cycle is shared
+# out in the same way:
+#   fetch, exec, feedback and host 475: register to the scheduler's inputs
+#   wire 150
+#   scheduler 1150: to sched_fetch_pop_o and sched_fetch_brr_o
+#   wire 150
+#   fetch 1150: sched_fetch_pop_i and sched_fetch_brr_i to the window
+set grant_output_delay 1300
+set grant_input_delay 1925
+
+set split_budgets [dict create \
   tmg_lane [list \
-    output $select_output_delay {lane_xt_select_o lane_xt_source_o} \
+    output $register_output_delay {lane_xt_select_o lane_xt_source_o} \
     input $word_input_delay {xt_lane_word_i xt_lane_nonzero_i xt_lane_source_nonzero_i} \
     input $precursor_input_delay {xt_lane_precursor_i}] \
   tmg_xt [list \
     input $select_input_delay {pd_xt_select_i pd_xt_source_i} \
     output $word_output_delay {xt_pd_word_o xt_pd_nonzero_o xt_pd_source_nonzero_o} \
-    output $precursor_output_delay {xt_pd_precursor_o}]]
-if {[dict exists $select_budgets $design]} {
-  foreach {direction delay names} [dict get $select_budgets $design] {
+    output $precursor_output_delay {xt_pd_precursor_o}] \
+  tmg_fetch [list \
+    output $register_output_delay {fetch_sched_head_o} \
+    input $grant_input_delay {sched_fetch_pop_i sched_fetch_brr_i}] \
+  tmg_exec [list \
+    output $register_output_delay {exec_redirect_o exec_sched_halt_o exec_sched_illegal_o}] \
+  tmg_fb [list \
+    output $register_output_delay {fb_sched_event_count_o fb_sched_result_o fb_sched_drop_o fb_sched_bit_o}] \
+  tmg_host [list \
+    output $register_output_delay {host_seq_abort_o}] \
+  tmg_sched [list \
+    output $grant_output_delay {sched_fetch_pop_o sched_fetch_brr_o}]]
+if {[dict exists $split_budgets $design]} {
+  foreach {direction delay names} [dict get $split_budgets $design] {
     foreach name $names {
       set ports [get_ports -quiet $name*]
       if {[llength $ports] == 0} {
-        error "$design: no port $name for the crossbar budget"
+        error "$design: no port $name for its share of a split budget"
       }
       set_${direction}_delay -max $delay -clock $port_clock {*}$port_timing $ports
     }
