@@ -130,10 +130,11 @@ def pnr_row(run, synth_dir):
 
 
 # sections of syn/corners.tcl: the checks of every run, then the paths
-# through the crossbar's select mux where the run has them
+# through the crossbar's select mux and the scheduler's grant where the run
+# has them
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold", "recovery", "removal")
-BUDGETS = ("precursor", "select", "gate")
+BUDGETS = ("precursor", "select", "gate", "grant")
 
 
 def section_slack(section, body):
