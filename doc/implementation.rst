@@ -40,10 +40,10 @@ Flow
    * - ``make corners-<run>``
      - Setup, hold, recovery and removal at each corner of a finished
        layout run, timed on the parasitics of its final report, and the
-       worst setup slack of the select paths (Constraints) where the run
-       holds their ports (``tmg_lane``, ``tmg_xt``) or the lanes' pins
-       (``small``): the pre-cursor sample, the word and flags, and in the
-       lane the predistorter's gate enable. It fails on a negative slack,
+       worst setup slack of the paths with a shared budget (Constraints)
+       where the run holds their ports or the lanes' pins: the pre-cursor
+       sample, the word and flags, the predistorter's gate enable in the
+       lane, and the scheduler's grant paths. It fails on a negative slack,
        and on a missing section or one that finds no path. Every layout
        run calls it.
    * - ``make clocks-<run>``
@@ -185,9 +185,10 @@ synthesized but never laid out, times its ports from the clock port.
      - An output holds its value 20 ps past the clock at the reference
        register, which a register's clock-to-output (32 ps at the fast
        corner) gives with the hold uncertainty to spare.
-   * - select paths through the crossbar, max
+   * - select paths through the crossbar and the scheduler's grant paths,
+       max
      - see below
-     - The cycle is shared between the lane and the crossbar.
+     - The cycle is shared between the runs that the path crosses.
    * - ``rst_n`` of ``tmg_top``
      - false path to ``u_rst_sync.meta_q`` and ``u_rst_sync.sync_q``
      - The port feeds the reset synchronizer alone, which takes it
@@ -327,6 +328,56 @@ reports this path on its own. In the small build's top, which holds
 ``tmg_xt`` flat and the lanes as blocks, each path is timed whole through
 the lane's timing model and must meet the clock there.
 
+Scheduler grant paths
+---------------------
+
+The scheduler's grant pops the head of the granted thread's fetch window
+(``sched_fetch_pop_o``), and a result-bit branch that completes in the
+scheduler swaps in the thread's taken-path buffer (``sched_fetch_brr_o``),
+both in the cycle of the grant. Both are formed without a register from the
+window heads of the fetch unit, the redirect, halt and illegal pulses of
+the exec unit, the event counts, results, drops and result bits of the
+feedback unit and the host's abort, and end in the fetch unit's window
+registers. On the present RTL they and the crossbar's outputs are the only
+unit outputs that depend on a unit input within the cycle, apart from the
+host's AXI4-Lite ready signals at the block's own ports. Their cycle is
+shared in the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - part
+     - share (ps)
+     - path
+   * - fetch, exec, feedback and host
+     - 475
+     - from a register to ``fetch_sched_head_o``, ``exec_redirect_o``,
+       ``exec_sched_halt_o``, ``exec_sched_illegal_o``,
+       ``fb_sched_event_count_o``, ``fb_sched_result_o``,
+       ``fb_sched_drop_o``, ``fb_sched_bit_o`` or ``host_seq_abort_o``
+       (output delay 2600 ps)
+   * - wire
+     - 150
+     - to the scheduler, whose inputs keep the default 625 ps
+   * - scheduler
+     - 1150
+     - grant to ``sched_fetch_pop_o`` and ``sched_fetch_brr_o`` (output
+       delay 1300 ps)
+   * - wire
+     - 150
+     - to the fetch unit
+   * - fetch
+     - 1150
+     - from ``sched_fetch_pop_i`` and ``sched_fetch_brr_i`` (input delay
+       1925 ps) to the window registers
+   * - setup uncertainty
+     - 50
+     -
+
+In the small build's top these units are flat and the paths are timed
+whole.
+
 Results
 =======
 
@@ -453,10 +504,10 @@ the large build and 285,066 cells and +18 ps for the lane.
 Constraint checks
 -----------------
 
-The constraints of commit ce25a41 were checked on every unit synthesized
-alone (``make synth-<run>``, ``small_top`` included) and on two layouts.
-No synthesis run warned of a constraint it could not apply, and every run
-met the clock in the layout estimate.
+The constraints of commit d160d6d were checked on every unit synthesized
+alone (``make synth-<run>``, ``small_top`` included) and on three unit
+layouts. No synthesis run warned of a constraint it could not apply, and
+every run met the clock in the layout estimate.
 
 .. list-table::
    :header-rows: 1
@@ -471,20 +522,20 @@ met the clock in the layout estimate.
      - 388,681
      - +14
    * - ``tmg_fetch``
-     - 29,202
-     - +14
+     - 29,808
+     - +17
    * - ``tmg_sched``
-     - 18,204
-     - +123
+     - 18,302
+     - +21
    * - ``tmg_exec``
-     - 21,228
-     - +92
+     - 21,141
+     - +56
    * - ``tmg_host``
-     - 23,903
-     - +5
+     - 23,911
+     - +42
    * - ``tmg_fb``
-     - 62,237
-     - +228
+     - 62,231
+     - +235
    * - ``tmg_xt``
      - 15,118
      - +1
@@ -499,8 +550,8 @@ of the trigger synchronizers and, in ``small_top``, the outputs of the
 lane boxes, which have no timing model there. Every unit had recovery and
 removal checks at its clears, from ``rst_n`` or, in ``small_top``, from the
 reset synchronizer. The constraints before commit ce25a41 gave none in any
-of the eight unit runs. The select paths met their budgets with
-ideal clocks, as below.
+of the eight unit runs. The paths with a shared budget met it with ideal
+clocks, as below.
 
 .. list-table::
    :header-rows: 1
@@ -526,16 +577,28 @@ ideal clocks, as below.
    * - ``tmg_xt``
      - to ``xt_pd_precursor_o``
      - +116.1
+   * - ``tmg_fetch``
+     - to ``fetch_sched_head_o``
+     - +142.7
+   * - ``tmg_exec``, ``tmg_fb``, ``tmg_host``
+     - to their outputs into the scheduler's grant
+     - +316.6, +379.1, +385.9
+   * - ``tmg_sched``
+     - to ``sched_fetch_pop_o``, ``sched_fetch_brr_o``
+     - +274.9
+   * - ``tmg_fetch``
+     - from ``sched_fetch_pop_i``, ``sched_fetch_brr_i`` to the window
+     - +343.7
 
 With ideal clocks at the fast corner, no data port of ``tmg_xt``,
 ``tmg_sched``, ``tmg_exec`` or ``tmg_fb`` falls short of hold at the 20 ps
 figure on either side. At 30 ps, 147 outputs of ``tmg_exec``, 536 of
 ``tmg_sched`` and 1,204 of ``tmg_fb`` would.
 
-``make pnr-tmg_sched`` (commit 515bda3) and ``make pnr-tmg_xt`` (commit
-4f7670a) passed as a whole, each in about two minutes and under 0.8 GB.
-Both routed with no DRC violation and no slew, capacitance or fanout
-violation, and both routed netlists were proved equal to the RTL. The
+``make pnr-tmg_sched``, ``make pnr-tmg_fetch`` and ``make pnr-tmg_xt`` on
+commit 33d5dab passed as a whole, each in about two minutes and under
+1.3 GB. Each routed with no DRC violation and no slew, capacitance or
+fanout violation, and each routed netlist was proved equal to the RTL. The
 slacks are those of ``make corners-<run>``.
 
 .. list-table::
@@ -547,48 +610,59 @@ slacks are those of ``make corners-<run>``.
      - hold (ps)
      - recovery (ps)
      - removal (ps)
-     - pre-cursor (ps)
-     - word and flags (ps)
+     - shared budget (ps)
    * - ``tmg_sched``
      - WC
-     - +612.9
-     - +72.8
-     - +2,106.6
-     - +88.9
-     -
-     -
+     - +201.6
+     - +71.3
+     - +1,912.7
+     - +71.6
+     - grant +201.6
    * - ``tmg_sched``
      - BC
-     - +1,239.2
-     - +34.6
-     - +2,286.0
-     - +49.4
-     -
-     -
+     - +686.6
+     - +37.7
+     - +2,183.7
+     - +41.3
+     - grant +686.6
+   * - ``tmg_fetch``
+     - WC
+     - +78.3
+     - +52.3
+     - +1,949.8
+     - +75.3
+     - grant +78.3
+   * - ``tmg_fetch``
+     - BC
+     - +285.8
+     - +36.1
+     - +2,214.8
+     - +39.3
+     - grant +285.8
    * - ``tmg_xt``
      - WC
      - +31.0
      - +77.8
      - +1,853.5
      - +77.4
-     - +31.0
-     - +128.9
+     - pre-cursor +31.0, word and flags +128.9
    * - ``tmg_xt``
      - BC
      - +208.8
      - +40.6
      - +2,158.4
      - +44.8
-     - +208.8
-     - +363.4
+     - pre-cursor +208.8, word and flags +363.4
 
-The scheduler holds 783 hold buffers (3.2% of 24,681 cells) and the
-crossbar 2,560 (9.7% of 26,294), against 205 in the crossbar's run of
-commit 32f060f. The crossbar's inputs, most of which go straight into
-``xt_word_q``, are now held 20 ps past its reference register's clock
-rather than 300 ps past the ideal edge, and the repair keeps 40 ps of hold
-in hand (``HOLD_SLACK_MARGIN``). The lane, the readout lane, the other
-units and the small build have not been laid out on these constraints.
+The worst setup path of each of the three runs is one of its shared
+budgets. The scheduler holds 1,082 hold buffers (4.4% of 24,797 cells), the
+fetch unit 6,188 (13.1% of 47,179) and the crossbar 2,560 (9.7% of 26,294),
+against 205 in the crossbar's run of commit 32f060f. The crossbar's inputs,
+most of which go straight into ``xt_word_q``, are now held 20 ps past its
+reference register's clock rather than 300 ps past the ideal edge, and the
+repair keeps 40 ps of hold in hand (``HOLD_SLACK_MARGIN``). The lane, the
+readout lane, ``tmg_exec``, ``tmg_host``, ``tmg_fb`` and the small build
+have not been laid out on these constraints.
 
 Layout
 ------
