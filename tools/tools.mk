@@ -39,9 +39,12 @@ export SYNTH_KEEP_tmg_lane := tmg_env tmg_env_slot tmg_env_interp tmg_frame tmg_
 export SYNTH_KEEP_tmg_ro := tmg_frame tmg_tq tmg_nco_table
 
 # synthesis, $(1) top module, $(2) file list, $(3) output folder,
-# $(4) parameters, $(5) modules left as black boxes
+# $(4) parameters, $(5) modules left as black boxes. with a run record the
+# exit status tells the end of the run, so a constraint that synthesis
+# cannot apply (SDC-002, otherwise a warning) fails the run.
 SYNTH_EXE := gatesyn
-SYNTH = $(SYNTH_EXE) tools/synth.tcl $(1) $(2) syn/tmg.sdc $(3) $(4) $(addprefix -blackbox=,$(5))
+SYNTH = $(SYNTH_EXE) --run-record $(3)/synth.run.json tools/synth.tcl $(1) $(2) syn/tmg.sdc $(3) $(4) \
+	$(addprefix -blackbox=,$(5))
 
 # layout under the OpenROAD flow scripts, $(1) netlist, $(2) work folder,
 # $(3) top module
