@@ -69,7 +69,8 @@ Flow
        netlist, module by module for ``tmg_lane`` and ``tmg_ro``.
 
 Every synthesis and layout run starts afresh. Results go to
-``build/synth/<run>`` and ``build/pnr/<run>``. All layout runs take the same
+``build/synth/<run>`` and ``build/pnr/<run>``. A synthesis run fails when
+it cannot apply a line of the constraints. All layout runs take the same
 ``syn/config.mk`` and ``syn/tmg.sdc``, with settings per design chosen by
 ``DESIGN_NAME``. A layout run passes when the final report has no setup or
 hold violation at either corner and no max slew, capacitance or fanout
