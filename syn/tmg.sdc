@@ -165,7 +165,7 @@ if {[dict exists $split_budgets $design]} {
 # register and reaches asynchronous clears and gate enables, so it is timed
 # as a data input, with recovery and removal at the clears.
 set reset [get_ports -quiet rst_n]
-set synchronizer_output {u_rst_sync.sync_q$_DFF_PN0_/CLK}
+set synchronizer_clock {u_rst_sync.sync_q$_DFF_PN0_/CLK}
 if {$design eq "tmg_top"} {
   set synchronizer [get_cells -quiet {u_rst_sync.meta_q$_DFF_PN0_ u_rst_sync.sync_q$_DFF_PN0_}]
   if {[llength $synchronizer] != 2} {
@@ -179,7 +179,7 @@ if {$design eq "tmg_top"} {
 # times it.
 if {!$mapped && [llength $reset] > 0} {
   if {$design eq "tmg_top"} {
-    set_false_path -from [get_pins $synchronizer_output]
+    set_false_path -from [get_pins $synchronizer_clock]
   } else {
     set_false_path -from $reset
   }
