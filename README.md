@@ -133,7 +133,7 @@ without failing. Run alone, `make feedback-spent` exits with an error,
 because its second figure (`target/feedback-spent-full`) is one of them.
 
 `make pnr` lays out the large build unit by unit (`tmg_lane`, `tmg_ro`,
-`tmg_fetch`, `tmg_sched`, `tmg_exec`, `tmg_host`, `tmg_fb`) and the small
+`tmg_fetch`, `tmg_sched`, `tmg_exec`, `tmg_host`, `tmg_fb`, `tmg_xt`) and the small
 build whole, but hierarchically, because laid out flat its million cells
 outgrew the 24 GB of the build machine in two attempts. The lane and readout
 lane are hardened as blocks by their own unit runs, which also write each
@@ -341,12 +341,19 @@ against the synthesized one have no verdict yet (Known issues).
   of the lane lead to a timebase load value written on the register port
   (`make synth`, `tmg_host`). `make power` measures one non-identity
   predistorter set, with one of the two crosstalk sources enabled.
-- The crossbar's select paths, from a lane's select register through the
-  crossbar's mux into a lane's history register or gate enable, cross two
-  block boundaries and are timed on the port budgets of the constraints in
-  the large build, whose top is never laid out whole. The pre-cursor sample,
-  which runs from the crossbar's register through the mux into a lane's
-  multiplier, has a stated budget (Implementation manual, Constraints).
+- Paths that cross two unit boundaries without a register, the crossbar's
+  select paths and the scheduler's grant paths into the fetch window, are
+  timed on split budgets that add up to the cycle in the unit runs, and
+  whole in the small build's top (Implementation manual, Constraints). Only
+  `make pnr-tmg_sched`, `make pnr-tmg_fetch` and `make pnr-tmg_xt` have been
+  laid out on them, on commit 33d5dab, before the fetch unit's arbitration
+  changed.
+- Every unit and block run times its `rst_n`, which there carries the
+  synchronizer's output, as data, and `make corners-<run>` reports recovery
+  and removal at both corners and fails the run on a violation. The layouts
+  of commits 23877f8 and 32f060f timed no recovery or removal, and the
+  blocks' timing models carried no check on `rst_n` into the small build's
+  top.
 - The rest of the requirements' later work is not built: baseband flux
   lanes, the link that shares results between chips, full-rate
   matched-filter readout and chirped frames.
