@@ -35,9 +35,14 @@ set reference_pins [dict create \
   tmg_xt {xt_nonzero_q\[0\]$_DFFE_PN0P_/CLK} \
   tmg_top {u_host.timebase_q\[3\]$_DFF_PN0_/CLK}]
 
-# synthesis gives the design as an object, layout by its name
+# synthesis gives the design as an object, layout by its name. the name is
+# asked for only where the table above lacks the design, because the query
+# on a name is an error in layout, even when caught. every run that is laid
+# out is in the table, and an object never is.
 set design [current_design]
-catch {set design [get_name $design]}
+if {![dict exists $reference_pins $design]} {
+  set design [get_name $design]
+}
 
 # a module that the equivalence check synthesizes alone has no reference
 # register and is never laid out
