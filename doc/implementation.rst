@@ -506,7 +506,7 @@ Constraint checks
 -----------------
 
 The constraints of commit d160d6d were checked on every unit synthesized
-alone (``make synth-<run>``, ``small_top`` included) and on three unit
+alone (``make synth-<run>``, ``small_top`` included) and on six unit
 layouts. No synthesis run warned of a constraint it could not apply, and
 every run met the clock in the layout estimate.
 
@@ -596,16 +596,21 @@ With ideal clocks at the fast corner, no data port of ``tmg_xt``,
 figure on either side. At 30 ps, 147 outputs of ``tmg_exec``, 536 of
 ``tmg_sched`` and 1,204 of ``tmg_fb`` would.
 
-``make pnr-tmg_sched``, ``make pnr-tmg_fetch`` and ``make pnr-tmg_xt`` on
-commit 33d5dab passed as a whole, each in about two minutes and under
-1.3 GB. Each routed with no DRC violation and no slew, capacitance or
-fanout violation, and each routed netlist was proved equal to the RTL. The
-slacks are those of ``make corners-<run>``.
+``make pnr-tmg_sched`` and ``make pnr-tmg_fetch`` on commit 33d5dab, and
+``make pnr-tmg_exec``, ``make pnr-tmg_host``, ``make pnr-tmg_fb`` and
+``make pnr-tmg_xt`` on commit 0aefcfb, passed as a whole. Commit 0aefcfb
+holds the synthesized RTL, settings and constraints of commit 33d5dab but
+for the way the constraints find the design's name, and the crossbar's run
+on it repeats every figure of its run on commit 33d5dab. Each run routed
+with no DRC violation, no unrouted net and no slew, capacitance or fanout
+violation, and each routed netlist was proved equal to the RTL in one
+check. The slacks are those of ``make corners-<run>``.
 
 .. list-table::
    :header-rows: 1
 
    * - run
+     - commit
      - corner
      - setup (ps)
      - hold (ps)
@@ -613,6 +618,7 @@ slacks are those of ``make corners-<run>``.
      - removal (ps)
      - shared budget (ps)
    * - ``tmg_sched``
+     - 33d5dab
      - WC
      - +201.6
      - +71.3
@@ -620,6 +626,7 @@ slacks are those of ``make corners-<run>``.
      - +71.6
      - grant +201.6
    * - ``tmg_sched``
+     - 33d5dab
      - BC
      - +686.6
      - +37.7
@@ -627,6 +634,7 @@ slacks are those of ``make corners-<run>``.
      - +41.3
      - grant +686.6
    * - ``tmg_fetch``
+     - 33d5dab
      - WC
      - +78.3
      - +52.3
@@ -634,13 +642,63 @@ slacks are those of ``make corners-<run>``.
      - +75.3
      - grant +78.3
    * - ``tmg_fetch``
+     - 33d5dab
      - BC
      - +285.8
      - +36.1
      - +2,214.8
      - +39.3
      - grant +285.8
+   * - ``tmg_exec``
+     - 0aefcfb
+     - WC
+     - +239.7
+     - +75.6
+     - +2,069.7
+     - +82.3
+     - grant +239.7
+   * - ``tmg_exec``
+     - 0aefcfb
+     - BC
+     - +368.5
+     - +36.0
+     - +2,257.0
+     - +46.0
+     - grant +368.5
+   * - ``tmg_host``
+     - 0aefcfb
+     - WC
+     - +296.8
+     - +46.6
+     - +1,108.1
+     - +210.8
+     - grant +296.8
+   * - ``tmg_host``
+     - 0aefcfb
+     - BC
+     - +393.2
+     - +35.3
+     - +1,800.6
+     - +116.3
+     - grant +393.2
+   * - ``tmg_fb``
+     - 0aefcfb
+     - WC
+     - +252.3
+     - +75.3
+     - +1,852.2
+     - +78.1
+     - grant +252.3
+   * - ``tmg_fb``
+     - 0aefcfb
+     - BC
+     - +373.3
+     - +34.1
+     - +2,155.8
+     - +43.4
+     - grant +373.3
    * - ``tmg_xt``
+     - 0aefcfb
      - WC
      - +31.0
      - +77.8
@@ -648,6 +706,7 @@ slacks are those of ``make corners-<run>``.
      - +77.4
      - pre-cursor +31.0, word and flags +128.9
    * - ``tmg_xt``
+     - 0aefcfb
      - BC
      - +208.8
      - +40.6
@@ -655,15 +714,92 @@ slacks are those of ``make corners-<run>``.
      - +44.8
      - pre-cursor +208.8, word and flags +363.4
 
-The worst setup path of each of the three runs is one of its shared
-budgets. The scheduler holds 1,082 hold buffers (4.4% of 24,797 cells), the
-fetch unit 6,188 (13.1% of 47,179) and the crossbar 2,560 (9.7% of 26,294),
-against 205 in the crossbar's run of commit 32f060f. The crossbar's inputs,
-most of which go straight into ``xt_word_q``, are now held 20 ps past its
-reference register's clock rather than 300 ps past the ideal edge, and the
-repair keeps 40 ps of hold in hand (``HOLD_SLACK_MARGIN``). The lane, the
-readout lane, ``tmg_exec``, ``tmg_host``, ``tmg_fb`` and the small build
-have not been laid out on these constraints.
+The worst setup path of every run is one of its shared budgets. The clock
+figures are those of ``make clocks-<run>``. Wall times are those of the
+whole make target (synthesis, layout, the two reports and the equivalence
+check) and of the flow's steps alone, and the peak memory is that of the
+largest process, on eight cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - commit
+     - standard cells
+     - hold buffers
+     - tree latency (ps)
+     - skew (ps)
+     - equivalence
+     - make, flow
+     - peak memory
+   * - ``tmg_sched``
+     - 33d5dab
+     - 24,797
+     - 1,082 (4.4%)
+     - not recorded
+     - not recorded
+     - equal
+     - about 2 min
+     - under 1.3 GB
+   * - ``tmg_fetch``
+     - 33d5dab
+     - 47,179
+     - 6,188 (13.1%)
+     - not recorded
+     - not recorded
+     - equal
+     - about 2 min
+     - under 1.3 GB
+   * - ``tmg_exec``
+     - 0aefcfb
+     - 30,096
+     - 5,769 (19.2%)
+     - 156.4 to 159.3
+     - 2.9
+     - equal, 4 s
+     - 1 min 10 s, 28 s
+     - 0.6 GB
+   * - ``tmg_host``
+     - 0aefcfb
+     - 43,200
+     - 4,487 (10.4%)
+     - 283.0 to 289.4
+     - 6.5
+     - equal, 5 s
+     - 1 min 19 s, 37 s
+     - 1.0 GB
+   * - ``tmg_fb``
+     - 0aefcfb
+     - 85,807
+     - 9,860 (11.5%)
+     - 236.3 to 239.6
+     - 3.3
+     - equal, 15 s
+     - 1 min 48 s, 55 s
+     - 1.5 GB
+   * - ``tmg_xt``
+     - 0aefcfb
+     - 26,294
+     - 2,560 (9.7%)
+     - 219.1 to 221.3
+     - 2.2
+     - equal, 3 s
+     - 1 min 7 s, 27 s
+     - 0.7 GB
+
+Against the runs of commit 23877f8, whose constraints held every input
+300 ps past the ideal edge, the hold buffers rose from 5,157 to 5,769 in
+``tmg_exec``, from 1,734 to 4,487 in ``tmg_host``, from 4,479 to 9,860 in
+``tmg_fb`` and from 201 to 2,560 in ``tmg_xt``, most of them inserted by
+the repair after the clock tree. Inputs are now held 20 ps past the clock
+at the reference register, and the repair keeps 40 ps of hold in hand
+(``HOLD_SLACK_MARGIN``). In ``tmg_exec``, 993 of the 5,136 cells that head
+a chain of hold buffers are reached from an input port, mostly
+``sched_exec_start_i``, ``sched_exec_mload_i`` and ``sched_exec_issue_i``,
+and the others from its registers alone. A second run of ``make
+pnr-tmg_exec`` on commit 0aefcfb repeated every figure of the first.
+The lane, the readout lane and the small build have not been laid out on
+these constraints.
 
 Layout
 ------
@@ -671,9 +807,10 @@ Layout
 Closure runs
 ~~~~~~~~~~~~
 
-Commit 32f060f, whose RTL, constraints and layout settings are those of the
-present main, was laid out run by run with ``make pnr-<run>``, one block at
-a time, on eight cores shared with CI and equivalence checks. Each run
+Commit 32f060f, whose synthesized RTL and layout settings are those of the
+present main and whose constraints come before the present ones, was laid
+out run by run with ``make pnr-<run>``, one block at a time, on eight cores
+shared with CI and equivalence checks. Each run
 routed with no DRC violation and no net left unrouted, and met setup and
 hold at both corners with no slew, capacitance or fanout violation. The
 slacks are those of ``make corners-<run>``, and the pre-cursor column is the
@@ -713,24 +850,13 @@ figures are those of ``make clocks-<run>``.
      - 622.2 to 642.9
      - 20.7
      - 7,376 (1.6%)
-   * - ``tmg_xt``
-     - 24,176
-     - +67.5
-     - +95.2
-     - +226.6
-     - +40.0
-     - +67.5
-     - 199.9 to 204.4
-     - 4.4
-     - 205 (0.8%)
 
 The lane's flow took 23 min 30 s with 7.5 GB at its peak, and the readout
-lane's 24 min 19 s with 7.8 GB. The worst setup path of the lane and of
-the crossbar is the pre-cursor sample. ``make pnr-tmg_ro`` and ``make
-pnr-tmg_xt`` passed as a whole: every equivalence job of the readout lane
-(its top, ``tmg_tq``, ``tmg_frame``, ``tmg_nco_table`` and the routed
-netlist against the synthesized one) and the crossbar's single job ended
-equal. Of the lane's jobs, the top, ``tmg_tq``, ``tmg_env``,
+lane's 24 min 19 s with 7.8 GB. The worst setup path of the lane is the
+pre-cursor sample. ``make pnr-tmg_ro`` passed as a whole: every
+equivalence job of the readout lane (its top, ``tmg_tq``, ``tmg_frame``,
+``tmg_nco_table`` and the routed netlist against the synthesized one)
+ended equal. Of the lane's jobs, the top, ``tmg_tq``, ``tmg_env``,
 ``tmg_env_slot``, ``tmg_env_interp``, ``tmg_frame``, ``tmg_mix``,
 ``tmg_pd``, ``tmg_nco_table`` and ``tmg_ram_sp`` ended equal. The check
 was cut after 45 minutes on the first ``tmg_pd_sample`` variant, when the
@@ -740,7 +866,9 @@ not yet passed as a whole. The small build's first run on this commit was
 cut by the same full disk. Its second run ended in global routing with
 congestion beside the readout lane block, where 97 nets must cross an edge
 that offers 102 tracks and the tightest area asks for twice what detailed
-routing can fill, so the small build is not laid out on this commit.
+routing can fill, so the small build is not laid out on this commit. The
+crossbar's run of this commit is replaced by its run on the present
+constraints (Constraint checks).
 
 Commit 23877f8
 ~~~~~~~~~~~~~~
@@ -752,8 +880,9 @@ lane, and it was stopped in the lane's equivalence check, whose proof of
 ``tmg_pd`` had by then run for 30 minutes beside another run of the same
 proof (Equivalence). The other runs were then made by ``make pnr-<run>`` in
 the same folder, the blocks before the small build, with the settings of
-this commit. The first run of ``tmg_xt`` stopped in pin placement and was
-made again with its utilization setting. The setup and hold slacks at each
+this commit. The runs of ``tmg_exec``, ``tmg_host``, ``tmg_fb`` and
+``tmg_xt`` of this commit are replaced by their runs on the present
+constraints (Constraint checks). The setup and hold slacks at each
 corner are those of ``make corners-<run>``, which every layout run calls
 after its final report and which times the routed design on the
 parasitics of that report. The violation counts are those of the final
@@ -840,58 +969,6 @@ report's ``report_check_types``.
      - 0
      - 0
      - 0
-   * - ``tmg_exec``
-     - ``make pnr-tmg_exec``
-     - 29,398
-     - 0
-     - +584.8
-     - +89.2
-     - +1,554.4
-     - +38.2
-     - 0
-     - 0
-     - 0
-     - 0
-     - 0
-   * - ``tmg_host``
-     - ``make pnr-tmg_host``
-     - 40,053
-     - 0
-     - +922.0
-     - +91.6
-     - +1,685.2
-     - +38.0
-     - 0
-     - 0
-     - 0
-     - 0
-     - 0
-   * - ``tmg_fb``
-     - ``make pnr-tmg_fb``
-     - 79,968
-     - 0
-     - +1,146.1
-     - +93.8
-     - +1,827.3
-     - +39.3
-     - 0
-     - 0
-     - 0
-     - 0
-     - 0
-   * - ``tmg_xt``
-     - ``make pnr-tmg_xt``
-     - 23,740
-     - 0
-     - +1,111.8
-     - +96.7
-     - +1,477.3
-     - +40.8
-     - 0
-     - 0
-     - 0
-     - 0
-     - 0
 
 Every run routes with no DRC violation and meets setup and hold at both
 corners. On that RTL the small build's top misses the slew limit of 320 ps
@@ -923,7 +1000,7 @@ layout of the present RTL is recorded yet (Not run).
 
 Every routed netlist is proved equal to its RTL except one module of the
 lane. The small build's top is proved equal to the reference of the boxed
-top in 80 s, and each of the six units of the large build in one check.
+top in 80 s, and ``tmg_fetch`` and ``tmg_sched`` in one check each.
 The readout lane's five checks (its top, ``tmg_tq``, ``tmg_frame``,
 ``tmg_nco_table`` and the routed netlist against the synthesized one) end
 equal. Of the lane's checks, the routed netlist against the synthesized
@@ -969,30 +1046,6 @@ one and every kept module but ``tmg_pd`` end equal, and the proof of
      - 318 (1.3%)
      - 1 min 19 s
      - 0.6 GB
-   * - ``tmg_exec``
-     - 208.7 to 212.6
-     - 3.9
-     - 5,157 (17.5%)
-     - 1 min 27 s
-     - 0.6 GB
-   * - ``tmg_host``
-     - 311.5 to 319.0
-     - 7.5
-     - 1,734 (4.3%)
-     - 1 min 25 s
-     - 1.0 GB
-   * - ``tmg_fb``
-     - 235.2 to 239.1
-     - 3.9
-     - 4,479 (5.6%)
-     - 2 min 25 s
-     - 1.4 GB
-   * - ``tmg_xt``
-     - 190.3 to 197.5
-     - 7.2
-     - 201 (0.8%)
-     - 51 s
-     - 0.7 GB
 
 Latency and skew are those of the clock tree step itself, before any
 repair, over every register and macro clock pin. Hold buffers are those
@@ -1533,17 +1586,16 @@ be placed. The obstructions over the blocks cleared them.
 Units of the large build
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-``tmg_fetch``, ``tmg_sched``, ``tmg_exec``, ``tmg_host`` and ``tmg_fb``
-pass every check with the repair margins of ``syn/config.mk``. The repair
-after detailed routing changed nothing in any of the five units, because
-each already met setup, hold and the slew and load limits on its extracted
-parasitics. Hold at the fast corner ends between 37.4 and 39.3 ps in every
-unit, just under the 40 ps kept in hand through the earlier repairs. To
-keep that margin, the repair after the clock tree and after global routing
-added from 318 hold buffers (``tmg_sched``) to 6,008 (``tmg_fetch``). The
-routed fetch unit holds 16 integrated clock gates, one for each instruction
-memory macro, and its equivalence check compared the 16 macros at their
-pins. ``tmg_sched`` needs a die wider than its cells do for its 3,482
+On the present constraints, ``tmg_fetch``, ``tmg_sched``, ``tmg_exec``,
+``tmg_host`` and ``tmg_fb`` pass every check with the repair margins of
+``syn/config.mk`` (Constraint checks gives each run and its commit). Hold
+at the fast corner ends between 34.1 and 37.7 ps in every unit, just under
+the 40 ps kept in hand through the earlier repairs. To keep that margin,
+the repairs added from 1,082 hold buffers (``tmg_sched``) to 9,860
+(``tmg_fb``). In ``tmg_exec``, ``tmg_host``, ``tmg_fb`` and ``tmg_xt`` the
+repair after detailed routing added no hold buffer. The routed fetch unit
+holds 16 integrated clock gates, one for each instruction memory macro,
+and its equivalence check compared the 16 macros at their pins. ``tmg_sched`` needs a die wider than its cells do for its 3,482
 pins, so ``syn/config.mk`` lowers its utilization, as it does for
 ``tmg_host``.
 
