@@ -20,6 +20,7 @@ module tmg_sched
     output logic      [N_THR-1:0] sched_fetch_pop_o,
     output redirect_t             sched_fetch_start_o,
     output logic      [N_THR-1:0] sched_fetch_brr_o,
+    output logic      [N_THR-1:0] sched_fetch_owed_o,
 
     // exec
     output issue_t                    sched_exec_issue_o,
@@ -689,6 +690,7 @@ module tmg_sched
     end
   end
 
+  assign sched_fetch_owed_o = owed;
   assign sched_exec_issue_o = issue_q;
   assign sched_fetch_start_o = start_q;
   assign sched_exec_start_o = exec_start_q;

@@ -31,6 +31,7 @@ module tmg_sched_chk
     input logic          [$clog2(WINDOW)-1:0]                            win_q,
     input logic          [         N_THR-1:0]                            below_share,
     input logic          [         N_THR-1:0]                            owed,
+    input logic          [         N_THR-1:0]                            sched_fetch_owed_o,
     input logic          [         N_THR-1:0][            PENDING_W-1:0] pending_q,
     input logic          [         N_THR-1:0][        EVENT_COUNT_W-1:0] fb_sched_event_count_i,
     input logic          [         N_THR-1:0]                            wait_done,
@@ -165,7 +166,8 @@ module tmg_sched_chk
       debt_match[t] = int'(debt_q[t]) == ((int'(share_q[t]) * (int'(win_q) + 1)
           - int'(WINDOW) * int'(charge_q[t])) & (2 ** $bits(debt_q[t]) - 1));
       charge_bound[t] = charge_q[t] <= share_q[t] && below_share[t] == (charge_q[t] < share_q[t])
-          && owed[t] == (int'(charge_q[t]) * int'(WINDOW) < int'(share_q[t]) * (int'(win_q) + 1));
+          && owed[t] == (int'(charge_q[t]) * int'(WINDOW) < int'(share_q[t]) * (int'(win_q) + 1))
+          && sched_fetch_owed_o[t] == owed[t];
       // a thread eligible and below its share all along leaves no slot uncharged, except those
       // that the spent classes take from the spare slots
       steady_busy[t] = !steady_q[t] || charge_q[t] >= share_q[t]

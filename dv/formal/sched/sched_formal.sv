@@ -30,6 +30,7 @@ module sched_formal
   logic          [N_THR-1:0] sched_fetch_pop;
   redirect_t                 sched_fetch_start;
   logic          [N_THR-1:0] sched_fetch_brr;
+  logic          [N_THR-1:0] sched_fetch_owed;
   issue_t                    sched_exec_issue;
   mload_t        [N_THR-1:0] sched_exec_mload;
   thread_pulse_t             sched_exec_start;
@@ -77,6 +78,7 @@ module sched_formal
       .sched_fetch_pop_o     (sched_fetch_pop),
       .sched_fetch_start_o   (sched_fetch_start),
       .sched_fetch_brr_o     (sched_fetch_brr),
+      .sched_fetch_owed_o    (sched_fetch_owed),
       .sched_exec_issue_o    (sched_exec_issue),
       .sched_exec_mload_o    (sched_exec_mload),
       .sched_exec_start_o    (sched_exec_start),

@@ -53,6 +53,7 @@ module tb;
   logic          [         N_THR-1:0]                    sched_fetch_pop;
   redirect_t                                             sched_fetch_start;
   logic          [         N_THR-1:0]                    sched_fetch_brr;
+  logic          [         N_THR-1:0]                    sched_fetch_owed;
   issue_t                                                sched_exec_issue;
   mload_t        [         N_THR-1:0]                    sched_exec_mload;
   thread_pulse_t                                         sched_exec_start;
@@ -81,6 +82,7 @@ module tb;
       .sched_fetch_pop_o     (sched_fetch_pop),
       .sched_fetch_start_o   (sched_fetch_start),
       .sched_fetch_brr_o     (sched_fetch_brr),
+      .sched_fetch_owed_o    (sched_fetch_owed),
       .sched_exec_issue_o    (sched_exec_issue),
       .sched_exec_mload_o    (sched_exec_mload),
       .sched_exec_start_o    (sched_exec_start),
@@ -605,6 +607,13 @@ module tb;
       illegal_expect[t] = exec_sched_illegal.valid && exec_sched_illegal.thread == THREAD_W'(t);
       if (killed[t]) count_kill++;
       if (sched_host_overflow[t]) count_overflow++;
+    end
+
+    // owed flags for fetch, from the share counters alone
+    for (int t = 0; t < N_THR; t++) begin
+      if (sched_fetch_owed[t] != (charge_model[t] * WINDOW < share_model[t] * (win_k + 1))) begin
+        fail($sformatf("owed flag of thread %0d is %0b", t, sched_fetch_owed[t]));
+      end
     end
 
     // eligibility from the specification
