@@ -20,6 +20,7 @@ module tmg_fetch
     // scheduler and exec
     output win_head_t [N_THR-1:0] fetch_sched_head_o,
     input  logic      [N_THR-1:0] sched_fetch_pop_i,
+    input  logic      [N_THR-1:0] sched_fetch_owed_i,
     input  redirect_t             sched_fetch_start_i,
     input  logic      [N_THR-1:0] sched_fetch_brr_i,
     input  redirect_t             exec_fetch_redirect_i
@@ -32,7 +33,7 @@ module tmg_fetch
   localparam int unsigned ADDR_W = $clog2(IMEM_DEPTH);
   localparam int unsigned LEVEL_W = $clog2(FETCH_WINDOW + 1);
   localparam logic [PC_W-1:0] PC_MASK = PC_W'(IMEM_DEPTH - 1);
-  localparam int unsigned GROUPS = 2 + 2 * FETCH_WINDOW;
+  localparam int unsigned GROUPS = 2 + 3 * FETCH_WINDOW;
 
   // windows
   logic [   N_THR-1:0][FETCH_WINDOW-1:0]               win_valid_q;
@@ -55,13 +56,29 @@ module tmg_fetch
   logic [   N_THR-1:0][        PC_W-1:0]               tbuf_next_pc_q;
   logic [   N_THR-1:0]                                 tbuf_want;
   logic [   N_THR-1:0][        PC_W-1:0]               tbuf_want_pc;
+  logic [   N_THR-1:0][             1:0][   ROW_W-1:0] tbuf_want_row;
+
+  // last taken branch of each thread, which steers its next read
+  logic [   N_THR-1:0]                                 jump_valid_q;
+  logic [   N_THR-1:0][        PC_W-1:0]               jump_pc_q;
+  logic [   N_THR-1:0][        PC_W-1:0]               jump_target_q;
+  logic [   N_THR-1:0]                                 jump_write;
+  logic [    PC_W-1:0]                                 jump_pc_next;
+  logic [    PC_W-1:0]                                 jump_target_next;
 
   // fetch state
   logic [   N_THR-1:0]                                 active_q;
   logic [   N_THR-1:0]                                 urgent_q;
   logic [   N_THR-1:0][        PC_W-1:0]               fetch_pc_q;
+  logic [   N_THR-1:0][       ROW_W-1:0]               fetch_row_q;
+  logic [   N_THR-1:0][             1:0][   ROW_W-1:0] fetch_row;
+  logic [   N_THR-1:0][        PC_W-1:0]               next_pc;
+  logic [   N_THR-1:0][       ROW_W-1:0]               next_row;
+  logic [   N_THR-1:0]                                 next_two;
+  logic [   N_THR-1:0]                                 next_again;
   logic [   N_THR-1:0]                                 flush;
   logic [   N_THR-1:0][        PC_W-1:0]               flush_pc;
+  logic [   N_THR-1:0][       ROW_W-1:0]               flush_row;
   logic [   N_THR-1:0]                                 brr_swap;
 
   // read pipeline
@@ -69,6 +86,9 @@ module tmg_fetch
   logic                                                rd_tbuf_q;
   logic [THREAD_W-1:0]                                 rd_thread_q;
   logic [    PC_W-1:0]                                 rd_pc_q;
+  logic [    PC_W-1:0]                                 rd_next_pc_q;
+  logic                                                rd_two_q;
+  logic                                                rd_again_q;
   logic                                                host_answer_q;
   logic                                                host_error_q;
   logic                                                host_read_q;
@@ -79,23 +99,40 @@ module tmg_fetch
   logic [         1:0][    BUNDLE_W-1:0]               line_bundle;
   logic [         1:0][        PC_W-1:0]               line_pc;
   logic [         1:0]                                 line_pred;
+  logic [         1:0][        PC_W-1:0]               line_target;
   logic                                                line_two;
+  logic                                                line_again;
+  logic                                                line_half;
+  logic                                                line_first_jump;
+  logic [BUNDLE_W-1:0]                                 line_second_bundle;
+  logic [    PC_W-1:0]                                 line_second_pc;
+  logic                                                line_second_pred;
   logic [    PC_W-1:0]                                 line_next_pc;
+  logic [   ROW_W-1:0]                                 line_next_row;
+  logic                                                line_next_match;
+  logic [         1:0]                                 line_target_match;
+  logic [         1:0][       ROW_W-1:0]               line_target_row;
+  logic                                                line_first_match;
+  logic                                                line_second_match;
+  logic [   ROW_W-1:0]                                 line_second_row;
   logic                                                resp_win;
   logic                                                resp_tbuf;
   logic [   N_THR-1:0]                                 resp_refetch;
   logic [   N_THR-1:0][        PC_W-1:0]               resp_pc;
+  logic [   N_THR-1:0][       ROW_W-1:0]               resp_row;
 
   // arbitration
   logic [   N_THR-1:0]                                 want_win;
   logic [   N_THR-1:0]                                 want_tbuf;
   logic [   N_THR-1:0][       LEVEL_W:0]               fill_level;
+  logic [   N_THR-1:0][       LEVEL_W:0]               read_size;
   logic [  GROUPS-1:0][       N_THR-1:0]               group;
   logic [   N_THR-1:0]                                 request;
   logic [   N_THR-1:0]                                 pick;
   logic [THREAD_W-1:0]                                 pick_thread;
   logic                                                pick_tbuf;
   logic [    PC_W-1:0]                                 pick_pc;
+  logic [         1:0][       ROW_W-1:0]               pick_row;
   logic                                                issue;
   logic                                                issue_kept;
   logic [THREAD_W-1:0]                                 rr_q;
@@ -104,7 +141,7 @@ module tmg_fetch
   logic                                                host_go;
   logic                                                ram_en;
   logic [         1:0]                                 ram_we;
-  logic [   ROW_W-1:0]                                 ram_row;
+  logic [         1:0][       ROW_W-1:0]               ram_row;
   logic [  ADDR_W-1:0]                                 host_addr;
 
   // field extractors take the whole bundle, in the package's layout
@@ -133,6 +170,11 @@ module tmg_fetch
     return op_of(bundle) == CTL_BRR;
   endfunction
 
+  // bank 0 holds the even bundles, so a pair that starts on an odd bundle reads it a row later
+  function automatic logic [ROW_W-1:0] second_row(input logic [ADDR_W-1:0] address);
+    return address[ADDR_W-1:1] + ROW_W'(address[0]);
+  endfunction
+
   // flushes
   always_comb begin
     for (int t = 0; t < N_THR; t++) begin
@@ -147,6 +189,7 @@ module tmg_fetch
         flush[t] = 1'b1;
         flush_pc[t] = sched_fetch_start_i.pc & PC_MASK;
       end
+      flush_row[t] = second_row(flush_pc[t][ADDR_W-1:0]);
     end
   end
 
@@ -165,6 +208,26 @@ module tmg_fetch
           end
         end
       end
+      tbuf_want_row[t] = {2{tbuf_want_pc[t][ADDR_W-1:1]}};
+    end
+  end
+
+  // next read of each thread, after the pair at fetch_pc_q and its remembered taken branch
+  always_comb begin
+    for (int t = 0; t < N_THR; t++) begin
+      logic [PC_W-1:0] second;
+      logic            hit_first;
+      logic            hit_second;
+      second = (fetch_pc_q[t] + PC_W'(1)) & PC_MASK;
+      hit_first = jump_valid_q[t] && jump_pc_q[t] == fetch_pc_q[t];
+      hit_second = jump_valid_q[t] && jump_pc_q[t] == second;
+      fetch_row[t] = {fetch_pc_q[t][ADDR_W-1:1], fetch_row_q[t]};
+      next_pc[t] = (hit_first || hit_second) ? jump_target_q[t]
+          : (fetch_pc_q[t] + PC_W'(2)) & PC_MASK;
+      next_row[t] = second_row(next_pc[t][ADDR_W-1:0]);
+      next_again[t] = hit_first && jump_target_q[t] == fetch_pc_q[t];
+      next_two[t] = !hit_first || next_again[t];
+      read_size[t] = next_two[t] ? (LEVEL_W + 1)'(2) : (LEVEL_W + 1)'(1);
     end
   end
 
@@ -181,13 +244,15 @@ module tmg_fetch
     end
   end
 
-  // arbitration: restarts, taken paths, then lowest level with shared threads first
+  // arbitration: restarts, taken paths, owed threads by level, then the rest by level with
+  // shared threads first. a read in flight counts the bundles it is expected to bring.
   always_comb begin
     for (int t = 0; t < N_THR; t++) begin
       logic in_flight;
       in_flight = rd_valid_q && rd_thread_q == THREAD_W'(t);
-      fill_level[t] = (LEVEL_W + 1)'(level[t]) + ((in_flight && !rd_tbuf_q) ? (LEVEL_W + 1)'(2) : '0);
-      want_win[t] = active_q[t] && fill_level[t] < (LEVEL_W + 1)'(FETCH_WINDOW);
+      fill_level[t] = (LEVEL_W + 1)'(level[t])
+          + ((in_flight && !rd_tbuf_q) ? (rd_two_q ? (LEVEL_W + 1)'(2) : (LEVEL_W + 1)'(1)) : '0);
+      want_win[t] = active_q[t] && fill_level[t] + read_size[t] <= (LEVEL_W + 1)'(FETCH_WINDOW);
       want_tbuf[t] = active_q[t] && tbuf_want[t] && !in_flight && !urgent_q[t]
           && !(tbuf_valid_q[t] && tbuf_pc_q[t] == tbuf_want_pc[t]);
     end
@@ -197,7 +262,11 @@ module tmg_fetch
     for (int t = 0; t < N_THR; t++) begin
       for (int l = 0; l < FETCH_WINDOW; l++) begin
         if (want_win[t] && !urgent_q[t] && !want_tbuf[t] && fill_level[t] == (LEVEL_W + 1)'(l)) begin
-          group[2+2*l+int'(host_thread_cfg_i[t].share=='0)][t] = 1'b1;
+          if (sched_fetch_owed_i[t]) begin
+            group[2+l][t] = 1'b1;
+          end else begin
+            group[2+FETCH_WINDOW+2*l+int'(host_thread_cfg_i[t].share=='0)][t] = 1'b1;
+          end
         end
       end
     end
@@ -216,6 +285,8 @@ module tmg_fetch
   assign pick_thread = index_of(MAX_THREADS'(pick));
   assign pick_pc = pick_tbuf ? tbuf_want_pc[pick_thread[THR_IDX_W-1:0]]
       : fetch_pc_q[pick_thread[THR_IDX_W-1:0]];
+  assign pick_row = pick_tbuf ? tbuf_want_row[pick_thread[THR_IDX_W-1:0]]
+      : fetch_row[pick_thread[THR_IDX_W-1:0]];
   assign issue = |pick && !host_go;
   assign issue_kept = issue && !flush[pick_thread[THR_IDX_W-1:0]]
       && !resp_refetch[pick_thread[THR_IDX_W-1:0]]
@@ -225,7 +296,8 @@ module tmg_fetch
   assign host_addr = host_fetch_mem_i.addr[ADDR_W-1:0];
   // combinational request, latched by the memory clock gate at the rising edge
   assign ram_en = issue || host_go;
-  assign ram_row = host_go ? host_addr[ADDR_W-1:1] : pick_pc[ADDR_W-1:1];
+  assign ram_row[0] = host_go ? host_addr[ADDR_W-1:1] : pick_row[0];
+  assign ram_row[1] = host_go ? host_addr[ADDR_W-1:1] : pick_row[1];
   assign ram_we[0] = host_go && host_fetch_mem_i.write && !host_addr[0];
   assign ram_we[1] = host_go && host_fetch_mem_i.write && host_addr[0];
 
@@ -238,29 +310,71 @@ module tmg_fetch
         .clk  (clk),
         .en   (ram_en),
         .we   (ram_we[bank]),
-        .addr (ram_row),
+        .addr (ram_row[bank]),
         .wdata(host_fetch_mem_i.wdata),
         .rdata(line[bank])
     );
   end
 
-  // line decode
+  // line decode, the bundle at rd_pc_q and the one after it
   always_comb begin
     line_pc[0] = rd_pc_q;
     line_pc[1] = (rd_pc_q + PC_W'(1)) & PC_MASK;
     line_bundle[0] = rd_pc_q[0] ? line[1] : line[0];
-    line_bundle[1] = line[1];
-    line_pred[0] = predict(line_bundle[0], line_pc[0]);
-    line_pred[1] = predict(line_bundle[1], line_pc[1]);
-    line_two = !line_pred[0] && !rd_pc_q[0];
-    if (line_pred[0]) begin
-      line_next_pc = target_of(line_bundle[0]);
-    end else if (rd_pc_q[0]) begin
+    line_bundle[1] = rd_pc_q[0] ? line[0] : line[1];
+    for (int i = 0; i < 2; i++) begin
+      line_pred[i] = predict(line_bundle[i], line_pc[i]);
+      line_target[i] = target_of(line_bundle[i]);
+      line_target_match[i] = line_target[i] == rd_next_pc_q;
+      line_target_row[i] = second_row(line_target[i][ADDR_W-1:0]);
+    end
+
+    // a read at a remembered branch to itself takes that bundle twice, so a one-bundle loop
+    // fills two entries. the register, not the line, selects the second bundle, to keep the
+    // line's decode off the data path. a taken-path read keeps both banks on one row, which keeps
+    // an add off its address, so at an odd target it brings one bundle.
+    line_again = line_pred[0] && line_target[0] == line_pc[0];
+    line_half = rd_tbuf_q && rd_pc_q[0];
+    line_two = rd_again_q ? line_again
+        : (!line_pred[0] || line_target[0] == line_pc[1]) && !line_half;
+    line_second_bundle = rd_again_q ? line_bundle[0] : line_bundle[1];
+    line_second_pc = rd_again_q ? line_pc[0] : line_pc[1];
+    line_second_pred = rd_again_q ? line_pred[0] : line_pred[1];
+
+    // where the read goes on, with its bank 0 row and whether the next read already went there.
+    // each candidate is compared alone, so no compare follows the late selects.
+    line_first_match = line_pc[0] == rd_next_pc_q;
+    line_second_match = rd_again_q ? line_first_match : line_pc[1] == rd_next_pc_q;
+    line_second_row = rd_again_q ? second_row(line_pc[0][ADDR_W-1:0]) :
+        second_row(line_pc[1][ADDR_W-1:0]);
+    line_first_jump = line_two ? rd_again_q : line_pred[0];
+    if (line_first_jump) begin
+      line_next_pc = line_target[0];
+      line_next_row = line_target_row[0];
+      line_next_match = line_target_match[0];
+    end else if (!line_two) begin
       line_next_pc = line_pc[1];
+      line_next_row = second_row(line_pc[1][ADDR_W-1:0]);
+      line_next_match = line_pc[1] == rd_next_pc_q;
     end else if (line_pred[1]) begin
-      line_next_pc = target_of(line_bundle[1]);
+      line_next_pc = line_target[1];
+      line_next_row = line_target_row[1];
+      line_next_match = line_target_match[1];
     end else begin
       line_next_pc = (rd_pc_q + PC_W'(2)) & PC_MASK;
+      line_next_row = second_row(line_next_pc[ADDR_W-1:0]);
+      line_next_match = line_next_pc == rd_next_pc_q;
+    end
+  end
+
+  // the taken branch that steers the next read of the pair
+  always_comb begin
+    if (line_first_jump) begin
+      jump_pc_next = line_pc[0];
+      jump_target_next = line_target[0];
+    end else begin
+      jump_pc_next = line_pc[1];
+      jump_target_next = line_target[1];
     end
   end
 
@@ -278,6 +392,8 @@ module tmg_fetch
       win_bundle_next[t] = win_bundle_q[t];
       resp_refetch[t] = 1'b0;
       resp_pc[t] = line_next_pc;
+      resp_row[t] = line_next_row;
+      jump_write[t] = 1'b0;
       mine = resp_win && rd_thread_q == THREAD_W'(t) && !flush[t];
 
       // pop
@@ -295,7 +411,8 @@ module tmg_fetch
       end
       fill = level[t] - LEVEL_W'(sched_fetch_pop_i[t]);
 
-      // fill from the line, keeping what fits
+      // fill from the line, keeping what fits. the read goes on from the first bundle left out,
+      // and is read again unless the next read already went there.
       if (mine) begin
         for (int i = 0; i < FETCH_WINDOW; i++) begin
           if (LEVEL_W'(i) == fill) begin
@@ -306,17 +423,24 @@ module tmg_fetch
           end
           if (line_two && LEVEL_W'(i) == fill + LEVEL_W'(1)) begin
             win_valid_next[t][i] = 1'b1;
-            win_pc_next[t][i] = line_pc[1];
-            win_pred_next[t][i] = line_pred[1];
-            win_bundle_next[t][i] = line_bundle[1];
+            win_pc_next[t][i] = line_second_pc;
+            win_pred_next[t][i] = line_second_pred;
+            win_bundle_next[t][i] = line_second_bundle;
           end
         end
-        if (line_two && fill == LEVEL_W'(FETCH_WINDOW - 1)) begin
-          resp_refetch[t] = 1'b1;
-          resp_pc[t] = line_pc[1];
+        if (fill == LEVEL_W'(FETCH_WINDOW)) begin
+          resp_pc[t] = line_pc[0];
+          resp_row[t] = second_row(line_pc[0][ADDR_W-1:0]);
+          resp_refetch[t] = !line_first_match;
+        end else if (line_two && fill == LEVEL_W'(FETCH_WINDOW - 1)) begin
+          resp_pc[t] = line_second_pc;
+          resp_row[t] = line_second_row;
+          resp_refetch[t] = !line_second_match;
         end else begin
-          resp_refetch[t] = line_pred[0] || (line_two && line_pred[1]);
+          resp_refetch[t] = !line_next_match;
         end
+        jump_write[t] = fill != LEVEL_W'(FETCH_WINDOW) && (line_first_jump
+            || (line_two && !rd_again_q && fill != LEVEL_W'(FETCH_WINDOW - 1) && line_pred[1]));
       end
 
       // restart, or swap to the taken path
@@ -343,6 +467,8 @@ module tmg_fetch
       active_q     <= '0;
       urgent_q     <= '0;
       fetch_pc_q   <= '0;
+      fetch_row_q  <= '0;
+      jump_valid_q <= '0;
       rd_valid_q   <= 1'b0;
       rr_q         <= '0;
     end else if (host_seq_abort_i) begin
@@ -350,6 +476,7 @@ module tmg_fetch
       tbuf_valid_q <= '0;
       active_q     <= '0;
       urgent_q     <= '0;
+      jump_valid_q <= '0;
       rd_valid_q   <= 1'b0;
     end else begin
       win_valid_q <= win_valid_next;
@@ -364,12 +491,17 @@ module tmg_fetch
         if (flush[t]) begin
           urgent_q[t] <= !brr_swap[t];
           fetch_pc_q[t] <= flush_pc[t];
+          fetch_row_q[t] <= flush_row[t];
           tbuf_valid_q[t] <= 1'b0;
         end else begin
           if (resp_refetch[t]) begin
-            fetch_pc_q[t] <= resp_pc[t];
-          end else if (issue_kept && !pick_tbuf && pick[t]) begin
-            fetch_pc_q[t] <= ((fetch_pc_q[t] | PC_W'(1)) + PC_W'(1)) & PC_MASK;
+            fetch_pc_q[t]  <= resp_pc[t];
+            fetch_row_q[t] <= resp_row[t];
+          end else if (issue && !pick_tbuf && pick[t]) begin
+            // the flush, refetch and abort that drop a read also win here, so the read's own
+            // drop needs no term
+            fetch_pc_q[t]  <= next_pc[t];
+            fetch_row_q[t] <= next_row[t];
           end
           if (issue_kept && !pick_tbuf && pick[t]) begin
             urgent_q[t] <= 1'b0;
@@ -378,6 +510,9 @@ module tmg_fetch
             tbuf_valid_q[t] <= 1'b1;
           end
         end
+        if (jump_write[t]) begin
+          jump_valid_q[t] <= 1'b1;
+        end
       end
     end
   end
@@ -385,9 +520,12 @@ module tmg_fetch
   // datapath registers
   always_ff @(posedge clk) begin
     if (issue) begin
-      rd_thread_q <= pick_thread;
-      rd_pc_q     <= pick_pc;
-      rd_tbuf_q   <= pick_tbuf;
+      rd_thread_q  <= pick_thread;
+      rd_pc_q      <= pick_pc;
+      rd_tbuf_q    <= pick_tbuf;
+      rd_next_pc_q <= next_pc[pick_thread[THR_IDX_W-1:0]];
+      rd_two_q     <= next_two[pick_thread[THR_IDX_W-1:0]];
+      rd_again_q   <= next_again[pick_thread[THR_IDX_W-1:0]] && !pick_tbuf;
     end
     for (int t = 0; t < N_THR; t++) begin
       for (int i = 0; i < FETCH_WINDOW; i++) begin
@@ -400,9 +538,13 @@ module tmg_fetch
       if (resp_tbuf && rd_thread_q == THREAD_W'(t)) begin
         tbuf_pc_q[t]      <= rd_pc_q;
         tbuf_two_q[t]     <= line_two;
-        tbuf_pred_q[t]    <= line_pred;
-        tbuf_bundle_q[t]  <= line_bundle;
+        tbuf_pred_q[t]    <= {line_second_pred, line_pred[0]};
+        tbuf_bundle_q[t]  <= {line_second_bundle, line_bundle[0]};
         tbuf_next_pc_q[t] <= line_next_pc;
+      end
+      if (jump_write[t]) begin
+        jump_pc_q[t]     <= jump_pc_next;
+        jump_target_q[t] <= jump_target_next;
       end
     end
   end

@@ -122,6 +122,7 @@ module tmg_top
   logic [N_THR-1:0] sched_fetch_pop;
   redirect_t sched_fetch_start;
   logic [N_THR-1:0] sched_fetch_brr;
+  logic [N_THR-1:0] sched_fetch_owed;
   issue_t sched_exec_issue;
   mload_t [N_THR-1:0] sched_exec_mload;
   thread_pulse_t sched_exec_start;
@@ -268,6 +269,7 @@ module tmg_top
       .sched_fetch_running_i(sched_host_running),
       .fetch_sched_head_o   (fetch_sched_head),
       .sched_fetch_pop_i    (sched_fetch_pop),
+      .sched_fetch_owed_i   (sched_fetch_owed),
       .sched_fetch_start_i  (sched_fetch_start),
       .sched_fetch_brr_i    (sched_fetch_brr),
       .exec_fetch_redirect_i(exec_redirect)
@@ -288,6 +290,7 @@ module tmg_top
       .sched_fetch_pop_o     (sched_fetch_pop),
       .sched_fetch_start_o   (sched_fetch_start),
       .sched_fetch_brr_o     (sched_fetch_brr),
+      .sched_fetch_owed_o    (sched_fetch_owed),
       .sched_exec_issue_o    (sched_exec_issue),
       .sched_exec_mload_o    (sched_exec_mload),
       .sched_exec_start_o    (sched_exec_start),

@@ -20,6 +20,7 @@ module tb;
   logic                    sched_fetch_running;
   win_head_t   [N_THR-1:0] fetch_sched_head;
   logic        [N_THR-1:0] sched_fetch_pop;
+  logic        [N_THR-1:0] sched_fetch_owed;
   redirect_t               sched_fetch_start;
   logic        [N_THR-1:0] sched_fetch_brr;
   redirect_t               exec_fetch_redirect;
@@ -39,6 +40,7 @@ module tb;
       .sched_fetch_running_i(sched_fetch_running),
       .fetch_sched_head_o   (fetch_sched_head),
       .sched_fetch_pop_i    (sched_fetch_pop),
+      .sched_fetch_owed_i   (sched_fetch_owed),
       .sched_fetch_start_i  (sched_fetch_start),
       .sched_fetch_brr_i    (sched_fetch_brr),
       .exec_fetch_redirect_i(exec_fetch_redirect)
@@ -161,6 +163,7 @@ module tb;
     host_fetch_mem = '0;
     sched_fetch_running = 1'b0;
     sched_fetch_pop = '0;
+    sched_fetch_owed = '0;
     sched_fetch_start = '0;
     sched_fetch_brr = '0;
     exec_fetch_redirect = '0;
@@ -284,6 +287,8 @@ module tb;
       end
     end
     if ($countones(brr) > 1) multi_swaps++;
+    // owed threads change now and then, as the share counters would move them
+    if (rand_range(0, 7) == 0) sched_fetch_owed <= N_THR'($urandom);
     sched_fetch_pop <= pop;
     sched_fetch_brr <= brr;
     exec_fetch_redirect <= redirect;
