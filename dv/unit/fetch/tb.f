@@ -4,4 +4,5 @@ rtl/tmg_clk_gate.sv
 rtl/tmg_fetch.sv
 rtl/tmg_gate_chk.sv
 rtl/tmg_fetch_chk.sv
+dv/unit/fetch/tb_share.sv
 dv/unit/fetch/tb.sv

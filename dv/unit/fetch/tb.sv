@@ -46,6 +46,32 @@ module tb;
       .exec_fetch_redirect_i(exec_fetch_redirect)
   );
 
+  // issue shares of threads in loops, in both builds, on instances of their own
+  bit          share_done_large;
+  bit          share_done_small;
+  int unsigned share_errors_large;
+  int unsigned share_errors_small;
+
+  tb_share #(
+      .N_THR     (8),
+      .IMEM_DEPTH(4096),
+      .BUILD     ("large")
+  ) u_share_large (
+      .clk   (clk),
+      .done  (share_done_large),
+      .errors(share_errors_large)
+  );
+
+  tb_share #(
+      .N_THR     (4),
+      .IMEM_DEPTH(1024),
+      .BUILD     ("small")
+  ) u_share_small (
+      .clk   (clk),
+      .done  (share_done_small),
+      .errors(share_errors_small)
+  );
+
   logic        [BUNDLE_W-1:0] program_mem [IMEM_DEPTH];
   int unsigned                errors;
   int                         expect_pc   [     N_THR];
@@ -362,6 +388,8 @@ module tb;
       $display("seed %0d done, thread 0 head ready in %0d of %0d cycles, %0d multiple swaps",
                SEEDS[i], head_cycles, busy_cycles, multi_swaps);
     end
+    wait (share_done_large && share_done_small);
+    errors += share_errors_large + share_errors_small;
     if (errors == 0 && pops > 0 && multi_swaps > 0) $display("PASS");
     else $error("FAIL with %0d errors", errors);
     $finish;
