@@ -252,7 +252,7 @@ module tmg_fetch
       in_flight = rd_valid_q && rd_thread_q == THREAD_W'(t);
       fill_level[t] = (LEVEL_W + 1)'(level[t])
           + ((in_flight && !rd_tbuf_q) ? (rd_two_q ? (LEVEL_W + 1)'(2) : (LEVEL_W + 1)'(1)) : '0);
-      want_win[t] = active_q[t] && fill_level[t] + read_size[t] <= (LEVEL_W + 1)'(FETCH_WINDOW);
+      want_win[t] = active_q[t] && fill_level[t] < (LEVEL_W + 1)'(FETCH_WINDOW);
       want_tbuf[t] = active_q[t] && tbuf_want[t] && !in_flight && !urgent_q[t]
           && !(tbuf_valid_q[t] && tbuf_pc_q[t] == tbuf_want_pc[t]);
     end

@@ -91,7 +91,7 @@ module tmg_fetch_chk
         end
       end
       if (pick[t] && !pick_tbuf && !urgent_q[t]) begin
-        read_fits = want_win[t] && fill_level[t] + read_size[t] <= (LEVEL_W + 1)'(FETCH_WINDOW);
+        read_fits = want_win[t] && fill_level[t] < (LEVEL_W + 1)'(FETCH_WINDOW);
       end
     end
     read_follows = 1'b1;
