@@ -18,6 +18,8 @@ module tb_share
   localparam int MAX_REPORTS = 10;
 
   // program places, each loop ends in a backward bne or a jmp to its first bundle
+  localparam int BLOCKS_EVEN = 20;
+  localparam int BLOCKS_ODD = 31;
   localparam int LOOP2_EVEN = 100;
   localparam int LOOP2_ODD = 201;
   localparam int LOOP3_EVEN = 300;
@@ -129,6 +131,17 @@ module tb_share
     program_mem[first+4] = control(CTL_BNE, first);
   endtask
 
+  // two blocks of three bundles, each closed by a jmp to the other, so that each jmp is taken
+  // right after the other
+  task automatic place_blocks(input int first);
+    program_mem[first] = control(CTL_ADD, 0);
+    program_mem[first+1] = control(CTL_XOR, 0);
+    program_mem[first+2] = control(CTL_JMP, first + 30);
+    program_mem[first+30] = control(CTL_SUB, 0);
+    program_mem[first+31] = control(CTL_ADD, 0);
+    program_mem[first+32] = control(CTL_JMP, first);
+  endtask
+
   // add, xor, jmp, as an idle loop of a thread without share
   task automatic place_three(input int first);
     program_mem[first]   = control(CTL_ADD, 0);
@@ -154,6 +167,8 @@ module tb_share
     end
     place_jump_loop(JUMP_EVEN);
     place_jump_loop(JUMP_ODD);
+    place_blocks(BLOCKS_EVEN);
+    place_blocks(BLOCKS_ODD);
   endtask
 
   function automatic config_t blank(input string name);
@@ -210,6 +225,17 @@ module tb_share
               (spread[i] % 2 == 1) ? "an odd" : "an even")
       );
       c.start[0] = spread[i] - 1;
+      c.share[0] = WINDOW;
+      configs.push_back(c);
+    end
+    // alone in two blocks that jump to each other
+    for (int odd = 0; odd < 2; odd++) begin
+      c = blank(
+          $sformatf(
+              "alone in two blocks that jump to each other from %s bundle",
+              (odd != 0) ? "an odd" : "an even")
+      );
+      c.start[0] = (odd != 0) ? BLOCKS_ODD : BLOCKS_EVEN;
       c.share[0] = WINDOW;
       configs.push_back(c);
     end
