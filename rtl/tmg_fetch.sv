@@ -125,7 +125,6 @@ module tmg_fetch
   logic [   N_THR-1:0]                                 want_win;
   logic [   N_THR-1:0]                                 want_tbuf;
   logic [   N_THR-1:0][       LEVEL_W:0]               fill_level;
-  logic [   N_THR-1:0][       LEVEL_W:0]               read_size;
   logic [  GROUPS-1:0][       N_THR-1:0]               group;
   logic [   N_THR-1:0]                                 request;
   logic [   N_THR-1:0]                                 pick;
@@ -227,7 +226,6 @@ module tmg_fetch
       next_row[t] = second_row(next_pc[t][ADDR_W-1:0]);
       next_again[t] = hit_first && jump_target_q[t] == fetch_pc_q[t];
       next_two[t] = !hit_first || next_again[t];
-      read_size[t] = next_two[t] ? (LEVEL_W + 1)'(2) : (LEVEL_W + 1)'(1);
     end
   end
 
