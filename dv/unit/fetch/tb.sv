@@ -20,6 +20,7 @@ module tb;
   logic                    sched_fetch_running;
   win_head_t   [N_THR-1:0] fetch_sched_head;
   logic        [N_THR-1:0] sched_fetch_pop;
+  logic        [N_THR-1:0] sched_fetch_owed;
   redirect_t               sched_fetch_start;
   logic        [N_THR-1:0] sched_fetch_brr;
   redirect_t               exec_fetch_redirect;
@@ -39,9 +40,36 @@ module tb;
       .sched_fetch_running_i(sched_fetch_running),
       .fetch_sched_head_o   (fetch_sched_head),
       .sched_fetch_pop_i    (sched_fetch_pop),
+      .sched_fetch_owed_i   (sched_fetch_owed),
       .sched_fetch_start_i  (sched_fetch_start),
       .sched_fetch_brr_i    (sched_fetch_brr),
       .exec_fetch_redirect_i(exec_fetch_redirect)
+  );
+
+  // issue shares of threads in loops, in both builds, on instances of their own
+  bit          share_done_large;
+  bit          share_done_small;
+  int unsigned share_errors_large;
+  int unsigned share_errors_small;
+
+  tb_share #(
+      .N_THR     (8),
+      .IMEM_DEPTH(4096),
+      .BUILD     ("large")
+  ) u_share_large (
+      .clk   (clk),
+      .done  (share_done_large),
+      .errors(share_errors_large)
+  );
+
+  tb_share #(
+      .N_THR     (4),
+      .IMEM_DEPTH(1024),
+      .BUILD     ("small")
+  ) u_share_small (
+      .clk   (clk),
+      .done  (share_done_small),
+      .errors(share_errors_small)
   );
 
   logic        [BUNDLE_W-1:0] program_mem [IMEM_DEPTH];
@@ -161,6 +189,7 @@ module tb;
     host_fetch_mem = '0;
     sched_fetch_running = 1'b0;
     sched_fetch_pop = '0;
+    sched_fetch_owed = '0;
     sched_fetch_start = '0;
     sched_fetch_brr = '0;
     exec_fetch_redirect = '0;
@@ -284,6 +313,8 @@ module tb;
       end
     end
     if ($countones(brr) > 1) multi_swaps++;
+    // owed threads change now and then, as the share counters would move them
+    if (rand_range(0, 7) == 0) sched_fetch_owed <= N_THR'($urandom);
     sched_fetch_pop <= pop;
     sched_fetch_brr <= brr;
     exec_fetch_redirect <= redirect;
@@ -357,6 +388,8 @@ module tb;
       $display("seed %0d done, thread 0 head ready in %0d of %0d cycles, %0d multiple swaps",
                SEEDS[i], head_cycles, busy_cycles, multi_swaps);
     end
+    wait (share_done_large && share_done_small);
+    errors += share_errors_large + share_errors_small;
     if (errors == 0 && pops > 0 && multi_swaps > 0) $display("PASS");
     else $error("FAIL with %0d errors", errors);
     $finish;
