@@ -417,7 +417,10 @@ with c = s needs only its first dispatch for its timed operation, so class
 2 comes right after the fresh threads with share left.
 A dispatch by a thread with c < s adds one to c, and a dispatch in class 2
 or 5 adds nothing. Because the shares sum to at most 64, a thread that stays
-eligible through a window issues at least s bundles in it. A bundle that
+eligible through a window issues at least s bundles in it. This also holds
+for a RUNNING thread that waits only for its own instruction reads, in a
+loop with one or two taken branches a pass and every branch predicted
+right. A bundle that
 holds only ``wait`` or only ``brr`` (with a ``nop`` timed operation)
 completes in the scheduler without taking a
 dispatch slot. Any number of threads can complete such bundles in one
@@ -430,11 +433,19 @@ backward branches are predicted taken, forward branches not taken. A
 mispredicted branch discards the younger bundles of its own thread, which
 then have no effect. Other threads are not affected.
 
-Each thread holds up to four bundles ahead in its instruction window, read
-from the instruction memory two at a time, one read per cycle for all
-threads. The instruction memory takes its clock through a gate, so both of
-its banks are clocked only in a cycle with a fetch read or a host access,
-and in synthesis only the row of macros addressed.
+Each thread holds up to four bundles ahead in its instruction window. One
+read a cycle serves all threads. A read brings the bundle at the thread's
+fetch address and the one after it, at either alignment, or only the first
+when that is a taken branch, and a branch to itself fills two entries. A
+thread is read while its window and its read in flight leave room for one
+bundle. Restarts come first, then target buffers, then owed threads with
+the emptiest window first, then the other threads by window level with
+nonzero shares first. Each thread's latest taken branch steers its next
+read, and a read after a taken branch that is not the latest one is lost.
+The instruction memory takes its clock through a gate, so both of its
+banks are clocked only in a cycle with a fetch read or a host access, and
+in synthesis only the row of macros that each bank addresses, bank 0 one
+row later for a pair that starts on an odd bundle.
 
 The target of the first ``brr`` in a window is read into a target buffer
 while the ``brr`` waits, and the ``brr`` does not complete before its
