@@ -335,8 +335,13 @@ against the synthesized one have no verdict yet (Known issues).
   the flag reaches the port only after it has been loaded again. After rows
   were replaced, 16 of the first 30 rows are on control lines and 14 on
   datapath lines.
-- Fetch weights its arbitration by share only coarsely. Among threads with
-  equal window levels, those with a nonzero share go first.
+- Fetch remembers one taken branch per thread. The read after a taken
+  branch that is not the thread's latest one is lost, which the window
+  hides while it runs a bundle ahead, so loops with one or two taken
+  branches a pass meet every share (`make share`). Code that jumps to
+  another jump can fall short of a share above about 52: a thread alone at
+  64 in a five-bundle loop of three jumps issued 53 bundles a window, in a
+  run outside the suite.
 - The host's unit synthesis meets the layout estimate by 1 ps, on the add
   of the lane lead to a timebase load value written on the register port
   (`make synth`, `tmg_host`). `make power` measures one non-identity
