@@ -157,6 +157,7 @@ cells, is too large to lay out whole.
 | SFDR, full-scale tones across the band | at least 90 dBc | 107.8 to 118.9 dBc with identity coefficients, 93.1 to 118.8 dBc through the line equalizer of `make pd-worth` with a crosstalk term on one lane, on commit 07302f2 (Verification manual, Purity with the predistorter) | `make purity` |
 | error against the double-precision model with the same coefficients | at most 1.5 LSB rms | 0.23 to 0.31 LSB rms with identity coefficients, 0.66 to 0.95 LSB rms through the line equalizer, on commit 07302f2 | `make purity` |
 | share, 100,000 saturated cycles | k issues in every window | met in every window (0 of 43,764 thread windows short) | `make share` (test `target/share`) |
+| share, threads in loops | k issues in every window | met in every window of 42 loop configurations a build (case A 50 of 50 and case B 64 of 64 at either alignment), and in a mix over 100,032 cycles with shares summing to 64 (0 of 12,484 thread windows short in the large build, 0 of 4,650 in the small) | `make share` (tests `target/share-loops`, `target/share-loops-small`) |
 | event to first dispatch | within 4 cycles | at most 2 cycles for up to two wakes at once, and 1 to 8 cycles for the first to eighth of eight at once (fifth to eighth missed, see Known issues) | `make share` (test `target/share`) |
 | idle to playing lane, flop toggles per cycle | at most 3% | 0.134% (5.25 against 3,922.9), identity coefficients | `make power` |
 | report_power, playing and idle lane, typical corner | recorded | 44.53 mW and 4.55 mW (release 1.0: 39.22 mW and 9.21 mW without the bank gates and the predistorter) | `make power` |
@@ -339,9 +340,11 @@ against the synthesized one have no verdict yet (Known issues).
   branch that is not the thread's latest one is lost, which the window
   hides while it runs a bundle ahead, so loops with one or two taken
   branches a pass meet every share (`make share`). Code that jumps to
-  another jump can fall short of a share above about 52: a thread alone at
-  64 in a five-bundle loop of three jumps issued 53 bundles a window, in a
-  run outside the suite.
+  another jump can fall short of a share above about 52. A thread alone at
+  64 in a five-bundle loop of three taken branches, each target in a row of
+  its own, issued 53 bundles a window in a run outside the suite, and case
+  `share_loop_jumps`, which needs its share, plays late (listed in
+  `dv/known_failing.txt`).
 - The host's unit synthesis meets the layout estimate by 1 ps, on the add
   of the lane lead to a timebase load value written on the register port
   (`make synth`, `tmg_host`). `make power` measures one non-identity
