@@ -11,7 +11,9 @@ the dispatch of woken threads that have used their share and the clock
 gates of the memories. A fifth review took the predistorter and its
 crossbar (the architecture's Predistortion section) before their design
 began. The closure of the predistorter's layout and proofs found the faults
-of the last table. Each row gives the failing case, its severity, the
+of the Predistorter closure table, and a review of the laid-out design
+against the interface manual and the constraints found those of the last
+table. Each row gives the failing case, its severity, the
 change made, and the tests or runs that check it.
 
 First review
@@ -46,7 +48,7 @@ First review
      - ``dv/unit/sched`` (dispatch and charge predicted cycle by cycle,
        directed cases 0 and 4 wake threads that have used their share, with
        shares summing to less than 64), ``target/feedback-spent-full``
-       (shares summing to 64, 86 cycles, listed as known failing)
+       (shares summing to 64, 88 cycles, listed as known failing)
    * - Eight simultaneous wakes cannot all issue within 4 cycles.
      - high
      - Waits and result branches of every woken thread complete in the wake
@@ -448,3 +450,85 @@ Predistorter closure
        and each lane, readout lane and the feedback unit forms the strobe
        from them and ``sync_i`` itself, with unchanged timing.
      - directed ``timebase_load``, cases ``load_*``, ``make pnr-small``
+
+Review of the laid-out design
+=============================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - failing case
+     - severity
+     - fix
+     - checked by
+   * - A ``phase`` on a readout tone frame at T + 2 ahead of an ``acquire``
+       at T + 5 in queue order acted on every sample of the window's first
+       word (I = 0, Q = -8000 against 2000 and -6000). The tones started
+       from the frame state at the acquire's release, which already held
+       every operation ahead of it.
+     - high
+     - An acquire starts its tones from the frame state before the
+       operations of its first word, and every on-time frame operation of
+       that word reaches the tone at its own sample.
+     - cases ``ro_frame_ahead``, ``ro_frame_ahead_sweep``,
+       ``ro_frame_behind`` (each also ``_small``), seeds tagged ``frames``,
+       ``dv/unit/ro``, model checks
+   * - A third frame operation on one readout tone inside one word of a
+       window raised ``COLLISION`` and was lost, with the wrong record sent
+       to the stream and the threads.
+     - high
+     - Every on-time frame operation reaches its tone's word by ADC sample,
+       so a tone takes any number of changes in a word, and a readout lane
+       raises ``COLLISION`` only for an overlapping ``acquire``.
+     - cases ``ro_frame_three``, ``ro_frame_three_later``,
+       ``ro_frame_many`` (each also ``_small``), seeds tagged ``frames``,
+       ``dv/unit/ro``
+   * - A thread at share 50 in a two-bundle loop beside seven one-bundle
+       loops issued about 9 bundles a window, and a thread alone at 64 in
+       such a loop 42, because fetch read rows, spent a read on every
+       predicted-taken branch and gave its reads by window level alone.
+     - high
+     - The scheduler sends its owed flags to fetch on a register, and fetch
+       reads owed threads first. A read brings a pair of bundles at either
+       alignment, and each thread's latest taken branch steers its next
+       read. Code that jumps to another jump can still fall short of a
+       share above about 52 (a known issue).
+     - ``dv/unit/fetch`` (share runs of 15 loop configurations a build),
+       ``target/share-loops``, ``target/share-loops-small``, cases
+       ``share_loop_a``, ``share_loop_b``, ``share_loop_b_small``,
+       ``share_loop_jumps`` (known failing)
+   * - One thread filling its allowance of a lane's queue with two
+       identical ``play`` entries at one time failed ``a_watched_count`` of
+       the queue checker, although every output matched the model.
+     - low
+     - A watch starts only on an insert with no identical copy in the queue
+       or on the release ports, and the follower of a watched entry counts
+       the copies ahead of it.
+     - ``dv/unit/tq``, cases ``queue_copies``, ``queue_copies_small``,
+       ``queue_copies_rounds``, ``queue_copies_rounds_small``,
+       ``queue_copies_between``
+   * - The false path from ``rst_n`` left the synchronized reset untimed in
+       every block and unit run, where the port carries the synchronizer's
+       output to asynchronous clears and clock-gate enables.
+     - medium
+     - Only the path into the synchronizer is false, in the top. Layout
+       times ``rst_n`` of every other run as data, and the corners report
+       gives recovery and removal at both corners and fails a run on a
+       violation or a missing section.
+     - ``make corners-<run>`` in every layout run
+   * - The unit runs assumed inputs held for 300 ps and made outputs hold
+       for 20 ps, both from the ideal edge, so no run timed hold across a
+       unit boundary.
+     - medium
+     - Every unit run times its ports from one of its own registers, with
+       one hold figure on both sides of a port.
+     - ``make pnr-<unit>`` of each unit
+   * - The crossbar's select outputs into the lanes, and the scheduler's
+       grant outputs into the fetch window, kept the default port budgets,
+       so their two runs together allowed about 4.9 ns on a 3.125 ns path.
+     - high
+     - Each such path has split budgets that add up to the cycle, as the
+       pre-cursor sample has, and the corners report gives their slack.
+     - ``make corners-tmg_xt``, ``make corners-tmg_sched``, ``make
+       corners-tmg_fetch``, ``make corners-tmg_lane``
