@@ -596,15 +596,17 @@ With ideal clocks at the fast corner, no data port of ``tmg_xt``,
 figure on either side. At 30 ps, 147 outputs of ``tmg_exec``, 536 of
 ``tmg_sched`` and 1,204 of ``tmg_fb`` would.
 
-``make pnr-tmg_sched`` and ``make pnr-tmg_fetch`` on commit 33d5dab, and
 ``make pnr-tmg_exec``, ``make pnr-tmg_host``, ``make pnr-tmg_fb`` and
-``make pnr-tmg_xt`` on commit 0aefcfb, passed as a whole. Commit 0aefcfb
-holds the synthesized RTL, settings and constraints of commit 33d5dab but
-for the way the constraints find the design's name, and the crossbar's run
-on it repeats every figure of its run on commit 33d5dab. Each run routed
-with no DRC violation, no unrouted net and no slew, capacitance or fanout
-violation, and each routed netlist was proved equal to the RTL in one
-check. The slacks are those of ``make corners-<run>``.
+``make pnr-tmg_xt`` on commit 0aefcfb, and ``make pnr-tmg_fetch`` and
+``make pnr-tmg_sched`` on commit f62317b, passed as a whole. Commit f62317b
+holds the settings and constraints of commit 0aefcfb, and its RTL adds the
+fetch unit's reads for owed threads and the scheduler's registered owed
+port. The crossbar's run on commit 0aefcfb repeats every figure of its run
+on commit 33d5dab, whose constraints differ only in the way they find the
+design's name. Each run routed with no DRC violation, no unrouted net and
+no slew, capacitance or fanout violation, and each routed netlist was
+proved equal to the RTL in one check. The slacks are those of ``make
+corners-<run>``.
 
 .. list-table::
    :header-rows: 1
@@ -618,37 +620,37 @@ check. The slacks are those of ``make corners-<run>``.
      - removal (ps)
      - shared budget (ps)
    * - ``tmg_sched``
-     - 33d5dab
+     - f62317b
      - WC
-     - +201.6
-     - +71.3
-     - +1,912.7
-     - +71.6
-     - grant +201.6
+     - +158.1
+     - +74.3
+     - +2,063.8
+     - +76.2
+     - grant +158.1
    * - ``tmg_sched``
-     - 33d5dab
+     - f62317b
      - BC
-     - +686.6
-     - +37.7
-     - +2,183.7
-     - +41.3
-     - grant +686.6
+     - +664.8
+     - +33.0
+     - +2,260.4
+     - +44.9
+     - grant +664.8
    * - ``tmg_fetch``
-     - 33d5dab
+     - f62317b
      - WC
-     - +78.3
-     - +52.3
-     - +1,949.8
-     - +75.3
-     - grant +78.3
+     - +98.4
+     - +66.1
+     - +1,797.7
+     - +289.5
+     - grant +98.4
    * - ``tmg_fetch``
-     - 33d5dab
+     - f62317b
      - BC
-     - +285.8
-     - +36.1
-     - +2,214.8
-     - +39.3
-     - grant +285.8
+     - +290.6
+     - +35.7
+     - +2,142.5
+     - +139.2
+     - grant +290.6
    * - ``tmg_exec``
      - 0aefcfb
      - WC
@@ -714,11 +716,39 @@ check. The slacks are those of ``make corners-<run>``.
      - +44.8
      - pre-cursor +208.8, word and flags +363.4
 
-The worst setup path of every run is one of its shared budgets. The clock
-figures are those of ``make clocks-<run>``. Wall times are those of the
-whole make target (synthesis, layout, the two reports and the equivalence
-check) and of the flow's steps alone, and the peak memory is that of the
-largest process, on eight cores.
+The worst setup path of every run is one of its shared budgets. In the
+fetch unit it runs from ``tbuf_pc_q[69]`` to ``fetch_sched_head_o[851]``,
+and the grant's input side, from ``sched_fetch_pop_i[5]`` to
+``urgent_q[4]``, meets its share by 345.6 ps at WC. In the scheduler it runs
+from ``fetch_sched_head_i[646]`` to ``sched_fetch_pop_o[5]``. The synthesis
+step of each of these two runs gave the figures below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - commit
+     - cells
+     - registers
+     - layout estimate (ps)
+     - latest path of the estimate
+   * - ``tmg_fetch``
+     - f62317b
+     - 32,675
+     - 7,390
+     - +7
+     - ``win_bundle_q[3708]`` to an address pin of a bank 0 macro
+   * - ``tmg_sched``
+     - f62317b
+     - 18,322
+     - 1,836
+     - +18
+     - ``fetch_sched_head_i[77]`` to ``sched_fetch_pop_o[7]``
+
+The clock figures are those of ``make clocks-<run>``. Wall times are those
+of the whole make target (synthesis, layout, the two reports and the
+equivalence check) and of the flow's steps alone, and the peak memory is
+that of the largest process, on eight cores.
 
 .. list-table::
    :header-rows: 1
@@ -733,23 +763,23 @@ largest process, on eight cores.
      - make, flow
      - peak memory
    * - ``tmg_sched``
-     - 33d5dab
-     - 24,797
-     - 1,082 (4.4%)
-     - not recorded
-     - not recorded
-     - equal
-     - about 2 min
-     - under 1.3 GB
+     - f62317b
+     - 24,669
+     - 877 (3.6%)
+     - 169.7 to 172.2
+     - 2.5
+     - equal, 9 s
+     - 1 min 12 s, 16 s
+     - 0.8 GB
    * - ``tmg_fetch``
-     - 33d5dab
-     - 47,179
-     - 6,188 (13.1%)
-     - not recorded
-     - not recorded
-     - equal
-     - about 2 min
-     - under 1.3 GB
+     - f62317b
+     - 52,266
+     - 7,533 (14.4%)
+     - 311.6 to 624.3
+     - 312.7
+     - equal, 7 s
+     - 1 min 44 s, 50 s
+     - 1.4 GB
    * - ``tmg_exec``
      - 0aefcfb
      - 30,096
@@ -786,6 +816,12 @@ largest process, on eight cores.
      - equal, 3 s
      - 1 min 7 s, 27 s
      - 0.7 GB
+
+The fetch unit's skew lies between its memory macros and its registers. On
+the routed tree at WC the 16 macros take the clock 252 to 431 ps after the
+port, behind their row gates, and the 7,390 registers 549 to 592 ps after
+it. The run meets setup and hold with that skew. On commit 23877f8 the
+tree step gave the unit a skew of 71.4 ps.
 
 Against the runs of commit 23877f8, whose constraints held every input
 300 ps past the ideal edge, the hold buffers rose from 5,157 to 5,769 in
@@ -1589,11 +1625,11 @@ Units of the large build
 On the present constraints, ``tmg_fetch``, ``tmg_sched``, ``tmg_exec``,
 ``tmg_host`` and ``tmg_fb`` pass every check with the repair margins of
 ``syn/config.mk`` (Constraint checks gives each run and its commit). Hold
-at the fast corner ends between 34.1 and 37.7 ps in every unit, just under
+at the fast corner ends between 33.0 and 36.0 ps in every unit, just under
 the 40 ps kept in hand through the earlier repairs. To keep that margin,
-the repairs added from 1,082 hold buffers (``tmg_sched``) to 9,860
-(``tmg_fb``). In ``tmg_exec``, ``tmg_host``, ``tmg_fb`` and ``tmg_xt`` the
-repair after detailed routing added no hold buffer. The routed fetch unit
+the repairs added from 877 hold buffers (``tmg_sched``) to 9,860
+(``tmg_fb``). In every unit run, ``tmg_xt`` included, the repair after
+detailed routing added no hold buffer. The routed fetch unit
 holds 16 integrated clock gates, one for each instruction memory macro,
 and its equivalence check compared the 16 macros at their pins. ``tmg_sched`` needs a die wider than its cells do for its 3,482
 pins, so ``syn/config.mk`` lowers its utilization, as it does for
