@@ -352,10 +352,18 @@ against the synthesized one have no verdict yet (Known issues).
 - Paths that cross two unit boundaries without a register, the crossbar's
   select paths and the scheduler's grant paths into the fetch window, are
   timed on split budgets that add up to the cycle in the unit runs, and
-  whole in the small build's top (Implementation manual, Constraints). Only
-  `make pnr-tmg_sched`, `make pnr-tmg_fetch` and `make pnr-tmg_xt` have been
-  laid out on them, on commit 33d5dab, before the fetch unit's arbitration
-  changed.
+  whole in the small build's top (Implementation manual, Constraints). The
+  six units of the large build outside the lane and readout lane pass their
+  layouts on them as a whole: `make pnr-tmg_exec`, `make pnr-tmg_host`,
+  `make pnr-tmg_fb` and `make pnr-tmg_xt` on commit 0aefcfb, and `make
+  pnr-tmg_fetch` and `make pnr-tmg_sched` on commit f62317b. The lane, the
+  readout lane and the small build have not been laid out on them.
+- The fetch unit's clock tree has 312.7 ps of skew (`make pnr-tmg_fetch`,
+  commit f62317b, against 71.4 ps on commit 23877f8), because the tree
+  clocks its memory macros behind their row gates 252 to 431 ps after the
+  port and its registers at 549 to 592 ps. The run meets every check, with
+  14.4% hold buffers. The five sequencer units end at 33.0 to 36.0 ps of
+  hold at the fast corner, under the 40 ps that the repair keeps in hand.
 - Every unit and block run times its `rst_n`, which there carries the
   synchronizer's output, as data, and `make corners-<run>` reports recovery
   and removal at both corners and fails the run on a violation. The layouts
