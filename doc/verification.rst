@@ -2022,8 +2022,17 @@ took 10.0 dispatches a window from one ``tnow`` to the next at 50 slots
 beside one-bundle loops, and 42.6 alone at 64. The mix met every share on
 the large build, and on the small build thread 0 (57 slots, a three-bundle loop
 closed by ``jmp`` from an odd bundle) was short in 13 of its 1,563 windows,
-with 55 at the fewest. The two tests and the three cases fail and are listed in
-``dv/known_failing.txt``.
+with 55 at the fewest.
+
+On the present RTL, whose fetch unit reads owed threads first and pairs of
+bundles at either alignment, every one of the 42 loop programs of each
+build met its share, case A gave 50 of 50 and case B 64 of 64 at either
+alignment, and the mix was short in none of its 12,484 thread windows on
+the large build and none of its 4,650 on the small build. The two tests and
+the three cases pass. Case ``share_loop_jumps``, a thread alone at 64 in a
+five-bundle loop whose jumps go to rows of their own, one of them to
+another jump, plays late because fetch remembers one taken branch per
+thread, and is listed in ``dv/known_failing.txt``.
 
 Design review
 =============
