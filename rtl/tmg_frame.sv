@@ -2,7 +2,10 @@ module tmg_frame
   import tmg_pkg::*;
 #(
     parameter bit READOUT = 1'b0,
-    localparam int unsigned CHANNELS = READOUT ? TONES : SLOTS
+    localparam int unsigned CHANNELS = READOUT ? TONES : SLOTS,
+    // a readout tone's word is its five sample classes of changes in three channel words
+    localparam int unsigned TONE_WORDS = (ADC_SAMPLES + 2) / 2,
+    localparam int unsigned WORDS = READOUT ? TONES * TONE_WORDS : SLOTS
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
@@ -14,7 +17,7 @@ module tmg_frame
     input  logic          [    TIME_W-1:0] lane_frame_tb_value_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  tq_release_t   [TQ_RELEASE-1:0] tq_frame_release_i,
-    output slot_word_t    [  CHANNELS-1:0] frame_word_o,
+    output slot_word_t    [     WORDS-1:0] frame_word_o,
     output env_prefetch_t [     SLOTS-1:0] frame_env_prefetch_o,
     output acq_window_t                    frame_ro_window_o,
     output ro_drop_t                       frame_ro_drop_o,
@@ -155,10 +158,17 @@ module tmg_frame
   // commit
   logic [PAIR-1:0] commit_valid_q4;
   logic [PAIR-1:0][CHANNELS-1:0] commit_write_q4;
+  // read by the slot words only, so unused on a readout lane
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [PAIR-1:0][CHANNELS-1:0] commit_position_q4;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [PAIR-1:0][BUF_INDEX_W-1:0] commit_index_q4;
   slot_change_t [PAIR-1:0] commit_change;
   slot_change_t [PAIR-1:0][CHANNELS-1:0] commit_channel_change;
+  // window starts at commit, zero on an output lane
+  /* verilator lint_off UNUSEDSIGNAL */
+  acq_window_t [PAIR-1:0] commit_window;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [PAIR-1:0] commit_collision_q4;
   logic [PAIR-1:0][BUF_INDEX_W-1:0] commit_collision_index_q4;
 
@@ -372,30 +382,44 @@ module tmg_frame
     end
 
     tmg_frame_window #(
-        .CUT_DROPS(TONE_CUT_DROPS)
+        .CUT_DROPS  (TONE_CUT_DROPS),
+        .BUF_INDEX_W(BUF_INDEX_W)
     ) u_window (
-        .clk                  (clk),
-        .rst_n                (rst_n),
-        .host_seq_abort_i     (host_seq_abort_i),
-        .lane_frame_timebase_i(lane_frame_timebase_i),
-        .lane_frame_tb_load_i (lane_frame_tb_load_i),
-        .tone_cut_drop_i      (tone_cut_drop),
-        .front_cut_i          (load_cut_q1),
-        .front_valid_i        (front_valid),
-        .front_late_i         (front_late),
-        .front_acquire_i      (front_acquire),
-        .front_frame_op_i     (front_frame_op),
-        .front_tone_i         (front_tone),
-        .front_thread_i       (front_thread),
-        .front_time_i         (front_time),
-        .front_end_i          (front_end),
-        .front_tones_i        (front_tones),
-        .window_write_o       (alloc_write),
-        .window_position_o    (alloc_position),
-        .window_accept_o      (alloc_accept),
-        .frame_ro_drop_o      (frame_ro_drop_o),
-        .window_collision_o   (alloc_collision)
+        .clk                     (clk),
+        .rst_n                   (rst_n),
+        .host_seq_abort_i        (host_seq_abort_i),
+        .lane_frame_timebase_i   (lane_frame_timebase_i),
+        .lane_frame_tb_load_i    (lane_frame_tb_load_i),
+        .tone_cut_drop_i         (tone_cut_drop),
+        .front_cut_i             (load_cut_q1),
+        .front_valid_i           (front_valid),
+        .front_late_i            (front_late),
+        .front_acquire_i         (front_acquire),
+        .front_frame_op_i        (front_frame_op),
+        .front_tone_i            (front_tone),
+        .front_thread_i          (front_thread),
+        .front_time_i            (front_time),
+        .front_end_i             (front_end),
+        .front_tones_i           (front_tones),
+        .window_write_o          (alloc_write),
+        .window_accept_o         (alloc_accept),
+        .frame_ro_drop_o         (frame_ro_drop_o),
+        .window_collision_o      (alloc_collision),
+        .out_word_i              (out_word),
+        .out_index_i             (out_index),
+        .commit_valid_i          (commit_valid_q4),
+        .commit_write_i          (commit_write_q4),
+        .commit_index_i          (commit_index_q4),
+        .commit_change_i         (commit_channel_change),
+        .commit_window_i         (commit_window),
+        .commit_collision_i      (commit_collision_q4),
+        .commit_collision_index_i(commit_collision_index_q4),
+        .frame_word_o            (frame_word_o),
+        .frame_collision_o       (frame_collision_o),
+        .out_cut_found_o         (out_cut_found)
     );
+    // a tone's class follows from the change's offset
+    assign alloc_position = '0;
     assign frame_env_prefetch_o = '0;
   end else begin : g_slot
     logic [PAIR-1:0] front_valid;
@@ -507,6 +531,7 @@ module tmg_frame
   if (READOUT) begin : g_tone
     logic [PAIR-1:0] front_acquire;
     logic [PAIR-1:0] front_frame_op;
+    logic [PAIR-1:0] front_word_op;
     logic [PAIR-1:0][TONE_W-1:0] front_tone;
     logic [PAIR-1:0][TONES-1:0] front_tones;
     logic [PAIR-1:0][TIME_W-1:0] front_time;
@@ -521,6 +546,7 @@ module tmg_frame
     for (genvar k = 0; k < PAIR; k++) begin : g_entry
       assign front_acquire[k] = front_valid_d[k] && front_d[k].is_acquire && !front_d[k].late;
       assign front_frame_op[k] = front_valid_d[k] && front_d[k].is_frame_op;
+      assign front_word_op[k] = front_frame_op[k] && !front_d[k].late;
       assign front_tone[k] = TONE_W'(front_d[k].frame);
       assign front_tones[k] = front_d[k].acq.tones;
       assign front_time[k] = front_d[k].time_stamp;
@@ -546,6 +572,7 @@ module tmg_frame
         .frame_phase_i          (frame_phase_q),
         .front_acquire_i        (front_acquire),
         .front_frame_op_i       (front_frame_op),
+        .front_word_op_i        (front_word_op),
         .front_tone_i           (front_tone),
         .front_tones_i          (front_tones),
         .front_time_i           (front_time),
@@ -562,6 +589,7 @@ module tmg_frame
         .first_base_i           (first_base_q4),
         .commit_change_i        (commit_change),
         .commit_channel_change_o(commit_channel_change),
+        .commit_window_o        (commit_window),
         .frame_ro_window_o      (frame_ro_window_o),
         .tone_cut_drop_o        (tone_cut_drop)
     );
@@ -573,32 +601,34 @@ module tmg_frame
         end
       end
     end
+    assign commit_window = '0;
     assign frame_ro_window_o = '0;
     assign tone_cut_drop = '0;
-  end
 
-  tmg_frame_out #(
-      .READOUT(READOUT),
-      .CHANNELS(CHANNELS),
-      .BUF_INDEX_W(BUF_INDEX_W)
-  ) u_out (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .host_seq_abort_i        (host_seq_abort_i),
-      .lane_frame_tb_load_i    (lane_frame_tb_load_i),
-      .load_cut_i              (load_cut_q1),
-      .out_word_i              (out_word),
-      .out_index_i             (out_index),
-      .commit_valid_i          (commit_valid_q4),
-      .commit_write_i          (commit_write_q4),
-      .commit_position_i       (commit_position_q4),
-      .commit_index_i          (commit_index_q4),
-      .commit_change_i         (commit_channel_change),
-      .commit_collision_i      (commit_collision_q4),
-      .commit_collision_index_i(commit_collision_index_q4),
-      .frame_word_o            (frame_word_o),
-      .frame_collision_o       (frame_collision_o),
-      .out_cut_found_o         (out_cut_found)
-  );
+    // slot words
+    tmg_frame_out #(
+        .READOUT(READOUT),
+        .CHANNELS(CHANNELS),
+        .BUF_INDEX_W(BUF_INDEX_W)
+    ) u_out (
+        .clk                     (clk),
+        .rst_n                   (rst_n),
+        .host_seq_abort_i        (host_seq_abort_i),
+        .lane_frame_tb_load_i    (lane_frame_tb_load_i),
+        .load_cut_i              (load_cut_q1),
+        .out_word_i              (out_word),
+        .out_index_i             (out_index),
+        .commit_valid_i          (commit_valid_q4),
+        .commit_write_i          (commit_write_q4),
+        .commit_position_i       (commit_position_q4),
+        .commit_index_i          (commit_index_q4),
+        .commit_change_i         (commit_channel_change),
+        .commit_collision_i      (commit_collision_q4),
+        .commit_collision_index_i(commit_collision_index_q4),
+        .frame_word_o            (frame_word_o),
+        .frame_collision_o       (frame_collision_o),
+        .out_cut_found_o         (out_cut_found)
+    );
+  end
 
 endmodule

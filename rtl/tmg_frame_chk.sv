@@ -3,7 +3,8 @@ module tmg_frame_chk
 #(
     parameter bit READOUT = 1'b0,
     parameter int unsigned FRONT_W = 1,
-    localparam int unsigned CHANNELS = READOUT ? TONES : SLOTS,
+    localparam int unsigned TONE_WORDS = (ADC_SAMPLES + 2) / 2,
+    localparam int unsigned WORDS = READOUT ? TONES * TONE_WORDS : SLOTS,
     localparam int unsigned NUM_FRAMES = READOUT ? TONES : FRAMES
 ) (
     input logic                                        clk,
@@ -11,7 +12,7 @@ module tmg_frame_chk
     input logic                                        host_seq_abort_i,
     input logic                                        lane_frame_tb_load_i,
     input tq_release_t   [TQ_RELEASE-1:0]              tq_frame_release_i,
-    input slot_word_t    [  CHANNELS-1:0]              frame_word_o,
+    input slot_word_t    [     WORDS-1:0]              frame_word_o,
     input env_prefetch_t [     SLOTS-1:0]              frame_env_prefetch_o,
     // the readout variant checks the window notice alone, the output variant that both stay zero
     /* verilator lint_off UNUSEDSIGNAL */
@@ -61,15 +62,19 @@ module tmg_frame_chk
       lane_frame_tb_load_i, LANE_CMD_LEAD + 1
   ));
 
-  // changes in offset order and only in active words
-  for (genvar c = 0; c < CHANNELS; c++) begin : g_channel
-    assert property (@(posedge clk) disable iff (!rst_n)
-        frame_word_o[c].change[0].valid |-> frame_word_o[c].active);
+  // changes only in active words, on an output lane in offset order
+  for (genvar c = 0; c < WORDS; c++) begin : g_channel
+    for (genvar p = 0; p < 2; p++) begin : g_change
+      assert property (@(posedge clk) disable iff (!rst_n)
+          frame_word_o[c].change[p].valid |-> frame_word_o[c].active);
+    end
 
-    assert property (@(posedge clk) disable iff (!rst_n)
-        frame_word_o[c].change[1].valid
-        |-> frame_word_o[c].change[0].valid &&
-            frame_word_o[c].change[0].offset <= frame_word_o[c].change[1].offset);
+    if (!READOUT) begin : g_order
+      assert property (@(posedge clk) disable iff (!rst_n)
+          frame_word_o[c].change[1].valid
+          |-> frame_word_o[c].change[0].valid &&
+              frame_word_o[c].change[0].offset <= frame_word_o[c].change[1].offset);
+    end
 
     assert property (@(posedge clk) disable iff (!rst_n)
         host_seq_abort_i |=> !frame_word_o[c].active);
@@ -104,12 +109,31 @@ module tmg_frame_chk
   end
 
   if (READOUT) begin : g_readout
-    // every tone of a new window starts in the notice's word
-    for (genvar c = 0; c < CHANNELS; c++) begin : g_tone
+    // every tone of a new window starts in the notice's word with a change at offset 0, a
+    // start or an operation at the window's first sample, and no other tone is active then
+    for (genvar j = 0; j < TONES; j++) begin : g_tone
       assert property (@(posedge clk) disable iff (!rst_n)
-          frame_ro_window_o.valid && frame_ro_window_o.tones[c]
-          |-> frame_word_o[c].change[0].valid && frame_word_o[c].change[0].start &&
-              frame_word_o[c].change[0].offset == '0);
+          frame_ro_window_o.valid
+          |-> frame_word_o[j*TONE_WORDS].active == frame_ro_window_o.tones[j] &&
+              (!frame_ro_window_o.tones[j] || frame_word_o[j*TONE_WORDS].change[0].valid));
+
+      // a tone's changes by class, each at the first sample offset of its class, and only a
+      // change at offset 0 marks a start
+      for (genvar m = 0; m < TONE_WORDS; m++) begin : g_word
+        for (genvar p = 0; p < 2; p++) begin : g_change
+          localparam int unsigned CLASS = 2 * m + p;
+          if (CLASS > ADC_SAMPLES) begin : g_none
+            assert property (@(posedge clk) disable iff (!rst_n)
+                !frame_word_o[j*TONE_WORDS+m].change[p].valid);
+          end else begin : g_class
+            assert property (@(posedge clk) disable iff (!rst_n)
+                frame_word_o[j*TONE_WORDS+m].change[p].valid
+                |-> frame_word_o[j*TONE_WORDS+m].change[p].offset ==
+                    ((CLASS == ADC_SAMPLES) ? OFFSET_W'(DAC_SAMPLES - 1) : OFFSET_W'(2 * CLASS)) &&
+                    (CLASS == 0 || !frame_word_o[j*TONE_WORDS+m].change[p].start));
+          end
+        end
+      end
     end
 
     assert property (@(posedge clk) disable iff (!rst_n) frame_env_prefetch_o == '0);

@@ -14,6 +14,8 @@ module tmg_frame_tone
     input  logic         [      TONES-1:0][ PHASE_W-1:0] frame_phase_i,
     input  logic         [ TQ_RELEASE-1:0]               front_acquire_i,
     input  logic         [ TQ_RELEASE-1:0]               front_frame_op_i,
+    // frame operations that are not late, which take effect at their own sample
+    input  logic         [ TQ_RELEASE-1:0]               front_word_op_i,
     input  logic         [ TQ_RELEASE-1:0][  TONE_W-1:0] front_tone_i,
     input  logic         [ TQ_RELEASE-1:0][   TONES-1:0] front_tones_i,
     input  logic         [ TQ_RELEASE-1:0][  TIME_W-1:0] front_time_i,
@@ -31,12 +33,28 @@ module tmg_frame_tone
     input  logic         [    PHASE_W-1:0]               first_base_i,
     input  slot_change_t [ TQ_RELEASE-1:0]               commit_change_i,
     output slot_change_t [ TQ_RELEASE-1:0][   TONES-1:0] commit_channel_change_o,
+    output acq_window_t  [ TQ_RELEASE-1:0]               commit_window_o,
     output acq_window_t                                  frame_ro_window_o,
     output ro_drop_t     [  CUT_DROPS-1:0]               tone_cut_drop_o
 );
 
   localparam int unsigned PAIR = TQ_RELEASE;
   localparam int unsigned BUF_DEPTH = 1 << BUF_INDEX_W;
+  localparam int unsigned WORD_INDEX_W = TIME_W - WORD_SHIFT;
+
+  // phase sum of the saved state, in two halves with the high half formed for both carries
+  localparam int unsigned HALF_W = PHASE_W / 2;
+
+  function automatic logic [PHASE_W-1:0] phase_plus(input logic [PHASE_W-1:0] a,
+                                                    input logic [PHASE_W-1:0] b);
+    logic [HALF_W:0] low;
+    logic [PHASE_W-HALF_W-1:0] high;
+    logic [PHASE_W-HALF_W-1:0] high_carried;
+    low = {1'b0, a[HALF_W-1:0]} + {1'b0, b[HALF_W-1:0]};
+    high = a[PHASE_W-1:HALF_W] + b[PHASE_W-1:HALF_W];
+    high_carried = a[PHASE_W-1:HALF_W] + b[PHASE_W-1:HALF_W] + 1'b1;
+    return {low[HALF_W] ? high_carried : high, low[HALF_W-1:0]};
+  endfunction
 
   logic [PAIR-1:0][TONES-1:0] tone_mul_valid_d;
   logic [PAIR-1:0][TONES-1:0][FREQ_W-1:0] tone_freq_d;
@@ -68,10 +86,52 @@ module tmg_frame_tone
   logic [PAIR-1:0][TIME_W-1:0] word_q3;
   logic [PAIR-1:0][TIME_W-1:0] word_q4;
 
+  // The frame state of each tone before the operations of the latest word in which it had one.
+  // An acquire of that word starts its tones from this state, and the operations themselves
+  // reach the word as changes at their own samples. Late operations update the frame alone.
+  logic [TONES-1:0] base_valid_q;
+  logic [TONES-1:0][WORD_INDEX_W-1:0] base_word_q;
+  logic [TONES-1:0][FREQ_W-1:0] base_freq_q;
+  logic [TONES-1:0][PHASE_W-1:0] base_tref_q;
+  logic [TONES-1:0][PHASE_W-1:0] base_phase_q;
+  logic [TONES-1:0] base_valid_d;
+  logic [TONES-1:0][WORD_INDEX_W-1:0] base_word_d;
+  logic [TONES-1:0][FREQ_W-1:0] base_freq_d;
+  logic [TONES-1:0][PHASE_W-1:0] base_tref_d;
+  logic [TONES-1:0] base_load;
+
+  // acquire tones that start from the saved state, per stage
+  logic [PAIR-1:0][TONES-1:0] use_base_d;
+  logic [PAIR-1:0][TONES-1:0] use_base_q1;
+  logic [PAIR-1:0][TONES-1:0] use_base_q2;
+  logic [PAIR-1:0][TONES-1:0] use_base_q3;
+  logic [PAIR-1:0][TONES-1:0] use_base_q4;
+
+  // first operation of its word on its tone, in step with the phase pipeline, which saves the
+  // phase before it at commit
+  logic [PAIR-1:0] first_op_d;
+  logic [4:1][PAIR-1:0] first_op_q;
+  logic [4:1][PAIR-1:0][TONE_W-1:0] first_op_tone_q;
+  logic op0_q4;
+  logic [TONE_W-1:0] op0_tone_q4;
+  logic [PHASE_W-1:0] step0_q4;
+  logic step0_load;
+  logic [TONES-1:0] base_phase_load;
+  logic [TONES-1:0][PHASE_W-1:0] base_phase_d;
+
+  // start state of each acquire tone, and the saved state of each operated tone
   always_comb begin
+    base_valid_d = base_valid_q;
+    base_word_d = base_word_q;
+    base_freq_d = base_freq_q;
+    base_tref_d = base_tref_q;
+    base_load = '0;
+    first_op_d = '0;
     for (int unsigned k = 0; k < PAIR; k++) begin
       logic [PHASE_W-1:0] word_low;
-      word_low = {front_time_i[k][PHASE_W-1:WORD_SHIFT], {WORD_SHIFT{1'b0}}};
+      logic [WORD_INDEX_W-1:0] word_index;
+      word_low   = {front_time_i[k][PHASE_W-1:WORD_SHIFT], {WORD_SHIFT{1'b0}}};
+      word_index = front_time_i[k][TIME_W-1:WORD_SHIFT];
       for (int unsigned j = 0; j < TONES; j++) begin
         logic [ FREQ_W-1:0] freq_cur;
         logic [PHASE_W-1:0] tref_cur;
@@ -83,9 +143,121 @@ module tmg_frame_tone
             tref_cur = front_tref_new_i[older];
           end
         end
+        use_base_d[k][j] = base_valid_d[j] && base_word_d[j] == word_index;
         tone_mul_valid_d[k][j] = front_acquire_i[k] && front_tones_i[k][j];
-        tone_freq_d[k][j] = freq_cur;
-        tone_delta_d[k][j] = word_low - tref_cur;
+        tone_freq_d[k][j] = use_base_d[k][j] ? base_freq_d[j] : freq_cur;
+        tone_delta_d[k][j] = word_low - (use_base_d[k][j] ? base_tref_d[j] : tref_cur);
+
+        if (front_word_op_i[k] && front_tone_i[k] == TONE_W'(j) && !use_base_d[k][j]) begin
+          first_op_d[k] = 1'b1;
+          base_load[j] = 1'b1;
+          base_valid_d[j] = 1'b1;
+          base_word_d[j] = word_index;
+          base_freq_d[j] = freq_cur;
+          base_tref_d[j] = tref_cur;
+        end
+      end
+    end
+
+    // entries of a load cycle are cut, and later ones are of the new count
+    if (lane_frame_tb_load_i) begin
+      base_valid_d = '0;
+      first_op_d   = '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      base_valid_q <= '0;
+      first_op_q <= '0;
+      op0_q4 <= 1'b0;
+    end else if (host_seq_abort_i) begin
+      base_valid_q <= '0;
+      first_op_q <= '0;
+      op0_q4 <= 1'b0;
+    end else begin
+      base_valid_q <= base_valid_d;
+      first_op_q <= {first_op_q[3:1], first_op_d};
+      op0_q4 <= first_frame_op_i;
+    end
+  end
+
+  // the tone of each flagged operation, loaded with its flag
+  always_ff @(posedge clk) begin
+    for (int unsigned k = 0; k < PAIR; k++) begin
+      if (first_op_d[k]) begin
+        first_op_tone_q[1][k] <= front_tone_i[k];
+      end
+      for (int unsigned stage = 2; stage <= 4; stage++) begin
+        if (first_op_q[stage-1][k]) begin
+          first_op_tone_q[stage][k] <= first_op_tone_q[stage-1][k];
+        end
+      end
+    end
+    if (first_frame_op_i) begin
+      op0_tone_q4 <= first_tone_i;
+    end
+  end
+
+  // the phase before a flagged operation, forwarded from the first entry of its pair when that
+  // entry changed the same tone
+  assign step0_load = first_op_q[3][1] && first_frame_op_i && first_tone_i == first_op_tone_q[3][1];
+
+  always_comb begin
+    base_phase_load = '0;
+    base_phase_d = base_phase_q;
+    for (int unsigned k = 0; k < PAIR; k++) begin
+      if (first_op_q[4][k]) begin
+        base_phase_load[first_op_tone_q[4][k]] = 1'b1;
+        if (k > 0 && op0_q4 && op0_tone_q4 == first_op_tone_q[4][k]) begin
+          base_phase_d[first_op_tone_q[4][k]] = phase_plus(first_base_i, step0_q4);
+        end else begin
+          base_phase_d[first_op_tone_q[4][k]] = frame_phase_i[first_op_tone_q[4][k]];
+        end
+      end
+    end
+  end
+
+  // saved state clocks
+  logic base_clk_en;
+  logic base_clk;
+  logic base_phase_clk_en;
+  logic base_phase_clk;
+
+  assign base_clk_en = front_word_op_i != '0;
+  assign base_phase_clk_en = step0_load || (first_op_q[4] != '0);
+
+  tmg_clk_gate u_gate_base (
+      .clk    (clk),
+      .en     (base_clk_en),
+      .test_en(1'b0),
+      .gclk   (base_clk)
+  );
+
+  tmg_clk_gate u_gate_base_phase (
+      .clk    (clk),
+      .en     (base_phase_clk_en),
+      .test_en(1'b0),
+      .gclk   (base_phase_clk)
+  );
+
+  always_ff @(posedge base_clk) begin
+    for (int unsigned j = 0; j < TONES; j++) begin
+      if (base_load[j]) begin
+        base_word_q[j] <= base_word_d[j];
+        base_freq_q[j] <= base_freq_d[j];
+        base_tref_q[j] <= base_tref_d[j];
+      end
+    end
+  end
+
+  always_ff @(posedge base_phase_clk) begin
+    if (step0_load) begin
+      step0_q4 <= first_step_i;
+    end
+    for (int unsigned j = 0; j < TONES; j++) begin
+      if (base_phase_load[j]) begin
+        base_phase_q[j] <= base_phase_d[j];
       end
     end
   end
@@ -138,6 +310,7 @@ module tmg_frame_tone
         if (tone_mul_valid_d[k][j]) begin
           tone_freq_q1[k][j]  <= tone_freq_d[k][j];
           tone_delta_q1[k][j] <= tone_delta_d[k][j];
+          use_base_q1[k][j]   <= use_base_d[k][j];
         end
       end
     end
@@ -147,6 +320,7 @@ module tmg_frame_tone
     for (int unsigned k = 0; k < PAIR; k++) begin
       if (alloc_acquire_i[k]) begin
         tone_freq_q2[k] <= tone_freq_q1[k];
+        use_base_q2[k] <= use_base_q1[k];
         thread_q2[k] <= alloc_thread_i[k];
         acq_q2[k] <= alloc_acq_i[k];
         word_q2[k] <= word_of(alloc_time_i[k]);
@@ -158,6 +332,7 @@ module tmg_frame_tone
     for (int unsigned k = 0; k < PAIR; k++) begin
       if (acquire_q2[k]) begin
         tone_freq_q3[k] <= tone_freq_q2[k];
+        use_base_q3[k] <= use_base_q2[k];
         thread_q3[k] <= thread_q2[k];
         acq_q3[k] <= acq_q2[k];
         word_q3[k] <= word_q2[k];
@@ -169,6 +344,7 @@ module tmg_frame_tone
     for (int unsigned k = 0; k < PAIR; k++) begin
       if (acquire_q3[k]) begin
         tone_freq_q4[k] <= tone_freq_q3[k];
+        use_base_q4[k] <= use_base_q3[k];
         thread_q4[k] <= thread_q3[k];
         acq_q4[k] <= acq_q3[k];
         word_q4[k] <= word_q3[k];
@@ -195,11 +371,12 @@ module tmg_frame_tone
     end
   end
 
-  // the second acquire of a pair sees the first entry's phase step
+  // the second acquire of a pair sees the first entry's phase step, unless it starts from the
+  // state saved before that entry
   always_comb begin
     tone_sum_d4 = tone_product_q3;
     for (int unsigned j = 0; j < TONES; j++) begin
-      tone_forward_d4[j] = first_frame_op_i && first_tone_i == TONE_W'(j);
+      tone_forward_d4[j] = first_frame_op_i && first_tone_i == TONE_W'(j) && !use_base_q3[1][j];
       if (tone_forward_d4[j]) begin
         tone_sum_d4[1][j] = tone_product_q3[1][j] + first_step_i;
       end
@@ -210,7 +387,13 @@ module tmg_frame_tone
     for (int unsigned k = 0; k < PAIR; k++) begin
       for (int unsigned j = 0; j < TONES; j++) begin
         logic [PHASE_W-1:0] base;
-        base = (k > 0 && tone_forward_q4[j]) ? first_base_i : frame_phase_i[j];
+        if (use_base_q4[k][j]) begin
+          // a first operation of the word in the first entry saves its phase in this cycle
+          base = (k > 0 && first_op_q[4][0] && first_op_tone_q[4][0] == TONE_W'(j)) ?
+              frame_phase_i[j] : base_phase_q[j];
+        end else begin
+          base = (k > 0 && tone_forward_q4[j]) ? first_base_i : frame_phase_i[j];
+        end
         commit_channel_change_o[k][j] = commit_change_i[k];
         if (acquire_q4[k]) begin
           commit_channel_change_o[k][j] = '0;
@@ -231,6 +414,9 @@ module tmg_frame_tone
       commit_window[k].start_word = word_q4[k];
     end
   end
+
+  assign commit_window_o = commit_window;
+
   // window notices wait for their first word like the changes
   acq_window_t [BUF_DEPTH-1:0] notice_q;
   logic [BUF_DEPTH-1:0] notice_valid_q;

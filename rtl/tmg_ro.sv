@@ -27,8 +27,8 @@ module tmg_ro
     output ro_drop_t               ro_fb_drop_o
 );
 
-  localparam int unsigned NCO_PHASES = ADC_SAMPLES;
-  localparam int unsigned NCO_STRIDE = DAC_SAMPLES / ADC_SAMPLES;
+  // a tone's word from the frame is its changes by sample class in three channel words
+  localparam int unsigned TONE_WORDS = (ADC_SAMPLES + 2) / 2;
 
   // word control runs from the frame command, eight cycles ahead of a word, to the result
   // register. cycle 0 is the cycle in which the word is on adc_ro_data_i.
@@ -46,8 +46,9 @@ module tmg_ro
   localparam int unsigned DISC_CMP_CYCLE = 10;
   localparam int unsigned RESULT_CYCLE = 11;
   localparam int unsigned CTRL_STAGES = CMD_LEAD + RESULT_CYCLE;
-  localparam int unsigned NCO_DELAY = CMD_LEAD - NCO_LAT + MIX_CYCLE;
-  localparam int unsigned NCO_OUT_STAGE = NCO_LAT;
+  localparam int unsigned ENCODE_STAGES = 2;
+  localparam int unsigned NCO_DELAY = CMD_LEAD - ENCODE_STAGES - NCO_LAT + MIX_CYCLE;
+  localparam int unsigned NCO_OUT_STAGE = ENCODE_STAGES + NCO_LAT;
   localparam int unsigned WORD_FIRST = NCO_OUT_STAGE;
   localparam int unsigned WORD_LAST = CMD_LEAD + ACC_CYCLE;
   localparam int unsigned RESULT_FIRST = CMD_LEAD + SHIFT_CYCLE;
@@ -75,7 +76,7 @@ module tmg_ro
 
   // queue and tone frames
   tq_release_t [TQ_RELEASE-1:0] tq_frame_release;
-  slot_word_t [TONES-1:0] frame_word;
+  slot_word_t [TONES*TONE_WORDS-1:0] frame_word;
   // envelope prefetch is zero in readout mode
   /* verilator lint_off UNUSEDSIGNAL */
   env_prefetch_t [SLOTS-1:0] frame_env_prefetch;
@@ -331,9 +332,10 @@ module tmg_ro
   assign ro_busy = acquire_released || (accept_wait_q != '0) || frame_ro_window.valid ||
       window_active_q || (|ctrl_valid);
 
-  // clock gate enables, each a flop loaded a cycle ahead of the registers it covers. a tone NCO
-  // starts with the first word of a window, which the frame sends within the accept wait of the
-  // released acquire, so the tones of recent releases hold its gate open until then.
+  // clock gate enables, each a flop loaded a cycle ahead of the registers it covers. a tone's NCO
+  // gate covers its phase encoder and NCO, and starts with the first word of a window, which the
+  // frame sends within the accept wait of the released acquire, so the tones of recent releases
+  // hold it open until then.
   logic [TONES-1:0] pending_tones_q;
   logic [TONES-1:0][NCO_OUT_STAGE-3:0] nco_active_q;
   logic [TONES-1:0] nco_gate_d;
@@ -356,12 +358,12 @@ module tmg_ro
       if (!rst_n) begin
         nco_active_q[k] <= '0;
       end else begin
-        nco_active_q[k] <= {nco_active_q[k][NCO_OUT_STAGE-4:0], frame_word[k].active};
+        nco_active_q[k] <= {nco_active_q[k][NCO_OUT_STAGE-4:0], frame_word[k*TONE_WORDS].active};
       end
     end
 
-    assign nco_gate_d[k] = pending_tones_q[k] || released_tones[k] || frame_word[k].active ||
-        (|nco_active_q[k]);
+    assign nco_gate_d[k] = pending_tones_q[k] || released_tones[k] ||
+        frame_word[k*TONE_WORDS].active || (|nco_active_q[k]);
   end
 
   logic [TONES-1:0] word_gate_d;
@@ -521,10 +523,7 @@ module tmg_ro
   for (genvar k = 0; k < TONES; k++) begin : g_tone
     logic nco_clk;
     logic word_clk;
-    logic [NCO_PHASES-1:0][NCO_W-1:0] nco_cos;
-    logic [NCO_PHASES-1:0][NCO_W-1:0] nco_sin;
-    logic [NCO_DELAY:0][NCO_PHASES-1:0][NCO_W-1:0] nco_cos_delay;
-    logic [NCO_DELAY:0][NCO_PHASES-1:0][NCO_W-1:0] nco_sin_delay;
+    logic [NCO_DELAY-1:0] delay_en;
 
     tmg_clk_gate u_gate_nco (
         .clk    (clk),
@@ -547,30 +546,9 @@ module tmg_ro
         .gclk   (result_clk[k])
     );
 
-    tmg_nco #(
-        .PHASES(NCO_PHASES),
-        .STRIDE(NCO_STRIDE)
-    ) u_nco (
-        .clk             (clk),
-        .data_clk        (nco_clk),
-        .rst_n           (rst_n),
-        .host_seq_abort_i(host_seq_abort_i),
-        .frame_nco_word_i(frame_word[k]),
-        .nco_cos_o       (nco_cos),
-        .nco_sin_o       (nco_sin)
-    );
-
-    // nco output delayed to the adc word
-    assign nco_cos_delay[0] = nco_cos;
-    assign nco_sin_delay[0] = nco_sin;
-
-    for (genvar d = 1; d <= NCO_DELAY; d++) begin : g_delay
-      always_ff @(posedge word_clk) begin
-        if (word_tones[NCO_OUT_STAGE+d-1][k]) begin
-          nco_cos_delay[d] <= nco_cos_delay[d-1];
-          nco_sin_delay[d] <= nco_sin_delay[d-1];
-        end
-      end
+    // nco output delay to the adc word
+    for (genvar d = 0; d < NCO_DELAY; d++) begin : g_delay
+      assign delay_en[d] = word_tones[NCO_OUT_STAGE+d][k];
     end
 
     // own copy of the accumulate controls, one stage early. the first flag is gated with the
@@ -591,12 +569,18 @@ module tmg_ro
       end
     end
 
-    tmg_ro_tone u_tone (
+    tmg_ro_tone #(
+        .NCO_DELAY(NCO_DELAY)
+    ) u_tone (
+        .clk                  (clk),
+        .rst_n                (rst_n),
+        .host_seq_abort_i     (host_seq_abort_i),
+        .nco_clk              (nco_clk),
         .word_clk             (word_clk),
         .result_clk           (result_clk[k]),
+        .ro_tone_frame_word_i (frame_word[k*TONE_WORDS+:TONE_WORDS]),
+        .ro_tone_delay_en_i   (delay_en),
         .ro_tone_adc_i        (adc_q1),
-        .ro_tone_cos_i        (nco_cos_delay[NCO_DELAY]),
-        .ro_tone_sin_i        (nco_sin_delay[NCO_DELAY]),
         .ro_tone_mix_en_i     (word_tones[CMD_LEAD+MIX_CYCLE][k]),
         .ro_tone_demod_en_i   (word_tones[CMD_LEAD+DEMOD_CYCLE][k]),
         .ro_tone_weight_en_i  (word_tones[CMD_LEAD+WEIGHT_CYCLE][k]),

@@ -3,10 +3,12 @@ module tmg_ro_chk
 #(
     parameter int unsigned RESULT_CYCLES = 12,
     parameter int unsigned CTRL_STAGES   = LANE_CMD_LEAD + RESULT_CYCLES - 1,
-    parameter int unsigned WORD_FIRST    = NCO_LAT,
+    parameter int unsigned ENCODE_STAGES = 2,
+    parameter int unsigned WORD_FIRST    = ENCODE_STAGES + NCO_LAT,
     parameter int unsigned WORD_LAST     = LANE_CMD_LEAD + 5,
     parameter int unsigned RESULT_FIRST  = LANE_CMD_LEAD + 6,
-    parameter int unsigned NCO_DELAY     = LANE_CMD_LEAD - NCO_LAT + 1
+    parameter int unsigned NCO_DELAY     = LANE_CMD_LEAD - ENCODE_STAGES - NCO_LAT + 1,
+    parameter int unsigned TONE_WORDS    = 3
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
@@ -16,7 +18,7 @@ module tmg_ro_chk
     input logic       [CTRL_STAGES:0][TONES-1:0] word_tones,
     input logic       [CTRL_STAGES:0][TONES-1:0] last_tones,
     input logic       [CTRL_STAGES:0]            ctrl_valid,
-    input slot_word_t [    TONES-1:0]            frame_word,
+    input slot_word_t [TONES*TONE_WORDS-1:0]     frame_word,
     input logic       [    TONES-1:0]            nco_gate_q,
     input logic       [    TONES-1:0]            word_gate_q,
     input logic       [    TONES-1:0]            result_gate_q,
@@ -42,7 +44,10 @@ module tmg_ro_chk
   localparam int unsigned NCO_CORRECTION_W = NCO_W - 8;
   localparam int unsigned NCO_SAMPLE_W = NCO_ANGLE_W + 3 * 2 + 4 * NCO_TABLE_W + NCO_FINE_W +
       2 * NCO_CORRECTION_W + 2 + 2 * (NCO_W + 1) + 2 * NCO_W;
-  localparam int unsigned NCO_BANK_W = PHASE_W + FREQ_W + ADC_SAMPLES * NCO_SAMPLE_W;
+  localparam int unsigned ENCODE_CHANGE_W = OFFSET_W + PHASE_W + FREQ_W;
+  localparam int unsigned ENCODE_W = 4 * ENCODE_CHANGE_W + ADC_SAMPLES * NCO_ANGLE_W + 2 +
+      PHASE_W + FREQ_W;
+  localparam int unsigned NCO_BANK_W = ENCODE_W + PHASE_W + FREQ_W + ADC_SAMPLES * NCO_SAMPLE_W;
   localparam int unsigned NCO_WORD_W = ADC_SAMPLES * NCO_W;
   localparam int unsigned WEIGHTED_W = DEMOD_W + WEIGHT_W;
   localparam int unsigned WORD_BANK_W = 2 * NCO_DELAY * NCO_WORD_W +
@@ -103,9 +108,66 @@ module tmg_ro_chk
     end
   end
 
+  // Every ADC sample phase that a tone's NCO takes is the phase that the tone's changes of the
+  // word give it, in the bits that the NCO reads: the last class at or before the sample, else
+  // the segment that runs on from the word before. The NCO takes a word three cycles after the
+  // frame sends it.
+  localparam int unsigned ANGLE_LSB = PHASE_W - NCO_ANGLE_W;
+  localparam int unsigned NCO_TAKE = 3;
+  localparam int unsigned CLASSES = ADC_SAMPLES + 1;
+
+  for (genvar k = 0; k < TONES; k++) begin : g_phase
+    logic [PHASE_W-1:0] run_phase_q;
+    logic [FREQ_W-1:0] run_freq_q;
+    logic [PHASE_W-1:0] end_phase;
+    logic [FREQ_W-1:0] end_freq;
+    logic [ADC_SAMPLES-1:0][NCO_ANGLE_W-1:0] angle;
+    logic [NCO_TAKE:1] angle_valid_q;
+    logic [NCO_TAKE:1][ADC_SAMPLES-1:0][NCO_ANGLE_W-1:0] angle_q;
+
+    always_comb begin
+      end_phase = run_phase_q;
+      end_freq  = run_freq_q;
+      for (int unsigned c = 0; c < CLASSES; c++) begin
+        if (frame_word[k*TONE_WORDS+c/2].change[c%2].valid) begin
+          end_phase = frame_word[k*TONE_WORDS+c/2].change[c%2].phase;
+          end_freq  = frame_word[k*TONE_WORDS+c/2].change[c%2].freq;
+        end
+        if (c < ADC_SAMPLES) begin
+          angle[c] = NCO_ANGLE_W'((end_phase + end_freq * FREQ_W'(2 * c)) >> ANGLE_LSB);
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (frame_word[k*TONE_WORDS].active) begin
+        run_phase_q <= end_phase + (end_freq << WORD_SHIFT);
+        run_freq_q  <= end_freq;
+      end
+      angle_q <= {angle_q[NCO_TAKE-1:1], angle};
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        angle_valid_q <= '0;
+      end else begin
+        angle_valid_q <= host_seq_abort_i ? '0 :
+            {angle_valid_q[NCO_TAKE-1:1], frame_word[k*TONE_WORDS].active};
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        angle_valid_q[NCO_TAKE] && !host_seq_abort_i
+        |-> tmg_ro.g_tone[k].u_tone.u_nco.nco_angle_q1 == angle_q[NCO_TAKE])
+    else begin
+      $error("tone %0d sample phases differ from its changes", k);
+      failures++;
+    end
+  end
+
   // every register behind a clock gate loads only while its gate is open
   logic [TONES-1:0] nco_busy;
-  logic [TONES-1:0][NCO_LAT-1:1] nco_history;
+  logic [TONES-1:0][ENCODE_STAGES+NCO_LAT-1:1] nco_history;
   logic [TONES-1:0] word_busy;
   logic [TONES-1:0] result_busy;
 
@@ -113,7 +175,7 @@ module tmg_ro_chk
     word_busy   = '0;
     result_busy = '0;
     for (int k = 0; k < TONES; k++) begin
-      nco_busy[k] = frame_word[k].active || (|nco_history[k]);
+      nco_busy[k] = frame_word[k*TONE_WORDS].active || (|nco_history[k]);
     end
     for (int n = WORD_FIRST; n <= WORD_LAST; n++) begin
       word_busy = word_busy | word_tones[n];
@@ -123,13 +185,14 @@ module tmg_ro_chk
     end
   end
 
-  // the nco's own active pipeline, NCO_LAT stages behind its word input
+  // the phase encoder's and nco's active pipeline behind the tone's word from the frame
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nco_history <= '0;
     end else begin
       for (int k = 0; k < TONES; k++) begin
-        nco_history[k] <= host_seq_abort_i ? '0 : (NCO_LAT - 1)'({nco_history[k], frame_word[k].active});
+        nco_history[k] <= host_seq_abort_i ? '0 :
+            (ENCODE_STAGES + NCO_LAT - 1)'({nco_history[k], frame_word[k*TONE_WORDS].active});
       end
     end
   end
@@ -168,24 +231,29 @@ module tmg_ro_chk
     logic [RESULT_BANK_W-1:0] result_bank;
 
     assign nco_bank = {
-      tmg_ro.g_tone[k].u_nco.nco_run_state_q,
-      tmg_ro.g_tone[k].u_nco.nco_angle_q1,
-      tmg_ro.g_tone[k].u_nco.nco_quadrant_q2,
-      tmg_ro.g_tone[k].u_nco.nco_table_sin_q2,
-      tmg_ro.g_tone[k].u_nco.nco_table_cos_q2,
-      tmg_ro.g_tone[k].u_nco.nco_fine_q2,
-      tmg_ro.g_tone[k].u_nco.nco_quadrant_q3,
-      tmg_ro.g_tone[k].u_nco.nco_table_sin_q3,
-      tmg_ro.g_tone[k].u_nco.nco_table_cos_q3,
-      tmg_ro.g_tone[k].u_nco.nco_sin_correction_q3,
-      tmg_ro.g_tone[k].u_nco.nco_cos_correction_q3,
-      tmg_ro.g_tone[k].u_nco.nco_sin_round_q3,
-      tmg_ro.g_tone[k].u_nco.nco_cos_round_q3,
-      tmg_ro.g_tone[k].u_nco.nco_quadrant_q4,
-      tmg_ro.g_tone[k].u_nco.nco_sin_raw_q4,
-      tmg_ro.g_tone[k].u_nco.nco_cos_raw_q4,
-      tmg_ro.g_tone[k].u_nco.nco_cos_o,
-      tmg_ro.g_tone[k].u_nco.nco_sin_o
+      tmg_ro.g_tone[k].u_tone.plain_q1,
+      tmg_ro.g_tone[k].u_tone.sample_angle_q1,
+      tmg_ro.g_tone[k].u_tone.first_sample_q1,
+      tmg_ro.g_tone[k].u_tone.carry_q,
+      tmg_ro.g_tone[k].u_tone.nco_change_q,
+      tmg_ro.g_tone[k].u_tone.u_nco.nco_run_state_q,
+      tmg_ro.g_tone[k].u_tone.u_nco.nco_angle_q1,
+      tmg_ro.g_tone[k].u_tone.u_nco.nco_quadrant_q2,
+      tmg_ro.g_tone[k].u_tone.u_nco.nco_table_sin_q2,
+      tmg_ro.g_tone[k].u_tone.u_nco.nco_table_cos_q2,
+      tmg_ro.g_tone[k].u_tone.u_nco.nco_fine_q2,
+      tmg_ro.g_tone[k].u_tone.u_nco.nco_quadrant_q3,
+      tmg_ro.g_tone[k].u_tone.u_nco.nco_table_sin_q3,
+      tmg_ro.g_tone[k].u_tone.u_nco.nco_table_cos_q3,
+      tmg_ro.g_tone[k].u_tone.u_nco.nco_sin_correction_q3,
+      tmg_ro.g_tone[k].u_tone.u_nco.nco_cos_correction_q3,
+      tmg_ro.g_tone[k].u_tone.u_nco.nco_sin_round_q3,
+      tmg_ro.g_tone[k].u_tone.u_nco.nco_cos_round_q3,
+      tmg_ro.g_tone[k].u_tone.u_nco.nco_quadrant_q4,
+      tmg_ro.g_tone[k].u_tone.u_nco.nco_sin_raw_q4,
+      tmg_ro.g_tone[k].u_tone.u_nco.nco_cos_raw_q4,
+      tmg_ro.g_tone[k].u_tone.u_nco.nco_cos_o,
+      tmg_ro.g_tone[k].u_tone.u_nco.nco_sin_o
     };
 
     tmg_gate_chk #(
@@ -206,8 +274,8 @@ module tmg_ro_chk
     end
 
     assign word_bank = {
-      tmg_ro.g_tone[k].nco_cos_delay[NCO_DELAY:1],
-      tmg_ro.g_tone[k].nco_sin_delay[NCO_DELAY:1],
+      tmg_ro.g_tone[k].u_tone.nco_cos_delay[NCO_DELAY:1],
+      tmg_ro.g_tone[k].u_tone.nco_sin_delay[NCO_DELAY:1],
       tmg_ro.g_tone[k].u_tone.mix_cos_q2,
       tmg_ro.g_tone[k].u_tone.mix_sin_q2,
       tmg_ro.g_tone[k].u_tone.demod_i_q3,
@@ -402,10 +470,12 @@ module tmg_ro_chk
 endmodule
 
 bind tmg_ro tmg_ro_chk #(
-    .WORD_FIRST  (WORD_FIRST),
-    .WORD_LAST   (WORD_LAST),
-    .RESULT_FIRST(RESULT_FIRST),
-    .NCO_DELAY   (NCO_DELAY)
+    .ENCODE_STAGES(ENCODE_STAGES),
+    .WORD_FIRST   (WORD_FIRST),
+    .WORD_LAST    (WORD_LAST),
+    .RESULT_FIRST (RESULT_FIRST),
+    .NCO_DELAY    (NCO_DELAY),
+    .TONE_WORDS   (TONE_WORDS)
 ) u_ro_chk (
     .clk             (clk),
     .rst_n           (rst_n),

@@ -1,12 +1,21 @@
 module tmg_ro_tone
   import tmg_pkg::*;
-(
+#(
+    parameter  int unsigned NCO_DELAY  = 2,
+    localparam int unsigned CLASSES    = ADC_SAMPLES + 1,
+    localparam int unsigned TONE_WORDS = (CLASSES + 1) / 2
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic host_seq_abort_i,
+    input logic nco_clk,
     input logic word_clk,
     input logic result_clk,
 
+    input slot_word_t [TONE_WORDS-1:0] ro_tone_frame_word_i,
+    input logic       [ NCO_DELAY-1:0] ro_tone_delay_en_i,
+
     input logic [ADC_SAMPLES-1:0][ADC_W-1:0] ro_tone_adc_i,
-    input logic [ADC_SAMPLES-1:0][NCO_W-1:0] ro_tone_cos_i,
-    input logic [ADC_SAMPLES-1:0][NCO_W-1:0] ro_tone_sin_i,
     input logic                              ro_tone_mix_en_i,
     input logic                              ro_tone_demod_en_i,
     input logic                              ro_tone_weight_en_i,
@@ -29,6 +38,256 @@ module tmg_ro_tone
     output logic [RESULT_IQ_W-1:0] ro_tone_i_o,
     output logic [RESULT_IQ_W-1:0] ro_tone_q_o
 );
+
+  localparam int unsigned CHANGES = 2;
+  localparam int unsigned STRIDE = DAC_SAMPLES / ADC_SAMPLES;
+  localparam int unsigned CLASS_W = $clog2(CLASSES);
+  localparam int unsigned SAMPLE_INDEX_W = $clog2(ADC_SAMPLES);
+  // the NCO reads bits 39:13 of a sample's phase
+  localparam int unsigned ANGLE_LSB = 13;
+  localparam int unsigned ANGLE_W = PHASE_W - ANGLE_LSB;
+
+  typedef struct packed {
+    logic [PHASE_W-1:0] phase;
+    logic [FREQ_W-1:0]  freq;
+  } segment_t;
+
+  typedef struct packed {
+    logic [OFFSET_W-1:0] offset;
+    segment_t            segment;
+  } change_t;
+
+  // The frame sends a tone's changes of a word by sample class, one class for each ADC sample
+  // and one for the phase that runs on into the next word. The NCO takes two changes a word.
+  // A word with up to two is sent as it is. A word with more is sent as two segments through
+  // the sample phases, each exact in the bits that the NCO reads and each covering up to two
+  // samples. The NCO's running phase is then wrong, so the state after the word goes to the
+  // next word as its change at offset 0 (the carry).
+
+  // class changes and the carry
+  logic word_active;
+  logic [CLASSES-1:0] class_valid;
+  segment_t [CLASSES-1:0] class_segment;
+  logic carry_valid_q;
+  segment_t carry_q;
+  logic carry_used;
+
+  always_comb begin
+    word_active = ro_tone_frame_word_i[0].active;
+    for (int unsigned c = 0; c < CLASSES; c++) begin
+      class_valid[c] = ro_tone_frame_word_i[c/2].change[c%2].valid;
+      class_segment[c] = '{
+          phase: ro_tone_frame_word_i[c/2].change[c%2].phase,
+          freq: ro_tone_frame_word_i[c/2].change[c%2].freq
+      };
+    end
+    carry_used = carry_valid_q && !class_valid[0];
+  end
+
+  // encode stage 1: segment and phase of each sample, the changes of a plain word, the carry
+  logic [ADC_SAMPLES-1:0] sample_known;
+  segment_t [ADC_SAMPLES-1:0] sample_segment;
+  logic [ADC_SAMPLES-1:0][ANGLE_W-1:0] sample_angle;
+  logic [SAMPLE_INDEX_W-1:0] first_sample;
+  segment_t end_segment;
+  logic [CLASSES-1:0] item_valid;
+  change_t [CLASSES-1:0] item;
+  logic [CLASS_W:0] item_count;
+  logic synthetic;
+  logic [CHANGES-1:0] plain_valid;
+  change_t [CHANGES-1:0] plain;
+  segment_t carry_d;
+
+  always_comb begin
+    for (int unsigned j = 0; j < ADC_SAMPLES; j++) begin
+      logic [PHASE_W-1:0] sample_phase;
+      sample_known[j]   = carry_used;
+      sample_segment[j] = carry_q;
+      for (int unsigned c = 0; c <= j; c++) begin
+        if (class_valid[c]) begin
+          sample_known[j]   = 1'b1;
+          sample_segment[j] = class_segment[c];
+        end
+      end
+      sample_phase = sample_segment[j].phase;
+      for (int unsigned bit_index = 0; bit_index < SAMPLE_INDEX_W + 1; bit_index++) begin
+        if (((STRIDE * j) >> bit_index) % 2 == 1) begin
+          sample_phase = sample_phase + (sample_segment[j].freq << bit_index);
+        end
+      end
+      sample_angle[j] = sample_phase[PHASE_W-1:ANGLE_LSB];
+    end
+
+    first_sample = '0;
+    for (int j = ADC_SAMPLES - 1; j >= 0; j--) begin
+      if (sample_known[j]) begin
+        first_sample = SAMPLE_INDEX_W'(j);
+      end
+    end
+    end_segment = class_valid[CLASSES-1] ? class_segment[CLASSES-1] : sample_segment[ADC_SAMPLES-1];
+
+    // the carry counts as the change at offset 0 of a word without one
+    item_count = '0;
+    for (int unsigned c = 0; c < CLASSES; c++) begin
+      item_valid[c] = class_valid[c] || (c == 0 && carry_used);
+      item[c].offset = (c == CLASSES - 1) ? '1 : OFFSET_W'(STRIDE * c);
+      item[c].segment = (c == 0 && carry_used) ? carry_q : class_segment[c];
+      item_count = item_count + (CLASS_W + 1)'(item_valid[c]);
+    end
+    synthetic = item_count > (CLASS_W + 1)'(CHANGES);
+
+    // the items shift in from the last, so the first two end at the bottom
+    plain_valid = '0;
+    plain = '0;
+    for (int c = CLASSES - 1; c >= 0; c--) begin
+      if (item_valid[c]) begin
+        plain_valid = {plain_valid[0], 1'b1};
+        plain = {plain[0], item[c]};
+      end
+    end
+
+    carry_d = '{
+        phase: end_segment.phase + (end_segment.freq << WORD_SHIFT),
+        freq: end_segment.freq
+    };
+  end
+
+  logic encode_active_q1;
+  logic encode_synthetic_q1;
+  logic [CHANGES-1:0] plain_valid_q1;
+  change_t [CHANGES-1:0] plain_q1;
+  logic [ADC_SAMPLES-1:0][ANGLE_W-1:0] sample_angle_q1;
+  logic [SAMPLE_INDEX_W-1:0] first_sample_q1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      encode_active_q1 <= 1'b0;
+      encode_synthetic_q1 <= 1'b0;
+      plain_valid_q1 <= '0;
+      carry_valid_q <= 1'b0;
+    end else if (host_seq_abort_i) begin
+      encode_active_q1 <= 1'b0;
+      encode_synthetic_q1 <= 1'b0;
+      plain_valid_q1 <= '0;
+      carry_valid_q <= 1'b0;
+    end else if (word_active || encode_active_q1 || carry_valid_q) begin
+      encode_active_q1 <= word_active;
+      encode_synthetic_q1 <= word_active && synthetic;
+      plain_valid_q1 <= word_active ? plain_valid : '0;
+      carry_valid_q <= word_active && synthetic;
+    end
+  end
+
+  always_ff @(posedge nco_clk) begin
+    if (word_active) begin
+      plain_q1 <= plain;
+      sample_angle_q1 <= sample_angle;
+      first_sample_q1 <= first_sample;
+      if (synthetic) begin
+        carry_q <= carry_d;
+      end
+    end
+  end
+
+  // encode stage 2: a segment through the phases of samples a and a + 1 has the phase
+  // difference d of the two as twice its frequency and the phase of sample a less a d at
+  // offset 0, in the bits that the NCO reads. a segment of the last sample alone has none.
+  logic [ADC_SAMPLES-1:0][ANGLE_W-1:0] pair_difference;
+  logic [ADC_SAMPLES-1:0][ANGLE_W-1:0] pair_phase;
+  change_t [ADC_SAMPLES-1:0] pair;
+  logic [CHANGES-1:0] synthetic_valid;
+  change_t [CHANGES-1:0] synthetic_change;
+  logic [CHANGES-1:0] nco_valid_d;
+  change_t [CHANGES-1:0] nco_change_d;
+
+  always_comb begin
+    for (int unsigned a = 0; a < ADC_SAMPLES; a++) begin
+      if (a + 1 < ADC_SAMPLES) begin
+        pair_difference[a] = sample_angle_q1[a+1] - sample_angle_q1[a];
+      end else begin
+        pair_difference[a] = '0;
+      end
+      pair_phase[a] = sample_angle_q1[a] - ANGLE_W'(a * pair_difference[a]);
+      pair[a].offset = OFFSET_W'(STRIDE * a);
+      pair[a].segment.phase = {pair_phase[a], {ANGLE_LSB{1'b0}}};
+      pair[a].segment.freq = FREQ_W'({pair_difference[a], {(ANGLE_LSB - 1) {1'b0}}});
+    end
+
+    synthetic_valid = {first_sample_q1 < SAMPLE_INDEX_W'(ADC_SAMPLES - CHANGES), 1'b1};
+    synthetic_change[0] = pair[first_sample_q1];
+    synthetic_change[1] = pair[first_sample_q1+SAMPLE_INDEX_W'(CHANGES)];
+
+    nco_valid_d = encode_synthetic_q1 ? synthetic_valid : plain_valid_q1;
+    nco_change_d = encode_synthetic_q1 ? synthetic_change : plain_q1;
+  end
+
+  // the NCO word, its flags on the free clock and its data behind the NCO gate
+  logic nco_active_q;
+  logic [CHANGES-1:0] nco_valid_q;
+  change_t [CHANGES-1:0] nco_change_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nco_active_q <= 1'b0;
+      nco_valid_q  <= '0;
+    end else if (host_seq_abort_i) begin
+      nco_active_q <= 1'b0;
+      nco_valid_q  <= '0;
+    end else if (encode_active_q1 || nco_active_q) begin
+      nco_active_q <= encode_active_q1;
+      nco_valid_q  <= encode_active_q1 ? nco_valid_d : '0;
+    end
+  end
+
+  always_ff @(posedge nco_clk) begin
+    if (encode_active_q1) begin
+      nco_change_q <= nco_change_d;
+    end
+  end
+
+  slot_word_t nco_word;
+
+  always_comb begin
+    nco_word = '0;
+    nco_word.active = nco_active_q;
+    for (int unsigned p = 0; p < CHANGES; p++) begin
+      nco_word.change[p].valid  = nco_valid_q[p];
+      nco_word.change[p].offset = nco_change_q[p].offset;
+      nco_word.change[p].phase  = nco_change_q[p].segment.phase;
+      nco_word.change[p].freq   = nco_change_q[p].segment.freq;
+    end
+  end
+
+  // nco, and its output delayed to the adc word
+  logic [ADC_SAMPLES-1:0][NCO_W-1:0] nco_cos;
+  logic [ADC_SAMPLES-1:0][NCO_W-1:0] nco_sin;
+  logic [NCO_DELAY:0][ADC_SAMPLES-1:0][NCO_W-1:0] nco_cos_delay;
+  logic [NCO_DELAY:0][ADC_SAMPLES-1:0][NCO_W-1:0] nco_sin_delay;
+
+  tmg_nco #(
+      .PHASES(ADC_SAMPLES),
+      .STRIDE(STRIDE)
+  ) u_nco (
+      .clk             (clk),
+      .data_clk        (nco_clk),
+      .rst_n           (rst_n),
+      .host_seq_abort_i(host_seq_abort_i),
+      .frame_nco_word_i(nco_word),
+      .nco_cos_o       (nco_cos),
+      .nco_sin_o       (nco_sin)
+  );
+
+  assign nco_cos_delay[0] = nco_cos;
+  assign nco_sin_delay[0] = nco_sin;
+
+  for (genvar d = 1; d <= NCO_DELAY; d++) begin : g_delay
+    always_ff @(posedge word_clk) begin
+      if (ro_tone_delay_en_i[d-1]) begin
+        nco_cos_delay[d] <= nco_cos_delay[d-1];
+        nco_sin_delay[d] <= nco_sin_delay[d-1];
+      end
+    end
+  end
 
   localparam int unsigned MIX_W = ADC_W + NCO_W;
   localparam int unsigned MIX_SUM_W = MIX_W + 2;
@@ -54,8 +313,8 @@ module tmg_ro_tone
   always_ff @(posedge word_clk) begin
     if (ro_tone_mix_en_i) begin
       for (int j = 0; j < ADC_SAMPLES; j++) begin
-        mix_cos_q2[j] <= $signed(ro_tone_adc_i[j]) * $signed(ro_tone_cos_i[j]);
-        mix_sin_q2[j] <= $signed(ro_tone_adc_i[j]) * $signed(ro_tone_sin_i[j]);
+        mix_cos_q2[j] <= $signed(ro_tone_adc_i[j]) * $signed(nco_cos_delay[NCO_DELAY][j]);
+        mix_sin_q2[j] <= $signed(ro_tone_adc_i[j]) * $signed(nco_sin_delay[NCO_DELAY][j]);
       end
     end
   end

@@ -62,7 +62,7 @@ module tb;
 
   tq_release_t [UNITS-1:0][TQ_RELEASE-1:0] release_pair;
   slot_word_t [SLOTS-1:0] frame_word;
-  slot_word_t [TONES-1:0] tone_word;
+  slot_word_t [TONES*TONE_WORDS-1:0] tone_word;
   env_prefetch_t [SLOTS-1:0] frame_prefetch;
   env_prefetch_t [SLOTS-1:0] tone_prefetch;
   acq_window_t [UNITS-1:0] frame_window;
@@ -138,7 +138,7 @@ module tb;
   // five would be needed: an accepted and a dropped acquire, an acquire for the second tone
   // stage, and a phase or frequency operation on each port.
   logic [7:0] output_open;
-  logic [11:0] readout_open;
+  logic [14:0] readout_open;
   logic [TQ_RELEASE-1:0][TONES-1:0] tone_mul_open;
 
   assign output_open = {
@@ -148,8 +148,8 @@ module tb;
     dut.g_slot.u_slot.data_clk_en,
     &dut.u_phase.stage_clk_en,
     dut.u_phase.state_clk_en,
-    &dut.u_out.pending_clk_en,
-    &dut.u_out.word_clk_en
+    &dut.g_channel.u_out.pending_clk_en,
+    &dut.g_channel.u_out.word_clk_en
   };
 
   for (genvar k = 0; k < TQ_RELEASE; k++) begin : g_tone_entry
@@ -163,8 +163,11 @@ module tb;
     dut_readout.g_mul[0].u_mul.data_clk_en,
     &dut_readout.u_phase.stage_clk_en,
     dut_readout.u_phase.state_clk_en,
-    &dut_readout.u_out.pending_clk_en,
-    &dut_readout.u_out.word_clk_en,
+    &dut_readout.g_window.u_window.pending_clk_en,
+    &dut_readout.g_window.u_window.word_clk_en,
+    dut_readout.g_window.u_window.start_clk_en,
+    dut_readout.g_tone.u_tone.base_clk_en,
+    dut_readout.g_tone.u_tone.base_phase_clk_en,
     &dut_readout.g_tone.u_tone.stage_clk_en[2:1],
     &dut_readout.g_tone.u_tone.stage_clk_en[4:3],
     dut_readout.g_tone.u_tone.notice_clk_en,
@@ -299,6 +302,35 @@ module tb;
     add_acquire(base + 200, 'h10, 1, 1'b1, 6);
     add_acquire(base + 400, 'h20, 1);
     add_acquire(base + 408, 'h40, 1);
+
+    // operations ahead of an acquire in queue order inside its first word, for every acquire
+    // offset and from a lower thread at the acquire's own time, an operation at the first sample
+    // ahead of an acquire, and several operations of one tone in one word
+    base = 48'd7000;
+    for (int i = 0; i < 7; i++) begin
+      t = base + TIME_W'(64 * i);
+      add(t + TIME_W'(i / 2), 0, timed_op_e'(int'(TOP_FRAME) + i % 4), i, frame_data(
+          random40(), random40()));
+      add_acquire(t + TIME_W'(i + 1), (1 << i) | (1 << ((i + 4) % TONES)), 3, 1'b0, 1);
+      add(t + TIME_W'(i + 1), 2, TOP_VZ, i, frame_data(random40(), '0));
+    end
+    t = base + 512;
+    add(t + 5, 0, TOP_VZ, 2, frame_data(random40(), '0));
+    add_acquire(t + 5, 'h04, 2, 1'b0, 3);
+    t = base + 640;
+    add_acquire(t, 'h18, 3, 1'b0, 1);
+    add(t, 2, TOP_VZ, 4, frame_data(random40(), '0));
+    add_phase(t + 2, 3);
+    add_vz(t + 4, 3);
+    add_vz(t + 9, 3);
+    add_freq(t + 10, 3);
+    add_vz(t + 12, 3);
+    add_vz(t + 15, 3);
+    for (int k = 0; k < 4; k++) add_vz(t + 17 + TIME_W'(2 * k), 4);
+    t = base + 768;
+    add_vz(t, 5);
+    add_freq(t + 3, 5);
+    add_acquire(t + 4, 'h20, 2, 1'b0, 1);
 
     // random windows and tone operations
     t = 48'd9000;
@@ -472,9 +504,11 @@ module tb;
     add_acquire(due_in(a - 3), 'hff, 1, 1'b0, 4);
     add_acquire(due_in(a - 2), 'hff, 1, 1'b0, 0);
     add_acquire(due_in(a - 2), 'hff, 1, 1'b0, 5);
+    add_vz(due_in(a - 4), 2);
     add(due_in(a - 1), 0, TOP_VZ, 3, frame_data(random40(), '0));
     add_acquire(due_in(a - 1), 'hff, 1, 1'b0, 6);
     add_acquire(due_in(a), 'h0f, 1, 1'b0, 7);
+    add_vz(due_in(a), 4);
   endtask
 
   // Reset in cycle R with a pulse and a window running and changes pending; the entries of the
@@ -618,12 +652,15 @@ module tb;
     end
 
     for (int k = 0; k < TONES; k++) begin
-      slot_word_t expected;
-      expected = model[RO].expect_word(word_time, k);
-      expected.cut = cycle == load_cycle + 1;
-      if (tone_word[k] !== expected) begin
-        errors++;
-        $error("word %0h tone %0d: got %h expected %h", word_time, k, tone_word[k], expected);
+      for (int m = 0; m < TONE_WORDS; m++) begin
+        slot_word_t expected;
+        expected = model[RO].expect_tone_word(word_time, k, m);
+        expected.cut = cycle == load_cycle + 1;
+        if (tone_word[k*TONE_WORDS+m] !== expected) begin
+          errors++;
+          $error("word %0h tone %0d part %0d: got %h expected %h", word_time, k, m,
+                 tone_word[k*TONE_WORDS+m], expected);
+        end
       end
       words_checked++;
     end
@@ -776,8 +813,10 @@ module tb;
 
       // reset with changes pending and a pulse running, and an entry in its first cycle after
       if (cycle == RESET_CYCLE) begin
-        reset_busy_seen = dut.u_out.pending_valid_q != '0 && dut.u_out.busy_q != '0 &&
-            dut_readout.u_out.pending_valid_q != '0 && dut_readout.u_out.busy_q != '0 &&
+        reset_busy_seen = dut.g_channel.u_out.pending_valid_q != '0 &&
+            dut.g_channel.u_out.busy_q != '0 &&
+            dut_readout.g_window.u_window.pending_valid_bank != '0 &&
+            dut_readout.g_window.u_window.busy_q &&
             dut_readout.g_tone.u_tone.walk_left_q != '0;
         if (!reset_busy_seen) begin
           errors++;

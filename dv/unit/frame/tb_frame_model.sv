@@ -3,6 +3,10 @@ package tb_frame_model_pkg;
 
   localparam int unsigned MAX_CHANNELS = TONES;
   localparam int unsigned MAX_CHANGES = 2;
+  // a readout tone's changes of a word, one for each ADC sample and one for the phase after the
+  // word, sent in three channel words
+  localparam int unsigned CLASSES = ADC_SAMPLES + 1;
+  localparam int unsigned TONE_WORDS = (CLASSES + 1) / 2;
 
   typedef struct packed {
     logic [TIME_W-1:0]    time_stamp;
@@ -31,6 +35,13 @@ package tb_frame_model_pkg;
     logic [TIME_W-1:0]   stop;
   } window_t;
 
+  typedef struct packed {
+    logic [CLASSES-1:0]              valid;
+    logic                            start;
+    logic [CLASSES-1:0][PHASE_W-1:0] phase;
+    logic [CLASSES-1:0][FREQ_W-1:0]  freq;
+  } tone_changes_t;
+
   // a is before b by the signed difference
   function automatic bit earlier(logic [TIME_W-1:0] a, logic [TIME_W-1:0] b);
     logic [TIME_W-1:0] difference;
@@ -58,6 +69,13 @@ package tb_frame_model_pkg;
     int now;
     bit collision_words[longint unsigned];
     slot_word_t words[longint unsigned];
+    tone_changes_t tone_words[longint unsigned];
+    // state of each tone before the operations of the latest word in which it had one on time
+    bit base_valid[TONES];
+    logic [TIME_W-1:0] base_word[TONES];
+    logic [FREQ_W-1:0] base_freq[TONES];
+    logic [PHASE_W-1:0] base_phase[TONES];
+    logic [TIME_W-1:0] base_tref[TONES];
     prefetch_exp_t prefetch[MAX_CHANNELS][$];
     int collisions;
     int accepted;
@@ -72,6 +90,7 @@ package tb_frame_model_pkg;
         phase[f] = '0;
         tref[f]  = '0;
       end
+      for (int k = 0; k < TONES; k++) base_valid[k] = 1'b0;
       collisions = 0;
       accepted = 0;
       retunes = 0;
@@ -133,16 +152,38 @@ package tb_frame_model_pkg;
       windows.delete();
       notices.delete();
       words.delete();
+      tone_words.delete();
       collision_words.delete();
+      for (int k = 0; k < TONES; k++) base_valid[k] = 1'b0;
       return cut;
     endfunction
 
-    function automatic logic [PHASE_W-1:0] phi(int f, logic [TIME_W-1:0] s);
+    function automatic logic [PHASE_W-1:0] phi_of(logic [FREQ_W-1:0] f, logic [PHASE_W-1:0] p,
+                                                  logic [TIME_W-1:0] t_ref, logic [TIME_W-1:0] s);
       logic [TIME_W-1:0] delta;
       logic [FREQ_W+TIME_W-1:0] product;
-      delta   = s - tref[f];
-      product = (FREQ_W + TIME_W)'(freq[f]) * (FREQ_W + TIME_W)'(delta);
-      return phase[f] + product[PHASE_W-1:0];
+      delta   = s - t_ref;
+      product = (FREQ_W + TIME_W)'(f) * (FREQ_W + TIME_W)'(delta);
+      return p + product[PHASE_W-1:0];
+    endfunction
+
+    function automatic logic [PHASE_W-1:0] phi(int f, logic [TIME_W-1:0] s);
+      return phi_of(freq[f], phase[f], tref[f], s);
+    endfunction
+
+    // A change of a readout tone at sample offset o reaches the ADC samples at 2j >= o, so the
+    // last change of a class is the one sent. A window start takes class 0 unless an operation
+    // at the word's first sample holds it.
+    function automatic void add_tone_change(logic [TIME_W-1:0] word, int tone, int class_index,
+                                            bit start, logic [PHASE_W-1:0] p, logic [FREQ_W-1:0] f);
+      tone_changes_t w;
+      w = tone_words.exists(key(word, tone)) ? tone_words[key(word, tone)] : '0;
+      if (start && w.valid[0] && !w.start) return;
+      w.valid[class_index] = 1'b1;
+      w.phase[class_index] = p;
+      w.freq[class_index]  = f;
+      if (class_index == 0) w.start = start;
+      tone_words[key(word, tone)] = w;
     endfunction
 
     function automatic longint unsigned key(logic [TIME_W-1:0] word, int slot);
@@ -179,9 +220,11 @@ package tb_frame_model_pkg;
       windows.delete();
       notices.delete();
       words.delete();
+      tone_words.delete();
       drops.delete();
       drop_cycle.delete();
       collision_words.delete();
+      for (int k = 0; k < TONES; k++) base_valid[k] = 1'b0;
     endfunction
 
     // reset: the unit keeps no state that an abort leaves
@@ -223,7 +266,16 @@ package tb_frame_model_pkg;
       play = tq_play_t'(e.data[$bits(tq_play_t)-1:0]);
       f = int'(e.frame);
       collision = 1'b0;
-      frame_op = 1'b1;
+      frame_op = e.op inside {TOP_FRAME, TOP_FREQ, TOP_PHASE, TOP_VZ};
+
+      // the state before a tone's first operation of a word on time
+      if (readout && frame_op && !late && !(base_valid[f] && base_word[f] == word)) begin
+        base_valid[f] = 1'b1;
+        base_word[f]  = word;
+        base_freq[f]  = freq[f];
+        base_phase[f] = phase[f];
+        base_tref[f]  = tref[f];
+      end
 
       case (e.op)
         TOP_FRAME: begin
@@ -243,10 +295,16 @@ package tb_frame_model_pkg;
         TOP_VZ: begin
           phase[f] = phase[f] + value.phase;
         end
-        default: frame_op = 1'b0;
+        default: ;
       endcase
 
-      if (frame_op && !late) begin
+      // every operation on time reaches its tone's word, which shows it when a window covers it
+      if (readout && frame_op && !late) begin
+        add_tone_change(word, f, (int'(t[OFFSET_W-1:0]) + 1) / 2, 1'b0, phi(f, word), freq[f]);
+        retunes++;
+      end
+
+      if (!readout && frame_op && !late) begin
         for (int s = 0; s < channels; s++) begin
           if (playing(s, t) == f) begin
             if (changes_in(word, s) == MAX_CHANGES) begin
@@ -285,16 +343,15 @@ package tb_frame_model_pkg;
           w.start  = word;
           w.stop   = word + (TIME_W'(acq.length) << WORD_SHIFT) - 1;
           windows.push_back(w);
+          // each tone starts from its state before the operations of the first word
           for (int k = 0; k < TONES; k++) begin
             if (acq.tones[k]) begin
-              slot_change_t c;
-              c = '0;
-              c.valid = 1'b1;
-              c.start = 1'b1;
-              c.phase = phi(k, word);
-              c.freq = freq[k];
-              c.length = acq.length;
-              add_change(word, k, c);
+              if (base_valid[k] && base_word[k] == word) begin
+                add_tone_change(word, k, 0, 1'b1, phi_of(
+                                base_freq[k], base_phase[k], base_tref[k], word), base_freq[k]);
+              end else begin
+                add_tone_change(word, k, 0, 1'b1, phi(k, word), freq[k]);
+              end
             end
           end
           notice.valid = 1'b1;
@@ -354,15 +411,33 @@ package tb_frame_model_pkg;
       return collision;
     endfunction
 
+    // expected channel word m of a readout tone for one word
+    function automatic slot_word_t expect_tone_word(logic [TIME_W-1:0] word, int tone, int m);
+      slot_word_t w;
+      tone_changes_t c;
+      w = '0;
+      w.active = playing(tone, word) == tone;
+      if (!w.active) return w;
+      c = tone_words.exists(key(word, tone)) ? tone_words[key(word, tone)] : '0;
+      for (int p = 0; p < 2; p++) begin
+        int class_index;
+        class_index = 2 * m + p;
+        if (class_index < CLASSES && c.valid[class_index]) begin
+          w.change[p].valid  = 1'b1;
+          w.change[p].start  = class_index == 0 && c.start;
+          w.change[p].offset = (class_index == CLASSES - 1) ? '1 : OFFSET_W'(2 * class_index);
+          w.change[p].phase  = c.phase[class_index];
+          w.change[p].freq   = c.freq[class_index];
+        end
+      end
+      return w;
+    endfunction
+
     // expected command of one slot for one word
     function automatic slot_word_t expect_word(logic [TIME_W-1:0] word, int slot);
       slot_word_t w;
       w = words.exists(key(word, slot)) ? words[key(word, slot)] : '0;
       w.active = 1'b0;
-      if (readout) begin
-        w.active = playing(slot, word) == slot;
-        return w;
-      end
       foreach (pulses[slot][i]) begin
         if (!earlier(word + 7, pulses[slot][i].start) && !earlier(pulses[slot][i].stop, word)) begin
           w.active = 1'b1;
