@@ -2,7 +2,7 @@ module tb;
   import tmg_pkg::*;
 
   localparam int unsigned SEED = 11;
-  localparam int unsigned SIM_WORDS = 12000;
+  localparam int unsigned SIM_WORDS = 16000;
   localparam int unsigned WATCHDOG_CYCLES = SIM_WORDS - 100;
   localparam int unsigned RESULT_LATENCY = 12;
   localparam int unsigned TABLE_SIZE = 512;
@@ -104,12 +104,25 @@ module tb;
     end
   end
 
-  // model state
+  // model state. a tone frame is its state at the last timebase load, abort or reset, and the
+  // operations since, in queue order (time, thread, insertion)
   int nco_table[TABLE_SIZE];
   int weight_mem[WEIGHT_ROWS][TONES][2];
   logic [FREQ_W-1:0] frame_freq[TONES];
   logic [PHASE_W-1:0] frame_phase[TONES];
   logic [TIME_W-1:0] frame_tref[TONES];
+
+  typedef struct {
+    logic [TIME_W-1:0]  time_stamp;
+    int                 thread;
+    int                 order;
+    timed_op_e          op;
+    logic [FREQ_W-1:0]  freq;
+    logic [PHASE_W-1:0] value;
+  } frame_op_t;
+
+  frame_op_t frame_ops[TONES][$];
+  int op_order;
 
   typedef struct {
     logic [TIME_W-1:0] time_stamp;
@@ -176,10 +189,60 @@ module tb;
     endcase
   endfunction
 
-  function automatic logic [PHASE_W-1:0] frame_phi(int tone, logic [TIME_W-1:0] sample);
+  function automatic logic [PHASE_W-1:0] state_phi(logic [FREQ_W-1:0] freq,
+                                                   logic [PHASE_W-1:0] phase,
+                                                   logic [TIME_W-1:0] tref,
+                                                   logic [TIME_W-1:0] sample);
     logic [TIME_W-1:0] elapsed;
-    elapsed = sample - frame_tref[tone];
-    return frame_phase[tone] + PHASE_W'(frame_freq[tone] * elapsed);
+    elapsed = sample - tref;
+    return phase + PHASE_W'(freq * elapsed);
+  endfunction
+
+  // Interface manual, Frames: an operation at time t takes effect at sample t, and operations
+  // at one time apply in queue order
+  function automatic void apply_op(frame_op_t op, inout logic [FREQ_W-1:0] freq,
+                                   inout logic [PHASE_W-1:0] phase, inout logic [TIME_W-1:0] tref);
+    case (op.op)
+      TOP_FRAME: begin
+        freq  = op.freq;
+        phase = op.value;
+        tref  = op.time_stamp;
+      end
+      TOP_FREQ: begin
+        phase = state_phi(freq, phase, tref, op.time_stamp);
+        tref  = op.time_stamp;
+        freq  = op.freq;
+      end
+      TOP_PHASE: begin
+        phase = op.value;
+        tref  = op.time_stamp;
+      end
+      default: phase = phase + op.value;
+    endcase
+  endfunction
+
+  function automatic logic [PHASE_W-1:0] frame_phi(int tone, logic [TIME_W-1:0] sample);
+    logic [FREQ_W-1:0] freq;
+    logic [PHASE_W-1:0] phase;
+    logic [TIME_W-1:0] tref;
+    freq  = frame_freq[tone];
+    phase = frame_phase[tone];
+    tref  = frame_tref[tone];
+    foreach (frame_ops[tone][i]) begin
+      if (frame_ops[tone][i].time_stamp > sample) break;
+      apply_op(frame_ops[tone][i], freq, phase, tref);
+    end
+    return state_phi(freq, phase, tref, sample);
+  endfunction
+
+  // a timebase load: the state so far stays, and later operations count in the new count
+  function automatic void settle_frames();
+    for (int k = 0; k < TONES; k++) begin
+      foreach (frame_ops[k][i]) begin
+        apply_op(frame_ops[k][i], frame_freq[k], frame_phase[k], frame_tref[k]);
+      end
+      frame_ops[k].delete();
+    end
   endfunction
 
   function automatic int word_cycle(logic [TIME_W-1:0] word);
@@ -433,21 +496,52 @@ module tb;
     next_cycle();
   endtask
 
-  task automatic insert_frame(int tone, logic [TIME_W-1:0] when, logic [FREQ_W-1:0] freq,
-                              logic [PHASE_W-1:0] phase);
+  // a frame operation, inserted and added to the model in queue order
+  task automatic insert_op(int tone, logic [TIME_W-1:0] when, timed_op_e op,
+                           logic [FREQ_W-1:0] freq, logic [PHASE_W-1:0] phase, int thread = 0);
     tq_entry_t entry;
     tq_frame_t value;
+    frame_op_t model_op;
+    int position;
     value.freq = freq;
     value.phase = phase;
     entry = '0;
     entry.time_stamp = when;
-    entry.op = TOP_FRAME;
+    entry.thread = THREAD_W'(thread);
+    entry.op = op;
     entry.frame = FRAME_W'(tone);
     entry.data = value;
-    frame_freq[tone] = freq;
-    frame_phase[tone] = phase;
-    frame_tref[tone] = when;
+    model_op = '{time_stamp: when, thread: thread, order: op_order, op: op, freq: freq,
+                 value: phase};
+    op_order++;
+    position = frame_ops[tone].size();
+    foreach (frame_ops[tone][i]) begin
+      if (frame_ops[tone][i].time_stamp > when ||
+          (frame_ops[tone][i].time_stamp == when && frame_ops[tone][i].thread > thread)) begin
+        position = i;
+        break;
+      end
+    end
+    frame_ops[tone].insert(position, model_op);
     insert(entry);
+  endtask
+
+  task automatic insert_frame(int tone, logic [TIME_W-1:0] when, logic [FREQ_W-1:0] freq,
+                              logic [PHASE_W-1:0] phase);
+    insert_op(tone, when, TOP_FRAME, freq, phase);
+  endtask
+
+  function automatic logic [PHASE_W-1:0] random_phase();
+    return PHASE_W'({$urandom(), $urandom()});
+  endfunction
+
+  // a random frame operation, with a frequency near the tone's own
+  task automatic insert_random_op(int tone, logic [TIME_W-1:0] when, int thread);
+    timed_op_e op;
+    logic [FREQ_W-1:0] freq;
+    op = timed_op_e'(int'(TOP_FRAME) + $urandom_range(3));
+    freq = tone_freq[tone] + FREQ_W'($urandom_range(1 << 20));
+    insert_op(tone, when, op, freq, random_phase(), thread);
   endtask
 
   // acquire, with its expected results or drop
@@ -500,6 +594,7 @@ module tb;
       frame_freq[k]  = '0;
       frame_phase[k] = '0;
       frame_tref[k]  = '0;
+      frame_ops[k].delete();
     end
   endfunction
 
@@ -530,6 +625,41 @@ module tb;
     return word_of(start) + (TIME_W'(length) - 1) * TIME_W'(DAC_SAMPLES);
   endfunction
 
+  // Entries of one batch by word, so that no n consecutive words hold more than 2 (n + 3) and
+  // every entry leaves the queue on time (Interface manual, Lane queues).
+  int batch_words[longint];
+  int batch_entries;
+
+  function automatic void batch_start();
+    batch_words.delete();
+    batch_entries = 0;
+  endfunction
+
+  function automatic bit batch_fits(logic [TIME_W-1:0] when, int count);
+    longint word;
+    word = longint'(when) >>> WORD_SHIFT;
+    if (batch_entries + count > 24) return 1'b0;
+    for (longint first = word - 12; first <= word; first++) begin
+      for (longint last = word; last <= word + 12; last++) begin
+        int total;
+        total = count;
+        for (longint w = first; w <= last; w++) begin
+          if (batch_words.exists(w)) total += batch_words[w];
+        end
+        if (total > 2 * (int'(last - first) + 1 + 3)) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic void batch_take(logic [TIME_W-1:0] when, int count);
+    longint word;
+    word = longint'(when) >>> WORD_SHIFT;
+    if (!batch_words.exists(word)) batch_words[word] = 0;
+    batch_words[word] += count;
+    batch_entries += count;
+  endfunction
+
   initial begin
     repeat (WATCHDOG_CYCLES) @(posedge clk);
     $fatal(1, "watchdog expired");
@@ -541,6 +671,7 @@ module tb;
     logic [TIME_W-1:0] next_start;
     void'($urandom(SEED));
     errors = 0;
+    op_order = 0;
     results_seen = 0;
     states_set = 0;
     saturated = 0;
@@ -674,6 +805,98 @@ module tb;
       wait_until(next_start + TIME_W'(40 * DAC_SAMPLES));
     end
 
+    // Frame operations inside windows (Interface manual, Frames and Readout lanes). Operations
+    // ahead of an acquire in queue order but inside its first word act from their own sample,
+    // for every acquire offset, every operation and an operation at the acquire's own time from
+    // a lower thread. Each window's expected results are formed when its acquire is inserted,
+    // so its operations are inserted first, and queue order comes from time and thread.
+    set_disc(12, 1 << 12);
+    for (int i = 0; i < 16; i++) begin
+      int tone;
+      int offset;
+      timed_op_e op;
+      logic [TIME_W-1:0] op_time;
+      next_start = word_of(timebase) + TIME_W'(60 * DAC_SAMPLES);
+      tone = i % TONES;
+      offset = 1 + i % 7;
+      op = timed_op_e'(int'(TOP_FRAME) + i % 4);
+      op_time = next_start + TIME_W'(unsigned'((offset == 1) ? 0 : 1 + i % (offset - 1)));
+      insert_op(tone, op_time, op, tone_freq[tone] + FREQ_W'($urandom_range(1 << 20)),
+                random_phase(), 0);
+      if (i >= 8) begin
+        insert_op(tone, next_start + TIME_W'(offset), TOP_VZ, '0, random_phase(), 1);
+      end
+      acquire(next_start + TIME_W'(offset), TONES'(1 << tone) | TONES'(1 << ((tone + 3) % TONES)),
+              $urandom_range(WEIGHT_ROWS - 1), 2, 2, 1'b0, 1'b0, 12);
+      wait_until(next_start + TIME_W'(20 * DAC_SAMPLES));
+    end
+
+    // several operations on one tone inside one word of a window: a third change in the first
+    // word and in a later one, operations at one sample, at offset 7, and one at the window's
+    // first sample before and after the acquire in queue order
+    next_start = word_of(timebase) + TIME_W'(60 * DAC_SAMPLES);
+    insert_op(3, next_start + 2, TOP_PHASE, '0, PHASE_W'(40'h40_0000_0000), 0);
+    insert_op(3, next_start + 4, TOP_VZ, '0, PHASE_W'(40'h10_0000_0000), 0);
+    insert_op(3, next_start + 9, TOP_VZ, '0, random_phase(), 0);
+    insert_op(3, next_start + 10, TOP_FREQ, tone_freq[3] + FREQ_W'(12345), '0, 0);
+    insert_op(3, next_start + 12, TOP_VZ, '0, random_phase(), 0);
+    insert_op(5, next_start, TOP_VZ, '0, random_phase(), 0);
+    acquire(next_start, 8'h28, 0, 3, 1, 1'b0, 1'b0, 12);
+    wait_until(next_start + TIME_W'(20 * DAC_SAMPLES));
+
+    next_start = word_of(timebase) + TIME_W'(60 * DAC_SAMPLES);
+    for (int offset = 1; offset < DAC_SAMPLES; offset++) begin
+      insert_op(6, next_start + TIME_W'(2 * DAC_SAMPLES + offset),
+                (offset % 3 == 0) ? TOP_FREQ : TOP_VZ,
+                tone_freq[6] + FREQ_W'($urandom_range(1 << 16)), random_phase(), offset % 2);
+    end
+    insert_op(6, next_start + TIME_W'(2 * DAC_SAMPLES + 7), TOP_VZ, '0, random_phase(), 2);
+    insert_op(1, next_start, TOP_PHASE, '0, random_phase(), 2);
+    insert_op(6, next_start, TOP_VZ, '0, random_phase(), 3);
+    acquire(next_start, 8'h42, 9, 4, 1, 1'b0, 1'b0, 12);
+    wait_until(next_start + TIME_W'(20 * DAC_SAMPLES));
+    expect_faults(1'b0, 1'b0, "operations inside windows");
+
+    // random windows, each with operations on its own tones and others in bursts of up to five
+    // in one word, inside the window and in the words just before and after it
+    for (int i = 0; i < 40; i++) begin
+      int length;
+      logic [TONES-1:0] tones;
+      logic [TIME_W-1:0] acquire_time;
+      length = $urandom_range(1, 10);
+      tones = TONES'($urandom_range(1, 255));
+      next_start = word_of(timebase) + TIME_W'(60 * DAC_SAMPLES);
+      acquire_time = next_start + TIME_W'($urandom_range(7));
+      batch_start();
+      batch_take(acquire_time, 1);
+      for (int w = -1; w <= length; w++) begin
+        int burst;
+        burst = ($urandom_range(2) == 0) ? 0 : $urandom_range(1, 5);
+        for (int b = 0; b < burst; b++) begin
+          logic [TIME_W-1:0] when;
+          int tone;
+          when = next_start + TIME_W'(w * int'(DAC_SAMPLES) + int'($urandom_range(7)));
+          tone = $urandom_range(TONES - 1);
+          if ($urandom_range(3) != 0) begin
+            for (int k = 0; k < TONES; k++) begin
+              if (tones[(tone+k)%TONES]) begin
+                tone = (tone + k) % TONES;
+                break;
+              end
+            end
+          end
+          if (batch_fits(when, 1)) begin
+            batch_take(when, 1);
+            insert_random_op(tone, when, $urandom_range(7));
+          end
+        end
+      end
+      acquire(acquire_time, tones, $urandom_range(WEIGHT_ROWS - 1), length,
+              $urandom_range(7), 1'($urandom()), 1'b0, 12);
+      wait_until(next_start + TIME_W'(unsigned'(length + 16)) * TIME_W'(DAC_SAMPLES));
+    end
+    expect_faults(1'b0, 1'b0, "random operations inside windows");
+
     // Timebase loads late in a window, its last word the last one before the load's cut, and
     // after its last word, with the result still in the pipeline. Both windows end normally and
     // keep the time of their own last word.
@@ -685,6 +908,7 @@ module tb;
       last_word = window_end(next_start, 20);
       wait_until(
           i == 0 ? last_word - TIME_W'(9 * DAC_SAMPLES) : last_word + TIME_W'(5 * DAC_SAMPLES));
+      settle_frames();
       tb_load  = 1'b1;
       tb_value = word_of(timebase) + (5000 + TIME_W'(i)) * TIME_W'(DAC_SAMPLES);
       next_cycle();
@@ -700,6 +924,7 @@ module tb;
       acquire(next_start, 8'h3c, 300, 40, 3, 1'b0, 1'b1, 12);
       acquire(window_end(next_start, 40) + TIME_W'(DAC_SAMPLES), 8'h81, 400, 5, 4, 1'b0, 1'b1, 12);
       wait_until(next_start + TIME_W'(29 * DAC_SAMPLES));
+      settle_frames();
       tb_load = 1'b1;
       tb_value = word_of(timebase) +
           ((i == 0) ? -TIME_W'(2000 * DAC_SAMPLES) : TIME_W'(3000 * DAC_SAMPLES));
@@ -845,6 +1070,7 @@ module tb;
     insert_frame(6, base + 1, tone_freq[6], PHASE_W'({$urandom(), $urandom()}));
     wait_until(base + TIME_W'(30 * DAC_SAMPLES));
     expect_gates(1'b0, "load on an idle lane");
+    settle_frames();
     tb_load  = 1'b1;
     tb_value = word_of(timebase) + TIME_W'(7000 * DAC_SAMPLES);
     next_cycle();
