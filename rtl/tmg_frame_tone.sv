@@ -114,17 +114,29 @@ module tmg_frame_tone
   logic [4:1][PAIR-1:0][TONE_W-1:0] first_op_tone_q;
   logic op0_q4;
   logic [TONE_W-1:0] op0_tone_q4;
+  // tones of a first operation in the pair's first entry at commit, decoded a stage early
+  logic [TONES-1:0] first_op0_tones_q4;
   logic [PHASE_W-1:0] step0_q4;
   logic step0_load;
   logic [TONES-1:0] base_phase_load;
   logic [TONES-1:0][PHASE_W-1:0] base_phase_d;
 
-  // start state of each acquire tone, and the saved state of each operated tone
+  // Start state of each acquire tone, and the saved state of each operated tone. Each state
+  // comes from a source: the frame state, the saved state or the new state of an older entry of
+  // the pair. The delta of every source is formed beside the word compares, so that the select
+  // follows the subtract.
+  localparam int unsigned SOURCES = 2 + PAIR;
+  localparam int unsigned SOURCE_W = $clog2(SOURCES);
+  localparam logic [SOURCE_W-1:0] FROM_FRAME = SOURCE_W'(0);
+  localparam logic [SOURCE_W-1:0] FROM_BASE = SOURCE_W'(1);
+
   always_comb begin
+    logic [TONES-1:0][SOURCE_W-1:0] base_source;
     base_valid_d = base_valid_q;
     base_word_d = base_word_q;
     base_freq_d = base_freq_q;
     base_tref_d = base_tref_q;
+    base_source = {TONES{FROM_BASE}};
     base_load = '0;
     first_op_d = '0;
     for (int unsigned k = 0; k < PAIR; k++) begin
@@ -133,20 +145,30 @@ module tmg_frame_tone
       word_low   = {front_time_i[k][PHASE_W-1:WORD_SHIFT], {WORD_SHIFT{1'b0}}};
       word_index = front_time_i[k][TIME_W-1:WORD_SHIFT];
       for (int unsigned j = 0; j < TONES; j++) begin
-        logic [ FREQ_W-1:0] freq_cur;
+        logic [FREQ_W-1:0] freq_cur;
         logic [PHASE_W-1:0] tref_cur;
+        logic [SOURCE_W-1:0] source_cur;
+        logic [SOURCE_W-1:0] source;
+        logic [SOURCES-1:0][PHASE_W-1:0] delta;
         freq_cur = frame_freq_i[j];
         tref_cur = frame_tref_i[j];
+        source_cur = FROM_FRAME;
+        delta = '0;
+        delta[FROM_FRAME] = word_low - frame_tref_i[j];
+        delta[FROM_BASE] = word_low - base_tref_q[j];
         for (int unsigned older = 0; older < k; older++) begin
+          delta[2+older] = word_low - front_tref_new_i[older];
           if (front_frame_op_i[older] && front_tone_i[older] == TONE_W'(j)) begin
-            freq_cur = front_freq_new_i[older];
-            tref_cur = front_tref_new_i[older];
+            freq_cur   = front_freq_new_i[older];
+            tref_cur   = front_tref_new_i[older];
+            source_cur = SOURCE_W'(2 + older);
           end
         end
         use_base_d[k][j] = base_valid_d[j] && base_word_d[j] == word_index;
         tone_mul_valid_d[k][j] = front_acquire_i[k] && front_tones_i[k][j];
         tone_freq_d[k][j] = use_base_d[k][j] ? base_freq_d[j] : freq_cur;
-        tone_delta_d[k][j] = word_low - (use_base_d[k][j] ? base_tref_d[j] : tref_cur);
+        source = use_base_d[k][j] ? base_source[j] : source_cur;
+        tone_delta_d[k][j] = delta[source];
 
         if (front_word_op_i[k] && front_tone_i[k] == TONE_W'(j) && !use_base_d[k][j]) begin
           first_op_d[k] = 1'b1;
@@ -155,6 +177,7 @@ module tmg_frame_tone
           base_word_d[j] = word_index;
           base_freq_d[j] = freq_cur;
           base_tref_d[j] = tref_cur;
+          base_source[j] = source_cur;
         end
       end
     end
@@ -170,14 +193,19 @@ module tmg_frame_tone
     if (!rst_n) begin
       base_valid_q <= '0;
       first_op_q <= '0;
+      first_op0_tones_q4 <= '0;
       op0_q4 <= 1'b0;
     end else if (host_seq_abort_i) begin
       base_valid_q <= '0;
       first_op_q <= '0;
+      first_op0_tones_q4 <= '0;
       op0_q4 <= 1'b0;
     end else begin
       base_valid_q <= base_valid_d;
-      first_op_q <= {first_op_q[3:1], first_op_d};
+      first_op_q   <= {first_op_q[3:1], first_op_d};
+      for (int unsigned j = 0; j < TONES; j++) begin
+        first_op0_tones_q4[j] <= first_op_q[3][0] && first_op_tone_q[3][0] == TONE_W'(j);
+      end
       op0_q4 <= first_frame_op_i;
     end
   end
@@ -389,8 +417,7 @@ module tmg_frame_tone
         logic [PHASE_W-1:0] base;
         if (use_base_q4[k][j]) begin
           // a first operation of the word in the first entry saves its phase in this cycle
-          base = (k > 0 && first_op_q[4][0] && first_op_tone_q[4][0] == TONE_W'(j)) ?
-              frame_phase_i[j] : base_phase_q[j];
+          base = (k > 0 && first_op0_tones_q4[j]) ? frame_phase_i[j] : base_phase_q[j];
         end else begin
           base = (k > 0 && tone_forward_q4[j]) ? first_base_i : frame_phase_i[j];
         end

@@ -45,7 +45,7 @@ module tmg_ro_chk
   localparam int unsigned NCO_SAMPLE_W = NCO_ANGLE_W + 3 * 2 + 4 * NCO_TABLE_W + NCO_FINE_W +
       2 * NCO_CORRECTION_W + 2 + 2 * (NCO_W + 1) + 2 * NCO_W;
   localparam int unsigned ENCODE_CHANGE_W = OFFSET_W + PHASE_W + FREQ_W;
-  localparam int unsigned ENCODE_W = 4 * ENCODE_CHANGE_W + ADC_SAMPLES * NCO_ANGLE_W + 2 +
+  localparam int unsigned ENCODE_W = 4 * ENCODE_CHANGE_W + 2 + ADC_SAMPLES * NCO_ANGLE_W + 2 +
       PHASE_W + FREQ_W;
   localparam int unsigned NCO_BANK_W = ENCODE_W + PHASE_W + FREQ_W + ADC_SAMPLES * NCO_SAMPLE_W;
   localparam int unsigned NCO_WORD_W = ADC_SAMPLES * NCO_W;
@@ -235,6 +235,7 @@ module tmg_ro_chk
       tmg_ro.g_tone[k].u_tone.sample_angle_q1,
       tmg_ro.g_tone[k].u_tone.first_sample_q1,
       tmg_ro.g_tone[k].u_tone.carry_q,
+      tmg_ro.g_tone[k].u_tone.nco_valid_q,
       tmg_ro.g_tone[k].u_tone.nco_change_q,
       tmg_ro.g_tone[k].u_tone.u_nco.nco_run_state_q,
       tmg_ro.g_tone[k].u_tone.u_nco.nco_angle_q1,

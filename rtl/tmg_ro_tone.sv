@@ -221,7 +221,9 @@ module tmg_ro_tone
     nco_change_d = encode_synthetic_q1 ? synthetic_change : plain_q1;
   end
 
-  // the NCO word, its flags on the free clock and its data behind the NCO gate
+  // The NCO word, its activity on the free clock and its changes behind the NCO gate. The valid
+  // bits of the changes are data too, because the NCO reads them only in an active word, and a
+  // flop without reset takes the select of its first stage earlier.
   logic nco_active_q;
   logic [CHANGES-1:0] nco_valid_q;
   change_t [CHANGES-1:0] nco_change_q;
@@ -229,18 +231,16 @@ module tmg_ro_tone
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nco_active_q <= 1'b0;
-      nco_valid_q  <= '0;
     end else if (host_seq_abort_i) begin
       nco_active_q <= 1'b0;
-      nco_valid_q  <= '0;
     end else if (encode_active_q1 || nco_active_q) begin
       nco_active_q <= encode_active_q1;
-      nco_valid_q  <= encode_active_q1 ? nco_valid_d : '0;
     end
   end
 
   always_ff @(posedge nco_clk) begin
     if (encode_active_q1) begin
+      nco_valid_q  <= nco_valid_d;
       nco_change_q <= nco_change_d;
     end
   end
