@@ -2110,13 +2110,23 @@ reset can start low and never fall, and an edge-triggered clear then never
 acts.
 
 The state of a slot and of the tone window is split in two. The flag
-``used`` and the change counts stay on the free clock with their reset, and
-an abort, a timebase load or the end of the pulse clears them. The frame,
-the start and stop times and the change words have no reset and load only
-with an allocation outside a clear cycle. They are read only while the slot
-or window is used or counts changes, and a slot or window that is not used
-counts no changes, so the outputs are the same as with the cleared values.
-A load in an idle lane therefore leaves the data gates closed.
+``used`` and a slot's change counts stay on the free clock with their reset,
+and an abort, a timebase load or the end of the pulse clears them. The
+frame, the start and stop times and a slot's change words have no reset and
+load only with an allocation outside a clear cycle. They are read only while
+the slot or window is used or counts changes, and a slot or window that is
+not used counts no changes, so the outputs are the same as with the cleared
+values. A load in an idle lane therefore leaves the data gates closed.
+
+A readout tone's changes wait for their word by ADC sample class (one class
+for each ADC sample and one for offset 7), each class holding the last
+change of the word that reaches it, so a tone takes any number of changes
+in a word. Every on-time frame operation is written, also outside a
+window, because an acquire later in queue order can still start in its
+word. The readout words show the changes only of tones that a window
+covers. The tone unit saves, per tone, the frequency and reference time
+before the tone's first operation of a word on time, and the phase before
+it at commit, and an acquire of that word starts its tones from them.
 
 Flops are RTL register bits. The second tone stage opens on an acquire in
 the front stage whether the window allocator accepts it or not
@@ -2163,41 +2173,66 @@ window compare.
      - ``frame_phase_q``
      - 640, 320
      - reset, abort, or a frame operation at commit
-   * - pending buffer, one a channel (``tmg_frame_out``)
-     - ``pending_q`` of the channel
-     - 1,032 each
-     - a commit that writes the channel
-   * - word register, one a channel
+   * - pending buffer, one a slot (``tmg_frame_out``)
+     - ``pending_q`` of the slot
+     - 1,032 each, none
+     - a commit that writes the slot
+   * - word register, one a slot
      - ``word_q`` (``frame_word_o``), ``busy_until_q``
-     - 308 each
-     - reset, abort, the cut word after a load, a commit to the channel, a
-       pulse running (``busy_q``), a change pending for the channel, or an
+     - 308 each, none
+     - reset, abort, the cut word after a load, a commit to the slot, a
+       pulse running (``busy_q``), a change pending for the slot, or an
        active or cut word on the port
+   * - tone changes, one a tone (``tmg_frame_window``)
+     - ``pending_q`` and ``pending_start_q`` of the tone
+     - none, 1,604 each
+     - a commit that writes the tone
+   * - tone word register, one a tone
+     - ``word_q`` (three channel words of ``frame_word_o``)
+     - none, 780 each
+     - reset, abort, the cut word after a load, a window start of the tone
+       waiting or at commit, the tone in the running window, or an active
+       or cut word on the port
+   * - window starts
+     - ``start_tones_q``, ``start_length_q``, ``busy_tones_q``,
+       ``busy_until_q``
+     - none, 152
+     - a window start at commit or in the word read out
    * - tone stage 1 (``tmg_frame_tone``)
-     - ``tone_freq_q1``, ``tone_delta_q1``
-     - none, 1,280
+     - ``tone_freq_q1``, ``tone_delta_q1``, ``use_base_q1``
+     - none, 1,296
      - an on-time acquire on the release port
    * - tone stage 2
-     - ``tone_freq_q2``, ``thread_q2``, ``acq_q2``, ``word_q2``
-     - none, 812
+     - ``tone_freq_q2``, ``use_base_q2``, ``thread_q2``, ``acq_q2``,
+       ``word_q2``
+     - none, 828
      - an acquire in the front stage
    * - tone stage 3
-     - ``tone_freq_q3``, ``thread_q3``, ``acq_q3``, ``word_q3``
-     - none, 812
+     - ``tone_freq_q3``, ``use_base_q3``, ``thread_q3``, ``acq_q3``,
+       ``word_q3``
+     - none, 828
      - ``acquire_q2``
    * - tone stage 4
-     - ``tone_freq_q4``, ``thread_q4``, ``acq_q4``, ``word_q4``,
-       ``tone_sum_q4``, ``tone_forward_q4``
-     - none, 1,460
+     - ``tone_freq_q4``, ``use_base_q4``, ``thread_q4``, ``acq_q4``,
+       ``word_q4``, ``tone_sum_q4``, ``tone_forward_q4``
+     - none, 1,476
      - ``acquire_q3``
+   * - saved tone state
+     - ``base_word_q``, ``base_freq_q``, ``base_tref_q``
+     - none, 1,000
+     - an on-time frame operation on the release port
+   * - saved tone phase
+     - ``base_phase_q``, ``step0_q4``
+     - none, 360
+     - a tone's first operation of its word in the third or fourth phase
+       stage
    * - notice
      - ``notice_q``, ``walk_thread_q``, ``walk_tones_q``
      - none, 359
      - ``acquire_q4``, or a notice waiting for its word
    * - window data (``tmg_frame_window``)
-     - ``window_tones_q``, ``window_start_q``, ``window_stop_q``,
-       ``change_word_q``
-     - none, 488
+     - ``window_tones_q``, ``window_start_q``, ``window_stop_q``
+     - none, 104
      - an entry in the front stage
    * - drop FIFO
      - ``drop_fifo_q``
@@ -2205,10 +2240,11 @@ window compare.
      - a drop record entering the FIFO
 
 An output lane's frame unit has 12 of these gates over 7,567 flops, and a
-readout lane's has 46 over 24,726. The valid bits, slot and window flags,
-prefetch and collision flags, the busy and pending flags of each channel,
-the notice flags, the walk count, the window port, the drop registers and
-the FIFO pointers stay on the free clock with their reset.
+readout lane's has 49 over 34,270. The valid bits, slot and window flags,
+prefetch and collision flags, the busy and pending flags of each slot and
+tone, the flags of the window starts and saved states, the notice flags,
+the walk count, the window port, the drop registers and the FIFO pointers
+stay on the free clock with their reset.
 
 Lane datapath and readout pipeline
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2273,14 +2309,15 @@ Lane datapath and readout pipeline
      - flops
      - enable
    * - NCO, one per tone
-     - running phase and frequency, the five NCO stages
-     - 932
+     - the two stages of the phase encoder and its carry, running phase and
+       frequency, the five NCO stages
+     - 1,456
      - registered: an ``acquire`` on the tone released or waiting for its
-       first word, the tone's word active or in the NCO
+       first word, the tone's word active or in the phase encoder or the NCO
    * - word, one per tone
      - NCO output delay, mixer products, decimation, the tone's weights,
        weighted terms and accumulators
-     - 1,212
+     - 924
      - registered: a word of a window on the tone in these stages
    * - result, one per tone
      - scale, saturation, discriminator and the tone's result register
@@ -2321,7 +2358,7 @@ the memory port are asserted to be zero in the first cycle after a reset
 and to hold between read beats.
 
 What an idle lane still clocks on the free clock, counted the same way,
-is 761 flops in an output lane and 730 in a readout lane.
+is 761 flops in an output lane and 923 in a readout lane.
 
 .. list-table::
    :header-rows: 1
@@ -2342,7 +2379,7 @@ is 761 flops in an output lane and 730 in a readout lane.
        judged against the current word
    * - frame unit control, valid bits and faults (``tmg_frame``)
      - 88
-     - 293
+     - 422
      - small banks with reset, cleared by loads and aborts
    * - frame unit drop registers (``tmg_frame_window``)
      - none
@@ -2363,11 +2400,11 @@ is 761 flops in an output lane and 730 in a readout lane.
        controls, window walk, weight lock and its status flag, result
        valid bits, faults, host port and its ready and error answers
      - none
-     - 112
+     - 128
      - the enables of the gates above and the control that forms them
-   * - NCO and mixer valid bits
+   * - NCO, phase encoder and mixer valid bits
      - 25
-     - 32
+     - 80
      - drive the gate enables of their own data
    * - envelope read turn, bank select, host port and its ready and error
        answers (``tmg_env``)
