@@ -1029,6 +1029,11 @@ accepted at once, and no ``acquire`` is refused for lack of room. The lane
 forgets a window in the first cycle in which its last word is before
 ``timebase_o``, as a slot forgets its pulse.
 
+A frame operation on a tone frame acts from its own sample in every word of
+a window, the first word included, whatever its queue order relative to the
+``acquire``. A tone takes any number of frame operations in one word, and
+``COLLISION`` of a readout lane is raised only by an ``acquire`` as above.
+
 For every tone k in the mask and every word X of the window, with ADC
 samples x_j at X + 2j,
 
