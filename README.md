@@ -46,6 +46,16 @@ output of the lane and readout lane blocks comes from a register. The
 tests pass on this RTL. Its layouts, equivalence checks, synthesis and
 power runs are not yet all repeated, so predistortion is not yet a release
 (Known issues).
+
+A review of the laid-out design against the interface manual and the
+constraints found faults that are now mended in the RTL and the
+constraints (Design review manual, Review of the laid-out design). A frame
+operation on a readout tone acts at its own sample inside a window's words,
+any number of them a word. The fetch unit serves threads in loops their
+shares. The queue checker counts identical entries. The synchronized reset,
+the unit ports and the paths that cross two units are timed in every
+layout run. The lane, the readout lane and the small build have not been
+laid out again on this RTL (Known issues).
 The measured results name the commit and
 the make target of each figure. Missed targets and other limits are listed
 under Known issues.
@@ -370,6 +380,11 @@ against the synthesized one have no verdict yet (Known issues).
   of commits 23877f8 and 32f060f timed no recovery or removal, and the
   blocks' timing models carried no check on `rst_n` into the small build's
   top.
+- The readout lane and the output lane, which share the frame unit, are not
+  laid out on the present RTL, and neither is the small build. `make
+  synth-tmg_ro` meets the layout estimate by 12 ps on commit fb64287.
+  `make synth`, `make synth-small`, `make netlist` and `make power` have
+  not been run on the present RTL.
 - The rest of the requirements' later work is not built: baseband flux
   lanes, the link that shares results between chips, full-rate
   matched-filter readout and chirped frames.
