@@ -49,7 +49,7 @@ power runs are not yet all repeated, so predistortion is not yet a release
 
 A review of the laid-out design against the interface manual and the
 constraints found faults that are now mended in the RTL and the
-constraints (Design review manual, Review of the laid-out design). A frame
+constraints (Design review, Review of the laid-out design). A frame
 operation on a readout tone acts at its own sample inside a window's words,
 any number of them a word. The fetch unit serves threads in loops their
 shares. The queue checker counts identical entries. The synchronized reset,
