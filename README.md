@@ -385,6 +385,10 @@ against the synthesized one have no verdict yet (Known issues).
   synth-tmg_ro` meets the layout estimate by 12 ps on commit fb64287.
   `make synth`, `make synth-small`, `make netlist` and `make power` have
   not been run on the present RTL.
+- The interface manual does not say how a late frame operation, which still
+  updates its frame, combines with a later-timed operation already applied.
+  The model applies it on top of the last state it processed, and no test
+  has a late frame operation behind a later-timed one on the same frame.
 - The rest of the requirements' later work is not built: baseband flux
   lanes, the link that shares results between chips, full-rate
   matched-filter readout and chirped frames.
