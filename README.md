@@ -389,6 +389,10 @@ against the synthesized one have no verdict yet (Known issues).
   updates its frame, combines with a later-timed operation already applied.
   The model applies it on top of the last state it processed, and no test
   has a late frame operation behind a later-timed one on the same frame.
+  A late frame operation inside a readout window updates the frame but
+  retunes no tone in the RTL, as on output lanes, while the model applies
+  it at its own sample. No test has a late frame operation inside a
+  readout window.
 - The rest of the requirements' later work is not built: baseband flux
   lanes, the link that shares results between chips, full-rate
   matched-filter readout and chirped frames.
