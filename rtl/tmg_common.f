@@ -14,6 +14,7 @@ rtl/tmg_fetch.sv
 rtl/tmg_frame.sv
 rtl/tmg_frame_mul.sv
 rtl/tmg_frame_phase.sv
+rtl/tmg_frame_collision.sv
 rtl/tmg_frame_out.sv
 rtl/tmg_frame_slot.sv
 rtl/tmg_frame_tone.sv

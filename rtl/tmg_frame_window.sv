@@ -190,53 +190,21 @@ module tmg_frame_window
       };
 
   // collisions are reported with the command of their word
-  logic [DEPTH-1:0] collision_pending_q;
-  logic collision_now;
   logic collision_later;
 
-  always_comb begin
-    collision_now   = collision_pending_q[out_index_i];
-    collision_later = 1'b0;
-    for (int unsigned i = 0; i < DEPTH; i++) begin
-      if (BUF_INDEX_W'(i) != out_index_i && collision_pending_q[i]) begin
-        collision_later = 1'b1;
-      end
-    end
-    for (int unsigned k = 0; k < PAIR; k++) begin
-      if (commit_collision_i[k] && commit_collision_index_i[k] == out_index_i) begin
-        collision_now = 1'b1;
-      end
-      if (commit_collision_i[k] && commit_collision_index_i[k] != out_index_i) begin
-        collision_later = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      collision_pending_q <= '0;
-      frame_collision_o   <= 1'b0;
-    end else if (host_seq_abort_i) begin
-      collision_pending_q <= '0;
-      frame_collision_o   <= 1'b0;
-    end else begin
-      frame_collision_o <= collision_now;
-      if (lane_frame_tb_load_i) begin
-        collision_pending_q <= '0;
-      end else begin
-        for (int unsigned i = 0; i < DEPTH; i++) begin
-          if (BUF_INDEX_W'(i) == out_index_i) begin
-            collision_pending_q[i] <= 1'b0;
-          end
-        end
-        for (int unsigned k = 0; k < PAIR; k++) begin
-          if (commit_collision_i[k] && commit_collision_index_i[k] != out_index_i) begin
-            collision_pending_q[commit_collision_index_i[k]] <= 1'b1;
-          end
-        end
-      end
-    end
-  end
+  tmg_frame_collision #(
+      .BUF_INDEX_W(BUF_INDEX_W)
+  ) u_collision (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .host_seq_abort_i        (host_seq_abort_i),
+      .lane_frame_tb_load_i    (lane_frame_tb_load_i),
+      .out_index_i             (out_index_i),
+      .commit_collision_i      (commit_collision_i),
+      .commit_collision_index_i(commit_collision_index_i),
+      .frame_collision_o       (frame_collision_o),
+      .collision_later_o       (collision_later)
+  );
 
   // window starts waiting for their first word, one a word since windows do not overlap, and the
   // window running through the words read out

@@ -6,6 +6,7 @@ rtl/tmg_frame_mul.sv
 rtl/tmg_frame_slot.sv
 rtl/tmg_frame_window.sv
 rtl/tmg_frame_phase.sv
+rtl/tmg_frame_collision.sv
 rtl/tmg_frame_out.sv
 rtl/tmg_frame_tone.sv
 rtl/tmg_frame.sv

@@ -7,6 +7,7 @@ rtl/tmg_frame_window.sv
 rtl/tmg_frame_tone.sv
 rtl/tmg_frame_slot.sv
 rtl/tmg_frame_phase.sv
+rtl/tmg_frame_collision.sv
 rtl/tmg_frame_out.sv
 rtl/tmg_frame.sv
 rtl/tmg_nco_table.sv
