@@ -3,6 +3,7 @@ rtl/tmg_ram_sp.sv
 rtl/tmg_sync2.sv
 rtl/tmg_rst_sync.sv
 rtl/tmg_clk_gate.sv
+rtl/tmg_mem_answer.sv
 rtl/tmg_env.sv
 rtl/tmg_env_interp.sv
 rtl/tmg_env_recip.sv

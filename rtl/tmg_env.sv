@@ -275,49 +275,23 @@ module tmg_env
 
   // host answer registers
   logic                    host_read_answer;
-  logic                    host_rsp_clk_en;
-  logic                    host_rsp_clk;
-  logic                    host_rsp_ready_q;
-  logic                    host_rsp_error_q;
-  logic [  AXI_DATA_W-1:0] host_rsp_rdata_q;
   logic [ENV_ROW_BITS-1:0] host_rdata_row;
 
   assign host_read_answer = host_answer_q && !host_refused_q && !host_write_q;
   assign host_rdata_row = ram_rdata[host_bank_q][host_odd_q];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      host_rsp_ready_q <= 1'b0;
-      host_rsp_error_q <= 1'b0;
-    end else if (host_answer_q || host_rsp_ready_q) begin
-      host_rsp_ready_q <= host_answer_q;
-      host_rsp_error_q <= host_answer_q && host_refused_q;
-    end
-  end
-
-  // reset opens the gate, because a simulation that starts in reset gives the clear no edge
-  assign host_rsp_clk_en = !rst_n || host_read_answer;
-
-  tmg_clk_gate u_gate_host_rsp (
-      .clk    (clk),
-      .en     (host_rsp_clk_en),
-      .test_en(1'b0),
-      .gclk   (host_rsp_clk)
+  tmg_mem_answer #(
+      .DATA_W(AXI_DATA_W)
+  ) u_host_answer (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .answer_i(host_answer_q),
+      .error_i (host_answer_q && host_refused_q),
+      .read_i  (host_read_answer),
+      .rdata_i (host_rdata_row[host_beat_q*AXI_DATA_W+:AXI_DATA_W]),
+      .ready_o (lane_host_mem_o.ready),
+      .error_o (lane_host_mem_o.error),
+      .rdata_o (lane_host_mem_o.rdata)
   );
-
-  // read data holds until the next read answer
-  always_ff @(posedge host_rsp_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      host_rsp_rdata_q <= '0;
-    end else if (host_read_answer) begin
-      host_rsp_rdata_q <= host_rdata_row[host_beat_q*AXI_DATA_W+:AXI_DATA_W];
-    end
-  end
-
-  assign lane_host_mem_o = '{
-          ready: host_rsp_ready_q,
-          error: host_rsp_error_q,
-          rdata: host_rsp_rdata_q
-      };
 
 endmodule

@@ -324,6 +324,6 @@ bind tmg_env tmg_env_chk u_tmg_env_chk (
     .host_access         (host_access),
     .host_bank           (host_bank),
     .host_read_answer    (host_read_answer),
-    .host_rsp_clk_en     (host_rsp_clk_en),
+    .host_rsp_clk_en     (u_host_answer.clk_en),
     .bank_active_q       (bank_active_q)
 );

@@ -207,7 +207,7 @@ bind tmg_fetch tmg_fetch_chk #(
     .host_rsp_error       (fetch_host_mem_o.error),
     .host_rsp_rdata       (fetch_host_mem_o.rdata),
     .host_read_q          (host_read_q),
-    .host_rsp_clk_en      (host_rsp_clk_en),
+    .host_rsp_clk_en      (u_host_answer.clk_en),
     .sched_fetch_running_i(sched_fetch_running_i),
     .head_valid           (head_valid),
     .sched_fetch_pop_i    (sched_fetch_pop_i),

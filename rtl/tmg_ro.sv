@@ -456,46 +456,19 @@ module tmg_ro
   end
 
   // host answer registers
-  logic                      host_rsp_clk_en;
-  logic                      host_rsp_clk;
-  logic                      host_rsp_ready_q;
-  logic                      host_rsp_error_q;
-  logic [WEIGHT_SLICE_W-1:0] host_rsp_rdata_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      host_rsp_ready_q <= 1'b0;
-      host_rsp_error_q <= 1'b0;
-    end else if (host_ready_q || host_rsp_ready_q) begin
-      host_rsp_ready_q <= host_ready_q;
-      host_rsp_error_q <= host_error_q;
-    end
-  end
-
-  // reset opens the gate, because a simulation that starts in reset gives the clear no edge
-  assign host_rsp_clk_en = !rst_n || host_read_q;
-
-  tmg_clk_gate u_gate_host_rsp (
-      .clk    (clk),
-      .en     (host_rsp_clk_en),
-      .test_en(1'b0),
-      .gclk   (host_rsp_clk)
+  tmg_mem_answer #(
+      .DATA_W(WEIGHT_SLICE_W)
+  ) u_host_answer (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .answer_i(host_ready_q),
+      .error_i (host_error_q),
+      .read_i  (host_read_q),
+      .rdata_i (weight_rdata[host_half_q*WEIGHT_SLICE_W+:WEIGHT_SLICE_W]),
+      .ready_o (ro_host_mem_o.ready),
+      .error_o (ro_host_mem_o.error),
+      .rdata_o (ro_host_mem_o.rdata)
   );
-
-  // read data holds until the next read answer
-  always_ff @(posedge host_rsp_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      host_rsp_rdata_q <= '0;
-    end else if (host_read_q) begin
-      host_rsp_rdata_q <= weight_rdata[host_half_q*WEIGHT_SLICE_W+:WEIGHT_SLICE_W];
-    end
-  end
-
-  assign ro_host_mem_o = '{
-          ready: host_rsp_ready_q,
-          error: host_rsp_error_q,
-          rdata: host_rsp_rdata_q
-      };
 
   // adc capture
   logic adc_clk;

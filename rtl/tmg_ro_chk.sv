@@ -498,6 +498,6 @@ bind tmg_ro tmg_ro_chk #(
     .host_error      (ro_host_mem_o.error),
     .host_rdata      (ro_host_mem_o.rdata),
     .host_read_q     (host_read_q),
-    .host_rsp_clk_en (host_rsp_clk_en),
+    .host_rsp_clk_en (u_host_answer.clk_en),
     .ro_fb_result_o  (ro_fb_result_o)
 );

@@ -1,6 +1,7 @@
 rtl/tmg_pkg.sv
 rtl/tmg_ram_sp.sv
 rtl/tmg_clk_gate.sv
+rtl/tmg_mem_answer.sv
 rtl/tmg_tq.sv
 rtl/tmg_frame_mul.sv
 rtl/tmg_frame_slot.sv

@@ -1,5 +1,6 @@
 rtl/tmg_pkg.sv
 rtl/tmg_clk_gate.sv
+rtl/tmg_mem_answer.sv
 rtl/tmg_ram_sp.sv
 rtl/tmg_env_recip.sv
 rtl/tmg_env_slot.sv
