@@ -33,7 +33,8 @@ def lane_output(model, lane_index, first_cycle, count):
         scale = pulse["amp"] / 32768.0
         v_i = interpolate(signed_array(points & 0xFFFF), n, pulse["interp"]) * scale
         v_q = interpolate(signed_array(points >> 16), n, pulse["interp"]) * scale
-        theta = 2 * np.pi * phases(lane.frames[pulse["frame"]], s) / (PHASE_MASK + 1)
+        phase = phases(lane.frames[pulse["frame"]], s, 0, pulse.get("position"))
+        theta = 2 * np.pi * phase / (PHASE_MASK + 1)
         total[lo - start:hi - start + 1] += (v_i * np.cos(theta) - v_q * np.sin(theta)) * NCO_SCALE
     return total
 

@@ -474,6 +474,78 @@ thread t0 share 64/64
     assert record == ((-2000 * 131071 + (1 << 15)) >> 16, 0) == (-4000, 0)
 
 
+# late tone frame operations, with the window words at phases that the NCO
+# gives exactly: 0 is (131071, 0), 1/4 is (0, 131071), 3/4 is (0, -131071),
+# so a word of 1000 in every sample adds (8000, 0), (0, -8000) or (0, 8000)
+
+LATE_CASE = """
+start 64
+run 500
+shift r0 0
+weights w0 lane r0 row 0 len 32 tones 3 wi 0.000030517578125 wq 0
+stim r0 seed 1 noise 0 tau 0
+stim r0.t0 freq 0 MHz amp 1000 phase0 0 phase1 0
+shot r0 at 0 state 0
+"""
+
+
+def late_records(program):
+    model = run_text(LATE_CASE + program)
+    assert model.faults()["ro_late"] == [0] and model.faults()["ro_collision"] == []
+    return [(r["i"], r["q"]) for r in model.records]
+
+
+def test_late_tone_op_behind_later_one():
+    # freq to half a turn a sample at 2560, then phase 1/4 at 2559, late and
+    # taken after it, so the frame holds P = 1/4, F = 1/2, t_ref = 2559 and
+    # every ADC sample of word 340 is at 1/4 + 161/2 = 3/4. Applied at its
+    # own time under the freq it would give 1/4, and lost behind it 0
+    records = late_records("""
+thread t0 share 64/64 wake on timer
+        tabs 320
+        freq r0.t3 1280 MHz at T+0
+        tabs 308
+        timer at T+0
+        wait
+        phase r0.t3 0.25 at T+11.7
+        acquire r0 tones 3 weights w0 at T+32 len 1
+        halt
+""")
+    assert records == [(0, 8000)]
+
+
+def test_late_tone_op_in_window_retunes_no_tone():
+    # the window of words 300 to 315 keeps phase 0 through the late phase at
+    # word 312, and the window at word 330, accepted after it, is at 1/4
+    records = late_records("""
+thread t0 share 64/64 wake on timer
+        tabs 300
+        acquire r0 tones 3 weights w0 at T+0 len 16
+        timer at T+1
+        wait
+        phase r0.t3 0.25 at T+12
+        acquire r0 tones 3 weights w0 at T+30 len 1
+        halt
+""")
+    assert records == [(16 * 8000, 0), (0, -8000)]
+
+
+def test_late_tone_op_reaches_window_by_later_retune():
+    # the late phase 1/4 at word 312 leaves words 300 to 323 at 0, and the
+    # on-time vz 1/2 at word 324 retunes the tone to the frame's 3/4
+    records = late_records("""
+thread t0 share 64/64 wake on timer
+        tabs 300
+        acquire r0 tones 3 weights w0 at T+0 len 32
+        vz r0.t3 0.5 at T+24
+        timer at T+1
+        wait
+        phase r0.t3 0.25 at T+12
+        halt
+""")
+    assert records == [(24 * 8000, 8 * 8000)]
+
+
 def test_illegal_bundle():
     case = tmg_asm.assemble("thread t0 share 1/64\n        halt\n")
     case["imem"] = ["e8" + "0" * 30]
@@ -923,6 +995,22 @@ def test_backlog_late_mutes_before_its_word():
     words = model.dac(88 + DELAY, 4)[0]
     assert words[:2].any(axis=1).all() and not words[2:].any()
     assert model.load_mutes() == []
+
+
+def test_late_frame_op_on_top_of_later_one():
+    # freq 2^30 at 800 leaves on time, the phase 2^38 at 797 leaves late in
+    # cycle 90 after it. The pulse at 760, taken first, is retuned by the
+    # freq only. The pulse at 960 starts from P = 2^38, t_ref = 797
+    freq = entry("freq", 800, 1, frame=0, freq=1 << 30)
+    late = entry("phase", 797, 2, frame=0, phase=1 << 38, insert=90)
+    first, second = play(760, 0, length=64), play(960, 3, length=64)
+    model, lane = run_lane([first, freq, late, second])
+    assert late["late"] and not freq["late"] and lane.faults["LATE"]
+    assert [e["position"] for e in (first, freq, late, second)] == [0, 1, 2, 3]
+    before = tmg_model.phases(lane.frames[0], [799, 800, 810], 0, first["position"])
+    assert list(before) == [0, 0, 10 << 30]
+    after = tmg_model.phases(lane.frames[0], [960, 961], 0, second["position"])
+    assert list(after) == [(1 << 38) + (163 << 30), (1 << 38) + (164 << 30)]
 
 
 def test_slots_free_after_load():

@@ -25,6 +25,8 @@ What it decides exactly:
     PD_COMMIT cycles, and PD_CLIP and its interrupt group in every cycle;
   * frame state, closed-form phases, retunes, slot allocation per sample,
     the change count per slot and word, the spacing rule and COLLISION;
+  * late frame operations, which change their frames in the order in which
+    the lane takes its entries and retune no slot and no tone;
   * bank swaps at the first idle word, mute and unmute at idle words;
   * readout windows, demodulation, weighting, shift, discriminator,
     result records and their order, overlapping acquisitions;
@@ -212,6 +214,12 @@ class Lane:
         self.fault_raised = {"LATE": [], "COLLISION": []}
         self.load_mutes = []
         self.pulses = []
+        self.taken = 0
+
+    def take(self, entry):
+        """Numbers the entries in the order in which the lane processes them."""
+        entry["position"] = self.taken
+        self.taken += 1
 
     def apply_frame(self, entry):
         frame = entry["frame"]
@@ -227,25 +235,36 @@ class Lane:
             new = (freq, entry["phase"], t)
         else:
             new = (freq, (phase + entry["step"]) & PHASE_MASK, t_ref)
-        history.append((entry.get("seg", 0), entry.get("u", t), new))
+        history.append((entry.get("seg", 0), entry.get("u", t), new,
+                        entry.get("position", len(history)), bool(entry.get("late"))))
 
 
-def phases(history, samples, seg=0):
-    """Phases of a frame at unwrapped samples of segment seg. Operations of
-    earlier segments have all taken effect, and those of seg from their own
-    sample on."""
+def phases(history, samples, seg=0, position=None):
+    """Phases of a frame at unwrapped samples of segment seg, for the pulse
+    or window whose entry the lane took at position (None: after every
+    operation). Operations of earlier segments have all taken effect, and
+    those of seg act from their own sample on. A late operation is left out
+    for an entry taken before it, and acts no earlier than the operations
+    taken before it, whose state it changed."""
     samples = np.asarray(samples, dtype=np.int64)
     initial = (0, 0, 0)
     points = []
-    for op_seg, u, state in history:
+    latest = None
+    for op_seg, u, state, taken, late in history:
         if op_seg < seg:
             initial = state
             points = []
+            latest = None
         elif op_seg == seg:
-            points.append((u, state))
-    points.sort(key=lambda item: item[0])
-    states = [initial] + [state for _, state in points]
-    times = np.array([u for u, _ in points], dtype=np.int64)
+            if late and position is not None and taken > position:
+                continue
+            if late and latest is not None:
+                u = max(u, latest)
+            latest = u if latest is None else max(latest, u)
+            points.append((u, taken, state))
+    points.sort(key=lambda item: item[:2])
+    states = [initial] + [state for _, _, state in points]
+    times = np.array([u for u, _, _ in points], dtype=np.int64)
     which = np.searchsorted(times, samples, side="right")
     out = np.zeros(len(samples), dtype=np.int64)
     for k in np.unique(which):
@@ -655,6 +674,7 @@ class Model:
         pending.sort(key=lambda e: (e["cycle"], queue_key(e, timeline.timebase(e["cycle"]))))
         for entry in pending:
             entry["done"] = True
+            lane.take(entry)
             cycle = entry["cycle"]
             seg = timeline.segment(cycle)
             entry["seg"] = seg
@@ -770,7 +790,8 @@ class Model:
         for k in range(8):
             if not (window["mask"] >> k) & 1:
                 continue
-            theta = phases(lane.frames[k], samples.ravel(), seg).reshape(n, 4)
+            theta = phases(lane.frames[k], samples.ravel(), seg,
+                           window.get("position")).reshape(n, 4)
             cos, sin = nco(theta)
             d_i, d_q = demod_word(x, cos, sin)
             w_i = signed_array(weights[rows, k] & 0xFFFF)
@@ -939,6 +960,7 @@ class Model:
         changes = {}
         seg = 0
         for entry in entries:
+            lane.take(entry)
             t = entry["t"]
             cycle = entry["cycle"]
             if timeline.segment(cycle) != seg:
@@ -1095,7 +1117,7 @@ class Model:
                 v_q = interpolate(signed_array(points >> 16), n, pulse["interp"])
                 u_i = scale(v_i, pulse["amp"])
                 u_q = scale(v_q, pulse["amp"])
-                theta = phases(lane.frames[pulse["frame"]], s, seg)
+                theta = phases(lane.frames[pulse["frame"]], s, seg, pulse["position"])
                 cos, sin = nco(theta)
                 total[offset + lo - start:offset + hi - start + 1] += u_i * cos - u_q * sin
         out = mix_sum(total).reshape(count, 8)
