@@ -499,14 +499,19 @@ provided that the queue is not backed up and no load comes between. Up to
 released on time.
 
 A late entry is dropped, sets the lane's ``LATE`` fault and mutes the lane,
-except that a late frame operation still updates its frame. It retunes no
-slot. A late
-``acquire`` is dropped and clears its outstanding marks. An entry inserted
-late leaves the queue in the cycle after its insertion when at most one
-entry is ahead of it in its insertion cycle, and otherwise behind those
-entries, two a cycle. The ``LATE`` fault of a late ``play`` dispatched in
-cycle d that meets no other entry therefore shows in ``LANE_FAULT`` from
-cycle d + 5 (see Mute, faults and unmute).
+except that a late frame operation still updates its frame. It does so in
+the order in which entries leave the queue, so it changes the state left by
+every entry that left before it, including one with a later time. A ``play``
+or ``acquire`` that leaves the queue after it starts from the updated frame.
+A pulse or window whose entry left the queue before it keeps its phases,
+since a late frame operation retunes no slot and no tone. An on-time frame
+operation that retunes such a pulse or window later gives it the frame's new
+state, the late change included. A late ``acquire`` is dropped and clears
+its outstanding marks. An entry inserted late leaves the queue in the cycle
+after its insertion when at most one entry is ahead of it in its insertion
+cycle, and otherwise behind those entries, two a cycle. The ``LATE`` fault
+of a late ``play`` dispatched in cycle d that meets no other entry therefore
+shows in ``LANE_FAULT`` from cycle d + 5 (see Mute, faults and unmute).
 
 Output lanes
 ============
@@ -1029,10 +1034,12 @@ accepted at once, and no ``acquire`` is refused for lack of room. The lane
 forgets a window in the first cycle in which its last word is before
 ``timebase_o``, as a slot forgets its pulse.
 
-A frame operation on a tone frame acts from its own sample in every word of
-a window, the first word included, whatever its queue order relative to the
-``acquire``. A tone takes any number of frame operations in one word, and
-``COLLISION`` of a readout lane is raised only by an ``acquire`` as above.
+An on-time frame operation on a tone frame acts from its own sample in every
+word of a window, the first word included, whatever its queue order relative
+to the ``acquire``. A late one acts only on windows whose ``acquire`` leaves
+the queue after it (see Lane queues). A tone takes any number of frame
+operations in one word, and ``COLLISION`` of a readout lane is raised only
+by an ``acquire`` as above.
 
 For every tone k in the mask and every word X of the window, with ADC
 samples x_j at X + 2j,
