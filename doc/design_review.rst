@@ -12,9 +12,10 @@ gates of the memories. A fifth review took the predistorter and its
 crossbar (the architecture's Predistortion section) before their design
 began. The closure of the predistorter's layout and proofs found the faults
 of the Predistorter closure table, and a review of the laid-out design
-against the interface manual and the constraints found those of the last
-table. Each row gives the failing case, its severity, the
-change made, and the tests or runs that check it.
+against the interface manual and the constraints found those of its own
+table. A last review took the flux lanes (the architecture's Flux lanes
+section), which are not built. Each row gives the failing case, its
+severity, the change made, and the tests or runs that check it.
 
 First review
 ============
@@ -36,7 +37,7 @@ First review
        path is prefetched. One cycle is budgeted for inserting before
        release.
      - ``make feedback`` (test ``target/feedback``, a result-branching thread
-       beside seven busy threads, 34 cycles), top-level case ``wake_eight``
+       beside seven busy threads, 39 cycles), top-level case ``wake_eight``
    * - A woken thread that used its share early waits for the next window.
      - high
      - Owed slots are spread evenly over the window, and only owed issues
@@ -48,7 +49,8 @@ First review
      - ``dv/unit/sched`` (dispatch and charge predicted cycle by cycle,
        directed cases 0 and 4 wake threads that have used their share, with
        shares summing to less than 64), ``target/feedback-spent-full``
-       (shares summing to 64, 88 cycles, listed as known failing)
+       (shares summing to 64, 88 cycles, listed in
+       ``dv/known_failing.txt``)
    * - Eight simultaneous wakes cannot all issue within 4 cycles.
      - high
      - Waits and result branches of every woken thread complete in the wake
@@ -169,9 +171,9 @@ Third review
        The requirement stays unmet for it. The fourth review later placed
        fresh spent wakes in class 2.
      - ``make feedback-spent``. Test ``target/feedback-spent-full`` (shares
-       summing to 64) misses the target at 86 cycles and is listed in
+       summing to 64) misses the target at 88 cycles and is listed in
        ``dv/known_failing.txt``, and ``target/feedback-spent`` (shares
-       summing to 56) meets it at 34 cycles
+       summing to 56) meets it at 39 cycles
    * - A timebase load cuts released pulses and drops open windows with no
        fault, so a ``brr`` then branches on an earlier shot's bit unflagged.
      - high
@@ -186,8 +188,8 @@ Third review
      - None needed. The target of a waiting ``brr`` is read into a target
        buffer before the branch completes, and the manual states it and the
        refill after other mispredictions.
-     - ``make feedback`` (test ``target/feedback``, seven of eight targets
-       outside the window, 41 cycles)
+     - ``make feedback`` (test ``target/feedback``, eight wakes with seven
+       of the eight targets outside the window, 46 cycles)
    * - Two loads less than nine cycles apart compare times of two counts.
      - medium
      - Cuts are stated in cycles. An entry released before a load plays at
@@ -273,7 +275,7 @@ fault was found in them beyond the reset case in the table.
      - high
      - A woken spent thread that has not dispatched since its wake comes
        right after the fresh woken threads with share left (class 2).
-     - ``make feedback-spent`` (test ``target/feedback-spent``, 34 cycles),
+     - ``make feedback-spent`` (test ``target/feedback-spent``, 39 cycles),
        case ``wake_spent``, ``dv/unit/sched`` directed case 4
    * - Shares 49 and seven of 1. Thread 7 spends its slot at window cycle
        4, wakes at cycle 5 and waits behind thread 0, owed until cycle 33,
@@ -362,8 +364,9 @@ Fifth review
        predistorter, so the counter runs out and the gate stays closed. An
        idle lane is one whose slots are idle and whose sources are off or
        idle.
-     - case ``pd_disabled_small``, case ``pd_victim_off``, ``dv/unit/pd``
-       (zero-flagged words, closed-gate cycles)
+     - cases ``pd_disabled_small`` and ``pd_victim_off``, in which the
+       predistorter's checker asserts the gate enable from the zero-flagged
+       words, and ``dv/unit/pd`` (zero-flagged words, closed-gate cycles)
    * - Lane 0 takes a LATE fault at word c while lane 1 cancels it. A mute
        after the sum zeroes lane 0's DAC from c, but its mixer words c to
        c + D - 1 still reach lane 1.
@@ -532,3 +535,56 @@ Review of the laid-out design
        pre-cursor sample has, and the corners report gives their slack.
      - ``make corners-tmg_xt``, ``make corners-tmg_sched``, ``make
        corners-tmg_fetch``, ``make corners-tmg_lane``
+
+Flux lane review
+================
+
+The flux lanes are not built, so no test checks these fixes yet. Each fix
+is a rule of the plan that the flux lane's design and its tests must meet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - failing case
+     - severity
+     - fix
+     - checked by
+   * - Poles committed on an idle flux lane, whose corrector gate is
+       closed, are derived only once a play opens the gate. The 60 or more
+       products on one multiplier outlast a 60 ns pulse, which is corrected
+       with the old set, and the gate can close in mid-derivation.
+     - high
+     - The derivation and both coefficient sets run on the free clock,
+       outside the gate, and a status bit shows a commit pending or a
+       derivation running.
+     - none, not built
+   * - The one-term inverse of a sampled step response s(n) = 1 + A a^n is
+       not exact. A double-precision model leaves 286 LSB at full scale for
+       a 10-sample term with A = 0.1.
+     - medium
+     - The sampling convention is stated, with the exact pair
+       a' = (a + A) / (1 + A) and c = A / (a + A).
+     - none, not built
+   * - Computing each term's samples and then its gain product takes six
+       stages after the input word, 19 cycles from release against 18, and
+       about 570 products of 16 x 16 bits a lane.
+     - medium
+     - The terms fold into one 8-tap in-word FIR and one state coefficient
+       per term and sample, about 108 products in about five stages.
+     - none, not built
+   * - A pole commit 0.5 us into the tail of a 1 us term (c = 0.1) after a
+       2 us flat top at 16,384 clears a state of about 8,590, and the DAC
+       word drops by about 860 LSB in one sample.
+     - medium
+     - A commit keeps every state, and the one look-ahead step across the
+       boundary uses a_new^8 a_old^8.
+     - none, not built
+   * - With truncation alone, a pole of 1 - 2^-20 and 32 fractional state
+       bits, a state of 1 LSB takes about 1.5 million words (4.8 ms) to
+       reach zero, so a lane in a shot loop never gates.
+     - medium
+     - Poles above 1 - 2^-20 are refused with SLVERR, and a state below a
+       stated threshold under the output's resolution is set to zero while
+       the input is zero.
+     - none, not built
