@@ -9,7 +9,8 @@ syntax, encoded by ``dv/encoder/tmg_asm.py`` and run on ``tmg_top``, and every
 DAC word, result record and fault register is compared bit for bit with the
 transaction-level model in ``dv/model``. Formal proofs cover what random
 simulation reaches least easily: queue order, share guarantees, event
-counting and the closed-form frame phase. Line and branch coverage and
+counting, the closed-form frame phase, the predistorter's crossbar and its
+registers. Line and branch coverage and
 mutants measure how much of the RTL the tests check.
 
 Flow
@@ -206,13 +207,9 @@ the new one. Each rewrites the lane's own taps, or with probability
 ``pd_move`` moves an enabled source to a third lane, or else rewrites a
 source's taps, and its writes stand at least 12 cycles from every other
 register write. Every word is compared with the model. With ``pd`` at 0 a
-program is the same as before the knob existed, because these writes are
-drawn from a random stream of their own. The first program of all 120
-seeds listed before the knob was generated with and without the change and
-was the same, text and plan, and the first programs of ``large-1``,
-``large-300-load``, ``small-400-host`` and ``large-210-illegal`` were
-encoded the same by the encoder before and after its predistorter
-directives. When a program uses the predistorter, the testbench also reads
+program is the same as without the knob, because these writes are drawn
+from a random stream of their own. When a program uses the predistorter,
+the testbench also reads
 lane 0's ``PD_TAP`` at 0x408 as the first access after a reset cut and
 expects the identity (0x0000_4000), and after an abort cut it writes the
 identity into every lane, commits it and clears ``PD_CLIP``, since the
@@ -242,10 +239,8 @@ cycles after it, and a shadow write and a commit of the first lane 4 and 6
 cycles after it. Their first words fall in the span that the abort leaves
 free or later, so they are checked through their write responses and the
 cycles of their handshakes. With ``rate`` at 0 a program is the same as
-before the knob existed, because these writes are drawn from a random
-stream of their own. The first programs of all 129 seeds listed before the
-knob were generated with and without the change and were the same, text
-and plan.
+without the knob, because these writes are drawn from a random stream of
+their own.
 
 The ``frames`` tag (as in ``large-800-frames``) sets ``tone_ops`` to 0.9,
 ``windows`` to 2 to 4 and ``late_acquire`` to 0. For most windows the reader
@@ -259,10 +254,8 @@ the word after it. Each operation is a ``frame``, ``freq``, ``phase`` or
 ``acquire`` in the reader's program. A group is dropped when the reader's
 queue room or the release rate would not hold it, and tones that no window
 takes are not set up, to leave the reader room. With ``tone_ops`` at 0 a
-program is the same as before the knob existed, because these operations
-are drawn from a random stream of their own. The first and second programs
-of all 141 seeds listed before the knob were generated with and without the
-change and were the same.
+program is the same as without the knob, because these operations are
+drawn from a random stream of their own.
 
 Both tags write ``IRQ_EN`` with random groups in most programs, and
 ``irq_o`` is compared at the end of the run. A program in which no group
@@ -423,7 +416,7 @@ entry (Mute, faults and unmute). The ``load``
 tag also sets ``windows`` to 1 to 3, ``span_words`` to 700 to 1,200, the
 three waiter probabilities to 0.4, 0.4 and 0.3, which leaves room for the
 loads, and ``load_sounding`` to 0.5. With ``load_sounding`` at 0 a program
-is the same as before the knob existed, because the placed loads draw from a
+is the same as without the knob, because the placed loads draw from a
 random stream of their own.
 
 The model judges each beat of a host burst in its access cycle, from its
@@ -451,13 +444,10 @@ offer cycles with ``RREADY`` stalled and held high, with write beats in
 between, and an R handshake before the offer or, with ``RREADY`` held
 high, after it.
 
-The 30 seeds tagged ``host`` pass with this rule on the RTL of commit
-8bbd40d, whose memories answer the port from registers. On the RTL of
-commit 2e7d8f3 each of them fails, and only on its R handshakes, which come
-a cycle before the offer. With the offer taken from the second cycle after
-the access they all pass there. The directed tests ``mem_rate``,
-``mem_mixed``, ``mem_read_ahead`` and ``imem_edges`` check rates, data and
-refusals but not the cycle of a beat, and pass on both RTLs in both builds.
+The seeds tagged ``host`` are the tests that check the cycle of every R
+handshake. The directed tests ``mem_rate``, ``mem_mixed``,
+``mem_read_ahead`` and ``imem_edges`` check rates, data and refusals but
+not the cycle of a beat.
 
 Before the simulation the model takes every beat as accessing the memory
 within 10 + 2n cycles of the cycle in which the testbench puts the address
@@ -488,10 +478,10 @@ compares the write response of every burst and the response and data of
 every read beat.
 
 A seed is named ``<build>-<number>``, followed by tags that set knobs
-(``-load``, ``-host``, ``-overflow``, ``-illegal``, or several of them) and
-then by ``-reset`` or ``-abort``. A program without tags is the same as
-before the tags existed, because the loads, host bursts, stalls, illegal
-bundles and reserved bits are drawn from random streams of their own. A
+(``-load``, ``-host``, ``-overflow``, ``-illegal``, ``-pd``, ``-rate``,
+``-frames``, or several of them) and then by ``-reset`` or ``-abort``. A
+program without tags is the same as without the tags, because what each
+tag adds is drawn from a random stream of its own. A
 seed named with ``-reset`` or ``-abort`` runs two programs. The first is
 cut by ``rst_n`` or by a ``CTRL.ABORT`` write at a random cycle in which
 the model has some lane playing, and the second starts on the block as the
@@ -543,37 +533,34 @@ its programs, model output and simulator log in ``build/random/<seed>``.
 Features and rules
 ==================
 
-Each row names the test or proof that checks the rule. The result column
-gives the outcome of the latest run of that test.
+Each row names the tests or proofs that check the rule. Every test named
+runs in ``make test`` and every proof in ``make formal``, and a test that
+is known to fail is listed with its reason in ``dv/known_failing.txt``. The
+measured targets are given under Results.
 
 .. list-table::
    :header-rows: 1
-   :widths: 36 34 30
+   :widths: 55 45
 
    * - feature or rule
      - checked by
-     - result
    * - Reset: every ready and valid output low in reset, an access in the
        first cycle after it
      - top ``reset_mid`` (directed), ``dv/unit/fb``
-     - directed test passes (simulator), ``dv/unit/fb`` passes
    * - Reset in the middle of a write burst to a waveform bank, the weights
        and the stopped instruction memory, with every row read back from the
-       first cycle after it
+       first cycle after it, except the one beat whose access cycle the
+       reset cuts
      - top ``reset_burst`` (directed, both builds)
-     - passes, the one beat whose access cycle the reset cuts is not
-       compared
    * - Reset while both slots of a lane play, entries wait in the queues and
        a window integrates, then an access on each port in the first cycle
        after it, silent lanes, and a program that plays and acquires on
-       frames in their reset state
+       frames in their reset state, whose pulse pair is compared with the
+       words of the output formulas
      - top case ``reset_busy``, top ``reset_playing`` (directed, both
        builds)
-     - passes, and the pulse pair after the reset in ``reset_playing``
-       matches the words of the output formulas in all its 126 words
    * - Timebase advance, ``LOAD_NOW`` and ``ARM_SYNC`` loads
      - top ``timebase_load`` (directed, both builds)
-     - passes
    * - ``sync_i`` in the cycle in which ``ARM_SYNC`` or ``DISARM`` acts,
        both bits in one write, and a ``TB_LOAD`` write while armed or in
        the cycle of the load
@@ -581,109 +568,85 @@ gives the outcome of the latest run of that test.
        ``sync_arm_acts``, ``sync_arm_disarm``, ``sync_disarm_acts`` and
        ``sync_load_write``, the model's checks ``test_sync_*`` and
        ``test_load_now_with_arm_and_sync``
-     - passes
    * - Entries, pulses, windows and timers across a timebase load and the
        2^48 wrap
      - top cases ``wrap``, ``wrap_queue``, ``wrap_pulse``, ``wrap_window``,
        ``load_jumps``, ``load_window``, random seeds tagged ``load``
-     - passes
    * - A ``sync_i`` load while the lanes are idle, with plays queued before
        it at the first on-time word after it (cycle L + 13) and a timer wake
        in the new count
      - top case ``load_idle``
-     - passes
    * - Register map, SLVERR and DECERR rules
      - top ``axi_decerr``, ``axi_slverr``, ``share_sum`` (directed, both
        builds)
-     - passes
    * - Register port at its full rate: a write and a read every second
        cycle over every RW register, read-back from the cycle after the
        write, a read in the cycle of a write
      - top ``lite_full_rate`` (directed, both builds), random seeds tagged
        ``rate``
-     - see Register port
    * - ``PD_COMMIT`` taken one cycle after it is first presented at an idle
        port, with no cycle lost after another write, and after a reset
      - top ``pd_commit_idle`` and ``reset_access`` (directed, both builds)
-     - see Register port
    * - Accesses on both ports in the first cycles after an abort and after
        ``rst_n``, at rest and in mid-traffic
      - top ``abort_access`` and ``reset_access`` (directed, both builds)
-     - see Register port
    * - Memory port refusals (instruction memory while running, active or
        pending bank, weights during a window)
      - top ``busy_refusals``, ``imem_edges`` and ``mem_read_ahead``
        (directed), ``dv/unit/fetch``, ``dv/unit/env``, ``dv/unit/ro``,
        random seeds tagged ``host`` (active and pending bank, instruction
        memory across ``RUN``, in mid-run and across an abort, weight lock)
-     - all pass
    * - Bundle decoding, ALU, time operations, branches and illegal bundles
      - ``dv/unit/exec``
-     - passes
    * - Execution past the last bundle goes on at bundle 0
      - top case ``imem_wrap`` (small build), the model's check
        ``test_run_past_last_bundle``
-     - passes
    * - Instruction memory that the case never loads has no content that
        the manual gives, so a thread that reaches it stops the model with
        an error
      - the model's check ``test_unloaded_bundle_stops_model``
-     - passes
    * - Static prediction, redirect and flush of the mispredicting thread only
      - ``dv/unit/exec``, ``dv/unit/sched``, ``dv/unit/fetch``, top
        ``loop_share`` (directed, both builds)
-     - passes
    * - Instruction window refill by level and share
      - ``dv/unit/fetch``
-     - passes
    * - Share of threads in loops of two to four bundles from even and odd
        bundles, at 50 and 64 slots beside busy loops or halted threads, and
        of a mix of loops with shares summing to 64
      - ``make share`` (tests ``target/share-loops`` and
        ``target/share-loops-small``), top cases ``share_loop_a``,
-       ``share_loop_b`` and ``share_loop_b_small``
-     - fail, listed in ``dv/known_failing.txt`` (see Share of threads in
-       loops)
+       ``share_loop_b``, ``share_loop_b_small`` and ``share_loop_jumps``
+       (see Share of threads in loops)
    * - Share classes, round robin and the share of every thread in every
        window
      - ``dv/unit/sched``, proofs ``sched@prove2``, ``sched@prove3``,
        ``sched@bmc``
-     - testbench passes, the three proofs pass
    * - Woken threads with c = s in classes 2 and 5, within the spare
-       slots and uncharged, after the owed threads unless fresh
+       slots and uncharged, after the owed threads unless fresh, with eight
+       spent wakes playing at M + 48 words
      - the model's checks ``test_spent_wake_after_owed`` and
        ``test_fresh_spent_wake_in_spare_slots``, top case ``wake_spent``,
        ``make feedback-spent``
-     - the checks pass, ``wake_spent`` passes with its eight pulses at
-       M + 48 words
    * - Pending-event counts, saturation at 15 and ``EVENT_OVERFLOW``, no
        event lost while its thread runs
      - ``dv/unit/sched``, proofs ``sched@*``
-     - testbench passes, the three proofs pass
    * - ``wait`` and ``brr`` resolution, outstanding acquisitions per thread
        and tone
      - ``dv/unit/sched``, top case ``chain``
-     - passes
    * - Woken thread issues within 4 cycles, eight simultaneous wakes
      - ``dv/unit/sched``, ``make share`` (test ``target/share``)
-     - At most 2 cycles for up to two wakes at once. Eight timer wakes in
-       one cycle issue 1 to 8 cycles after it. No thread window is below its
-       share (0 of 43,764).
    * - Lane queue credits, two entries reserved per thread
      - ``dv/unit/sched`` (directed case 5 holds every shared entry of a
        lane), top case ``queue_reserve``
-     - passes
    * - One output lane's queue filled by eight threads to 8, 16, 24 and 32
        entries, each step inserting ahead of the head and behind the tail,
        then drained, and used again after some 640 idle cycles
      - top case ``queue_fill``
-     - passes
    * - Queue order by time, thread and insertion, nothing early or twice,
        every late entry flagged, two releases per cycle, the 2(n + 3) burst
        rule, all of them across timebase loads and the wrap
      - ``dv/unit/tq``, proofs ``tq@prove``, ``tq@far``, ``tq@prove6``
        (unbounded) and ``tq@bmc`` (bounded, depth 14)
-     - testbench passes, the four proofs pass
    * - Identical queue entries (one time, thread and payload): a thread
        that fills its whole allowance of a lane's queue with a frame, pairs
        of phase operations and one of two equal plays, whose second waits
@@ -694,13 +657,13 @@ gives the outcome of the latest run of that test.
        ``queue_copies_rounds``, ``queue_copies_rounds_small`` and
        ``queue_copies_between``, ``dv/unit/tq`` with ``tmg_tq_chk``
        (``a_watched_count``, ``a_follower_behind``)
-     - passes
    * - Queue clock gates: every load of an entry group, and of the release
        register for group 0, in a cycle with the group's enable high, a
        group with its enable low unchanged in the next cycle, the valid bits
        and release port cleared by reset with the gates closed
      - ``tmg_tq_chk`` (``a_gate_write``, ``a_gate_hold``,
-       ``a_reset_clear``) in ``dv/unit/tq``, proofs
+       ``a_reset_clear``) in ``dv/unit/tq`` and in every top-level test,
+       proofs
        ``tq@*`` with two entries a group, and these directed sequences of
        ``dv/unit/tq``:
 
@@ -714,14 +677,10 @@ gives the outcome of the latest run of that test.
          first cycle after it
        * an abort with entries in all four groups, an insert in the abort
          cycle and one in the next cycle
-     - testbench passes (seeds 1 to 7) and the four proofs pass, and the
-       gate checks run in every top-level test
    * - Frame state, closed-form phase, ``freq``, ``phase`` and ``vz``
      - ``dv/unit/frame``, proofs ``frame@prove``, ``frame@bmc``
-     - testbench passes, both proofs pass
    * - Slot choice, retunes and the three collision rules
      - ``dv/unit/frame``
-     - passes
    * - Clock gates of the frame unit: every write of a bank falls in a cycle
        with its gate open, no bank changes while its gate is closed, the
        frame state, phase state and word registers clear in reset behind
@@ -729,7 +688,6 @@ gives the outcome of the latest run of that test.
      - bound checkers of ``tmg_frame`` and its modules, one ``tmg_gate_chk``
        a gate, in ``dv/unit/frame``; proofs ``frame@prove`` and
        ``frame@bmc`` for the multiplier's gate
-     - testbench passes, both proofs pass
    * - Abort with every frame gate open but the readout lane's second front
        multiplier (changes pending, a pulse and a window running, the four
        tone stages full, a drop entering the FIFO, entries on the release
@@ -738,97 +696,77 @@ gives the outcome of the latest run of that test.
        timebase load with the slot and window data gates closed followed by
        a play and an acquire in the next cycle
      - ``dv/unit/frame``
-     - passes
    * - Envelope interpolation, amplitude, bank swap at an idle word, the
        slot clock gates through an abort, a reset with a host access in the
        first cycle after it, and a timebase load on an idle lane followed by
        pulses from the earliest word
      - ``dv/unit/env``
-     - passes
    * - NCO table, Taylor correction and quadrants
      - ``dv/unit/nco``
-     - passes
    * - Lane output sum, saturation and mute
      - top cases ``chain``, ``example``, ``purity``
-     - passes
    * - Readout demodulation, integration, discriminator, window collisions,
        an abort and a reset with every clock gate of the lane open and a
        weight access in the first cycle after each, and a timebase load on
        an idle lane followed by an ``acquire`` inserted in the next cycle
      - ``dv/unit/ro``
-     - passes
    * - Result routing, records, FIFO overflow, stream held until ready,
        timers and triggers
      - ``dv/unit/fb``, random seeds ``*-overflow``
-     - passes
    * - A timer fires no earlier than three cycles after its arm, and a new
-       arm drops only a time that has not fired by then
+       arm drops only a time that has not fired by then, checked at the top
+       only as far as the model's dispatch bound goes (see Timer and
+       timebase requests)
      - the model's checks ``test_timer_fires_three_cycles_after_arm`` and
        ``test_timer_replaced_before_it_fires``, top case
        ``timer_first_fire``
-     - passes, the case only as far as the model's dispatch bound goes
-       (see Timer and timebase requests)
    * - Illegal bundles fault their thread and have no effect, and one on a
        mispredicted path is discarded
      - ``dv/unit/exec``, random seeds ``*-illegal``
-     - see Random seeds
    * - Abort: threads, queues and windows restart, offered record kept
      - top ``abort_mid``, ``stream_abort`` (directed), ``dv/unit/tq``,
        ``dv/unit/ro``, ``dv/unit/fb``, random seeds cut by an abort
-     - directed tests and testbenches pass, abort seeds as in Random seeds
    * - Abort while both slots of a lane play, frame operations wait in the
        queues and a window is open, then a play and an acquire at the first
        on-time words of the program that follows, on frames in their reset
        state
      - top case ``abort_busy``
-     - passes
    * - Weight lock ended by an abort in the last words of a window, with
        the first beat of a weight burst from three cycles before the abort
        handshake to three after it, no record of the aborted window, and
        the records of the next window
      - top ``abort_weights`` (directed, both builds)
-     - passes
    * - A timestamp equal to the current time
      - top case ``late_now``
-     - passes
    * - An entry due at once (released in the cycle after its insert) into
        an empty output or readout queue, a frequency change due at once
        followed by a pulse at offset 7 on an output lane, and one followed
        by an acquire on all eight tones on a readout lane
      - top case ``due_now``
-     - passes
    * - A pulse at offset 7 that straddles a word
      - top case ``offset7``, ``dv/unit/frame``
-     - passes
    * - Idle gaps of 300 to 600 words on a lane, frequency changes and
        virtual Z steps issued into the idle lane, and a pulse at offset 7
        after every gap
      - top case ``idle_gaps``
-     - passes
    * - A frequency change in the middle of a pulse
      - top case ``freq_mid``, ``dv/unit/frame``
-     - passes
    * - Two threads queuing equal timestamps to one lane
      - top case ``equal_time``, ``dv/unit/frame``
-     - passes
    * - Eight tones waking eight threads in one cycle
      - top cases ``wake_eight`` (M + 46 words) and ``wake_eight_wait``
        (every thread runs ``wait`` first, M + 47 words)
-     - passes
    * - A readout lane idle for some 1,150 cycles, then a window on all
        eight tones that wakes eight threads again
      - top case ``ro_idle_wake``
-     - passes
    * - Back-to-back acquisitions, and a ``wait`` loop over results
      - top cases ``acquire_pair``, ``wait_loop``, ``example_shots``
-     - passes
    * - A frame operation on a readout tone frame takes effect at its own
        sample in every word of a window, the first included, ahead of the
        ``acquire`` in queue order or behind it
      - top cases ``ro_frame_ahead``, ``ro_frame_ahead_sweep`` and
        ``ro_frame_behind`` (each also ``_small``), the model's checks
        ``test_tone_step_*``, random seeds tagged ``frames``
-     - see Readout tone frames
    * - Several changes of one readout tone in one word of a window, with
        ``COLLISION`` only for an overlapping ``acquire``
      - top cases ``ro_frame_three``, ``ro_frame_three_later`` and
@@ -837,71 +775,51 @@ gives the outcome of the latest run of that test.
        ``test_five_changes_in_one_word`` and
        ``test_tone_ops_at_one_sample_in_queue_order``, random seeds tagged
        ``frames``
-     - see Readout tone frames
-   * - Feedback within 48 cycles, also for the last of eight wakes that
-       each run ``wait`` and ``brr``
+   * - Feedback within 48 cycles with seven threads busy, for the last of
+       eight wakes, and for the last of eight wakes that each run ``wait``
+       and ``brr``
      - ``make feedback``
-     - 34 cycles with seven threads busy, 41 for the last of eight wakes
-       (release 1.0). The eight-wake ``wait`` and ``brr`` program was added
-       later (see Predistorter at the top level)
    * - Feedback of a woken thread with c = s beside seven busy threads of
        8/64, thread 7 without share (shares summing to 56) or spending its
        share of 8 on a burst after a timer wake (summing to 64), each delay
        at eight phases of the share window
      - ``make feedback-spent`` (tests ``target/feedback-spent`` and
        ``target/feedback-spent-full``)
-     - 39 cycles with shares summing to 56, and 88 cycles with shares
-       summing to 64, a missed target listed in ``dv/known_failing.txt``
    * - Purity: SFDR of 90 dBc and 1.5 LSB rms, under the identity set and
        under the line equalizer with a crosstalk term
      - ``make purity``
-     - 107.8 to 118.9 dBc and 0.23 to 0.31 LSB rms under the identity,
-       93.1 to 118.8 dBc and 0.66 to 0.95 LSB rms under the equalizer, over
-       eight tones from 40 MHz to 1,133 MHz, on commit 07302f2 (see Purity
-       with the predistorter)
    * - Power: idle lane toggles at most 3% of a playing lane
      - ``make power``
-     - 0.134% against a lane playing under the identity set, 0.094%
-       against one playing through a 16-tap equalizer with a crosstalk
-       term, and 0.042% for an idle readout lane against an acquiring one,
-       on commit c8f5c88, with the ``report_power`` figures of every lane
-       given in the implementation manual (Power)
    * - Lane unmute after a fault clear, at an idle word
      - top cases ``unmute`` and ``unmute_mid_pulse``
-     - passes
    * - Predistorter sample rule, rounding, saturation of both signs and
        clip flag, the zeroing of muted words and of source samples under
        them, the commit boundary and the history clear of a moved source,
        reset and abort in mid-traffic, the gate's drain
      - ``dv/unit/pd``, the model's checks ``test_pd_*``
-     - passes on seeds 1 to 24 (see Predistorter)
    * - Predistorter in the lanes: the sample rule behind the mixers, sources
        of muted, disabled and cancelling lanes, commits in mid-pulse, moved
        sources, refused sources, ``CLIP`` and its interrupt in every cycle
        around a clip and its clears, abort and reset in mid-traffic, and the
        eight-wake program at M + 47
      - top cases ``pd_*``, random seeds tagged ``pd``, ``make feedback``
-     - see Predistorter at the top level
    * - Crossbar words, pre-cursor samples and both nonzero flags against
        the named lanes, each straight from the named lane's register, with
        any selects, and each lane's register held while the lane is silent
      - proofs ``xt@prove2``, ``xt@prove3``, ``xt@prove8``, and
        ``tmg_xt_chk`` in every simulation
-     - three proofs pass (see Formal under Results)
    * - Predistorter registers: refusal of a source naming its own lane or
        one outside the build, the map's hits and holes, stored fields and
        read-back, a commit held for a cycle and taken in the next, commit
        and clear pulses, ``CLIP`` set and clear
      - proofs ``host_pd@prove2``, ``host_pd@prove3``, ``host_pd@prove8``,
        and ``tmg_host_pd_chk`` in every top-level simulation
-     - three proofs pass (see Formal under Results)
    * - No enabled source of any lane names the lane itself or a lane at or
        above N_OUT, in a commit, on the crossbar's select ports and in the
        set in force
-     - ``tmg_top_chk`` in every top-level simulation
-     - cases ``pd_refused_source``, ``pd_refused_small``,
-       ``pd_commit_move``, ``pd_cancel_pair`` and seed ``large-601-pd``
-       pass with it
+     - ``tmg_top_chk`` in every top-level simulation, reached by cases
+       ``pd_refused_source``, ``pd_refused_small``, ``pd_commit_move``,
+       ``pd_cancel_pair`` and the seeds tagged ``pd``
 
 Predistorter
 ============
@@ -972,20 +890,18 @@ reset and kept by an abort, the gate closing eight cycles after a one-word
 pulse, and agreement with the double-precision filter of
 ``dv/model/ideal.py`` within half an LSB.
 
-``make unit UNIT=pd`` was run six times in the simulator on the testbench
-and RTL of commit 7336d2c, before the second crossbar and the lane's commit
-register, with the results below. No checker assertion fired, and the
-model's checks passed.
+``make unit UNIT=pd SEED=n`` runs seeds n to n + 3, and on this revision
+it gave the results below. No checker assertion fired.
 
 ======= ======== ================ =================== ========== ======
 SEED    seeds    words and flags  closed-gate cycles  mismatches result
 ======= ======== ================ =================== ========== ======
-1       1 to 4   21,045           820                 0          pass
-5       5 to 8   21,042           810                 0          pass
-9       9 to 12  21,006           800                 0          pass
-13      13 to 16 21,024           720                 0          pass
-17      17 to 20 21,054           783                 0          pass
-21      21 to 24 20,991           728                 0          pass
+1       1 to 4   21,039           758                 0          pass
+5       5 to 8   21,051           750                 0          pass
+9       9 to 12  21,000           804                 0          pass
+13      13 to 16 21,027           750                 0          pass
+17      17 to 20 21,036           733                 0          pass
+21      21 to 24 21,009           777                 0          pass
 ======= ======== ================ =================== ========== ======
 
 ``dv/unit/pd_sample`` checks the datapath of one output sample,
@@ -1098,45 +1014,6 @@ c and c + 1) and clear another lane in c. ``irq_o`` is checked with
 and with a clear after the clip. The remaining checks take free words after
 an abort with and without a possible clip, and a clip past the end of the
 case, which the model refuses.
-The load, bank and mute checks were moved by 40 samples so that each keeps
-its lane cycles, and their DAC words are read 5 cycles later.
-
-Under the identity sets the model gives every existing case the same DAC
-words in the same cycles as before, since each word still leaves at its
-time. Seven cases changed only for the lead, each so that it keeps its
-corner.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 78
-
-   * - case
-     - change and reason
-   * - ``wake_eight``
-     - plays at M + 46 instead of M + 41, the shortest delay for eight
-       wakes that resolve a result branch. At M + 41 threads 3 to 7 are late.
-   * - ``wake_eight_wait``
-     - plays at M + 47 instead of M + 42, the shortest delay of the manual.
-       At M + 42 threads 4 to 7 are late.
-   * - ``load_jumps``
-     - every output entry 5 words later (``tabs`` and the M offsets), the
-       timers unchanged, so each entry is released in the same cycle and
-       falls on the same side of each load and cut as before. At the old
-       times the L0 and L1 plays and two frames were released before the
-       backward load, and the late and cut entries of L3 to L7 moved.
-   * - ``load_small``
-     - the second L0 play at word 326 instead of 321, so that it is still
-       released after the sync load and waits for the new count.
-   * - ``load_twice``
-     - the L1 and L2 plays 5 words later, so that the first of each is
-       still released between the two loads and cut, and the second
-       waits for the second count.
-   * - ``bank_swap_idle``, ``bank_swap_near``
-     - the ``BANK_SEL`` write in cycle 305 instead of 310, so that the
-       request is again first judged on the word of cycle 319.
-   * - ``late_backlog``, ``load_late_sounding``, ``load_window``
-     - comments only. The release and cut cycles move together, so their
-       outcome is the same.
 
 Worth on a modelled line
 ------------------------
@@ -1200,7 +1077,7 @@ The far-end error is the victim's far end less the ideal signal. The
 aggressor at the victim is the whole far end of the silent victim. Both are
 taken as rms over the stimulus and the 32 samples after it, and in dB
 relative to a full-scale sine (23,170 LSB rms). The figures below come from
-``make pd-worth`` on commit a7dad17.
+``make pd-worth`` (test ``target/pd-worth``) on this revision.
 
 =========== ============================ =============================== ===========
 stimulus    far-end error without        far-end error with own taps     reduction
@@ -1289,9 +1166,9 @@ the end of a tone. Lane 0 carries lane 1's tone at -43.1 dBc through its
 crosstalk term. The double-precision model holds that tone too, so the SFDR
 of lane 0 leaves its bin out.
 
-The figures below come from ``make purity`` on commit 07302f2. Both
-captures matched the bit-accurate model word for word, ``PD_CLIP``
-included.
+The figures below come from ``make purity`` (test ``target/purity``) on
+this revision. Both captures match the bit-accurate model word for word,
+``PD_CLIP`` included.
 
 ==== ========== ========== =========== ========= ======= ========== ===========
 lane MHz        identity   identity    amplitude DAC     equalizer  equalizer
@@ -1485,32 +1362,10 @@ thread 0 included, runs ``wait`` and then ``brr`` (``wake8wait``), beside
 the busy single wake and the eight wakes with thread 0 on ``brr`` alone, and
 holds all three to the requirements' 48 cycles.
 
-The 18 cases and the nine seeds tagged ``pd`` of ``dv/tests/random_seeds.txt``
-were run in the simulator on a merge of these tests with the predistorter's
-RTL in the lanes (commit 3b69ff9) and its model (commit ecf4aae). 16 cases
-and all nine seeds passed, and eight more ``pd`` seeds (610 to 614 of the
-large build, 610 to 612 of the small one) passed on an earlier merge.
-``pd_clip`` and ``pd_commit_disabled`` failed there because the model
-gave no expected value for one ``PD_CLIP`` read and for mid-run
-``LANE_EN`` writes. The model now gives both, and both cases pass (see
-Sets and commits seen on the DAC). On the same merge ``make feedback``
-measured 39 cycles for the busy single wake, 46 for eight wakes
-and 47 for eight wakes that each run ``wait`` and ``brr`` (M + 47 on time,
-M + 46 late). Without the predistorter (release 1.0 RTL) the last figure
-was 42. No coverage, mutant, lint or synthesis run was made with these
-tests.
-
-The nine cases from ``pd_shadow_commit_play`` to ``pd_source_quiet`` were
-each run alone in the simulator (``make build/test/case/<name>.result``)
-with the predistorter's RTL as frozen for layout, and all nine passed.
-``pd_commit_clear`` first failed against the model, which unmuted a lane at
-the mixer word of the cycle in which its fault clear acts. The manual
-unmutes at the first idle word in which no fault bit is set, and the bits
-read zero only from the cycle after the clear acts. The design unmuted there.
-The model now follows the manual, and ``test_unmute_judged_from_word_after_clear``
-checks it. The model alone gave the same expected values as before for
-every other case and for both programs of every seed, so those were not run
-again.
+The model unmutes a lane at the first idle word in which no fault bit is
+set, and the bits read zero only from the cycle after a clear acts, as the
+manual gives. ``test_unmute_judged_from_word_after_clear`` checks it, and
+``pd_commit_clear`` places a commit next to such a clear.
 
 Commits around playing and idle lanes
 -------------------------------------
@@ -1533,9 +1388,11 @@ mixer word after its pulse, so the two drain words show the new set, and
 gives L4, L5 and L7 pre-cursor taps under closed gates with their first
 pulse words one cycle before, in and after the commit cycle. The word
 before the first pulse word of L5 keeps the identity and gives zero. The
-top-level testbench has no assertion on the predistorter's gate, so these
-cases check the gate only through the DAC words, the drain and first words
-and the zeros after them. ``dv/unit/pd`` checks the gate enable itself.
+predistorter's checker, bound in every top-level run, asserts the gate
+enable of every lane from its own and source words and its drain counter
+(``a_enable``) and that the gate closes only with every gated register at
+zero (``a_closed_empty``). ``dv/unit/pd`` also checks the enable against
+the model's reloads.
 
 ``pd_commit_unmute`` clears ``LATE`` of two muted lanes while their muted
 pulses play, so that each unmutes at its first idle word (mixer words 336
@@ -1620,33 +1477,6 @@ case                        marked                  reason
 ``pd_victim_off``           L4 and L6               L4 is disabled and L6 is muted before
                                                     anything plays
 =========================== ======================= ============================================
-
-Before these markers and the longer pulses, the check flagged the timed
-commits of ``pd_commit_mid`` (all three lanes, and the set of L5, which no
-word showed), ``pd_commit_move`` and ``pd_shadow_commit`` (both commits),
-and every lane and commit in the table above. Run on the five cases as
-they stood before their commits were added, it flags every lane to which
-they write a set, both as never committed and as never shown.
-
-The three cases with longer pulses, the eleven that only gained a marker,
-the three of the five newly committing cases that have no marker and
-``pd_commit_disabled`` were each run alone in the simulator (``make
-build/test/case/<name>.result``) with the predistorter's RTL as frozen for
-layout, and all 18 passed, as did the model's checks with the new check.
-The other cases that use the predistorter were not run again, and no
-random seed, coverage, mutant, lint or synthesis run was made for these
-changes.
-
-The model's exact ``CLIP`` timing and the comparison of ``irq_o`` in every
-cycle (commits d440bd8 and 9cfacbc) were run in the simulator on the RTL of
-commit 23877f8, one simulation a case, with all 62 top-level cases, the 19
-``pd_*`` cases among them, and every case passed. Of the random seeds,
-``large-603-pd-abort``, ``large-604-pd-reset``, ``small-602-pd-abort`` and
-``large-14-abort`` were simulated and passed. The generator and the model
-alone were run on the programs of all 129 seeds, and the model gave the same
-``PD_CLIP`` values and reads as before the change. The other seeds, the
-directed tests, the unit testbenches, coverage and mutants were not run
-with it.
 
 Timer and timebase requests
 ---------------------------
@@ -1808,67 +1638,48 @@ ADC sample and give the tones a weight of one raw unit (wI = 1, wQ = 0) and
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 50 24
+   :widths: 26 74
 
    * - case
      - program
-     - result on commit 494b449
    * - ``ro_frame_ahead``
      - ``phase`` 1/4 turn on r0.t3 at T + 2, then ``acquire`` at T + 5 of
        one word. Expected I = 2000, Q = -6000
-     - fails, I = 0, Q = -8000
    * - ``ro_frame_ahead_sweep``
      - ``frame``, ``freq``, ``phase`` and ``vz`` on four tones at every
        sample s below the acquire offset a, for a = 1 to 7 (28 windows a
        lane), and at the acquire's own time from a lower-numbered thread
        (7 windows a lane), on both lanes of the large build
-     - fails in every window but the seven with s = 0, with no fault
    * - ``ro_frame_behind``
      - the same four operations behind the ``acquire`` in queue order, at
        every sample s from the acquire offset a to 7, for a = 0 to 7, and
        at the acquire's time from a higher-numbered thread
-     - passes
    * - ``ro_frame_three``
      - ``acquire`` at T of two words, ``phase`` 1/4 turn at T + 2 and
        ``vz`` 1/16 turn at T + 4. Expected I = -2592, Q = -13086 and no
        fault
-     - fails, ``COLLISION`` of lane 0, I = 2000, Q = -14000
    * - ``ro_frame_three_later``
      - three changes of a tone at T + 9, T + 10 and T + 12 of a window from
        T, with ``freq`` as the third on the large build's lane 1
-     - fails, ``COLLISION`` of each lane, every record wrong
    * - ``ro_frame_many``
      - four to eight changes of one tone in one word (first, later and last
        words, two pairs at one sample), two changes each of four tones in
        one word, and changes on a window's last word, on the word after it
        and in the first word of a back-to-back window
-     - fails, ``COLLISION`` of each lane, wrong in every window with three
-       or more changes of a tone in one word, right in the window with two
-       changes of each tone
-   * - seeds ``*-frames``
-     - 12 seeds of both builds, two of them cut by an abort and two by a
-       reset
-     - each fails
-   * - model's checks
-     - the two filed programs, the step at the acquire's own time from
-       either thread, five changes in one word and two operations at one
-       sample in both orders, each against values worked from the NCO
-       table (the table values at 5/16 turn are checked on their own)
-     - passes
 
-Each ``_small`` case runs the same program on the small build's lane and
-fails or passes as its large twin. Every record that a ``frames`` seed gets
-wrong belongs to a window and tone that either has an operation ahead of
-the ``acquire`` after the first sample of its first word or three changes
-or more in one word, every such record is wrong, and ``COLLISION`` shows
-on exactly the lanes with three changes or more in one word. The failing
-cases and seeds are listed in ``dv/known_failing.txt``.
+Each case has a ``_small`` twin that runs its program on the small
+build's lane. The 12 seeds tagged ``frames``, six a build, two of
+them cut by an abort and two by a reset, take such operations at random
+(see Random programs). The model's own checks hold the programs of
+``ro_frame_ahead`` and ``ro_frame_three``, the step at the acquire's own
+time from either thread, five changes in one word and two operations at
+one sample in both orders, each against values worked from the NCO table
+(the table values at 5/16 turn are checked on their own).
 
 The sweeps keep each thread's queue to one window by sleeping on its timer
 until the window's word. Their windows are 96 words apart, and the threads
 of the two groups wake 48 words apart, because the model's dispatch bound
-does not count threads that wake together and share dispatch. With windows
-64 words apart, four windows of the large build's sweep were late.
+does not count threads that wake together and share dispatch.
 
 Share of threads in loops
 =========================
@@ -1915,132 +1726,28 @@ then plays at an absolute time. Its share brings it to the play at least
 plays exactly the model's words, and one that does not leaves the lane
 silent.
 
-On the RTL of commit 494b449 every program of straight-line code met its
-share, and thread 0 in a loop did not in every configuration. The table
-gives its fewest dispatches in a judged window on the large and the small
-build.
+``make share`` on this revision met every share. Thread 0 took 50 of 50
+in every judged window of case A and 64 of 64 in case B, from an even and
+from an odd bundle, and none of the 42 loop configurations of either build
+fell short. The mix was short in none of its 12,484 thread windows on the
+large build and none of its 4,650 on the small build. Cases
+``share_loop_a``, ``share_loop_b`` and ``share_loop_b_small`` pass.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 10 14 14 16 16 16 14
-
-   * - share
-     - loop
-     - first bundle
-     - beside 1-bundle loops
-     - beside 2-bundle loops
-     - beside 3-bundle loops
-     - others halted
-   * - 50
-     - 2 bundles
-     - even
-     - 50 / 50
-     - 50 / 50
-     - 50 / 50
-     -
-   * - 50
-     - 2 bundles
-     - odd
-     - 9 / 21
-     - 39 / 39
-     - 39 / 37
-     -
-   * - 50
-     - 3 bundles
-     - even
-     - 50 / 50
-     - 50 / 50
-     - 50 / 50
-     -
-   * - 50
-     - 3 bundles
-     - odd
-     - 43 / 50
-     - 50 / 50
-     - 50 / 50
-     -
-   * - 50
-     - 4 bundles
-     - even
-     - 50 / 50
-     - 50 / 50
-     - 50 / 50
-     -
-   * - 50
-     - 4 bundles
-     - odd
-     - 38 / 50
-     - 44 / 50
-     - 44 / 50
-     -
-   * - 64
-     - 2 bundles
-     - even
-     - 63 / 64
-     - 64 / 64
-     - 64 / 64
-     - 64 / 64
-   * - 64
-     - 2 bundles
-     - odd
-     - 21 / 21
-     - 32 / 42
-     - 42 / 42
-     - 42 / 42
-   * - 64
-     - 3 bundles
-     - even
-     - 64 / 63
-     - 62 / 63
-     - 62 / 62
-     - 64 / 63
-   * - 64
-     - 3 bundles
-     - odd
-     - 48 / 48
-     - 64 / 64
-     - 63 / 64
-     - 64 / 64
-   * - 64
-     - 4 bundles
-     - even
-     - 64 / 64
-     - 64 / 64
-     - 64 / 64
-     - 64 / 64
-   * - 64
-     - 4 bundles
-     - odd
-     - 51 / 51
-     - 64 / 64
-     - 64 / 64
-     - 64 / 64
-
-Seventeen of the 42 loop programs of the large build and 13 of the small
-build's were short. Over a two-bundle loop from an odd bundle thread 0
-took 10.0 dispatches a window from one ``tnow`` to the next at 50 slots
-beside one-bundle loops, and 42.6 alone at 64. The mix met every share on
-the large build, and on the small build thread 0 (57 slots, a three-bundle loop
-closed by ``jmp`` from an odd bundle) was short in 13 of its 1,563 windows,
-with 55 at the fewest.
-
-On the present RTL, whose fetch unit reads owed threads first and pairs of
-bundles at either alignment, every one of the 42 loop programs of each
-build met its share, case A gave 50 of 50 and case B 64 of 64 at either
-alignment, and the mix was short in none of its 12,484 thread windows on
-the large build and none of its 4,650 on the small build. The two tests and
-the three cases pass. Case ``share_loop_jumps``, a thread alone at 64 in a
-five-bundle loop whose jumps go to rows of their own, one of them to
-another jump, plays late because fetch remembers one taken branch per
-thread, and is listed in ``dv/known_failing.txt``.
+Case ``share_loop_jumps`` runs a thread alone at 64 in a five-bundle loop
+whose jumps go to rows of their own, one of them to another jump. It plays
+late because fetch remembers one taken branch per thread, and it is listed
+in ``dv/known_failing.txt``.
 
 Design review
 =============
 
-Every test and run named in the checked-by column of the design review
-table is a test of ``make test`` or a proof of ``make formal``, and their
-results are those of Results. ``target/feedback-spent-full`` is the one
-that fails, as listed in ``dv/known_failing.txt``.
+Every test named in the checked-by column of the Design review tables is
+a test of ``make test``, a proof of ``make formal`` or a bound checker that
+runs in the tests, and every run named there is a target of the layout
+(``make pnr-<run>``, ``make corners-<run>`` or ``make pins-small``). Of
+these tests, ``target/feedback-spent-full`` and ``case/share_loop_jumps``
+fail, as listed in ``dv/known_failing.txt``. The rows of the flux lane
+review name no test, because the flux lanes are not built.
 
 Cover points
 ============
@@ -2167,6 +1874,23 @@ after each program (``marks seen so far``).
      - testbench ``c_random_stream_stall``, ``c_random_reset_busy``,
        ``c_random_abort_busy``
      - random seeds
+   * - A commit that moves a source of a playing lane, a commit that
+       reloads the gate from the old source's word, the gate closing after a
+       full drain, a reload by a source word alone, and a clip
+     - ``tmg_pd_chk`` ``c_source_moved``, ``c_old_source_reload``,
+       ``c_gate_close``, ``c_xt_reload``, ``c_clip``
+     - ``dv/unit/pd``, cases ``pd_commit_move``, ``pd_commit_wake``,
+       ``pd_flat_top`` and ``pd_clip``
+   * - Word and pre-cursor selects of a source that differ
+     - ``tmg_xt_chk`` ``c_select_differs``
+     - ``dv/unit/pd``
+   * - A ``PD_COMMIT`` write taken right after the response to a write, a
+       clip in the cycle in which its clear acts, and a refused source
+       write
+     - ``tmg_host_chk`` ``c_commit_after_response``, ``tmg_host_pd_chk``
+       ``c_clip_in_clear``, ``c_refused``
+     - directed ``pd_commit_idle``, cases ``pd_clip_timing`` and
+       ``pd_refused_source``
    * - A record dropped by the full result FIFO while the stream is stalled,
        and an illegal bundle
      - testbench ``c_random_result_overflow``, ``c_random_illegal``
@@ -2175,144 +1899,90 @@ after each program (``marks seen so far``).
 Results
 =======
 
-The figures below come from one run of ``bash .ci/run`` on a clean clone of
-commit 0e8c1a6, the RTL of the predistorter's closure, with an empty
-``HOME``, on eight cores shared with layout and equivalence runs. It exited
-2 after 46 minutes, for two reasons that later commits removed. Lint,
-elaboration, ``make test`` and ``make formal`` passed.
+The figures of this section were measured on this revision, one test or
+target at a time, each by the test or make target named. Where a figure needs a
+run that was not made on this revision, the target that gives it is named
+instead.
 
 Tests
 -----
 
-``make test`` ran 288 tests: 12 unit testbenches, 78 top-level cases, 25
-directed tests on each build, 141 random seeds, the model's own checks and
-six measured targets. 287 passed. ``target/feedback-spent-full`` failed as
-listed in ``dv/known_failing.txt``. With shares summing to 64 a woken
-thread that has spent its share gets its pulse 88 cycles after the last
-ADC word, against 48, the latest of its eight window phases. The other
-measured figures are those of the README, and the directed tests
-``mem_rate`` of both builds move each 256-beat burst in 255 cycles from
-first to last beat. Under the coverage simulator the directed tests
-``imem_edges`` and ``abort_weights`` of both builds failed. Each read the
-cycle of a write handshake after waking on the testbench's handshake
-event, and that simulator ran the woken process after the edge's updates,
-so it took the next cycle. Commit 82217eb takes the cycle and timebase that
-the driver records at the edge, and the four runs then passed in both
-simulators. ``make coverage`` reached 99.6% of the lines (3,932 of 3,948)
-and 97.7% of the branches (885 of 906), counting the data of those four
-runs, and hit 73 of 73 cover points. ``make formal`` passed its 16 proofs.
-``make mutants`` killed 32 of the 34 rows and waived row 02. Row 03
-survived, because the fetch unit's registered answers leave the reset value
-of its error flag unobservable, and commit f31871b waives it with that
-reason. No complete run of ``bash .ci/run`` was made on the commits after
-these two fixes before this text was written.
+``make test`` runs 324 tests: 12 unit testbenches, 100 top-level cases, 25
+directed tests on each build, 153 random seeds, the model's own checks and
+eight measured targets. Two are listed in ``dv/known_failing.txt``:
+``target/feedback-spent-full`` and ``case/share_loop_jumps``. No complete
+``make test`` was run on this revision. The following tests were run, and
+each passed but the two listed:
 
-On commit 9f0fd99, before the predistorter's closure, the same run exited 0
-after 34 minutes with 252 tests, of which 251 passed, 99.2% of the lines,
-98.0% of the branches and 66 of 66 cover points, and ``make mutants``
-killed 33 of the 34 rows.
+* all 12 unit testbenches;
+* 74 top-level cases, which are every case named in the Design review
+  tables (every ``pd_*`` and ``load_*`` case among them) and every case of
+  Readout tone frames;
+* the 18 directed tests named in the Design review tables, on both builds;
+* the 12 seeds tagged ``frames``;
+* the model's own checks (115);
+* all eight measured targets.
 
-On commit 1f2ac0b, before the cases and checks of the requests that meet
-on the predistorter, the exact ``CLIP`` timing, the two new proofs and the
-lint of the testbenches, the same run exited 0 after 33 minutes with 242
-tests, of which 241 passed, 99.1% of the lines and 98.0% of the branches.
+These are 143 tests.
 
-On release 1.0 (commit 9f55fb3) the same run exited 0 after 33 minutes
-with 198 tests, of which 197 passed, 99.3% of the lines, 98.0% of the
-branches and 47 of 47 cover points.
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
 
-Five of these tests come from a check of the design review table: the
-top-level cases ``queue_reserve``, ``unmute_mid_pulse`` and
-``slot_same_word``, the directed test ``loop_share`` and directed case 5 of
-``dv/unit/sched``.
+   * - test
+     - figure
+   * - ``target/feedback``
+     - 39 cycles from the last ADC word to the first DAC word with every
+       thread busy, 46 for the last of eight simultaneous wakes, and 47 for
+       the last of eight that each run ``wait`` and ``brr``
+   * - ``target/feedback-spent``
+     - 39 cycles for a woken thread without share, shares summing to 56,
+       the latest of eight window phases
+   * - ``target/feedback-spent-full``
+     - 88 cycles for a woken thread that has spent its share of 8, shares
+       summing to 64, the latest of eight window phases (known failing)
+   * - ``target/share``
+     - no thread window below its share (0 of 43,764), at most 2 cycles
+       from an event to the first dispatch with up to two wakes at once,
+       and 1 to 8 cycles for the first to eighth of eight wakes at once
+   * - ``target/share-loops``, ``target/share-loops-small``
+     - see Share of threads in loops
+   * - ``target/purity``
+     - see Purity with the predistorter
+   * - ``target/pd-worth``
+     - see Worth on a modelled line
+   * - ``directed/mem_rate``, ``directed-small/mem_rate``
+     - every 256-beat burst, written and read on each memory, moves its
+       last beat 255 cycles after its first
 
-The model and the encoder were later corrected to the manual on loads on
-``sync_i``, the first cycle of a timer, execution past the last bundle and
-instruction memory that was never loaded, and six top-level cases were
-added for them (``sync_arm_acts``, ``sync_arm_disarm``,
-``sync_disarm_acts``, ``sync_load_write``, ``timer_first_fire`` and
-``imem_wrap``). After this change the model's checks passed (73), and
-all 36 top-level cases, the 16 directed tests on each build and ten random
-seeds (``large-301-load``, ``large-307-load-abort``,
-``large-500-load-host``, ``small-302-load``, ``small-312-load``,
-``large-2``, ``large-16-abort``, ``small-14-abort``, ``large-210-illegal``
-and ``small-201-overflow``) passed in the simulator, 78 runs in one make
-call. The encoded cases and the model's
-expected values of the 30 older cases, of the first program of all 120
-seeds and of the four feedback programs of the measured targets were the
-same before and after the change. The other 110 seeds, the unit
-testbenches, the measured targets, coverage, formal and mutants were not
-run again.
+``make power`` gives the flop toggles of idle and busy lanes and their
+``report_power`` figures, and was not run on this revision.
 
 Random seeds
 ------------
 
-``dv/tests/random_seeds.txt`` holds 120 seeds, 60 a build. Of each build's
-60, 19 are untagged, 13 are tagged ``load``, 11 ``host``, 4 both, 7
-``overflow`` and 6 ``illegal``. Six a build are cut by a reset and eleven
-by an abort, and every one of them is compared with the model after the
-cut as well, within the limits given under Random programs. All 120 passed
-in the run above.
+``dv/tests/random_seeds.txt`` holds 153 seeds, 77 of the large build and 76
+of the small one. Each build has 19 untagged seeds, 13 tagged ``load``, 11
+``host``, 4 both, 7 ``overflow``, 6 ``illegal``, 6 ``rate`` and 6
+``frames``, and the large build has 5 tagged ``pd`` and the small one 4.
+Fifteen a build are cut by an abort and nine by a reset, and each of these
+is compared with the model after the cut as well, within the limits given
+under Random programs. Seeds ``407-host``, ``408-host``,
+``409-host-abort`` and ``410-host-reset`` of each build carry the
+instruction memory and ``BANK_SEL`` bursts and the read-back of the
+``host`` tag.
 
-Seeds ``407-host``, ``408-host``, ``409-host-abort`` and ``410-host-reset``
-of each build carry the instruction memory and ``BANK_SEL`` bursts and the
-read-back of the ``host`` tag. On eight cores shared with other runs, a
-seed takes 11 to 15 seconds on the small build and 20 to 28 seconds on the
-large build.
-
-Eight seeds were added later for forward loads on sounding lanes
-(``large-310-load``, ``large-315-load``, ``large-318-load``,
-``large-321-load``, ``small-310-load``, ``small-312-load``,
-``small-313-load`` and ``small-315-load``). The ``load_sounding`` knob also
-changed the programs of 14 of the 26 older seeds tagged ``load``. See
-Forward loads on sounding lanes for their results.
-
-The seeds found the following faults, each of which is now fixed:
-
-* The model unmuted a lane when only one of two raised fault bits was
-  cleared, and placed a bank swap on an idle word with a pulse starting in
-  the next two words (the manual was made exact on the second point).
-* An abort that acts in the cycle in which an output lane's queue has an
-  entry on its release port left the scheduler's credit count of that
-  queue one too low, because the lane returned the entry's credit in the
-  next cycle. The lane now returns no credit for such an entry, and the
-  scheduler's checker flags a credit freed for an entry it did not count
-  (``a_free_counted``). Seeds ``small-14-abort``, ``small-405-host-abort``
-  and ``large-306-load-abort`` found it.
-* The first load seeds found that the manual read two ways for a forward
-  load that makes a queued entry late on a sounding lane. It now says that
-  the lane mutes as for any late entry.
-* The first overflow seeds found that the manual did not say whether the
-  record offered on a stalled stream is one of the FIFO's 64. It is not,
-  and the manual says so.
-
-Forward loads on sounding lanes
--------------------------------
-
-After ``load_sounding`` was added, the 8 new seeds and the 26 older seeds
-tagged ``load`` were run one by one in the simulator (``make
-build/test/random/<seed>.result``), and in 21 of the 34 the model has a
-load's late entry muting a sounding lane in the words computed before the
-load. Against the manual as it then stood, which muted from the late
-entry's word, or from the word after the fault was found when that word
-had passed, 14 of them failed on one word a lane. The model muted from the
-word of cycle L + 1 and the design from L + 2. Case ``load_late_sounding``
-showed the same on four lanes at once. Case ``late_backlog`` queues ten
-entries for one word on a playing lane, two more than the slack lets the
-queue release on time, without a load. The two late ones leave the queue
-in cycle 438, before their word reaches the DAC in cycle 450, and the
-design muted the lane from the word of cycle 440, where the manual muted
-it from 450.
-
-The design mutes a lane from the word output two cycles after a late entry
-leaves the queue, whatever the entry's word. Muting early only silences
-words of a run that has already failed, so the interface manual now states
-this timing and the model follows it (``LATE_MUTE_DELAY`` of 2). The 14
-seeds, the four other new seeds and both cases were then run again and all
-passed, and the model's checks passed (63).
-
-The run of ``.ci/run`` above came after this change and ran every seed and
-case, and its coverage run hit ``c_random_load_mute``.
+A forward load that makes a queued entry late on a sounding lane mutes the
+lane from the word output two cycles after the entry leaves the queue, as
+for every late entry, and the model follows that rule
+(``LATE_MUTE_DELAY`` of 2). The seeds tagged ``load`` place such loads with
+probability ``load_sounding``, and case ``load_late_sounding`` places one
+on four lanes at once. Case ``late_backlog`` queues ten entries for one
+word on a playing lane, two more than the slack lets the queue release on
+time, without a load. The two late ones leave the queue in cycle 438, and
+the lane mutes from the word of cycle 440, before their word reaches the
+DAC in cycle 450. The coverage point ``c_random_load_mute`` marks such a
+mute in a random program.
 
 Formal
 ------
@@ -2371,9 +2041,7 @@ for group 0, each load of the release register fall in a cycle with the
 group's enable high, and that a group whose enable was low keeps its valid
 bits, late flags and entries, and group 0 also the late flags and entries
 of the release register. The gate can then remove only edges in which
-nothing changes, so the properties above hold for the gated queue. With
-these assertions the four tasks passed with the depths of the table
-(about 9 s, 4 s, 57 s and 92 s).
+nothing changes, so the properties above hold for the gated queue.
 
 The order properties need every inserted time to lie within a quarter of
 the range of every queued time, since the rule orders times further apart
@@ -2465,57 +2133,43 @@ The properties of both proofs are also concurrent assertions in
 ``tmg_xt_chk`` and ``tmg_host_pd_chk``, so simulation checks them too, with
 one exception. The checker asserts the fields that a taken write stores,
 but not that the other fields of the set stay unchanged, which only the
-proof shows. The three-lane task of each proof was also run on copies of
-its unit with one fault put in by hand, and failed with a counterexample
-for each of them. In the crossbar these were the pre-cursor sample taken
-through the word select, the register loaded only on a nonzero word, the
-lane number compared on two bits and the flag stuck at one. In the
-registers there were seven faults of the refusal, the decode, the field
-placement and the clip rule. The six tasks took 4 to 143 seconds each.
-These runs, and the results of the six proofs in the table above, are of
-the harnesses and units of commit 9f0fd99, before the crossbar's source
-flag and before the register unit held a commit and gave its pulse in the
-handshake cycle.
+proof shows.
 
 Coverage
 --------
 
-``make coverage`` runs every test of ``make test`` but the model's checks
-and the measured targets again under Verilator, with one model of the top
-level for each build. In the run above its 192 tests passed, and the
-counted RTL reached 3586 of 3611 lines (99.3%) and 800 of 816 branches
-(98.0%). All 47 cover points were hit: the 13 of the bound checkers and
-the 34 of the random programs. No line is excluded.
-The lowest files are ``tmg_ram_sp.sv`` (3 of 4 branches) and
-``tmg_nco.sv`` (20 of 22 branches).
+``make coverage`` runs the 315 tests of ``make test`` other than the
+model's checks and the measured targets again under Verilator, with one
+model of the top level for each build. The counted RTL is every file of
+``rtl/tmg_common.f`` but the package and the bound checkers, and no line is
+excluded (``dv/coverage_exclude.txt`` holds no range). There are 73 cover
+points: 28 in the bound checkers, 3 in the frame unit's testbench and 42 of
+the random programs. The line and branch figures and the cover points hit
+are written to ``build/coverage/report.txt`` by ``make coverage``, which
+was not run on this revision.
 
 The model is compiled at ``-O0`` in 16 files, four at a time, so that each
 compiler stays under about a gigabyte and both builds' models can be built
-side by side. At ``-O0`` a seed runs about as fast as in the simulator. The
-testbench's mark of a due cover hit is an automatic variable, because
-Verilator runs the initializer of a static one once, and the loop over due
-marks then spun without advancing time.
+side by side. The testbench's mark of a due cover hit is an automatic
+variable, because Verilator runs the initializer of a static one once, and
+the loop over due marks would then spin without advancing time.
 
 Mutants
 -------
 
-The table holds 30 rows. The rule of the draw gives 15 control and 15
-datapath rows. 16 are on control lines and 14 on datapath lines, because
-row 04, a datapath line, was replaced by a control line.
-``make mutants`` killed 29 of them, and row 02 survived, waived with its
-reason in the table. Rows 04, 08 and 10 left the table because their lines
-were rewritten, and rows 31 to 33 were drawn in their place. Row 06, waived
-earlier as equivalent without a proof, is killed by the blocked-head case
-of ``dv/unit/tq``, because it is not equivalent after a timebase load.
+``dv/mutants/table.csv`` holds 34 rows on 12 units, 32 active and two
+waived with their reasons (rows 02 and 03), the most that the table allows.
+The Mutants manual gives the draw and the rows that left the table. Every
+unit with a row is in ``MUTANT_UNITS``, so ``make mutants`` runs all 34 and
+prints the kills. It was not run on this revision.
 
 Formal and elaboration
 ----------------------
 
-``make formal`` passed the ten proofs of release 1.0 in the table under
-Formal. The six crossbar and register proofs were added later, and one
-``make formal`` with all sixteen proofs then passed, in 5.6 minutes. ``make
-elab`` passed on both builds. It warns, on each of the 85 registers in each
-build whose value reaches a clock-gate enable, that the register clocks
-registers of the same edge, because the check takes the gate wrapper as a
-black box and cannot see its latch. Simulation of the gated lanes and
-memories is bit-exact against the model.
+``make formal`` ran its 16 proofs on this revision with the results of the
+table under Formal. ``make elab`` passes on both builds. It warns on 195
+registers in each build, most of them registers whose value reaches a
+clock-gate enable, that the register clocks registers of the same edge,
+because the check takes the gate wrapper as a black box and cannot see its
+latch. Simulation of the gated lanes and memories is
+bit-exact against the model.
