@@ -98,12 +98,17 @@ endef
 UNIT_VECTORS = $(if $(wildcard dv/unit/$(1)/vectors.py),mkdir -p $(2) && python3 dv/unit/$(1)/vectors.py $(abspath $(2)) $(SEED) &&)
 UNIT_PLUSARGS = $(if $(wildcard dv/unit/$(1)/vectors.py),+vectors=$(abspath $(2)))
 
+# a unit testbench that draws its own stimulus takes the seed from +seed. seed
+# 1 is the default of every one of them, so it goes without the plusarg and
+# the testbenches that then take the simulator's seed keep their stimulus.
+UNIT_SEED = $(if $(filter-out 1,$(SEED)),+seed=$(SEED))
+
 $(TEST_DIR)/unit/%.result: FORCE
 	@mkdir -p $(@D)
 	@status=0; test -f dv/unit/$*/tb.f || { echo "dv/unit/$*/tb.f not found" > $(@:.result=.log); status=1; }; \
 	if [ $$status -eq 0 ]; then \
 	  { $(call UNIT_VECTORS,$*,$(@D)/$*) $(call SIM_UNIT,dv/unit/$*/tb.f,tmg_$(patsubst tmg_%,%,$*)) \
-	    $(call UNIT_PLUSARGS,$*,$(@D)/$*); } > $(@:.result=.log) 2>&1 || status=$$?; \
+	    $(call UNIT_PLUSARGS,$*,$(@D)/$*) $(UNIT_SEED); } > $(@:.result=.log) 2>&1 || status=$$?; \
 	fi; \
 	$(JUDGE)
 
@@ -427,7 +432,7 @@ $(COV_DIR)/%.result: ERROR_LINE = ^(\[[0-9]+\] )?%(Error|Fatal)|^(ERROR|FATAL)\b
 $(COV_DIR)/unit/%.result: $(COV_DIR)/top.clean FORCE
 	@rm -rf $(COV_DIR)/unit/$* && mkdir -p $(@D)
 	@status=0; { $(call UNIT_VECTORS,$*,$(COV_DIR)/unit/$*/vectors) SEED=$(SEED) $(COV_SIM) $(COV_DIR)/unit/$* \
-	  -f dv/unit/$*/tb.f --top tb $(call UNIT_PLUSARGS,$*,$(COV_DIR)/unit/$*/vectors); } \
+	  -f dv/unit/$*/tb.f --top tb $(call UNIT_PLUSARGS,$*,$(COV_DIR)/unit/$*/vectors) $(UNIT_SEED); } \
 	  > $(@:.result=.log) 2>&1 || status=$$?; \
 	$(JUDGE)
 

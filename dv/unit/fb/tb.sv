@@ -529,7 +529,10 @@ module tb
   end
 
   initial begin
-    void'($urandom(SEED));
+    int seed;
+    // +seed=n draws from SEED + n - 1, so seed 1 keeps the fixed stimulus
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(SEED + seed - 1));
     errors = 0;
     timers_fired = 0;
     timers_fired_by_load = 0;

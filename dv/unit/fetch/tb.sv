@@ -378,15 +378,18 @@ module tb;
   end
 
   initial begin
+    int seed;
+    // +seed=n moves every seed below by n - 1, so seed 1 keeps the fixed ones
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
     errors = 0;
     pops = 0;
     busy_cycles = 0;
     head_cycles = 0;
     multi_swaps = 0;
     foreach (SEEDS[i]) begin
-      run_seed(SEEDS[i]);
+      run_seed(SEEDS[i] + seed - 1);
       $display("seed %0d done, thread 0 head ready in %0d of %0d cycles, %0d multiple swaps",
-               SEEDS[i], head_cycles, busy_cycles, multi_swaps);
+               SEEDS[i] + seed - 1, head_cycles, busy_cycles, multi_swaps);
     end
     wait (share_done_large && share_done_small);
     errors += share_errors_large + share_errors_small;

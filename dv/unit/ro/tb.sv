@@ -666,10 +666,13 @@ module tb;
   end
 
   initial begin
+    int seed;
     logic [AXI_DATA_W-1:0] rdata;
     logic [TIME_W-1:0] base;
     logic [TIME_W-1:0] next_start;
-    void'($urandom(SEED));
+    // +seed=n draws from SEED + n - 1, so seed 1 keeps the fixed stimulus
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(SEED + seed - 1));
     errors = 0;
     op_order = 0;
     results_seen = 0;

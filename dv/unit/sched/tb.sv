@@ -1353,6 +1353,9 @@ module tb;
     int before_share;
     int before_ahead;
     int before_reserved;
+    int seed;
+    // +seed=n moves every seed below by n - 1, so seed 1 keeps the fixed ones
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
     errors = 0;
     checked_windows = 0;
     woken_checked = 0;
@@ -1428,10 +1431,10 @@ module tb;
       if (errors != before_errors) $display("  directed %0d failed", test);
     end
     foreach (SEEDS[i]) begin
-      run_seed(SEEDS[i]);
+      run_seed(SEEDS[i] + seed - 1);
       $display(
           "seed %0d done: %0d steady windows, %0d wakes, %0d dispatches, %0d waits, %0d brr, %0d kills, %0d overflows",
-          SEEDS[i], checked_windows, woken_checked, count_dispatch, count_wait, count_brr,
+          SEEDS[i] + seed - 1, checked_windows, woken_checked, count_dispatch, count_wait, count_brr,
           count_kill, count_overflow);
       $display("  %0d cycles with several completions, %0d new wakes served first",
                count_multi_done, count_fresh_first);
