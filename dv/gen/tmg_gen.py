@@ -73,6 +73,12 @@ KNOBS = {
     "rate_clear": 0.8,           # a commit next to a fault clear
     "tone_ops": 0,               # frame operations of the reader on a window's tones, per window
     "tone_groups": (1, 3),       # groups of them around one window
+    "tone_crowd": 0,             # a crowd of changes of one tone in one word, per window
+    "tone_threads": 0,           # a change of a window's tone issued by another thread
+    "burst_extra": 0,            # entries a word past the generator's own limit on a readout lane
+    "chain": 0,                  # single-word windows back to back, per readout lane
+    "chain_windows": (17, 20),   # windows in a chain
+    "loop_branches": 0,          # a loop with several taken branches a pass
 }
 
 # knobs that a tag in a seed's name sets, as in large-200-overflow
@@ -86,6 +92,9 @@ PROFILES = {
     "pd": {"pd": 1.0},
     "rate": {"pd": 1.0, "rate": 1.0, "collision": 0.3, "collision_clear": 0.9},
     "frames": {"tone_ops": 0.9, "windows": (2, 4), "late_acquire": 0},
+    "tones": {"tone_ops": 0.9, "windows": (1, 3), "late_acquire": 0, "tone_crowd": 0.6,
+              "tone_threads": 0.4, "burst_extra": 2, "chain": 0.7},
+    "loops": {"loop": 1.0, "loop_branches": 0.9},
 }
 
 IMEM_BASE = 0x0000_0000
@@ -174,16 +183,23 @@ class Generator:
         entries[thread] = entries.get(thread, 0) + count
         return sum(max(0, n - 2) for n in entries.values()) <= self.shared
 
+    def fits(self, lane, counts):
+        """Room for count more entries of each thread together."""
+        entries = dict(lane.entries)
+        for thread, count in counts.items():
+            entries[thread] = entries.get(thread, 0) + count
+        return sum(max(0, n - 2) for n in entries.values()) <= self.shared
+
     def add_entry(self, lane, thread, sample):
         lane.entries[thread] = lane.entries.get(thread, 0) + 1
         lane.words.append(sample // 8)
 
-    def burst_ok(self, lane, samples):
+    def burst_ok(self, lane, samples, extra=0):
         moved = sorted(lane.words + [s // 8 for s in samples])
         for i in range(len(moved)):
             for j in range(i, len(moved)):
                 span = moved[j] - moved[i] + 1
-                if span <= 16 and j - i + 1 > 2 * span + 4:
+                if span <= 16 and j - i + 1 > 2 * span + 4 + extra:
                     return False
         return True
 
@@ -288,6 +304,56 @@ class Generator:
                                    f"at T{{late}}")
                 self.add_entry(lane, thread, 0)
                 self.marks.append(("late_acquire", 0, -1))
+            if self.knobs["chain"]:
+                self.plan_chain(r, thread, accepted)
+
+    # Single-word windows back to back after the lane's other windows, from
+    # every thread, since the queue has to hold all of them at once. An
+    # acquire leaves the queue 16 cycles ahead of its word, so seventeen of
+    # them fill every place that the lane keeps for open and accepted
+    # windows. No thread has more than six acquires on one tone, to stay
+    # clear of the seventh outstanding.
+    def plan_chain(self, r, reader, accepted):
+        rng = random.Random(f"{self.seed}-chain-{r}")
+        if rng.random() >= self.knobs["chain"]:
+            return
+        lane = self.ro_lanes[r]
+        counts = {}
+        for window in accepted:
+            for k in range(8):
+                if (window["mask"] >> k) & 1:
+                    counts[(reader, k)] = counts.get((reader, k), 0) + 1
+        w0 = accepted[-1]["m"] + 8 * rng.randint(16, 60)
+        low, high = self.knobs["chain_windows"]
+        chain = []
+        for n in range(rng.randint(low, high)):
+            length = 1 if n < low or rng.random() < 0.5 else rng.randint(2, 4)
+            for _ in range(40):
+                issuer = rng.randrange(self.n_thr)
+                # the acquire's text names a range of tones
+                width = 1 if rng.random() < 0.7 else 2
+                first = rng.randrange(9 - width)
+                tones = list(range(first, first + width))
+                if all(counts.get((issuer, k), 0) < 6 for k in tones) \
+                        and self.room(lane, issuer) and self.burst_ok(lane, [w0]):
+                    break
+            else:
+                break
+            for k in tones:
+                counts[(issuer, k)] = counts.get((issuer, k), 0) + 1
+            window = {"w0": w0, "m": w0 + 8 * (length - 1), "len": length,
+                      "mask": sum(1 << k for k in tones), "row": rng.randint(0, 127 - length),
+                      "thread": issuer, "nowake": rng.random() < 0.3, "lane": r}
+            window["text"] = self.acquire_text(window)
+            self.threads[issuer]["pre"].append(window["text"])
+            self.add_entry(lane, issuer, w0)
+            chain.append(window)
+            w0 = window["m"] + 8
+        accepted += chain
+        if chain:
+            self.shots[r].append((chain[0]["w0"] - 16, rng.randint(0, 255)))
+        if len(chain) > 1:
+            self.marks.append(("adjacent_windows", chain[1]["m"] + 8 * 14, -1))
 
     def tone_range(self):
         if self.knobs["all_tones"] and self.rng.random() < self.knobs["all_tones"]:
@@ -309,6 +375,7 @@ class Generator:
     # to leave the reader room in its queue.
     def plan_tone_ops(self):
         rng = random.Random(f"{self.seed}-frames")
+        crowd = random.Random(f"{self.seed}-crowd")
         for r, thread in enumerate(self.readers):
             lane = self.ro_lanes[r]
             info = self.threads[thread]
@@ -326,14 +393,57 @@ class Generator:
                     continue
                 for _ in range(rng.randint(*self.knobs["tone_groups"])):
                     group = self.tone_group(rng, window)
-                    samples = [t for t, _ in group]
-                    if not self.room(lane, thread, len(group)) or not self.burst_ok(lane, samples):
-                        continue
-                    for t, tone in group:
-                        self.add_entry(lane, thread, t)
-                        line = self.tone_op(rng, r, tone, t)
-                        at = info["pre"].index(window["text"]) + rng.randint(0, 1)
-                        info["pre"].insert(at, line)
+                    ops = [(t, tone, self.tone_issuer(crowd, thread)) for t, tone in group]
+                    if self.ops_fit(lane, ops):
+                        self.place_tone_ops(rng, r, window, ops)
+                if self.knobs["tone_crowd"] and crowd.random() < self.knobs["tone_crowd"]:
+                    ops = self.crowd_group(crowd, window, thread)
+                    while len(ops) > 2 and not self.ops_fit(lane, ops):
+                        ops.pop()
+                    if self.ops_fit(lane, ops):
+                        self.place_tone_ops(crowd, r, window, ops)
+
+    def tone_issuer(self, rng, reader):
+        if self.knobs["tone_threads"] and rng.random() < self.knobs["tone_threads"]:
+            return rng.randrange(self.n_thr)
+        return reader
+
+    def ops_fit(self, lane, ops):
+        counts = {}
+        for _, _, issuer in ops:
+            counts[issuer] = counts.get(issuer, 0) + 1
+        return self.fits(lane, counts) \
+            and self.burst_ok(lane, [t for t, _, _ in ops], self.knobs["burst_extra"])
+
+    def place_tone_ops(self, rng, r, window, ops):
+        """Changes of a window's tones, beside its acquire in the program of
+        the thread that issues it, and at the end of another thread's
+        program so far."""
+        owner = self.threads[window["thread"]]
+        for t, tone, issuer in ops:
+            self.add_entry(self.ro_lanes[r], issuer, t)
+            line = self.tone_op(rng, r, tone, t)
+            if issuer == window["thread"]:
+                at = owner["pre"].index(window["text"]) + rng.randint(0, 1)
+                owner["pre"].insert(at, line)
+            else:
+                self.threads[issuer]["pre"].append(line)
+
+    def crowd_group(self, rng, window, reader):
+        """Changes of one tone in one word, most often the window's first:
+        several at the acquire's own sample from threads on either side of
+        the reader in queue order, and more at other samples of that word."""
+        tones = [k for k in range(8) if (window["mask"] >> k) & 1]
+        tone = rng.choice(tones)
+        if rng.random() < 0.7:
+            word, at = window["w0"], window["t"]
+        else:
+            word = window["w0"] + 8 * rng.randint(0, window["len"] - 1)
+            at = word + rng.randint(0, 7)
+        ops = [(at, tone, rng.randrange(self.n_thr)) for _ in range(rng.randint(2, 4))]
+        ops += [(word + rng.randint(0, 7), tone, rng.choice((reader, rng.randrange(self.n_thr))))
+                for _ in range(rng.randint(1, 4))]
+        return ops
 
     def tone_group(self, rng, window):
         """(sample, tone) pairs of one group of frame operations."""
@@ -407,6 +517,9 @@ class Generator:
                 # the branch resolves on the thread's last window of its tone
                 tones = [k for k in range(8) if (window["mask"] >> k) & 1
                          and not any((w["mask"] >> k) & 1 for w in accepted[n + 1:])]
+                # a window of another thread leaves the reader nothing to wait for
+                if window["thread"] != thread:
+                    continue
                 if not tones or not self.chance("brr"):
                     continue
                 if last_m is not None and window["m"] < last_m + 8 * 24:
@@ -636,7 +749,7 @@ class Generator:
         count = len([at for at, _ in own if at is not None])
         if not self.room(lane, thread, count) or not lane.free(start, end):
             return
-        if partner is not None and not self.room(lane, partner, len(partner_lines)):
+        if partner is not None and not self.fits(lane, {thread: count, partner: len(partner_lines)}):
             return
         if not self.burst_ok(lane, samples):
             return
@@ -692,13 +805,49 @@ class Generator:
         frame = rng.randrange(16)
         amp = rng.randint(-20000, 20000)
         step = rng.randint(-3000, 3000)
-        self.threads[thread]["pre"] += [
+        lines = [
             f"frame L{lane.index}.f{frame} freq {self.frequency()} MHz phase 0 at T{words(start)}",
             f"mov r1 {count}", f"mov r3 {amp}", f"tadd {words(start)[1:]}",
             f"t{thread}loop: play L{lane.index}.f{frame} env {env['name']} amp r3 len {length} at T+0",
             f"add r3 r3 {step}", f"tadd {words(period)[1:]}", "sub r1 r1 1",
             f"bne r1 r0 t{thread}loop"]
-        self.threads[thread]["loop"] = True
+        info = self.threads[thread]
+        if self.knobs["loop_branches"]:
+            turns = random.Random(f"{self.seed}-loop-{thread}")
+            if turns.random() < self.knobs["loop_branches"]:
+                body, cost = self.loop_turns(turns, thread)
+                lines[6:6] = body
+                info["loop_lines"] = len(lines)
+                info["loop_cost"] = count * (5 + cost) + 6
+        info["pre"] += lines
+        info["loop"] = True
+
+    # Taken branches inside a loop pass, each piece falling through to the
+    # next: a jump over a bundle, a jump to a jump that jumps back to a jump,
+    # a forward branch that is always taken against its prediction, and a
+    # branch to itself that is never taken. Bundles that a jump skips and
+    # those behind a mispredicted branch are illegal, so a thread that runs
+    # one faults. Returns the lines and the dispatch cost of a pass.
+    def loop_turns(self, rng, thread):
+        lines, cost = [], 0
+        kinds = ["jump", "hop", "forward", "self"]
+        for k, kind in enumerate(rng.sample(kinds, rng.randint(2, 4))):
+            label = f"t{thread}j{k}"
+            if kind == "jump":
+                lines += [f"jmp {label}", self.illegal_line(rng), f"{label}: nop"]
+                cost += 2
+            elif kind == "hop":
+                lines += [f"jmp {label}a", self.illegal_line(rng), f"{label}b: jmp {label}c",
+                          self.illegal_line(rng), f"{label}a: jmp {label}b",
+                          self.illegal_line(rng), f"{label}c: nop"]
+                cost += 4
+            elif kind == "forward":
+                lines += [f"beq r0 r0 {label}", self.illegal_line(rng), f"{label}: nop"]
+                cost += 8
+            else:
+                lines += [f"{label}: beq r1 r0 {label}"]
+                cost += 7
+        return lines, cost
 
     def late_entry(self, thread):
         rng = self.rng
@@ -744,7 +893,7 @@ class Generator:
         return self.layout()
 
     def bundles_before_sleep(self, info):
-        return 1 + len(info["pre"]) + (24 if info.get("loop") else 0)
+        return 1 + len(info["pre"]) + info.get("loop_cost", 24 if info.get("loop") else 0)
 
     # timebase loads, drawn from their own stream so that programs without
     # loads stay as they were
@@ -1428,7 +1577,8 @@ class Generator:
                      if line.startswith(f"acquire r{r} ") and "{late}" not in line]
             counts = [0] * 8
             deferred = set()
-            for index, window in zip(lines, self.windows[r]):
+            own = [w for w in self.windows[r] if w["thread"] == thread]
+            for index, window in zip(lines, own):
                 tones = [k for k in range(8) if (window["mask"] >> k) & 1]
                 if deferred or any(counts[k] >= 7 for k in tones):
                     deferred.add(index)
@@ -1448,7 +1598,7 @@ class Generator:
             if info.get("role") not in ("player", "waiter"):
                 continue
             # the loop's nine lines stay whole, so its dispatch bound holds
-            limit = len(info["pre"]) - (9 if info.get("loop") else 0)
+            limit = len(info["pre"]) - (info.get("loop_lines", 9) if info.get("loop") else 0)
             if rng.random() < self.knobs["illegal_shadow"]:
                 at = rng.randint(0, limit)
                 label = f"t{thread}s"
