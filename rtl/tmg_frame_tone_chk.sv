@@ -131,11 +131,12 @@ module tmg_frame_tone_chk
 
   // The state saved for a tone is its frame state before its first operation of the word. For
   // the first entry of a pair that is the state of the cycle, and its phase is the phase state
-  // at the operation's commit.
+  // at the operation's commit. The antecedent leaves out an abort cycle, because the abort
+  // clears the state at its edge and disable iff reads the abort only after that edge.
   for (genvar j = 0; j < TONES; j++) begin : g_tone
     a_base_state :
     assert property (@(posedge clk) disable iff (!rst_n || host_seq_abort_i)
-        first_op_d[0] && front_tone_i[0] == TONE_W'(j) &&
+        !host_seq_abort_i && first_op_d[0] && front_tone_i[0] == TONE_W'(j) &&
         !(first_op_d[1] && front_tone_i[1] == TONE_W'(j))
         |=> base_valid_q[j] && base_freq_q[j] == $past(
         frame_freq_i[j]

@@ -80,7 +80,7 @@ module tmg_ro_chk
   // result exactly twelve cycles after the last adc word
   for (genvar k = 0; k < TONES; k++) begin : g_tone
     assert property (@(posedge clk) disable iff (!rst_n || host_seq_abort_i)
-        last_tones[LANE_CMD_LEAD][k] |-> ##RESULT_CYCLES ro_fb_result_o[k].valid)
+        !host_seq_abort_i && last_tones[LANE_CMD_LEAD][k] |-> ##RESULT_CYCLES ro_fb_result_o[k].valid)
     else begin
       $error("tone %0d result missing twelve cycles after its last word", k);
       failures++;

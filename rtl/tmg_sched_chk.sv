@@ -349,7 +349,7 @@ module tmg_sched_chk
         sched_host_illegal_o[t] |=> !sched_host_illegal_o[t]);
     a_mload_next :
     assert property (@(posedge clk) disable iff (!rst_n || host_seq_abort_i)
-        done[t] |=> sched_exec_mload_o[t].valid);
+        !host_seq_abort_i && done[t] |=> sched_exec_mload_o[t].valid);
     a_wait_has_event :
     assert property (@(posedge clk) disable iff (!rst_n)
         wait_done[t] |-> pending_q[t] != '0 || fb_sched_event_count_i[t] != '0);
