@@ -73,6 +73,38 @@ at least once.
 The mutant table and ``make mutants`` are described in the Mutants manual
 (Table, Drawing and Running).
 
+Unit testbenches
+================
+
+Each folder of ``dv/unit`` holds the testbench of one unit, ``tmg_<folder>``,
+with its top ``tb`` and a ``tb.f`` that lists the unit's RTL files and bound checkers. A module that
+several units share is checked through the checker of each unit that holds
+it, as it is bound into that unit. The registered host answer
+``tmg_mem_answer`` is checked by the fetch, envelope and readout checkers,
+and the pending-collision buffer ``tmg_frame_collision`` by the checkers of
+the output and readout frame units. ``make unit UNIT=<folder>`` runs one
+testbench and prints its log.
+
+``SEED`` (default 1) selects the random stimulus of every testbench that
+draws one. ``make unit`` passes a ``SEED`` other than 1 to the simulation
+as ``+seed=<SEED>``, and ``make coverage`` does the same. Seed 1 goes
+without the plusarg, so ``make test`` runs the stimulus below.
+
+=============================== ==============================================
+testbench                       stimulus for ``SEED`` n
+=============================== ==============================================
+``frame``, ``nco``, ``tq``      random stimulus from seed n
+``env``, ``mix``                random stimulus from seed n, and from the
+                                simulator's own fixed seed for n = 1
+``fb``, ``ro``                  random stimulus from a fixed seed of the
+                                testbench (7 and 11) plus n - 1
+``fetch``, ``sched``            the testbench's fixed seeds (3, 17 and 2024;
+                                1, 7, 42, 1,234 and 99,991), each plus n - 1
+``pd``, ``pd_sample``           vectors of seeds n to n + 3, written by the
+                                folder's ``vectors.py`` before the simulation
+``exec``                        directed sequences only, the same for every n
+=============================== ==============================================
+
 Random programs
 ===============
 
@@ -89,6 +121,16 @@ at M + 48 words or later, in a part of the program where no other thread
 is busy. The runner refuses a program in which the model gives an on-time
 entry less than 6 cycles of margin, or a late one less than 40 cycles of
 lateness, and reports it as a generator fault.
+
+The generator counts every entry that it places on a lane as queued for
+the rest of the program. It places a group of entries only where the
+lane's queue holds them all, with two entries reserved for each thread and
+the entries of every thread in the group counted together against the
+shared part, so a group that mixes two threads never relies on room that
+one of them alone would leave. No n consecutive words of a lane (n up to
+16) hold more than 2n + 4 entries. The frame operations of a window in seeds
+tagged ``tones`` may fill such words to 2(n + 3), the most that the queue
+releases on time.
 
 A program holds the following.
 
@@ -257,8 +299,40 @@ takes are not set up, to leave the reader room. With ``tone_ops`` at 0 a
 program is the same as without the knob, because these operations are
 drawn from a random stream of their own.
 
-Both tags write ``IRQ_EN`` with random groups in most programs, and
-``irq_o`` is compared at the end of the run. A program in which no group
+The ``tones`` tag (as in ``large-3131-tones``) sets the knobs of ``frames``
+with ``windows`` at 1 to 3 and adds four of its own. With ``tone_threads``
+at 0.4 an operation of a group is issued by a thread drawn at random in
+place of the reader, at the end of that thread's program so far. With
+``tone_crowd`` at 0.6 a window also takes a crowd of changes of one of its
+tones in one word: two to four at one sample from threads drawn at random,
+which fall on either side of the reader in queue order, and one to four at
+other samples of that word from the reader or another thread. In seven
+crowds of ten the word is the window's first and the sample is the
+acquire's own. A crowd that the queue would not hold loses operations,
+down to two. ``burst_extra`` at 2 lets these operations fill n words of
+the lane to 2(n + 3) entries, eight in one word. With ``chain`` at 0.7 a
+readout lane takes a chain of 17 to 20 windows back to back, 16 to 60
+words after its last window, each on one or two tones and issued by a
+thread drawn at random. The first 17 windows are one word long and the rest
+one to four words. Because an ``acquire`` leaves the queue 16 cycles before
+its first word, the chain reaches the 17 windows that a readout lane holds
+open or accepted at once. No thread issues more than six acquires on one
+tone, to stay clear of the seventh outstanding one, and a reader branches
+on no window that another thread issued.
+
+The ``loops`` tag (as in ``large-3208-loops``) puts a counted loop of plays
+into every player thread (``loop`` at 1), and with ``loop_branches`` at 0.9
+adds two to four of the following to each pass, each falling through to
+the next: a ``jmp`` over a bundle, a ``jmp`` to a ``jmp`` that jumps back
+to a third ``jmp``, a forward ``beq r0 r0`` that is always taken against
+its prediction, and a branch to itself that is never taken. The bundles
+that a jump skips and those behind a mispredicted branch are illegal, so a
+thread that runs one faults and the comparison with the model fails. The
+dispatch bound D allows for every pass of the loop, with the fetch that
+each taken branch needs and the flush of each misprediction.
+
+The ``overflow`` and ``illegal`` tags write ``IRQ_EN`` with random groups
+in most programs, and ``irq_o`` is compared at the end of the run. A program in which no group
 other than the predistorter clip is enabled also has ``irq_o`` compared in
 every cycle (see Predistorter in the model).
 
@@ -307,7 +381,7 @@ alone.
      - probability per block of a register operand, an ALU operation in the
        play's bundle, and a compare that skips a play
    * - ``loop``
-     - 0.3
+     - 0.3 (1 with ``loops``)
      - probability per player thread of a counted loop of plays
    * - ``late``, ``late_clear``
      - 0.2, 0.8
@@ -394,9 +468,24 @@ alone.
      - probability of commits next to a collision's mute and next to a
        ``LANE_EN`` drop, and of one next to a fault clear
    * - ``tone_ops``, ``tone_groups``
-     - 0 (0.9 with ``frames``), 1 to 3
+     - 0 (0.9 with ``frames`` or ``tones``), 1 to 3
      - probability per window of frame operations of its reader on its
        tones, and the groups of them wanted
+   * - ``tone_threads``, ``tone_crowd``
+     - 0, 0 (0.4, 0.6 with ``tones``)
+     - probability per operation that another thread issues it, and per
+       window of a crowd of changes of one tone in one word
+   * - ``burst_extra``
+     - 0 (2 with ``tones``)
+     - entries a word that the frame operations of a window may add on a
+       readout lane to the generator's own limit of 2n + 4
+   * - ``chain``, ``chain_windows``
+     - 0 (0.7 with ``tones``), 17 to 20
+     - probability per readout lane of a chain of back-to-back windows from
+       several threads, and the windows in it
+   * - ``loop_branches``
+     - 0 (0.9 with ``loops``)
+     - probability per counted loop of taken branches in every pass
 
 A load is placed where the model decides every outcome exactly. Its span of
 the count, from 40 cycles before the load to 40 cycles past the words that
@@ -479,7 +568,8 @@ every read beat.
 
 A seed is named ``<build>-<number>``, followed by tags that set knobs
 (``-load``, ``-host``, ``-overflow``, ``-illegal``, ``-pd``, ``-rate``,
-``-frames``, or several of them) and then by ``-reset`` or ``-abort``. A
+``-frames``, ``-tones``, ``-loops``, or several of them) and then by
+``-reset`` or ``-abort``. A
 program without tags is the same as without the tags, because what each
 tag adds is drawn from a random stream of its own. A
 seed named with ``-reset`` or ``-abort`` runs two programs. The first is
@@ -610,6 +700,10 @@ measured targets are given under Results.
        ``loop_share`` (directed, both builds)
    * - Instruction window refill by level and share
      - ``dv/unit/fetch``
+   * - Counted loops in every player thread with jumps, a jump to a jump,
+       an always taken forward branch and a never taken branch to itself in
+       every pass, with illegal bundles on the paths that must not run
+     - random seeds tagged ``loops``
    * - Share of threads in loops of two to four bundles from even and odd
        bundles, at 50 and 64 slots beside busy loops or halted threads, and
        of a mix of loops with shares summing to 64
@@ -761,20 +855,41 @@ measured targets are given under Results.
      - top case ``ro_idle_wake``
    * - Back-to-back acquisitions, and a ``wait`` loop over results
      - top cases ``acquire_pair``, ``wait_loop``, ``example_shots``
-   * - A frame operation on a readout tone frame takes effect at its own
-       sample in every word of a window, the first included, ahead of the
-       ``acquire`` in queue order or behind it
+   * - An on-time frame operation on a readout tone frame takes effect at
+       its own sample in every word of a window, the first included, ahead
+       of the ``acquire`` in queue order or behind it
      - top cases ``ro_frame_ahead``, ``ro_frame_ahead_sweep`` and
        ``ro_frame_behind`` (each also ``_small``), the model's checks
-       ``test_tone_step_*``, random seeds tagged ``frames``
+       ``test_tone_step_*``, random seeds tagged ``frames`` and ``tones``
    * - Several changes of one readout tone in one word of a window, with
-       ``COLLISION`` only for an overlapping ``acquire``
+       ``COLLISION`` only for an overlapping ``acquire``, and crowds of them
+       from several threads at the acquire's own sample, up to eight entries
+       a word
      - top cases ``ro_frame_three``, ``ro_frame_three_later`` and
        ``ro_frame_many`` (each also ``_small``), the model's checks
        ``test_three_changes_in_first_word``,
        ``test_five_changes_in_one_word`` and
        ``test_tone_ops_at_one_sample_in_queue_order``, random seeds tagged
-       ``frames``
+       ``frames`` and ``tones``
+   * - A late frame operation updates its frame in the order in which
+       entries leave the queue, on top of an operation with a later time
+       that left before it, and reaches only the plays and acquires that
+       leave after it. It retunes no playing slot and no tone of an open or
+       accepted window, and a later on-time retune carries it to them.
+     - top cases ``late_frame_behind``, ``late_frame_window`` and
+       ``late_frame_accepted`` (each also ``_small``), the model's checks
+       ``test_late_frame_op_on_top_of_later_one``,
+       ``test_late_tone_op_behind_later_one``,
+       ``test_late_tone_op_in_window_retunes_no_tone`` and
+       ``test_late_tone_op_reaches_window_by_later_retune``
+   * - Single-word windows back to back from several threads, up to the 17
+       that a readout lane holds open or accepted at once
+     - random seeds tagged ``tones``
+   * - An abort that acts in the release cycle of a frame operation on a
+       readout tone, then a window on that tone with a change in its first
+       word
+     - top case ``ro_frame_abort_release``, ``a_base_state`` of
+       ``tmg_frame_tone_chk``
    * - Feedback within 48 cycles with seven threads busy, for the last of
        eight wakes, and for the last of eight wakes that each run ``wait``
        and ``brr``
@@ -1628,8 +1743,8 @@ table above.
 Readout tone frames
 ===================
 
-A frame operation on a readout tone frame acts at its own sample, also
-inside the first word of a window, which the window covers whole whatever
+An on-time frame operation on a readout tone frame acts at its own sample,
+also inside the first word of a window, which the window covers whole whatever
 the sample offset of its ``acquire``. Its queue order relative to the
 ``acquire`` does not change that, and a tone may take any number of
 operations in one word. The cases of this section drive 1000 into every
@@ -1670,7 +1785,10 @@ ADC sample and give the tones a weight of one raw unit (wI = 1, wQ = 0) and
 Each case has a ``_small`` twin that runs its program on the small
 build's lane. The 12 seeds tagged ``frames``, six a build, two of
 them cut by an abort and two by a reset, take such operations at random
-(see Random programs). The model's own checks hold the programs of
+(see Random programs). The seven seeds tagged ``tones``, four of the large
+build and three of the small one, add crowds of changes from several threads
+and chains of single-word windows, and one of them is cut by an abort and
+one by a reset. The model's own checks hold the programs of
 ``ro_frame_ahead`` and ``ro_frame_three``, the step at the acquire's own
 time from either thread, five changes in one word and two operations at
 one sample in both orders, each against values worked from the NCO table
@@ -1680,6 +1798,66 @@ The sweeps keep each thread's queue to one window by sleeping on its timer
 until the window's word. Their windows are 96 words apart, and the threads
 of the two groups wake 48 words apart, because the model's dispatch bound
 does not count threads that wake together and share dispatch.
+
+Case ``ro_frame_abort_release`` has an abort act in cycle 288, the release
+cycle of a ``vz`` on r0.t0, with no window on the lane. Its second program
+runs a window on that tone with a ``vz`` in the first word, and every word
+and record of both programs is compared with the model. An abort clears the
+tone state at the edge at which it acts, and ``disable iff`` sees the abort
+only after that edge. A checker assertion that is disabled by the abort and
+looks one or more cycles on from its antecedent therefore leaves the abort
+cycle out of the antecedent. Three do so: ``a_base_state`` of
+``tmg_frame_tone_chk``, the result twelve cycles after the last ADC word in
+``tmg_ro_chk``, and ``a_mload_next`` of ``tmg_sched_chk``.
+
+Late frame operations
+---------------------
+
+A late frame operation still updates its frame, in the order in which
+entries leave the queue, so it changes the state that every entry before it
+left, one with a later time included. Only a ``play`` or ``acquire`` that
+leaves the queue after it starts from the new state. It retunes no slot and
+no tone, and a pulse or window already taken keeps its phases until an
+on-time operation retunes it to the frame's state, the late change
+included. Each case below has a ``_small`` twin on the small build. The
+readout tones see 1000 in every sample with a weight of one raw unit, as in
+the cases above, except in ``late_frame_behind``, where they see a 150 MHz
+tone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - case
+     - program and expected outcome
+   * - ``late_frame_behind``
+     - ``freq`` 150 MHz at word 320 on L1.f0 and r0.t3 leaves on time. A
+       ``phase`` 1/2 at word 316, issued after a timer wake at word 308,
+       leaves late behind it and sets P = 1/2 with t_ref at its own sample
+       under 150 MHz. The window at word 340 and the play at word 400, after
+       the host clears ``LATE`` of L1, start from that state. The phase
+       applied at its own time would put them 3/8 turn off, and left out
+       1/4 turn off.
+   * - ``late_frame_window``
+     - a late ``phase`` 1/4 at word 312 leaves tone 3 of the running window
+       of words 300 to 331 at phase 0 (I = 256000). On tone 2 an on-time
+       ``vz`` 1/2 at word 324 retunes the tone to the frame's 3/4
+       (I = 192000 over words 300 to 323, Q = 64000 over 324 to 331). The
+       window at word 340, accepted after the late phases, gives Q = -32000
+       on tone 3 and Q = 32000 on tone 2. A late ``vz`` at word 304 on L0
+       leaves the pulse of words 300 to 311 at its phase to its end.
+   * - ``late_frame_accepted``
+     - late ``phase`` 1/4 on tones 3 and 2 at words 398 and 402 leave the
+       queue after the ``acquire`` of the window at word 400 (released in
+       cycle 384) and before its first word. The window keeps phase 0
+       (I = 32000) and the window at word 420 gives Q = -32000.
+
+The model's checks ``test_late_frame_op_on_top_of_later_one`` (an output
+lane, a late ``phase`` behind an on-time ``freq`` with a later time),
+``test_late_tone_op_behind_later_one``,
+``test_late_tone_op_in_window_retunes_no_tone`` and
+``test_late_tone_op_reaches_window_by_later_retune`` work the same rules by
+hand, with window words at phases that the NCO table gives exactly.
 
 Share of threads in loops
 =========================
@@ -1907,23 +2085,25 @@ instead.
 Tests
 -----
 
-``make test`` runs 324 tests: 12 unit testbenches, 100 top-level cases, 25
-directed tests on each build, 153 random seeds, the model's own checks and
+``make test`` runs 343 tests: 12 unit testbenches, 107 top-level cases, 25
+directed tests on each build, 165 random seeds, the model's own checks and
 eight measured targets. Two are listed in ``dv/known_failing.txt``:
 ``target/feedback-spent-full`` and ``case/share_loop_jumps``. No complete
 ``make test`` was run on this revision. The following tests were run, and
-each passed but the two listed:
+each passed but ``target/feedback-spent-full``:
 
-* all 12 unit testbenches;
-* 74 top-level cases, which are every case named in the Design review
-  tables (every ``pd_*`` and ``load_*`` case among them) and every case of
-  Readout tone frames;
-* the 18 directed tests named in the Design review tables, on both builds;
-* the 12 seeds tagged ``frames``;
-* the model's own checks (115);
+* all 12 unit testbenches, and ``dv/unit/pd`` also with ``SEED`` 5, 9, 13,
+  17 and 21;
+* ten top-level cases, ``late_frame_behind``, ``late_frame_window``,
+  ``late_frame_accepted`` and their ``_small`` twins,
+  ``ro_frame_abort_release``, ``share_loop_a``, ``share_loop_b`` and
+  ``share_loop_b_small``;
+* the directed test ``mem_rate`` on both builds;
+* the 12 seeds tagged ``tones`` or ``loops``;
+* the model's own checks (119);
 * all eight measured targets.
 
-These are 143 tests.
+These are 45 tests.
 
 .. list-table::
    :header-rows: 1
@@ -1961,16 +2141,33 @@ These are 143 tests.
 Random seeds
 ------------
 
-``dv/tests/random_seeds.txt`` holds 153 seeds, 77 of the large build and 76
-of the small one. Each build has 19 untagged seeds, 13 tagged ``load``, 11
-``host``, 4 both, 7 ``overflow``, 6 ``illegal``, 6 ``rate`` and 6
-``frames``, and the large build has 5 tagged ``pd`` and the small one 4.
-Fifteen a build are cut by an abort and nine by a reset, and each of these
-is compared with the model after the cut as well, within the limits given
-under Random programs. Seeds ``407-host``, ``408-host``,
-``409-host-abort`` and ``410-host-reset`` of each build carry the
-instruction memory and ``BANK_SEL`` bursts and the read-back of the
-``host`` tag.
+``dv/tests/random_seeds.txt`` holds 165 seeds, 83 of the large build and 82
+of the small one. A seed with two tags is counted under both.
+
+======================= ===== =====
+seeds                   large small
+======================= ===== =====
+untagged                19    19
+``load``                17    17
+``host``                16    15
+``load`` and ``host``   4     4
+``overflow``            7     7
+``illegal``             6     6
+``pd``                  5     4
+``rate``                6     6
+``frames``              6     6
+``tones``               4     3
+``loops``               3     3
+``tones`` and ``loops`` 1     0
+cut by an abort         15    17
+cut by a reset          10    10
+======================= ===== =====
+
+A seed cut by an abort or a reset is compared with the model after the cut
+as well, within the limits given under Random programs. Seeds
+``407-host``, ``408-host``, ``409-host-abort`` and ``410-host-reset`` of
+each build carry the instruction memory and ``BANK_SEL`` bursts and the
+read-back of the ``host`` tag.
 
 A forward load that makes a queued entry late on a sounding lane mutes the
 lane from the word output two cycles after the entry leaves the queue, as
@@ -2138,7 +2335,7 @@ proof shows.
 Coverage
 --------
 
-``make coverage`` runs the 315 tests of ``make test`` other than the
+``make coverage`` runs the 334 tests of ``make test`` other than the
 model's checks and the measured targets again under Verilator, with one
 model of the top level for each build. The counted RTL is every file of
 ``rtl/tmg_common.f`` but the package and the bound checkers, and no line is
