@@ -58,24 +58,16 @@ module tmg_fetch
   logic [   N_THR-1:0][        PC_W-1:0]               tbuf_want_pc;
   logic [   N_THR-1:0][             1:0][   ROW_W-1:0] tbuf_want_row;
 
-  // last taken branch of each thread, which steers its next read
-  logic [   N_THR-1:0]                                 jump_valid_q;
-  logic [   N_THR-1:0][        PC_W-1:0]               jump_pc_q;
-  logic [   N_THR-1:0][        PC_W-1:0]               jump_target_q;
-  logic [   N_THR-1:0]                                 jump_write;
-  logic [    PC_W-1:0]                                 jump_pc_next;
-  logic [    PC_W-1:0]                                 jump_target_next;
-
   // fetch state
   logic [   N_THR-1:0]                                 active_q;
   logic [   N_THR-1:0]                                 urgent_q;
   logic [   N_THR-1:0][        PC_W-1:0]               fetch_pc_q;
   logic [   N_THR-1:0][       ROW_W-1:0]               fetch_row_q;
-  logic [   N_THR-1:0][             1:0][   ROW_W-1:0] fetch_row;
-  logic [   N_THR-1:0][        PC_W-1:0]               next_pc;
-  logic [   N_THR-1:0][       ROW_W-1:0]               next_row;
-  logic [   N_THR-1:0]                                 next_two;
-  logic [   N_THR-1:0]                                 next_again;
+  logic [   N_THR-1:0]                                 fetch_again_q;
+  logic [   N_THR-1:0]                                 follow;
+  logic [   N_THR-1:0][        PC_W-1:0]               read_pc;
+  logic [   N_THR-1:0][             1:0][   ROW_W-1:0] read_row;
+  logic [   N_THR-1:0]                                 read_again;
   logic [   N_THR-1:0]                                 flush;
   logic [   N_THR-1:0][        PC_W-1:0]               flush_pc;
   logic [   N_THR-1:0][       ROW_W-1:0]               flush_row;
@@ -86,8 +78,6 @@ module tmg_fetch
   logic                                                rd_tbuf_q;
   logic [THREAD_W-1:0]                                 rd_thread_q;
   logic [    PC_W-1:0]                                 rd_pc_q;
-  logic [    PC_W-1:0]                                 rd_next_pc_q;
-  logic                                                rd_two_q;
   logic                                                rd_again_q;
   logic                                                host_answer_q;
   logic                                                host_error_q;
@@ -100,8 +90,9 @@ module tmg_fetch
   logic [         1:0][        PC_W-1:0]               line_pc;
   logic [         1:0]                                 line_pred;
   logic [         1:0][        PC_W-1:0]               line_target;
+  logic [         1:0][       ROW_W-1:0]               line_target_row;
+  logic [         1:0]                                 line_self;
   logic                                                line_two;
-  logic                                                line_again;
   logic                                                line_half;
   logic                                                line_first_jump;
   logic [BUNDLE_W-1:0]                                 line_second_bundle;
@@ -109,17 +100,14 @@ module tmg_fetch
   logic                                                line_second_pred;
   logic [    PC_W-1:0]                                 line_next_pc;
   logic [   ROW_W-1:0]                                 line_next_row;
-  logic                                                line_next_match;
-  logic [         1:0]                                 line_target_match;
-  logic [         1:0][       ROW_W-1:0]               line_target_row;
-  logic                                                line_first_match;
-  logic                                                line_second_match;
+  logic                                                line_next_again;
   logic [   ROW_W-1:0]                                 line_second_row;
   logic                                                resp_win;
   logic                                                resp_tbuf;
-  logic [   N_THR-1:0]                                 resp_refetch;
+  logic [   N_THR-1:0]                                 resp_mine;
   logic [   N_THR-1:0][        PC_W-1:0]               resp_pc;
   logic [   N_THR-1:0][       ROW_W-1:0]               resp_row;
+  logic [   N_THR-1:0]                                 resp_again;
 
   // arbitration
   logic [   N_THR-1:0]                                 want_win;
@@ -211,21 +199,21 @@ module tmg_fetch
     end
   end
 
-  // next read of each thread, after the pair at fetch_pc_q and its remembered taken branch
+  // next read of each thread. a thread read in the cycle its last read answers goes on where
+  // that answer says, so no taken branch costs a read. the select is made per thread, ahead of
+  // the pick, to keep the line's decode off the arbitration path.
   always_comb begin
     for (int t = 0; t < N_THR; t++) begin
-      logic [PC_W-1:0] second;
-      logic            hit_first;
-      logic            hit_second;
-      second = (fetch_pc_q[t] + PC_W'(1)) & PC_MASK;
-      hit_first = jump_valid_q[t] && jump_pc_q[t] == fetch_pc_q[t];
-      hit_second = jump_valid_q[t] && jump_pc_q[t] == second;
-      fetch_row[t] = {fetch_pc_q[t][ADDR_W-1:1], fetch_row_q[t]};
-      next_pc[t] = (hit_first || hit_second) ? jump_target_q[t]
-          : (fetch_pc_q[t] + PC_W'(2)) & PC_MASK;
-      next_row[t] = second_row(next_pc[t][ADDR_W-1:0]);
-      next_again[t] = hit_first && jump_target_q[t] == fetch_pc_q[t];
-      next_two[t] = !hit_first || next_again[t];
+      follow[t] = resp_win && rd_thread_q == THREAD_W'(t);
+      if (follow[t]) begin
+        read_pc[t] = line_next_pc;
+        read_row[t] = {line_next_pc[ADDR_W-1:1], line_next_row};
+        read_again[t] = line_next_again;
+      end else begin
+        read_pc[t] = fetch_pc_q[t];
+        read_row[t] = {fetch_pc_q[t][ADDR_W-1:1], fetch_row_q[t]};
+        read_again[t] = fetch_again_q[t];
+      end
     end
   end
 
@@ -243,13 +231,13 @@ module tmg_fetch
   end
 
   // arbitration: restarts, taken paths, owed threads by level, then the rest by level with
-  // shared threads first. a read in flight counts the bundles it is expected to bring.
+  // shared threads first. a window read in flight counts two bundles, so that the read behind it
+  // finds room at least for its first.
   always_comb begin
     for (int t = 0; t < N_THR; t++) begin
       logic in_flight;
       in_flight = rd_valid_q && rd_thread_q == THREAD_W'(t);
-      fill_level[t] = (LEVEL_W + 1)'(level[t])
-          + ((in_flight && !rd_tbuf_q) ? (rd_two_q ? (LEVEL_W + 1)'(2) : (LEVEL_W + 1)'(1)) : '0);
+      fill_level[t] = (LEVEL_W + 1)'(level[t]) + ((in_flight && !rd_tbuf_q) ? (LEVEL_W + 1)'(2) : '0);
       want_win[t] = active_q[t] && fill_level[t] < (LEVEL_W + 1)'(FETCH_WINDOW);
       want_tbuf[t] = active_q[t] && tbuf_want[t] && !in_flight && !urgent_q[t]
           && !(tbuf_valid_q[t] && tbuf_pc_q[t] == tbuf_want_pc[t]);
@@ -282,13 +270,11 @@ module tmg_fetch
   assign pick = N_THR'(round_robin(MAX_THREADS'(request), rr_q));
   assign pick_thread = index_of(MAX_THREADS'(pick));
   assign pick_pc = pick_tbuf ? tbuf_want_pc[pick_thread[THR_IDX_W-1:0]]
-      : fetch_pc_q[pick_thread[THR_IDX_W-1:0]];
+      : read_pc[pick_thread[THR_IDX_W-1:0]];
   assign pick_row = pick_tbuf ? tbuf_want_row[pick_thread[THR_IDX_W-1:0]]
-      : fetch_row[pick_thread[THR_IDX_W-1:0]];
+      : read_row[pick_thread[THR_IDX_W-1:0]];
   assign issue = |pick && !host_go;
-  assign issue_kept = issue && !flush[pick_thread[THR_IDX_W-1:0]]
-      && !resp_refetch[pick_thread[THR_IDX_W-1:0]]
-      && !host_seq_abort_i;
+  assign issue_kept = issue && !flush[pick_thread[THR_IDX_W-1:0]] && !host_seq_abort_i;
 
   // memory port, the host only while stopped
   assign host_addr = host_fetch_mem_i.addr[ADDR_W-1:0];
@@ -323,56 +309,42 @@ module tmg_fetch
     for (int i = 0; i < 2; i++) begin
       line_pred[i] = predict(line_bundle[i], line_pc[i]);
       line_target[i] = target_of(line_bundle[i]);
-      line_target_match[i] = line_target[i] == rd_next_pc_q;
       line_target_row[i] = second_row(line_target[i][ADDR_W-1:0]);
+      line_self[i] = line_pred[i] && line_target[i] == line_pc[i];
     end
 
-    // a read at a remembered branch to itself takes that bundle twice, so a one-bundle loop
-    // fills two entries. the register, not the line, selects the second bundle, to keep the
-    // line's decode off the data path. a taken-path read keeps both banks on one row, which keeps
-    // an add off its address, so at an odd target it brings one bundle.
-    line_again = line_pred[0] && line_target[0] == line_pc[0];
+    // a read at a known branch to itself takes that bundle twice, so a one-bundle loop fills two
+    // entries. the register, not the line, selects the second bundle, to keep the line's decode
+    // off the data path. a taken-path read keeps both banks on one row, which keeps an add off
+    // its address, so at an odd target it brings one bundle.
     line_half = rd_tbuf_q && rd_pc_q[0];
-    line_two = rd_again_q ? line_again
+    line_two = rd_again_q ? line_self[0]
         : (!line_pred[0] || line_target[0] == line_pc[1]) && !line_half;
     line_second_bundle = rd_again_q ? line_bundle[0] : line_bundle[1];
     line_second_pc = rd_again_q ? line_pc[0] : line_pc[1];
     line_second_pred = rd_again_q ? line_pred[0] : line_pred[1];
-
-    // where the read goes on, with its bank 0 row and whether the next read already went there.
-    // each candidate is compared alone, so no compare follows the late selects.
-    line_first_match = line_pc[0] == rd_next_pc_q;
-    line_second_match = rd_again_q ? line_first_match : line_pc[1] == rd_next_pc_q;
     line_second_row = rd_again_q ? second_row(line_pc[0][ADDR_W-1:0]) :
         second_row(line_pc[1][ADDR_W-1:0]);
+
+    // where the read goes on, with its bank 0 row and whether that bundle branches to itself.
+    // each target's row is added ahead of the late selects.
     line_first_jump = line_two ? rd_again_q : line_pred[0];
     if (line_first_jump) begin
       line_next_pc = line_target[0];
       line_next_row = line_target_row[0];
-      line_next_match = line_target_match[0];
+      line_next_again = line_self[0];
     end else if (!line_two) begin
       line_next_pc = line_pc[1];
       line_next_row = second_row(line_pc[1][ADDR_W-1:0]);
-      line_next_match = line_pc[1] == rd_next_pc_q;
+      line_next_again = 1'b0;
     end else if (line_pred[1]) begin
       line_next_pc = line_target[1];
       line_next_row = line_target_row[1];
-      line_next_match = line_target_match[1];
+      line_next_again = line_self[1];
     end else begin
       line_next_pc = (rd_pc_q + PC_W'(2)) & PC_MASK;
       line_next_row = second_row(line_next_pc[ADDR_W-1:0]);
-      line_next_match = line_next_pc == rd_next_pc_q;
-    end
-  end
-
-  // the taken branch that steers the next read of the pair
-  always_comb begin
-    if (line_first_jump) begin
-      jump_pc_next = line_pc[0];
-      jump_target_next = line_target[0];
-    end else begin
-      jump_pc_next = line_pc[1];
-      jump_target_next = line_target[1];
+      line_next_again = 1'b0;
     end
   end
 
@@ -383,16 +355,14 @@ module tmg_fetch
   always_comb begin
     for (int t = 0; t < N_THR; t++) begin
       logic [LEVEL_W-1:0] fill;
-      logic               mine;
       win_valid_next[t] = '0;
       win_pc_next[t] = win_pc_q[t];
       win_pred_next[t] = win_pred_q[t];
       win_bundle_next[t] = win_bundle_q[t];
-      resp_refetch[t] = 1'b0;
       resp_pc[t] = line_next_pc;
       resp_row[t] = line_next_row;
-      jump_write[t] = 1'b0;
-      mine = resp_win && rd_thread_q == THREAD_W'(t) && !flush[t];
+      resp_again[t] = line_next_again;
+      resp_mine[t] = resp_win && rd_thread_q == THREAD_W'(t) && !flush[t];
 
       // pop
       for (int i = 0; i < FETCH_WINDOW; i++) begin
@@ -409,9 +379,9 @@ module tmg_fetch
       end
       fill = level[t] - LEVEL_W'(sched_fetch_pop_i[t]);
 
-      // fill from the line, keeping what fits. the read goes on from the first bundle left out,
-      // and is read again unless the next read already went there.
-      if (mine) begin
+      // fill from the line. a read is made only while its first bundle will fit, but a second
+      // bundle may find the window full, and the thread then goes on from that bundle.
+      if (resp_mine[t]) begin
         for (int i = 0; i < FETCH_WINDOW; i++) begin
           if (LEVEL_W'(i) == fill) begin
             win_valid_next[t][i] = 1'b1;
@@ -426,19 +396,11 @@ module tmg_fetch
             win_bundle_next[t][i] = line_second_bundle;
           end
         end
-        if (fill == LEVEL_W'(FETCH_WINDOW)) begin
-          resp_pc[t] = line_pc[0];
-          resp_row[t] = second_row(line_pc[0][ADDR_W-1:0]);
-          resp_refetch[t] = !line_first_match;
-        end else if (line_two && fill == LEVEL_W'(FETCH_WINDOW - 1)) begin
+        if (line_two && fill == LEVEL_W'(FETCH_WINDOW - 1)) begin
           resp_pc[t] = line_second_pc;
           resp_row[t] = line_second_row;
-          resp_refetch[t] = !line_second_match;
-        end else begin
-          resp_refetch[t] = !line_next_match;
+          resp_again[t] = 1'b0;
         end
-        jump_write[t] = fill != LEVEL_W'(FETCH_WINDOW) && (line_first_jump
-            || (line_two && !rd_again_q && fill != LEVEL_W'(FETCH_WINDOW - 1) && line_pred[1]));
       end
 
       // restart, or swap to the taken path
@@ -460,21 +422,20 @@ module tmg_fetch
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      win_valid_q  <= '0;
-      tbuf_valid_q <= '0;
-      active_q     <= '0;
-      urgent_q     <= '0;
-      fetch_pc_q   <= '0;
-      fetch_row_q  <= '0;
-      jump_valid_q <= '0;
-      rd_valid_q   <= 1'b0;
-      rr_q         <= '0;
+      win_valid_q   <= '0;
+      tbuf_valid_q  <= '0;
+      active_q      <= '0;
+      urgent_q      <= '0;
+      fetch_pc_q    <= '0;
+      fetch_row_q   <= '0;
+      fetch_again_q <= '0;
+      rd_valid_q    <= 1'b0;
+      rr_q          <= '0;
     end else if (host_seq_abort_i) begin
       win_valid_q  <= '0;
       tbuf_valid_q <= '0;
       active_q     <= '0;
       urgent_q     <= '0;
-      jump_valid_q <= '0;
       rd_valid_q   <= 1'b0;
     end else begin
       win_valid_q <= win_valid_next;
@@ -490,16 +451,15 @@ module tmg_fetch
           urgent_q[t] <= !brr_swap[t];
           fetch_pc_q[t] <= flush_pc[t];
           fetch_row_q[t] <= flush_row[t];
+          fetch_again_q[t] <= 1'b0;
           tbuf_valid_q[t] <= 1'b0;
         end else begin
-          if (resp_refetch[t]) begin
-            fetch_pc_q[t]  <= resp_pc[t];
-            fetch_row_q[t] <= resp_row[t];
-          end else if (issue && !pick_tbuf && pick[t]) begin
-            // the flush, refetch and abort that drop a read also win here, so the read's own
-            // drop needs no term
-            fetch_pc_q[t]  <= next_pc[t];
-            fetch_row_q[t] <= next_row[t];
+          // every window answer sets where the thread goes on. a read made in the answer's own
+          // cycle went there already, and its answer sets the place after it.
+          if (resp_mine[t]) begin
+            fetch_pc_q[t]    <= resp_pc[t];
+            fetch_row_q[t]   <= resp_row[t];
+            fetch_again_q[t] <= resp_again[t];
           end
           if (issue_kept && !pick_tbuf && pick[t]) begin
             urgent_q[t] <= 1'b0;
@@ -508,9 +468,6 @@ module tmg_fetch
             tbuf_valid_q[t] <= 1'b1;
           end
         end
-        if (jump_write[t]) begin
-          jump_valid_q[t] <= 1'b1;
-        end
       end
     end
   end
@@ -518,12 +475,10 @@ module tmg_fetch
   // datapath registers
   always_ff @(posedge clk) begin
     if (issue) begin
-      rd_thread_q  <= pick_thread;
-      rd_pc_q      <= pick_pc;
-      rd_tbuf_q    <= pick_tbuf;
-      rd_next_pc_q <= next_pc[pick_thread[THR_IDX_W-1:0]];
-      rd_two_q     <= next_two[pick_thread[THR_IDX_W-1:0]];
-      rd_again_q   <= next_again[pick_thread[THR_IDX_W-1:0]] && !pick_tbuf;
+      rd_thread_q <= pick_thread;
+      rd_pc_q     <= pick_pc;
+      rd_tbuf_q   <= pick_tbuf;
+      rd_again_q  <= read_again[pick_thread[THR_IDX_W-1:0]] && !pick_tbuf;
     end
     for (int t = 0; t < N_THR; t++) begin
       for (int i = 0; i < FETCH_WINDOW; i++) begin
@@ -539,10 +494,6 @@ module tmg_fetch
         tbuf_pred_q[t]    <= {line_second_pred, line_pred[0]};
         tbuf_bundle_q[t]  <= {line_second_bundle, line_bundle[0]};
         tbuf_next_pc_q[t] <= line_next_pc;
-      end
-      if (jump_write[t]) begin
-        jump_pc_q[t]     <= jump_pc_next;
-        jump_target_q[t] <= jump_target_next;
       end
     end
   end

@@ -7,44 +7,57 @@ module tmg_fetch_chk
     parameter int unsigned IMEM_DEPTH = 4096,
     parameter int unsigned LEVEL_W    = 3
 ) (
-    input logic                                          clk,
-    input logic                                          rst_n,
-    input logic                                          host_seq_abort_i,
-    input logic                                          host_req_valid,
-    input logic                                          host_req_write,
-    input logic                                          host_rsp_ready,
-    input logic                                          host_rsp_error,
-    input logic [AXI_DATA_W-1:0]                         host_rsp_rdata,
-    input logic                                          host_read_q,
-    input logic                                          host_rsp_clk_en,
-    input logic                                          sched_fetch_running_i,
-    input logic [     N_THR-1:0]                         head_valid,
-    input logic [     N_THR-1:0]                         sched_fetch_pop_i,
-    input logic [     N_THR-1:0][      FETCH_WINDOW-1:0] win_valid_q,
-    input logic [     N_THR-1:0]                         flush,
-    input logic [     N_THR-1:0]                         brr_swap,
-    input logic                                          issue,
-    input logic                                          host_go,
-    input logic                                          ram_en,
-    input logic [     N_THR-1:0]                         active_q,
-    input logic [     N_THR-1:0]                         pick,
-    input logic                                          pick_tbuf,
-    input logic                                          issue_kept,
-    input logic [     N_THR-1:0]                         sched_fetch_owed_i,
-    input logic [     N_THR-1:0]                         urgent_q,
-    input logic [     N_THR-1:0]                         want_win,
-    input logic [     N_THR-1:0]                         want_tbuf,
-    input logic [     N_THR-1:0][             LEVEL_W:0] fill_level,
-    input logic                                          rd_valid_q,
-    input logic                                          rd_tbuf_q,
-    input logic [  THREAD_W-1:0]                         rd_thread_q,
-    input logic [      PC_W-1:0]                         rd_next_pc_q,
-    input logic [     N_THR-1:0][              PC_W-1:0] fetch_pc_q,
-    input logic [     N_THR-1:0][$clog2(IMEM_DEPTH)-2:0] fetch_row_q
+    input logic                                                        clk,
+    input logic                                                        rst_n,
+    input logic                                                        host_seq_abort_i,
+    input logic                                                        host_req_valid,
+    input logic                                                        host_req_write,
+    input logic                                                        host_rsp_ready,
+    input logic                                                        host_rsp_error,
+    input logic [AXI_DATA_W-1:0]                                       host_rsp_rdata,
+    input logic                                                        host_read_q,
+    input logic                                                        host_rsp_clk_en,
+    input logic                                                        sched_fetch_running_i,
+    input logic [     N_THR-1:0]                                       head_valid,
+    input logic [     N_THR-1:0]                                       sched_fetch_pop_i,
+    input logic [     N_THR-1:0][      FETCH_WINDOW-1:0]               win_valid_q,
+    input logic [     N_THR-1:0]                                       flush,
+    input logic [     N_THR-1:0]                                       brr_swap,
+    input logic                                                        issue,
+    input logic                                                        host_go,
+    input logic                                                        ram_en,
+    input logic [     N_THR-1:0]                                       active_q,
+    input logic [     N_THR-1:0]                                       pick,
+    input logic                                                        pick_tbuf,
+    input logic                                                        issue_kept,
+    input logic [     N_THR-1:0]                                       sched_fetch_owed_i,
+    input logic [     N_THR-1:0]                                       urgent_q,
+    input logic [     N_THR-1:0]                                       want_win,
+    input logic [     N_THR-1:0]                                       want_tbuf,
+    input logic [     N_THR-1:0][             LEVEL_W:0]               fill_level,
+    input logic                                                        rd_valid_q,
+    input logic                                                        rd_tbuf_q,
+    input logic [  THREAD_W-1:0]                                       rd_thread_q,
+    input logic [      PC_W-1:0]                                       rd_pc_q,
+    input logic                                                        line_two,
+    input logic [     N_THR-1:0][      FETCH_WINDOW-1:0]               win_pred_q,
+    input logic [     N_THR-1:0][      FETCH_WINDOW-1:0][    PC_W-1:0] win_pc_q,
+    input logic [     N_THR-1:0][      FETCH_WINDOW-1:0][BUNDLE_W-1:0] win_bundle_q,
+    input logic [     N_THR-1:0][              PC_W-1:0]               fetch_pc_q,
+    input logic [     N_THR-1:0][$clog2(IMEM_DEPTH)-2:0]               fetch_row_q
 );
 
   localparam int unsigned WAIT_W = $clog2(N_THR + 1);
   localparam int unsigned ROW_W = $clog2(IMEM_DEPTH) - 1;
+  localparam logic [PC_W-1:0] PC_MASK = PC_W'(IMEM_DEPTH - 1);
+
+  // the bundle that follows an entry on its predicted path
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [PC_W-1:0] successor(input logic [PC_W-1:0] pc, input logic taken,
+                                                input bundle_t bundle);
+    return taken ? bundle.ctl.imm[BRANCH_TARGET_LSB+:PC_W] & PC_MASK : (pc + PC_W'(1)) & PC_MASK;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // a restarted or redirected thread reads its first line before any other
   // thread reads a line of its window
@@ -74,7 +87,6 @@ module tmg_fetch_chk
   logic [N_THR-1:0] owed_want;
   logic             owed_order;
   logic             read_fits;
-  logic             read_follows;
 
   always_comb begin
     owed_want  = sched_fetch_owed_i & want_win & ~urgent_q & ~want_tbuf;
@@ -93,12 +105,6 @@ module tmg_fetch_chk
         read_fits = want_win[t] && fill_level[t] < (LEVEL_W + 1)'(FETCH_WINDOW);
       end
     end
-    read_follows = 1'b1;
-    for (int t = 0; t < N_THR; t++) begin
-      if (rd_thread_q == THREAD_W'(t)) begin
-        read_follows = fetch_pc_q[t] == rd_next_pc_q;
-      end
-    end
   end
 
   a_owed_first :
@@ -107,10 +113,48 @@ module tmg_fetch_chk
   a_read_fits :
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> read_fits);
 
-  // a kept read goes on where the read before it said, so a window never holds a wrong path
-  a_read_follows :
+  // a window answer starts at the bundle after the window's last one, finds room for its first
+  // bundle, and finds room for both when the thread is read again in its cycle, so the read
+  // behind it is never made on a wrong path
+  logic [N_THR-1:0][PC_W-1:0] last_next;
+  logic [N_THR-1:0][     2:0] room;
+  logic                       answer;
+  logic                       answer_follows;
+  logic                       answer_room;
+  logic                       answer_whole;
+
+  always_comb begin
+    for (int t = 0; t < N_THR; t++) begin
+      last_next[t] = '0;
+      room[t] = 3'(FETCH_WINDOW) + 3'(sched_fetch_pop_i[t]);
+      for (int i = 0; i < FETCH_WINDOW; i++) begin
+        if (win_valid_q[t][i]) begin
+          last_next[t] = successor(win_pc_q[t][i], win_pred_q[t][i], win_bundle_q[t][i]);
+          room[t] = room[t] - 3'(1);
+        end
+      end
+    end
+    answer = 1'b0;
+    answer_follows = 1'b1;
+    answer_room = 1'b1;
+    answer_whole = 1'b1;
+    for (int t = 0; t < N_THR; t++) begin
+      if (rd_valid_q && !rd_tbuf_q && rd_thread_q == THREAD_W'(t) && !flush[t]) begin
+        answer = 1'b1;
+        answer_follows = win_valid_q[t] == '0 || rd_pc_q == last_next[t];
+        answer_room = room[t] != '0;
+        answer_whole = !issue || !pick[t] || pick_tbuf || room[t] >= (line_two ? 3'(2) : 3'(1));
+      end
+    end
+  end
+
+  a_answer_follows :
   assert property (@(posedge clk) disable iff (!rst_n || host_seq_abort_i)
-      rd_valid_q && !rd_tbuf_q |-> read_follows);
+      answer |-> answer_follows);
+  a_answer_room :
+  assert property (@(posedge clk) disable iff (!rst_n || host_seq_abort_i) answer |-> answer_room);
+  a_answer_whole :
+  assert property (@(posedge clk) disable iff (!rst_n || host_seq_abort_i) answer |-> answer_whole);
 
   // an owed thread with nothing in its window or in flight waits for at most one window read of
   // each other thread. a restart or taken-path read moves the round-robin pointer, so the count
@@ -174,6 +218,12 @@ module tmg_fetch_chk
     for (genvar i = 1; i < FETCH_WINDOW; i++) begin : g_entry
       a_packed :
       assert property (@(posedge clk) disable iff (!rst_n) win_valid_q[t][i] |-> win_valid_q[t][i-1]);
+      // each entry is the bundle after the one ahead of it on the predicted path
+      a_path :
+      assert property (@(posedge clk) disable iff (!rst_n) win_valid_q[t][i] |->
+          win_pc_q[t][i] == successor(
+          win_pc_q[t][i-1], win_pred_q[t][i-1], win_bundle_q[t][i-1]
+      ));
     end
     a_pop_head :
     assert property (@(posedge clk) disable iff (!rst_n) sched_fetch_pop_i[t] |-> head_valid[t]);
@@ -229,7 +279,11 @@ bind tmg_fetch tmg_fetch_chk #(
     .rd_valid_q           (rd_valid_q),
     .rd_tbuf_q            (rd_tbuf_q),
     .rd_thread_q          (rd_thread_q),
-    .rd_next_pc_q         (rd_next_pc_q),
+    .rd_pc_q              (rd_pc_q),
+    .line_two             (line_two),
+    .win_pred_q           (win_pred_q),
+    .win_pc_q             (win_pc_q),
+    .win_bundle_q         (win_bundle_q),
     .fetch_pc_q           (fetch_pc_q),
     .fetch_row_q          (fetch_row_q)
 );
