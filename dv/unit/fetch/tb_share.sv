@@ -31,6 +31,39 @@ module tb_share
   localparam int MIXED_BASE = 900;
   localparam int JUMP_EVEN = 650;
   localparam int JUMP_ODD = 661;
+  localparam int CHAINS_BASE = 725;
+
+  // paths of blocks, each block closed by a jmp to the next and the last by a bne to the first,
+  // every block in a row of its own. a block of one bundle is a jump to a jump.
+  localparam int PATHS = 7;
+  localparam int PATH_BLOCKS = 12;
+  localparam string PATH_NAME[PATHS] = '{
+      "three taken branches from even bundles",
+      "three taken branches from odd bundles",
+      "five jumps to jumps at even bundles",
+      "six jumps to jumps at odd bundles",
+      "seven taken branches at either alignment",
+      "twelve jumps to jumps at either alignment",
+      "four taken branches at either alignment"
+  };
+  localparam int PATH_START[PATHS][PATH_BLOCKS] = '{
+      '{110, 120, 130, 0, 0, 0, 0, 0, 0, 0, 0, 0},
+      '{151, 161, 171, 0, 0, 0, 0, 0, 0, 0, 0, 0},
+      '{210, 214, 218, 222, 226, 0, 0, 0, 0, 0, 0, 0},
+      '{241, 245, 249, 253, 257, 261, 0, 0, 0, 0, 0, 0},
+      '{310, 321, 333, 342, 356, 367, 380, 0, 0, 0, 0, 0},
+      '{406, 413, 420, 427, 434, 441, 448, 455, 462, 469, 476, 483},
+      '{850, 861, 870, 883, 0, 0, 0, 0, 0, 0, 0, 0}
+  };
+  localparam int PATH_LENGTH[PATHS][PATH_BLOCKS] = '{
+      '{2, 1, 2, 0, 0, 0, 0, 0, 0, 0, 0, 0},
+      '{2, 1, 2, 0, 0, 0, 0, 0, 0, 0, 0, 0},
+      '{1, 1, 1, 1, 1, 0, 0, 0, 0, 0, 0, 0},
+      '{1, 1, 1, 1, 1, 1, 0, 0, 0, 0, 0, 0},
+      '{3, 1, 2, 1, 2, 1, 1, 0, 0, 0, 0, 0},
+      '{1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1},
+      '{1, 3, 1, 2, 0, 0, 0, 0, 0, 0, 0, 0}
+  };
 
   logic                    rst_n = 1'b0;
   logic                    host_seq_abort = 1'b0;
@@ -142,6 +175,29 @@ module tb_share
     program_mem[first+32] = control(CTL_JMP, first);
   endtask
 
+  task automatic place_path(input int path);
+    int blocks;
+    blocks = 0;
+    while (blocks < PATH_BLOCKS && PATH_LENGTH[path][blocks] != 0) blocks++;
+    for (int b = 0; b < blocks; b++) begin
+      int first;
+      int last;
+      first = PATH_START[path][b];
+      last  = first + PATH_LENGTH[path][b] - 1;
+      for (int n = first; n < last; n++) program_mem[n] = control((n % 2 == 0) ? CTL_SUB : CTL_ADD, 0);
+      program_mem[last] = (b == blocks - 1) ? control(CTL_BNE, PATH_START[path][0])
+          : control(CTL_JMP, PATH_START[path][b+1]);
+    end
+  endtask
+
+  // three jumps to jumps of each thread, each in a row of its own, at alignments that differ
+  // from thread to thread
+  task automatic place_chain(input int first);
+    program_mem[first]   = control(CTL_JMP, first + 3);
+    program_mem[first+3] = control(CTL_JMP, first + 6);
+    program_mem[first+6] = control(CTL_JMP, first);
+  endtask
+
   // add, xor, jmp, as an idle loop of a thread without share
   task automatic place_three(input int first);
     program_mem[first]   = control(CTL_ADD, 0);
@@ -169,6 +225,8 @@ module tb_share
     place_jump_loop(JUMP_ODD);
     place_blocks(BLOCKS_EVEN);
     place_blocks(BLOCKS_ODD);
+    for (int path = 0; path < PATHS; path++) place_path(path);
+    for (int t = 0; t < N_THR; t++) place_chain(CHAINS_BASE + 9 * t);
   endtask
 
   function automatic config_t blank(input string name);
@@ -239,6 +297,47 @@ module tb_share
       c.share[0] = WINDOW;
       configs.push_back(c);
     end
+    // alone in paths of many taken branches
+    for (int path = 0; path < PATHS; path++) begin
+      c = blank($sformatf("alone in a path of %s", PATH_NAME[path]));
+      c.start[0] = PATH_START[path][0];
+      c.share[0] = WINDOW;
+      configs.push_back(c);
+    end
+    // a path of three taken branches beside one-bundle loops of share 2 each
+    for (int odd = 0; odd < 2; odd++) begin
+      c = blank($sformatf("%s beside one-bundle loops", PATH_NAME[odd]));
+      c.start[0] = PATH_START[odd][0];
+      c.share[0] = WINDOW - 2 * (N_THR - 1);
+      for (int t = 1; t < N_THR; t++) begin
+        c.start[t] = SELF_BASE + 3 * t;
+        c.share[t] = 2;
+      end
+      configs.push_back(c);
+    end
+    // every thread in jumps to jumps, shares summing to 64
+    c = blank("jumps to jumps, shares summing to 64");
+    for (int t = 0; t < N_THR; t++) begin
+      c.start[t] = CHAINS_BASE + 9 * t;
+      c.share[t] = WINDOW / N_THR;
+    end
+    configs.push_back(c);
+    // a path of seven taken branches beside jumps to jumps, shares summing to 64
+    c = blank("seven taken branches beside jumps to jumps, shares summing to 64");
+    c.start[0] = PATH_START[4][0];
+    c.share[0] = WINDOW - 4 * (N_THR - 1);
+    for (int t = 1; t < N_THR; t++) begin
+      c.start[t] = CHAINS_BASE + 9 * t;
+      c.share[t] = 4;
+    end
+    configs.push_back(c);
+    // paths beside one another, shares summing to 64
+    c = blank("paths of many taken branches beside one another, shares summing to 64");
+    for (int t = 0; t < N_THR; t++) begin
+      c.start[t] = PATH_START[t%PATHS][0];
+      c.share[t] = WINDOW / N_THR;
+    end
+    configs.push_back(c);
     // beside threads without share in three-bundle loops
     c = blank("two-bundle loop beside three-bundle loops without share");
     c.start[0] = LOOP2_EVEN - 1;
