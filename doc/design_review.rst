@@ -494,13 +494,14 @@ Review of the laid-out design
      - high
      - The scheduler sends its owed flags to fetch on a register, and fetch
        reads owed threads first. A read brings a pair of bundles at either
-       alignment, and each thread's latest taken branch steers its next
-       read. Code that jumps to another jump can still fall short of a
-       share above about 52 (a known issue).
+       alignment, and each read goes on from the pair that the thread's
+       previous read brought, so no taken branch costs a read, jumps to
+       jumps included.
      - ``dv/unit/fetch`` (share runs of 15 loop configurations a build),
        ``target/share-loops``, ``target/share-loops-small``, cases
        ``share_loop_a``, ``share_loop_b``, ``share_loop_b_small``,
-       ``share_loop_jumps`` (known failing)
+       ``share_loop_jumps``, ``share_loop_jumps_odd``,
+       ``share_loop_jumps_beside``
    * - One thread filling its allowance of a lane's queue with two
        identical ``play`` entries at one time failed ``a_watched_count`` of
        the queue checker, although every output matched the model.

@@ -418,9 +418,9 @@ with c = s needs only its first dispatch for its timed operation, so class
 A dispatch by a thread with c < s adds one to c, and a dispatch in class 2
 or 5 adds nothing. Because the shares sum to at most 64, a thread that stays
 eligible through a window issues at least s bundles in it. This also holds
-for a RUNNING thread that waits only for its own instruction reads, in a
-loop with one or two taken branches a pass and every branch predicted
-right. A bundle that
+for a RUNNING thread that waits only for its own instruction reads, with
+every branch predicted right, in loops of any number of taken branches.
+A bundle that
 holds only ``wait`` or only ``brr`` (with a ``nop`` timed operation)
 completes in the scheduler without taking a
 dispatch slot. Any number of threads can complete such bundles in one
@@ -437,11 +437,13 @@ Each thread holds up to four bundles ahead in its instruction window. One
 read a cycle serves all threads. A read brings the bundle at the thread's
 fetch address and the one after it, at either alignment, or only the first
 when that is a taken branch, and a branch to itself fills two entries. A
-thread is read while its window and its read in flight leave room for one
-bundle. Restarts come first, then target buffers, then owed threads with
-the emptiest window first, then the other threads by window level with
-nonzero shares first. Each thread's latest taken branch steers its next
-read, and a read after a taken branch that is not the latest one is lost.
+thread is read while its window leaves room for one bundle, a window read
+in flight counting as two. Restarts come first, then target buffers, then
+owed threads with the emptiest window first, then the other threads by
+window level with nonzero shares first. A read goes on from the pair that
+the thread's previous read brought, at the target of its taken branch if
+it holds one. A thread can be read again in the cycle in which its read
+answers, so no read is lost to a taken branch.
 The instruction memory takes its clock through a gate, so both of its
 banks are clocked only in a cycle with a fetch read or a host access, and
 in synthesis only the row of macros that each bank addresses, bank 0 one

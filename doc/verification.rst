@@ -709,8 +709,9 @@ measured targets are given under Results.
        of a mix of loops with shares summing to 64
      - ``make share`` (tests ``target/share-loops`` and
        ``target/share-loops-small``), top cases ``share_loop_a``,
-       ``share_loop_b``, ``share_loop_b_small`` and ``share_loop_jumps``
-       (see Share of threads in loops)
+       ``share_loop_b``, ``share_loop_b_small``, ``share_loop_jumps``,
+       ``share_loop_jumps_odd`` and ``share_loop_jumps_beside`` (see Share
+       of threads in loops)
    * - Share classes, round robin and the share of every thread in every
        window
      - ``dv/unit/sched``, proofs ``sched@prove2``, ``sched@prove3``,
@@ -1912,9 +1913,14 @@ large build and none of its 4,650 on the small build. Cases
 ``share_loop_a``, ``share_loop_b`` and ``share_loop_b_small`` pass.
 
 Case ``share_loop_jumps`` runs a thread alone at 64 in a five-bundle loop
-whose jumps go to rows of their own, one of them to another jump. It plays
-late because fetch remembers one taken branch per thread, and it is listed
-in ``dv/known_failing.txt``.
+whose jumps go to rows of their own, one of them to another jump, and
+``share_loop_jumps_odd`` one with four jumps to jumps on odd bundles. Case
+``share_loop_jumps_beside`` runs thread 0 at 50 beside seven loops of two
+jumps. The three play on time. The fetch testbench (``dv/unit/fetch``)
+measures a thread alone at 64 in seven paths of three to twelve taken
+branches, jumps to jumps among them, each target in a row of its own at
+either alignment, and four configurations of such loops beside other
+threads, on both builds, and finds no window short.
 
 Design review
 =============
@@ -1923,8 +1929,8 @@ Every test named in the checked-by column of the Design review tables is
 a test of ``make test``, a proof of ``make formal`` or a bound checker that
 runs in the tests, and every run named there is a target of the layout
 (``make pnr-<run>``, ``make corners-<run>`` or ``make pins-small``). Of
-these tests, ``target/feedback-spent-full`` and ``case/share_loop_jumps``
-fail, as listed in ``dv/known_failing.txt``. The rows of the flux lane
+these tests, ``target/feedback-spent-full`` fails, as listed in
+``dv/known_failing.txt``. The rows of the flux lane
 review name no test, because the flux lanes are not built.
 
 Cover points

@@ -129,7 +129,8 @@ versions.
 | `make power` | flop toggles and report_power of an idle and a playing lane, of a lane playing through a non-identity predistorter set, and of an idle and an acquiring readout lane, outside CI |
 | `make synth`, `make synth-small`, `make pnr`, `make netlist` | synthesis, layout and netlist checks, outside CI (Implementation manual, Flow) |
 
-`make unit UNIT=<name>` runs one unit testbench.
+`make unit UNIT=<name>` runs one unit testbench, and `SEED=<n>` (default
+1) gives a bench that draws random stimulus other stimulus.
 `make build/test/case/<name>.result` runs one top-level case,
 `make build/test/directed/<name>.result` one directed test (`directed-small`
 for the small build, names from `python3 dv/run_case.py --list`) and
@@ -295,7 +296,7 @@ against the synthesized one have no verdict yet (Known issues).
   macros, 1.03 mW, is 72% of its 1.44 mW (commit 258c8f2). A figure per
   qubit needs the real memories' library.
 - The elaboration check warns on the registers in each build whose values
-  reach a clock-gate enable (about 150 lines a build), because the gate is
+  reach a clock-gate enable (195 lines a build), because the gate is
   a black box to it. The check still passes, and simulation with the gates
   is bit-exact.
 - Queue order is exact only while the queued times lie within 2^46 samples
@@ -346,15 +347,6 @@ against the synthesized one have no verdict yet (Known issues).
   the flag reaches the port only after it has been loaded again. After rows
   were replaced, 16 of the first 30 rows are on control lines and 14 on
   datapath lines.
-- Fetch remembers one taken branch per thread. The read after a taken
-  branch that is not the thread's latest one is lost, which the window
-  hides while it runs a bundle ahead, so loops with one or two taken
-  branches a pass meet every share (`make share`). Code that jumps to
-  another jump can fall short of a share above about 52. A thread alone at
-  64 in a five-bundle loop of three taken branches, each target in a row of
-  its own, issued 53 bundles a window in a run outside the suite, and case
-  `share_loop_jumps`, which needs its share, plays late (listed in
-  `dv/known_failing.txt`).
 - The host's unit synthesis meets the layout estimate by 1 ps, on the add
   of the lane lead to a timebase load value written on the register port
   (`make synth`, `tmg_host`). `make power` measures one non-identity
@@ -385,14 +377,6 @@ against the synthesized one have no verdict yet (Known issues).
   synth-tmg_ro` meets the layout estimate by 12 ps on commit fb64287.
   `make synth`, `make synth-small`, `make netlist` and `make power` have
   not been run on the present RTL.
-- The interface manual does not say how a late frame operation, which still
-  updates its frame, combines with a later-timed operation already applied.
-  The model applies it on top of the last state it processed, and no test
-  has a late frame operation behind a later-timed one on the same frame.
-  A late frame operation inside a readout window updates the frame but
-  retunes no tone in the RTL, as on output lanes, while the model applies
-  it at its own sample. No test has a late frame operation inside a
-  readout window.
 - The rest of the requirements' later work is not built: baseband flux
   lanes, the link that shares results between chips, full-rate
   matched-filter readout and chirped frames.
