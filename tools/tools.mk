@@ -33,10 +33,13 @@ ELAB = $(ELAB_EXE) lint --top $(TOP) --rules chip --no-latches --portable --blac
 # checks run without the control rule. tmg_nco and tmg_ro_tone stay flat,
 # since their units' tops prove them with the control rule. each output
 # sample of the predistorter is kept, so that no check holds more than the
-# 24 products of one sample.
+# 24 products of one sample. the readout lane keeps its frame multipliers,
+# because the tone multipliers of its frame unit sit behind the source
+# selects, and flattened into tmg_frame they left its check without a
+# verdict in the hour.
 export SYNTH_KEEP_tmg_lane := tmg_env tmg_env_slot tmg_env_interp tmg_frame tmg_mix tmg_pd tmg_pd_sample tmg_tq \
 	tmg_nco_table tmg_ram_sp
-export SYNTH_KEEP_tmg_ro := tmg_frame tmg_tq tmg_nco_table
+export SYNTH_KEEP_tmg_ro := tmg_frame tmg_frame_mul tmg_tq tmg_nco_table
 
 # synthesis, $(1) top module, $(2) file list, $(3) output folder,
 # $(4) parameters, $(5) modules left as black boxes. with a run record the
