@@ -2091,25 +2091,13 @@ instead.
 Tests
 -----
 
-``make test`` runs 343 tests: 12 unit testbenches, 107 top-level cases, 25
-directed tests on each build, 165 random seeds, the model's own checks and
-eight measured targets. Two are listed in ``dv/known_failing.txt``:
-``target/feedback-spent-full`` and ``case/share_loop_jumps``. No complete
-``make test`` was run on this revision. The following tests were run, and
-each passed but ``target/feedback-spent-full``:
-
-* all 12 unit testbenches, and ``dv/unit/pd`` also with ``SEED`` 5, 9, 13,
-  17 and 21;
-* ten top-level cases, ``late_frame_behind``, ``late_frame_window``,
-  ``late_frame_accepted`` and their ``_small`` twins,
-  ``ro_frame_abort_release``, ``share_loop_a``, ``share_loop_b`` and
-  ``share_loop_b_small``;
-* the directed test ``mem_rate`` on both builds;
-* the 12 seeds tagged ``tones`` or ``loops``;
-* the model's own checks (119);
-* all eight measured targets.
-
-These are 45 tests.
+``make test`` runs 345 tests: 12 unit testbenches, 109 top-level cases, 25
+directed tests on each build, 165 random seeds, the model's own checks (119)
+and eight measured targets. ``bash .ci/run`` on commit c92736d, on a clean
+clone with an empty home folder, passed 344 of them. The one failure is
+``target/feedback-spent-full``, which is listed in
+``dv/known_failing.txt``. The same run gave the coverage, formal and mutant
+results of their sections. Its figures of the measured targets are these.
 
 .. list-table::
    :header-rows: 1
@@ -2348,8 +2336,10 @@ model of the top level for each build. The counted RTL is every file of
 excluded (``dv/coverage_exclude.txt`` holds no range). There are 73 cover
 points: 28 in the bound checkers, 3 in the frame unit's testbench and 42 of
 the random programs. The line and branch figures and the cover points hit
-are written to ``build/coverage/report.txt`` by ``make coverage``, which
-was not run on this revision.
+are written to ``build/coverage/report.txt`` by ``make coverage``. Its run
+on commit c92736d, in ``bash .ci/run``, counted 99.5% of the lines (4,261
+of 4,281) and 97.9% of the branches (1,006 of 1,028), and hit 73 of 73
+cover points.
 
 The model is compiled at ``-O0`` in 16 files, four at a time, so that each
 compiler stays under about a gigabyte and both builds' models can be built
@@ -2364,7 +2354,8 @@ Mutants
 waived with their reasons (rows 02 and 03), the most that the table allows.
 The Mutants manual gives the draw and the rows that left the table. Every
 unit with a row is in ``MUTANT_UNITS``, so ``make mutants`` runs all 34 and
-prints the kills. It was not run on this revision.
+prints the kills. Its run on commit c92736d, in ``bash .ci/run``, killed
+the 32 active rows, and the two waived rows survived.
 
 Formal and elaboration
 ----------------------

@@ -177,15 +177,15 @@ cells, is too large to lay out whole.
 | report_power, acquiring and idle readout lane, typical corner | recorded | 34.74 mW and 1.44 mW | `make power` |
 | host memory port, 256-beat bursts | one beat per cycle | 255 cycles from first to last beat, writes and reads, both builds | `make test` (tests `directed/mem_rate` and `directed-small/mem_rate`) |
 | predistortion, modelled line and coupling path (Verification manual, Predistorter) | none given | far-end error 32.3 dB lower with the own taps (1,038.9 to 25.2 LSB rms on DRAG-like pulses, 1,978.1 to 47.9 on 16 tones), aggressor at the victim 14.1 dB lower with the crosstalk term (111.5 to 21.9 and 213.0 to 41.9 LSB rms), in NumPy with the bit-exact model | `make pd-worth` |
-| line and branch coverage | 90% | 99.6% lines (3,932 of 3,948), 97.7% branches (885 of 906), 73 of 73 cover points, every random seed counted | `make coverage` |
+| line and branch coverage | 90% | 99.5% lines (4,261 of 4,281), 97.9% branches (1,006 of 1,028), 73 of 73 cover points, every random seed counted | `make coverage` |
 
 The figures of `make test` and `make coverage` in this table were
-measured by `bash .ci/run` on commit 0e8c1a6, whose RTL is that of the
-present main. In that run four directed tests failed under the coverage
-simulator on a race of the testbench, which commit 82217eb removed, and the
-coverage figures count the data of those four runs. The power figures were
-measured on commit c8f5c88, before the predistorter's closure, and `make
-power` has not been run again on the present RTL (Known issues).
+measured by `bash .ci/run` on commit c92736d, whose RTL is that of the
+present main. In that run `make test` passed 344 of its 345 tests, the one
+failure being `target/feedback-spent-full` (listed), `make formal` proved
+16 of 16, and `make mutants` killed 32 of the 34 planted faults with the
+other two waived. The power figures were measured on commit c8f5c88,
+before the predistorter's closure (Known issues).
 
 The synthesis and layout figures below, but for those of the closure
 runs, are of the RTL before the predistorter's closure.
@@ -321,6 +321,19 @@ against the synthesized one have no verdict yet (Known issues).
   outcome is checked only where it does not depend on the cycles in which a
   record enters the FIFO and reaches the stream, which the model does not
   follow cycle by cycle.
+- The model takes a readout lane's entry from the queue in its release
+  cycle, and a late one in its insertion cycle, where the lane takes it a
+  cycle later. The generator therefore keeps readout entries within the
+  release limit, so no test backs up a readout queue, and the late frame
+  cases keep 8 cycles or more from a release. A late frame operation in the
+  word of an `acquire` that left the queue before it, with a later sample,
+  is not tested.
+- Random aborts are not aimed at release cycles. An abort in the release
+  cycle of a frame operation on a readout tone is tested by case
+  `ro_frame_abort_release` alone.
+- No cover point marks a chain of 17 single-word windows or a loop pass
+  with several taken branches, so the coverage figures do not show that the
+  `tones` and `loops` seeds reach them.
 - The model stops with an error where a thread reaches a bundle that the
   case does not load, because the interface manual gives instruction memory
   that was never written no content. The model places a timer's event no
