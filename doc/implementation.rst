@@ -132,10 +132,16 @@ timed through the blocks' models at both corners.
    * - utilization
      - The blocks are placed at 30%, because four routing layers carry
        about three quarters of what six carry. The top is placed at 55%,
-       counted with its blocks.
+       counted with its blocks, on a core whose height is 0.45 of its
+       width.
    * - macro placement
-     - The macro placer places the blocks and the top's memories, with a
-       halo of 10 um around each.
+     - The blocks stand in a row along the bottom of the top's core, the
+       two lanes and then the readout lane, with channels of one width
+       left and right of each block and below the row
+       (``syn/top_macros.tcl``). The width is what the core leaves, about
+       60 um, and the run stops when it or the band above the blocks is
+       too narrow. The macro placer places the top's memories in that
+       band, a channel clear of the blocks, with a halo of 10 um.
    * - clock tree
      - The top's tree is balanced on its own registers, its memories and
        the blocks' registers, counting at each block clock pin the latency
