@@ -849,68 +849,126 @@ Layout
 Closure runs
 ~~~~~~~~~~~~
 
-Commit 32f060f, whose synthesized RTL and layout settings are those of the
-present main and whose constraints come before the present ones, was laid
-out run by run with ``make pnr-<run>``, one block at a time, on eight cores
-shared with CI and equivalence checks. Each run
-routed with no DRC violation and no net left unrouted, and met setup and
-hold at both corners with no slew, capacitance or fanout violation. The
-slacks are those of ``make corners-<run>``, and the pre-cursor column is the
-worst slack of the path that its budget covers (Constraints). The clock
-figures are those of ``make clocks-<run>``.
+The RTL of commit 1bebc47 was laid out from commit d7a0947, which adds the
+small build's floorplan (Flow, Small build) to it, run by run with ``make
+pnr-<run>`` on eight cores shared with CI. ``make pnr-tmg_ro`` was started
+once the lane's layout was done and its equivalence check alone was
+running. Every run below routed with no DRC violation and no net left
+unrouted, and met setup, hold, recovery and removal at both corners with no
+slew, capacitance or fanout violation. The slacks are those of ``make
+corners-<run>``. The pre-cursor, word and gate columns are the worst slacks
+of the paths that their budgets cover (Constraints).
 
 .. list-table::
    :header-rows: 1
 
    * - run
-     - standard cells
-     - setup, WC (ps)
-     - hold, WC (ps)
-     - setup, BC (ps)
-     - hold, BC (ps)
-     - pre-cursor, WC (ps)
-     - tree latency (ps)
-     - skew (ps)
-     - hold buffers
+     - corner
+     - setup (ps)
+     - hold (ps)
+     - recovery (ps)
+     - removal (ps)
+     - pre-cursor (ps)
+     - word and flags (ps)
+     - gate enable (ps)
    * - ``tmg_lane``
-     - 462,616
-     - +212.2
-     - +31.5
-     - +1,089.2
-     - +32.1
-     - +212.2
-     - 739.0 to 762.5
-     - 23.5
-     - 11,689 (2.5%)
+     - WC
+     - +185.9
+     - +36.0
+     - +1,053.4
+     - +125.1
+     - +202.9
+     - +185.9
+     - +1,054.7
+   * - ``tmg_lane``
+     - BC
+     - +354.5
+     - +33.6
+     - +1,762.7
+     - +72.7
+     - +1,087.5
+     - +354.5
+     - +1,348.7
    * - ``tmg_ro``
-     - 447,208
-     - +415.6
-     - +28.1
-     - +1,494.6
-     - +11.0
+     - WC
+     - +378.9
+     - +22.6
+     - +917.2
+     - +330.9
      - none
-     - 622.2 to 642.9
-     - 20.7
-     - 7,376 (1.6%)
+     - none
+     - none
+   * - ``tmg_ro``
+     - BC
+     - +1,471.5
+     - +12.0
+     - +1,720.6
+     - +152.0
+     - none
+     - none
+     - none
 
-The lane's flow took 23 min 30 s with 7.5 GB at its peak, and the readout
-lane's 24 min 19 s with 7.8 GB. The worst setup path of the lane is the
-pre-cursor sample. ``make pnr-tmg_ro`` passed as a whole: every
-equivalence job of the readout lane (its top, ``tmg_tq``, ``tmg_frame``,
-``tmg_nco_table`` and the routed netlist against the synthesized one)
-ended equal. Of the lane's jobs, the top, ``tmg_tq``, ``tmg_env``,
+The worst setup path of the lane is the word and flags from the crossbar,
+within its budget. The clock figures are those of ``make clocks-<run>``,
+the utilization counts the macros, and the flow times and peak memory are
+read from the flow's logs, from the synthesized netlist to the abstract.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - ``tmg_lane``
+     - ``tmg_ro``
+   * - synthesized cells, layout estimate
+     - 384,185, +13 ps
+     - 450,946, +12 ps
+   * - standard cells
+     - 465,655
+     - 517,671
+   * - macros
+     - 32
+     - 8
+   * - die (um2)
+     - 215,522
+     - 243,937
+   * - utilization
+     - 32.8%
+     - 31.9%
+   * - DRC, unrouted, slew, capacitance, fanout
+     - 0
+     - 0
+   * - clock latency (ps)
+     - 769.4 to 777.8
+     - 670.1 to 689.7
+   * - skew (ps)
+     - 8.5
+     - 19.6
+   * - hold buffers
+     - 13,882 (3.0%)
+     - 9,270 (1.8%)
+   * - flow
+     - 15 min 24 s
+     - 20 min 15 s
+   * - peak memory of the layout tool
+     - 7.5 GB
+     - 8.8 GB
+   * - equivalence
+     - 11 of 13 equal, 2 without a verdict yet
+     - 2 of 5 equal, 3 without a verdict yet
+
+Of the lane's 13 equivalence jobs, the top, ``tmg_tq``, ``tmg_env``,
 ``tmg_env_slot``, ``tmg_env_interp``, ``tmg_frame``, ``tmg_mix``,
-``tmg_pd``, ``tmg_nco_table`` and ``tmg_ram_sp`` ended equal. The check
-was cut after 45 minutes on the first ``tmg_pd_sample`` variant, when the
-build machine's disk filled, so the two variants and the routed netlist
-against the synthesized one have no verdict, and ``make pnr-tmg_lane`` has
-not yet passed as a whole. The small build's first run on this commit was
-cut by the same full disk. Its second run ended in global routing with
-congestion beside the readout lane block, where 97 nets must cross an edge
-that offers 102 tracks and the tightest area asks for twice what detailed
-routing can fill, so the small build is not laid out on this commit. The
-crossbar's run of this commit is replaced by its run on the present
-constraints (Constraint checks).
+``tmg_pd``, ``tmg_nco_table``, ``tmg_ram_sp`` and the ``tmg_pd_sample``
+variant with ``LAST`` 0 ended equal, the variant in 3,331 s of its
+3,600 s. The variant with ``LAST`` 1 and the routed netlist against the
+synthesized one have no verdict yet, so ``make pnr-tmg_lane`` has not
+passed as a whole. Of the readout lane's five jobs the top and
+``tmg_tq`` ended equal, and ``tmg_frame``, ``tmg_nco_table`` and the
+routed netlist against the synthesized one have no verdict yet.
+
+The readout lane's synthesized area is 72,911 um2, against 64,097 um2 on
+commit 71d956b (Synthesis), so its block, about 494 um square, is larger
+than the lane's, about 464 um.
 
 Commit 23877f8
 ~~~~~~~~~~~~~~
