@@ -954,7 +954,7 @@ read from the flow's logs, from the synthesized netlist to the abstract.
      - 8.8 GB
    * - equivalence
      - 11 of 13 equal, 2 without a verdict yet
-     - 2 of 5 equal, 3 without a verdict yet
+     - FAIL, 4 of 5 equal, ``tmg_frame`` undecided
 
 Of the lane's 13 equivalence jobs, the top, ``tmg_tq``, ``tmg_env``,
 ``tmg_env_slot``, ``tmg_env_interp``, ``tmg_frame``, ``tmg_mix``,
@@ -962,9 +962,12 @@ Of the lane's 13 equivalence jobs, the top, ``tmg_tq``, ``tmg_env``,
 variant with ``LAST`` 0 ended equal, the variant in 3,331 s of its
 3,600 s. The variant with ``LAST`` 1 and the routed netlist against the
 synthesized one have no verdict yet, so ``make pnr-tmg_lane`` has not
-passed as a whole. Of the readout lane's five jobs the top and
-``tmg_tq`` ended equal, and ``tmg_frame``, ``tmg_nco_table`` and the
-routed netlist against the synthesized one have no verdict yet.
+passed as a whole. Of the readout lane's five jobs, the top, ``tmg_tq``,
+``tmg_nco_table`` and the routed netlist against the synthesized one ended
+equal. The job of ``tmg_frame`` ran out of its hour (3,590 s) with 864
+compare points undecided and 5,736 registers without a partner, so ``make
+pnr-tmg_ro`` failed on its equivalence check. The frame unit's job had
+ended equal on commit 32f060f.
 
 The readout lane's synthesized area is 72,911 um2, against 64,097 um2 on
 commit 71d956b (Synthesis), so its block, about 494 um square, is larger
