@@ -132,16 +132,21 @@ timed through the blocks' models at both corners.
    * - utilization
      - The blocks are placed at 30%, because four routing layers carry
        about three quarters of what six carry. The top is placed at 55%,
-       counted with its blocks, on a core whose height is 0.45 of its
-       width.
+       counted with its blocks.
    * - macro placement
-     - The blocks stand in a row along the bottom of the top's core, the
-       two lanes and then the readout lane, with channels of one width
-       left and right of each block and below the row
+     - The lanes stand in the bottom left and bottom right quadrants of the
+       top's core and the readout lane in the top left one, with channels
+       of one width between the blocks and along the core edges
        (``syn/top_macros.tcl``). The width is what the core leaves, about
-       60 um, and the run stops when it or the band above the blocks is
-       too narrow. The macro placer places the top's memories in that
-       band, a channel clear of the blocks, with a halo of 10 um.
+       55 um, and the run stops when it is under 40 um. The lanes hold
+       their ports to the host and exec unit on their bottom edge and
+       those to the crossbar on their left edge, so the left lane is
+       turned by 180 degrees and the right one mirrored top to bottom.
+       Both then face up with their host and exec ports, and toward each
+       other with their crossbar ports. The readout lane holds its ports
+       on its top and right edges and is not turned. The macro placer
+       places the top's memories in the top right quadrant, a channel
+       clear of the blocks, with a halo of 10 um.
    * - clock tree
      - The top's tree is balanced on its own registers, its memories and
        the blocks' registers, counting at each block clock pin the latency
@@ -972,6 +977,26 @@ ended equal on commit 32f060f.
 The readout lane's synthesized area is 72,911 um2, against 64,097 um2 on
 commit 71d956b (Synthesis), so its block, about 494 um square, is larger
 than the lane's, about 464 um.
+
+The small build's first run on this RTL (``make pnr-small`` on commit
+d7a0947) placed the blocks in a row along the bottom of a core of 1,674 by
+753 um, with channels of 62.6 um. Global routing completed. Its tightest
+area asked for 108% of what detailed routing can fill, where the run of
+commit 32f060f had stopped at twice that, and 45 gcell edges stayed one
+track over their adjusted capacity with free tracks left. After the
+repairs of global routing the top missed setup at the slow corner by
+359.2 ps at 46 endpoints, 43 of them ports of the left lane, whose host and
+exec ports stand on its bottom edge, away from the top's logic. The worst
+path ran from ``sync_i`` through 21 buffers to
+``g_lane[0].u_lane/sync_i``. Detailed routing then stopped at pin access
+(DRT-0073), because 84 pins of the right lane lay on no track of their
+layer. The placement script had put the second and third block off the
+track grid. The tree step reached its sinks at 892.4 to 1,650.5 ps (skew
+758.2 ps at the block pins, 29.4 ps counting the latency inside the
+blocks), and the repairs up to global routing inserted 6,822 hold buffers.
+The second run places the blocks in quadrants, turned toward the top's
+logic, and lets ``place_macro`` put their pins on the tracks (Flow, Small
+build).
 
 Commit 23877f8
 ~~~~~~~~~~~~~~

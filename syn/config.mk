@@ -92,12 +92,14 @@ export POST_PDN_TCL = $(TMG_ROOT)/syn/top_obstructions.tcl
 export MACRO_PLACE_HALO = 10 10
 export CORE_UTILIZATION = 55
 
-# the blocks stand in a row along the bottom of a die about twice as wide
-# as tall, with channels of about 60 um beside and below each and the top's
-# logic in the band above (syn/top_macros.tcl). with the macro placer's own
-# arrangement in a square die, global routing ended in congestion beside the
-# readout lane, where 97 nets had an edge of 102 tracks to cross.
-export CORE_ASPECT_RATIO = 0.45
+# the blocks stand in three quadrants of the core with channels of about
+# 55 um between them and along the core edges, turned so that the edges with
+# their ports to the top's logic face the channels into the fourth quadrant,
+# where that logic stands (syn/top_macros.tcl). with the macro placer's own arrangement, global
+# routing ended in congestion beside the readout lane, where 97 nets had an
+# edge of 102 tracks to cross. a row of the blocks along the bottom of a die
+# twice as wide as tall routed globally, but missed setup by 359 ps on the
+# ports of the lane farthest from the logic.
 export MACRO_PLACEMENT_TCL = $(TMG_ROOT)/syn/top_macros.tcl
 
 # the top's clock tree is balanced against the latency inside the blocks,
