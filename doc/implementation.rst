@@ -958,16 +958,18 @@ read from the flow's logs, from the synthesized netlist to the abstract.
      - 7.5 GB
      - 8.8 GB
    * - equivalence
-     - 11 of 13 equal, 2 without a verdict yet
+     - 13 of 13 equal
      - FAIL, 4 of 5 equal, ``tmg_frame`` undecided
 
-Of the lane's 13 equivalence jobs, the top, ``tmg_tq``, ``tmg_env``,
-``tmg_env_slot``, ``tmg_env_interp``, ``tmg_frame``, ``tmg_mix``,
-``tmg_pd``, ``tmg_nco_table``, ``tmg_ram_sp`` and the ``tmg_pd_sample``
-variant with ``LAST`` 0 ended equal, the variant in 3,331 s of its
-3,600 s. The variant with ``LAST`` 1 and the routed netlist against the
-synthesized one have no verdict yet, so ``make pnr-tmg_lane`` has not
-passed as a whole. Of the readout lane's five jobs, the top, ``tmg_tq``,
+Every one of the lane's 13 equivalence jobs ended equal: the top,
+``tmg_tq``, ``tmg_env``, ``tmg_env_slot``, ``tmg_env_interp``,
+``tmg_frame``, ``tmg_mix``, ``tmg_pd``, ``tmg_nco_table``,
+``tmg_ram_sp``, the two ``tmg_pd_sample`` variants and the routed netlist
+against the synthesized one. The variant with ``LAST`` 0 took 3,331 s of
+its 3,600 s and the one with ``LAST`` 1 took 2,872 s, beside the readout
+lane's layout and check. ``make pnr-tmg_lane`` passed as a whole, with
+little of the budget to spare on a loaded machine. Of the readout lane's
+five jobs, the top, ``tmg_tq``,
 ``tmg_nco_table`` and the routed netlist against the synthesized one ended
 equal. The job of ``tmg_frame`` ran out of its hour (3,590 s) with 864
 compare points undecided and 5,736 registers without a partner, so ``make
