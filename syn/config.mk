@@ -92,6 +92,16 @@ export POST_PDN_TCL = $(TMG_ROOT)/syn/top_obstructions.tcl
 export MACRO_PLACE_HALO = 10 10
 export CORE_UTILIZATION = 55
 
+# the blocks stand in three quadrants of the core with channels of about
+# 55 um between them and along the core edges, turned so that the edges with
+# their ports to the top's logic face the channels into the fourth quadrant,
+# where that logic stands (syn/top_macros.tcl). with the macro placer's own arrangement, global
+# routing ended in congestion beside the readout lane, where 97 nets had an
+# edge of 102 tracks to cross. a row of the blocks along the bottom of a die
+# twice as wide as tall routed globally, but missed setup by 359 ps on the
+# ports of the lane farthest from the logic.
+export MACRO_PLACEMENT_TCL = $(TMG_ROOT)/syn/top_macros.tcl
+
 # the top's clock tree is balanced against the latency inside the blocks,
 # which their timing models give at the block clock pins, so that a register
 # of the top and one of a block take the clock together. with the blocks'
