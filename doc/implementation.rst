@@ -854,15 +854,19 @@ Layout
 Closure runs
 ~~~~~~~~~~~~
 
-The RTL of commit 1bebc47 was laid out from commit d7a0947, which adds the
-small build's floorplan (Flow, Small build) to it, run by run with ``make
-pnr-<run>`` on eight cores shared with CI. ``make pnr-tmg_ro`` was started
-once the lane's layout was done and its equivalence check alone was
-running. Every run below routed with no DRC violation and no net left
-unrouted, and met setup, hold, recovery and removal at both corners with no
-slew, capacitance or fanout violation. The slacks are those of ``make
+The RTL of commit 836a1d4 was laid out run by run with ``make pnr-<run>``
+on eight cores shared with CI. The lane and readout lane blocks were laid
+out from commit d7a0947, whose RTL of the two blocks is that of 836a1d4,
+and the small build from commit e8c2517, whose RTL is that of 836a1d4, on
+the abstracts and timing models of those block runs. ``make pnr-tmg_ro`` was
+started once the lane's layout was done and its equivalence check alone was
+running, and ``make pnr-small`` once the readout lane's check had ended.
+Every run below routed with no DRC violation and no net left unrouted, and
+met setup, hold, recovery and removal at both corners with no slew,
+capacitance or fanout violation. The slacks are those of ``make
 corners-<run>``. The pre-cursor, word and gate columns are the worst slacks
-of the paths that their budgets cover (Constraints).
+of the paths that their budgets cover (Constraints), where the run holds
+them.
 
 .. list-table::
    :header-rows: 1
@@ -900,23 +904,46 @@ of the paths that their budgets cover (Constraints).
      - +22.6
      - +917.2
      - +330.9
-     - none
-     - none
-     - none
+     -
+     -
+     -
    * - ``tmg_ro``
      - BC
      - +1,471.5
      - +12.0
      - +1,720.6
      - +152.0
-     - none
-     - none
-     - none
+     -
+     -
+     -
+   * - small build
+     - WC
+     - +165.5
+     - +59.0
+     - +1,403.0
+     - +154.6
+     - +776.1
+     - +1,916.1
+     -
+   * - small build
+     - BC
+     - +1,172.2
+     - +35.0
+     - +2,227.6
+     - +76.9
+     - +1,978.6
+     - +2,533.1
+     -
 
 The worst setup path of the lane is the word and flags from the crossbar,
-within its budget. The clock figures are those of ``make clocks-<run>``,
-the utilization counts the macros, and the flow times and peak memory are
-read from the flow's logs, from the synthesized netlist to the abstract.
+within its budget. In the small build's top the pre-cursor and word paths
+are timed whole, through the crossbar and the lanes' timing models. The
+clock figures are those of ``make clocks-<run>``. The small build's skew
+is that of CTS-0901 at the block clock pins, and in brackets that which
+counts the latency inside the blocks (Tools manual). The utilization counts
+the macros, and the flow times and peak memory are read from the flow's
+logs, from the synthesized netlist to the abstract of each block and to
+the final report of the small build.
 
 .. list-table::
    :header-rows: 1
@@ -924,42 +951,55 @@ read from the flow's logs, from the synthesized netlist to the abstract.
    * - figure
      - ``tmg_lane``
      - ``tmg_ro``
+     - small build's top
    * - synthesized cells, layout estimate
      - 384,185, +13 ps
      - 450,946, +12 ps
+     - 89,407, +9 ps
    * - standard cells
      - 465,655
      - 517,671
+     - 182,739
    * - macros
      - 32
      - 8
+     - 7
    * - die (um2)
      - 215,522
      - 243,937
+     - 1,265,830
    * - utilization
      - 32.8%
      - 31.9%
+     - 55.4%
    * - DRC, unrouted, slew, capacitance, fanout
+     - 0
      - 0
      - 0
    * - clock latency (ps)
      - 769.4 to 777.8
      - 670.1 to 689.7
+     - 480.6 to 1,216.4
    * - skew (ps)
      - 8.5
      - 19.6
+     - 735.8 (35.6)
    * - hold buffers
      - 13,882 (3.0%)
      - 9,270 (1.8%)
+     - 4,802 (2.6%)
    * - flow
      - 15 min 24 s
      - 20 min 15 s
+     - 7 min 27 s
    * - peak memory of the layout tool
      - 7.5 GB
      - 8.8 GB
+     - 6.3 GB
    * - equivalence
      - 13 of 13 equal
      - FAIL, 4 of 5 equal, ``tmg_frame`` undecided
+     - equal
 
 Every one of the lane's 13 equivalence jobs ended equal: the top,
 ``tmg_tq``, ``tmg_env``, ``tmg_env_slot``, ``tmg_env_interp``,
@@ -969,19 +1009,28 @@ against the synthesized one. The variant with ``LAST`` 0 took 3,331 s of
 its 3,600 s and the one with ``LAST`` 1 took 2,872 s, beside the readout
 lane's layout and check. ``make pnr-tmg_lane`` passed as a whole, with
 little of the budget to spare on a loaded machine. Of the readout lane's
-five jobs, the top, ``tmg_tq``,
-``tmg_nco_table`` and the routed netlist against the synthesized one ended
-equal. The job of ``tmg_frame`` ran out of its hour (3,590 s) with 864
-compare points undecided and 5,736 registers without a partner, so ``make
-pnr-tmg_ro`` failed on its equivalence check. The frame unit's job had
-ended equal on commit 32f060f.
+five jobs, the top, ``tmg_tq``, ``tmg_nco_table`` and the routed netlist
+against the synthesized one ended equal. The job of ``tmg_frame`` ran out
+of its hour (3,590 s) with 864 compare points undecided and 5,736
+registers without a partner, so ``make pnr-tmg_ro`` failed on its
+equivalence check. The frame unit's job had ended equal on commit 32f060f.
+``make pnr-small`` passed as a whole. Its routed top was proved equal to
+the reference of the boxed top in 29 s, with the three blocks and four
+memories compared at their pins.
 
 The readout lane's synthesized area is 72,911 um2, against 64,097 um2 on
 commit 71d956b (Synthesis), so its block, about 494 um square, is larger
-than the lane's, about 464 um.
+than the lane's, about 464 um. The small build's core is 1,123 um square,
+with channels of 55.0 um across and 54.9 um up it. Every one of the 5,056
+block pins of the small build's top meets the slew limit of 320 ps and the
+capacitance limit at both corners (``make pins-small``). The slowest is
+``g_lane[0].u_lane/lane_dac_data_o[109]`` at 183.5 ps, and no pin's net
+has more than 14 loads. Counted with its two lanes and its readout lane,
+the small build holds 41,836 hold buffers in 1,631,720 standard cells
+(2.6%).
 
 The small build's first run on this RTL (``make pnr-small`` on commit
-d7a0947) placed the blocks in a row along the bottom of a core of 1,674 by
+6b8da21) placed the blocks in a row along the bottom of a core of 1,674 by
 753 um, with channels of 62.6 um. Global routing completed. Its tightest
 area asked for 108% of what detailed routing can fill, where the run of
 commit 32f060f had stopped at twice that, and 45 gcell edges stayed one
@@ -996,9 +1045,9 @@ layer. The placement script had put the second and third block off the
 track grid. The tree step reached its sinks at 892.4 to 1,650.5 ps (skew
 758.2 ps at the block pins, 29.4 ps counting the latency inside the
 blocks), and the repairs up to global routing inserted 6,822 hold buffers.
-The second run places the blocks in quadrants, turned toward the top's
-logic, and lets ``place_macro`` put their pins on the tracks (Flow, Small
-build).
+The second run, in the table above, places the blocks in quadrants, turned
+toward the top's logic, and lets ``place_macro`` put their pins on the
+tracks (Flow, Small build).
 
 Commit 23877f8
 ~~~~~~~~~~~~~~
@@ -1125,8 +1174,9 @@ four other pins of the same kind, ``lane_host_mem_o[64]`` at 472.9 ps and
 lane's model gives 42.2 fF and 379 ps. The load was therefore not kept, and
 the table gives the first attempt. In the present RTL,
 ``lane_host_status_o`` and ``lane_host_mem_o`` leave registers, and the
-blocks' runs limit the load and slew of every output (Flow, Small build). No
-layout of the present RTL is recorded yet (Not run).
+blocks' runs limit the load and slew of every output (Flow, Small build).
+On the present RTL no block pin of the small build's top comes near the
+slew limit (Closure runs).
 
 Every routed netlist is proved equal to its RTL except one module of the
 lane. The small build's top is proved equal to the reference of the boxed
@@ -2001,11 +2051,12 @@ inputs and registers. A second run, with a budget
 of 9,000 s on four threads, was stopped after 3,840 s without a verdict,
 because the layouts and CI that ran beside it needed its memory. The
 module holds 5,355 registers and 192 products of 16 by 16 bits between
-them. No routed netlist with the predistorter is therefore fully proved
-equal to its RTL. The crossbar, a unit of its own in the large build, and
+them. No routed netlist of that RTL with the predistorter is therefore
+fully proved equal to it. The crossbar, a unit of its own in the large build, and
 the small build's top, which holds it, are proved in one check each. The
-per-sample modules, which split this proof into eight checks of one sample,
-have no recorded layout or proof yet (Not run).
+per-sample modules split this proof into a check for each of the two
+variants of one sample, and both ended equal in the lane's layout of the
+present RTL (Closure runs).
 
 The release's checks follow. Both synthesized netlists are proved equal to
 their RTL, module by module. The synthesized netlist of ``tmg_fetch``, which has clock gates on
@@ -2939,7 +2990,7 @@ adds 5 cycles (``PD_LATENCY``) from the mixer to the DAC port. The
 synthesis and layout figures under Results hold both units, with
 ``tmg_pd`` as one module and the crossings of the lane's ports as they
 stood at commit 23877f8. The per-sample modules and the registered
-crossings below have no recorded synthesis or layout yet (Not run).
+crossings below are laid out in the closure runs (Layout, Closure runs).
 
 Lane and top
 ------------
@@ -3410,16 +3461,14 @@ Not run
      - reason
    * - layout of the large build whole
      - Not run. At about three million cells it is laid out unit by unit.
-   * - the small build's top with its tree balanced against the blocks
-       and its ports timed from its own tree, and the blocks with their
-       output limits
-     - Set in the flow (Flow, Small build, and Constraints), but not yet
-       laid out on the RTL whose figures are given above.
-   * - synthesis, layout, equivalence and power of the present RTL
-     - The figures above are of the commits named with them, which come
-       before the per-sample modules of the predistorter, the registered
-       crossings between the host, the lanes and the crossbar, the
-       registered memory answers and the load strobe formed in each unit.
+   * - synthesis, power and the other units' layouts of the present RTL
+     - The figures of synthesis, of power and of the units' layouts
+       outside the closure runs are of the commits named with them, which
+       come before the per-sample modules of the predistorter, the
+       registered crossings between the host, the lanes and the crossbar,
+       the registered memory answers and the load strobe formed in each
+       unit. The lane, the readout lane and the small build are laid out on
+       the present RTL (Layout, Closure runs).
    * - routed netlist simulation
      - Not run. ``make netlist`` runs on the synthesized netlist of the
        small build.
@@ -3428,13 +3477,6 @@ Not run
    * - ``report_power`` with a clock tree and wire parasitics
      - Not run. The figures under Power are of the synthesized netlist with
        an ideal clock.
-   * - equivalence of the predistorter
-     - Undecided on commit 23877f8, where ``tmg_pd`` held all 192
-       products. Its proof ran out of its budget, and a longer run was
-       stopped (Equivalence). Every other module and every routed netlist
-       against its synthesized netlist is proved. No result of the checks
-       of the eight ``tmg_pd_sample`` instances and of ``tmg_pd`` around
-       them is recorded yet.
 
 The figures above are of the commit named with them, and those of the
 release sections of commit 9f55fb3. Units edited since must be measured again with ``make synth``
