@@ -400,15 +400,16 @@ Slacks are at the slow corner with ideal clocks and unbuffered nets, which
 is pessimistic on nets of high fan-out. The layout estimate of synthesis
 (its log line is named in the Tools manual) adds buffers, wires and a clock
 tree, and is the figure that the whole builds must meet. Hold is not timed
-in synthesis. Areas include the macros. Every row is of commit 71d956b,
-whose synthesizable RTL is that of the layouts below (commit 23877f8) with
-comments and formatting changed, from ``make synth`` (the large build and
-the units), ``make synth-small`` and the ``small_top`` run of ``make
-pnr-small``. The lane and readout lane keep the modules listed under
-Equivalence, except that on that commit the lane keeps ``tmg_pd`` whole,
-without its per-sample modules. ``make synth`` took 11 min 13 s and peaked
-at 9.8 GB, and ``make synth-small`` took 2 min 41 s and peaked at 5.5 GB, on
-eight cores shared with an equivalence check.
+in synthesis. Areas include the macros. Every row is of the RTL of commit
+836a1d4, synthesized on commit 2e4149c by ``make synth`` (the large build
+and the units) and ``make synth-small``, and on commit e8c2517 by the
+``small_top`` run of ``make pnr-small``. The lane and readout lane keep the
+modules listed under Equivalence. ``make synth`` took 10 min 50 s and
+peaked at 21.0 GB in the synthesis of the large build, and ``make
+synth-small`` took 2 min 44 s and peaked at 6.8 GB, on eight cores. On
+commit 71d956b, before the predistorter's closure, the large build had
+peaked at 9.8 GB, so its synthesis now takes nearly all of the build
+machine's 24 GB and must run alone.
 
 .. list-table::
    :header-rows: 1
@@ -422,96 +423,94 @@ eight cores shared with an equivalence check.
      - layout estimate (ps)
    * - large build
      - ``make synth-large``
-     - 3,846,140
-     - 403,265
-     - 674,343
-     - -363.3
-     - +38
+     - 3,956,908
+     - 425,134
+     - 691,963
+     - -373.1
+     - +94
    * - small build
      - ``make synth-small``
-     - 1,195,296
-     - 136,474
-     - 206,706
-     - -412.4
-     - +13
+     - 1,251,693
+     - 148,305
+     - 215,615
+     - -416.1
+     - +14
    * - small build's top with boxes
      - ``make synth-small_top``, run by ``make pnr-small``
-     - 88,590
-     - 19,633
-     - 18,504
-     - -164.7
-     - +57
+     - 89,407
+     - 19,857
+     - 18,654
+     - -11.9
+     - +9
    * - ``tmg_lane``
      - ``make synth-tmg_lane``
-     - 370,521
-     - 34,139
-     - 62,774
-     - -815.9
-     - +11
+     - 384,185
+     - 34,280
+     - 63,559
+     - -1,033.2
+     - +13
    * - ``tmg_ro``
      - ``make synth-tmg_ro``
-     - 387,032
-     - 49,393
-     - 64,097
-     - -703.0
-     - +13
+     - 450,946
+     - 60,341
+     - 72,911
+     - -360.0
+     - +12
    * - ``tmg_fetch``
      - ``make synth-tmg_fetch``
-     - 29,021
-     - 6,954
-     - 26,287
-     - -100.2
-     - +27
+     - 30,181
+     - 7,185
+     - 26,491
+     - -60.8
+     - +12
    * - ``tmg_sched``
      - ``make synth-tmg_sched``
-     - 18,204
+     - 18,322
      - 1,836
-     - 2,470
-     - +315.7
-     - +169
+     - 2,473
+     - +129.4
+     - +18
    * - ``tmg_exec``
      - ``make synth-tmg_exec``
-     - 21,174
+     - 21,141
      - 5,245
-     - 3,133
-     - +39.1
-     - +131
+     - 3,128
+     - +87.0
+     - +56
    * - ``tmg_host``
      - ``make synth-tmg_host``
-     - 23,954
-     - 5,595
-     - 3,746
-     - -197.1
-     - +1
+     - 23,911
+     - 5,612
+     - 3,753
+     - +40.6
+     - +42
    * - ``tmg_fb``
      - ``make synth-tmg_fb``
-     - 62,077
+     - 62,231
      - 12,170
-     - 8,981
-     - +597.5
-     - +396
+     - 8,991
+     - +366.0
+     - +235
    * - ``tmg_xt``
      - ``make synth-tmg_xt``
-     - 14,900
+     - 15,118
      - 1,032
-     - 1,908
-     - +741.7
-     - +589
+     - 1,932
+     - +82.7
+     - +1
 
-The latest path of the layout estimate runs in the large build from a
-readout lane's queue into the tone deltas of its frame unit (+38 ps), in
-the small build and its top from ``s_axil_awaddr`` into the lane lead's
-load value ``tb_lane_load_q`` of the host (+13 ps and +57 ps), which is
-also the host's own latest path (+1 ps), and in the lane within the frame
-unit's front stage (+11 ps). Every run meets the clock in the estimate.
-The figures of the large build, the small build and the lane are those
-that commit 3869597 gave before the predistorter's identity set moved into
-the package, and synthesis is repeatable: the netlists of ``tmg_lane``
-and ``tmg_ro`` written by ``make synth`` are those that the layouts below
-were made from. ``make netlist`` passed both of its checks on the netlist
-of ``make synth-small`` (Netlist checks). The release 1.0 figures, without
-the bank gates and the predistorter, were 3,113,201 cells and +110 ps for
-the large build and 285,066 cells and +18 ps for the lane.
+The latest path of the layout estimate runs in the large build and the
+small build from a queue's release entry into the multiplier operand of
+its frame unit (``tq_release_entry_q`` to ``front_mul_b_q1``, +94 ps in a
+lane and +14 ps in the readout lane), in the small build's top from the
+scheduler's issue register into the exec unit's entry time (+9 ps), in the
+lane and the readout lane within the frame unit (+13 ps and +12 ps), and in
+the crossbar from ``pd_xt_source_i`` to ``xt_pd_precursor_o`` (+1 ps), a
+path whose budget is shared with the lane (Constraints). Every run meets
+the clock in the estimate. The lane's and readout lane's rows are those of
+the netlists laid out in the closure runs (Layout). The release 1.0
+figures, without the bank gates and the predistorter, were 3,113,201 cells
+and +110 ps for the large build and 285,066 cells and +18 ps for the lane.
 
 Constraint checks
 -----------------
@@ -2973,9 +2972,10 @@ the fakeram macros in ``rtl/macros``.
        after reset ``dac_data_o`` is zero.
      - pass
 
-Both passed on the netlist of ``make synth-small`` of commit 9f55fb3, the
-input commit of release 1.0, in 12 s together, as they did at commits
-ec8f408, eb70b13, cceb909 and 2eb61c4, and before the clock gates at commit
+Both passed on the netlist of ``make synth-small`` of the RTL of commit
+836a1d4 (run on commit 2e4149c), in 12 s together at 2.3 GB, as they did at
+commit 9f55fb3, the input commit of release 1.0, at commits ec8f408,
+eb70b13, cceb909 and 2eb61c4, and before the clock gates at commit
 cc58531. The netlist keeps no hierarchy, so the testbench's dispatch probe
 of the share measurement sees a stub that never issues. The chain case does
 not use it.
