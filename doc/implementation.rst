@@ -2320,64 +2320,88 @@ ports, bit for bit. It also checks that the lane returns the same queue
 credits as the playing lane in every cycle, that it has no fault and that
 it drives a nonzero word in at least 90% of the window.
 
-``make power`` on commit c8f5c88 passed for both blocks in 8 min 52 s,
-with 5.8 GB in its largest process, on eight cores shared with a layout
-run. Every one of the 2,520 checked words met the sample rule, none had a
-clipped sample, and the timing report annotated every pin of each of the
-three instances. The identity-set lanes and the readout lane gave the
-figures of commit 3869597 at every digit recorded for that run. Powers are
-in mW.
+``make power`` on the RTL of commit 836a1d4 (run on commit 2e4149c)
+passed for both blocks in 6 min 20 s, with 5.7 GB in its largest process,
+on eight cores. Every one of the 2,518 checked words of the predistorting
+lane met the sample rule and none had a clipped sample, and the acquiring
+readout lane gave 10 results in the window, each within 1.8% of its
+expected magnitude. The lane has 34,273 flops and the readout lane 59,782.
+Against commit c8f5c88 the lanes' toggle counts moved by under 0.2 a
+cycle and their powers by up to 0.21 mW, and the readout lane, with 10,972 flops more than on commit 258c8f2, toggles 6,598.1
+flops a cycle while acquiring instead of 7,748.7. Powers are in mW.
 
 .. list-table::
    :header-rows: 1
 
    * - figure
-     - playing, identity set
-     - playing, predistorting
-     - idle
+     - lane playing, identity set
+     - lane playing, predistorting
+     - lane idle
+     - readout acquiring
+     - readout idle
    * - flop toggles per cycle
-     - 3,922.95
-     - 5,594.56
+     - 3,923.12
+     - 5,594.74
      - 5.25
+     - 6,598.07
+     - 3.25
    * - idle against busy (limit 3%)
      - 0.134%
      - 0.094%
      -
+     - 0.049%
+     -
    * - internal power
-     - 26.40
-     - 28.81
-     - 0.338
+     - 26.45
+     - 28.85
+     - 0.351
+     - 21.02
+     - 0.410
    * - switching power
-     - 13.95
-     - 16.66
-     - 0.036
+     - 14.12
+     - 16.82
+     - 0.054
+     - 13.51
+     - 0.047
    * - leakage power
      - 4.17
      - 4.17
      - 4.18
+     - 1.08
+     - 1.09
    * - total power
-     - 44.53
-     - 49.64
-     - 4.55
+     - 44.74
+     - 49.84
+     - 4.58
+     - 35.60
+     - 1.55
    * - of which sequential
-     - 13.56
-     - 14.34
-     - 0.317
+     - 13.61
+     - 14.39
+     - 0.318
+     - 13.55
+     - 0.390
    * - of which combinational
-     - 17.89
-     - 22.22
-     - 0.109
+     - 18.05
+     - 22.37
+     - 0.138
+     - 17.56
+     - 0.120
    * - of which clock network
      - 2.04
      - 2.04
-     - 0.0035
+     - 0.0036
+     - 1.74
+     - 0.0103
    * - of which memory macros
      - 11.04
      - 11.04
      - 4.12
+     - 2.75
+     - 1.03
 
-The set adds 1,671.6 flop toggles a cycle and 5.11 mW (11.5%) to a playing
-lane, all of it in the predistorter, whose registers toggle 2,104.8 times a
+The set adds 1,671.6 flop toggles a cycle and 5.10 mW (11.4%) to a playing
+lane, all of it in the predistorter, whose registers toggle 2,104.9 times a
 cycle instead of 433.2. Every register outside ``u_pd`` toggles exactly as
 in the identity-set lane. Most of the increase is in the product terms
 (``sum_term_q3``, 74.1 to 1,340.3) and the group sums (``sum_group_q4``,
@@ -2388,12 +2412,12 @@ network's part is the same. The extra power is in the multipliers and
 adders and in the flops' own toggles. A lane with both sources enabled was
 not measured and would draw more.
 
-Synthesized flat for this measurement, the lane misses the clock by 17 ps
-in synthesis's layout estimate, on the pre-cursor path from
-``xt_lane_precursor_i`` into the predistorter's sum. The toggle counts do
-not depend on it, because the simulation has no timing, and ``make
-synth-tmg_lane``, with its modules kept, met the estimate by 11 ps on
-commit 3869597 (Results, Synthesis).
+Synthesized flat for this measurement, the lane meets the clock with 0 ps
+to spare in synthesis's layout estimate, on the pre-cursor path from
+``xt_lane_precursor_i`` into the predistorter's sum, and the readout lane
+with 4 ps. The toggle counts do not depend on it, because the simulation
+has no timing, and ``make synth-tmg_lane``, with its modules kept, meets
+the estimate by 13 ps (Results, Synthesis).
 
 Register clock gates
 --------------------
