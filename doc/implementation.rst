@@ -3485,14 +3485,13 @@ Not run
      - reason
    * - layout of the large build whole
      - Not run. At about three million cells it is laid out unit by unit.
-   * - synthesis, power and the other units' layouts of the present RTL
-     - The figures of synthesis, of power and of the units' layouts
-       outside the closure runs are of the commits named with them, which
-       come before the per-sample modules of the predistorter, the
-       registered crossings between the host, the lanes and the crossbar,
-       the registered memory answers and the load strobe formed in each
-       unit. The lane, the readout lane and the small build are laid out on
-       the present RTL (Layout, Closure runs).
+   * - layouts of the other units of the large build on the present RTL
+     - The layouts of ``tmg_fetch``, ``tmg_sched``, ``tmg_exec``,
+       ``tmg_host``, ``tmg_fb`` and ``tmg_xt`` are of the commits named
+       with them (Constraint checks), which come before the registered
+       memory answers and the fetch unit's present steering. Synthesis,
+       power, the netlist checks and the layouts of the lane, the readout
+       lane and the small build are of the present RTL (Results).
    * - routed netlist simulation
      - Not run. ``make netlist`` runs on the synthesized netlist of the
        small build.
