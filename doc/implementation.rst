@@ -400,15 +400,16 @@ Slacks are at the slow corner with ideal clocks and unbuffered nets, which
 is pessimistic on nets of high fan-out. The layout estimate of synthesis
 (its log line is named in the Tools manual) adds buffers, wires and a clock
 tree, and is the figure that the whole builds must meet. Hold is not timed
-in synthesis. Areas include the macros. Every row is of commit 71d956b,
-whose synthesizable RTL is that of the layouts below (commit 23877f8) with
-comments and formatting changed, from ``make synth`` (the large build and
-the units), ``make synth-small`` and the ``small_top`` run of ``make
-pnr-small``. The lane and readout lane keep the modules listed under
-Equivalence, except that on that commit the lane keeps ``tmg_pd`` whole,
-without its per-sample modules. ``make synth`` took 11 min 13 s and peaked
-at 9.8 GB, and ``make synth-small`` took 2 min 41 s and peaked at 5.5 GB, on
-eight cores shared with an equivalence check.
+in synthesis. Areas include the macros. Every row is of the RTL of commit
+836a1d4, synthesized on commit 2e4149c by ``make synth`` (the large build
+and the units) and ``make synth-small``, and on commit e8c2517 by the
+``small_top`` run of ``make pnr-small``. The lane and readout lane keep the
+modules listed under Equivalence. ``make synth`` took 10 min 50 s and
+peaked at 21.0 GB in the synthesis of the large build, and ``make
+synth-small`` took 2 min 44 s and peaked at 6.8 GB, on eight cores. On
+commit 71d956b, before the predistorter's closure, the large build had
+peaked at 9.8 GB, so its synthesis now takes nearly all of the build
+machine's 24 GB and must run alone.
 
 .. list-table::
    :header-rows: 1
@@ -422,96 +423,94 @@ eight cores shared with an equivalence check.
      - layout estimate (ps)
    * - large build
      - ``make synth-large``
-     - 3,846,140
-     - 403,265
-     - 674,343
-     - -363.3
-     - +38
+     - 3,956,908
+     - 425,134
+     - 691,963
+     - -373.1
+     - +94
    * - small build
      - ``make synth-small``
-     - 1,195,296
-     - 136,474
-     - 206,706
-     - -412.4
-     - +13
+     - 1,251,693
+     - 148,305
+     - 215,615
+     - -416.1
+     - +14
    * - small build's top with boxes
      - ``make synth-small_top``, run by ``make pnr-small``
-     - 88,590
-     - 19,633
-     - 18,504
-     - -164.7
-     - +57
+     - 89,407
+     - 19,857
+     - 18,654
+     - -11.9
+     - +9
    * - ``tmg_lane``
      - ``make synth-tmg_lane``
-     - 370,521
-     - 34,139
-     - 62,774
-     - -815.9
-     - +11
+     - 384,185
+     - 34,280
+     - 63,559
+     - -1,033.2
+     - +13
    * - ``tmg_ro``
      - ``make synth-tmg_ro``
-     - 387,032
-     - 49,393
-     - 64,097
-     - -703.0
-     - +13
+     - 450,946
+     - 60,341
+     - 72,911
+     - -360.0
+     - +12
    * - ``tmg_fetch``
      - ``make synth-tmg_fetch``
-     - 29,021
-     - 6,954
-     - 26,287
-     - -100.2
-     - +27
+     - 30,181
+     - 7,185
+     - 26,491
+     - -60.8
+     - +12
    * - ``tmg_sched``
      - ``make synth-tmg_sched``
-     - 18,204
+     - 18,322
      - 1,836
-     - 2,470
-     - +315.7
-     - +169
+     - 2,473
+     - +129.4
+     - +18
    * - ``tmg_exec``
      - ``make synth-tmg_exec``
-     - 21,174
+     - 21,141
      - 5,245
-     - 3,133
-     - +39.1
-     - +131
+     - 3,128
+     - +87.0
+     - +56
    * - ``tmg_host``
      - ``make synth-tmg_host``
-     - 23,954
-     - 5,595
-     - 3,746
-     - -197.1
-     - +1
+     - 23,911
+     - 5,612
+     - 3,753
+     - +40.6
+     - +42
    * - ``tmg_fb``
      - ``make synth-tmg_fb``
-     - 62,077
+     - 62,231
      - 12,170
-     - 8,981
-     - +597.5
-     - +396
+     - 8,991
+     - +366.0
+     - +235
    * - ``tmg_xt``
      - ``make synth-tmg_xt``
-     - 14,900
+     - 15,118
      - 1,032
-     - 1,908
-     - +741.7
-     - +589
+     - 1,932
+     - +82.7
+     - +1
 
-The latest path of the layout estimate runs in the large build from a
-readout lane's queue into the tone deltas of its frame unit (+38 ps), in
-the small build and its top from ``s_axil_awaddr`` into the lane lead's
-load value ``tb_lane_load_q`` of the host (+13 ps and +57 ps), which is
-also the host's own latest path (+1 ps), and in the lane within the frame
-unit's front stage (+11 ps). Every run meets the clock in the estimate.
-The figures of the large build, the small build and the lane are those
-that commit 3869597 gave before the predistorter's identity set moved into
-the package, and synthesis is repeatable: the netlists of ``tmg_lane``
-and ``tmg_ro`` written by ``make synth`` are those that the layouts below
-were made from. ``make netlist`` passed both of its checks on the netlist
-of ``make synth-small`` (Netlist checks). The release 1.0 figures, without
-the bank gates and the predistorter, were 3,113,201 cells and +110 ps for
-the large build and 285,066 cells and +18 ps for the lane.
+The latest path of the layout estimate runs in the large build and the
+small build from a queue's release entry into the multiplier operand of
+its frame unit (``tq_release_entry_q`` to ``front_mul_b_q1``, +94 ps in a
+lane and +14 ps in the readout lane), in the small build's top from the
+scheduler's issue register into the exec unit's entry time (+9 ps), in the
+lane and the readout lane within the frame unit (+13 ps and +12 ps), and in
+the crossbar from ``pd_xt_source_i`` to ``xt_pd_precursor_o`` (+1 ps), a
+path whose budget is shared with the lane (Constraints). Every run meets
+the clock in the estimate. The lane's and readout lane's rows are those of
+the netlists laid out in the closure runs (Layout). The release 1.0
+figures, without the bank gates and the predistorter, were 3,113,201 cells
+and +110 ps for the large build and 285,066 cells and +18 ps for the lane.
 
 Constraint checks
 -----------------
@@ -854,15 +853,19 @@ Layout
 Closure runs
 ~~~~~~~~~~~~
 
-The RTL of commit 1bebc47 was laid out from commit d7a0947, which adds the
-small build's floorplan (Flow, Small build) to it, run by run with ``make
-pnr-<run>`` on eight cores shared with CI. ``make pnr-tmg_ro`` was started
-once the lane's layout was done and its equivalence check alone was
-running. Every run below routed with no DRC violation and no net left
-unrouted, and met setup, hold, recovery and removal at both corners with no
-slew, capacitance or fanout violation. The slacks are those of ``make
+The RTL of commit 836a1d4 was laid out run by run with ``make pnr-<run>``
+on eight cores shared with CI. The lane and readout lane blocks were laid
+out from commit d7a0947, whose RTL of the two blocks is that of 836a1d4,
+and the small build from commit e8c2517, whose RTL is that of 836a1d4, on
+the abstracts and timing models of those block runs. ``make pnr-tmg_ro`` was
+started once the lane's layout was done and its equivalence check alone was
+running, and ``make pnr-small`` once the readout lane's check had ended.
+Every run below routed with no DRC violation and no net left unrouted, and
+met setup, hold, recovery and removal at both corners with no slew,
+capacitance or fanout violation. The slacks are those of ``make
 corners-<run>``. The pre-cursor, word and gate columns are the worst slacks
-of the paths that their budgets cover (Constraints).
+of the paths that their budgets cover (Constraints), where the run holds
+them.
 
 .. list-table::
    :header-rows: 1
@@ -900,23 +903,46 @@ of the paths that their budgets cover (Constraints).
      - +22.6
      - +917.2
      - +330.9
-     - none
-     - none
-     - none
+     -
+     -
+     -
    * - ``tmg_ro``
      - BC
      - +1,471.5
      - +12.0
      - +1,720.6
      - +152.0
-     - none
-     - none
-     - none
+     -
+     -
+     -
+   * - small build
+     - WC
+     - +165.5
+     - +59.0
+     - +1,403.0
+     - +154.6
+     - +776.1
+     - +1,916.1
+     -
+   * - small build
+     - BC
+     - +1,172.2
+     - +35.0
+     - +2,227.6
+     - +76.9
+     - +1,978.6
+     - +2,533.1
+     -
 
 The worst setup path of the lane is the word and flags from the crossbar,
-within its budget. The clock figures are those of ``make clocks-<run>``,
-the utilization counts the macros, and the flow times and peak memory are
-read from the flow's logs, from the synthesized netlist to the abstract.
+within its budget. In the small build's top the pre-cursor and word paths
+are timed whole, through the crossbar and the lanes' timing models. The
+clock figures are those of ``make clocks-<run>``. The small build's skew
+is that of CTS-0901 at the block clock pins, and in brackets that which
+counts the latency inside the blocks (Tools manual). The utilization counts
+the macros, and the flow times and peak memory are read from the flow's
+logs, from the synthesized netlist to the abstract of each block and to
+the final report of the small build.
 
 .. list-table::
    :header-rows: 1
@@ -924,42 +950,55 @@ read from the flow's logs, from the synthesized netlist to the abstract.
    * - figure
      - ``tmg_lane``
      - ``tmg_ro``
+     - small build's top
    * - synthesized cells, layout estimate
      - 384,185, +13 ps
      - 450,946, +12 ps
+     - 89,407, +9 ps
    * - standard cells
      - 465,655
      - 517,671
+     - 182,739
    * - macros
      - 32
      - 8
+     - 7
    * - die (um2)
      - 215,522
      - 243,937
+     - 1,265,830
    * - utilization
      - 32.8%
      - 31.9%
+     - 55.4%
    * - DRC, unrouted, slew, capacitance, fanout
+     - 0
      - 0
      - 0
    * - clock latency (ps)
      - 769.4 to 777.8
      - 670.1 to 689.7
+     - 480.6 to 1,216.4
    * - skew (ps)
      - 8.5
      - 19.6
+     - 735.8 (35.6)
    * - hold buffers
      - 13,882 (3.0%)
      - 9,270 (1.8%)
+     - 4,802 (2.6%)
    * - flow
      - 15 min 24 s
      - 20 min 15 s
+     - 7 min 27 s
    * - peak memory of the layout tool
      - 7.5 GB
      - 8.8 GB
+     - 6.3 GB
    * - equivalence
      - 13 of 13 equal
      - FAIL, 4 of 5 equal, ``tmg_frame`` undecided
+     - equal
 
 Every one of the lane's 13 equivalence jobs ended equal: the top,
 ``tmg_tq``, ``tmg_env``, ``tmg_env_slot``, ``tmg_env_interp``,
@@ -969,19 +1008,28 @@ against the synthesized one. The variant with ``LAST`` 0 took 3,331 s of
 its 3,600 s and the one with ``LAST`` 1 took 2,872 s, beside the readout
 lane's layout and check. ``make pnr-tmg_lane`` passed as a whole, with
 little of the budget to spare on a loaded machine. Of the readout lane's
-five jobs, the top, ``tmg_tq``,
-``tmg_nco_table`` and the routed netlist against the synthesized one ended
-equal. The job of ``tmg_frame`` ran out of its hour (3,590 s) with 864
-compare points undecided and 5,736 registers without a partner, so ``make
-pnr-tmg_ro`` failed on its equivalence check. The frame unit's job had
-ended equal on commit 32f060f.
+five jobs, the top, ``tmg_tq``, ``tmg_nco_table`` and the routed netlist
+against the synthesized one ended equal. The job of ``tmg_frame`` ran out
+of its hour (3,590 s) with 864 compare points undecided and 5,736
+registers without a partner, so ``make pnr-tmg_ro`` failed on its
+equivalence check. The frame unit's job had ended equal on commit 32f060f.
+``make pnr-small`` passed as a whole. Its routed top was proved equal to
+the reference of the boxed top in 29 s, with the three blocks and four
+memories compared at their pins.
 
 The readout lane's synthesized area is 72,911 um2, against 64,097 um2 on
 commit 71d956b (Synthesis), so its block, about 494 um square, is larger
-than the lane's, about 464 um.
+than the lane's, about 464 um. The small build's core is 1,123 um square,
+with channels of 55.0 um across and 54.9 um up it. Every one of the 5,056
+block pins of the small build's top meets the slew limit of 320 ps and the
+capacitance limit at both corners (``make pins-small``). The slowest is
+``g_lane[0].u_lane/lane_dac_data_o[109]`` at 183.5 ps, and no pin's net
+has more than 14 loads. Counted with its two lanes and its readout lane,
+the small build holds 41,836 hold buffers in 1,631,720 standard cells
+(2.6%).
 
 The small build's first run on this RTL (``make pnr-small`` on commit
-d7a0947) placed the blocks in a row along the bottom of a core of 1,674 by
+6b8da21) placed the blocks in a row along the bottom of a core of 1,674 by
 753 um, with channels of 62.6 um. Global routing completed. Its tightest
 area asked for 108% of what detailed routing can fill, where the run of
 commit 32f060f had stopped at twice that, and 45 gcell edges stayed one
@@ -996,9 +1044,9 @@ layer. The placement script had put the second and third block off the
 track grid. The tree step reached its sinks at 892.4 to 1,650.5 ps (skew
 758.2 ps at the block pins, 29.4 ps counting the latency inside the
 blocks), and the repairs up to global routing inserted 6,822 hold buffers.
-The second run places the blocks in quadrants, turned toward the top's
-logic, and lets ``place_macro`` put their pins on the tracks (Flow, Small
-build).
+The second run, in the table above, places the blocks in quadrants, turned
+toward the top's logic, and lets ``place_macro`` put their pins on the
+tracks (Flow, Small build).
 
 Commit 23877f8
 ~~~~~~~~~~~~~~
@@ -1125,8 +1173,9 @@ four other pins of the same kind, ``lane_host_mem_o[64]`` at 472.9 ps and
 lane's model gives 42.2 fF and 379 ps. The load was therefore not kept, and
 the table gives the first attempt. In the present RTL,
 ``lane_host_status_o`` and ``lane_host_mem_o`` leave registers, and the
-blocks' runs limit the load and slew of every output (Flow, Small build). No
-layout of the present RTL is recorded yet (Not run).
+blocks' runs limit the load and slew of every output (Flow, Small build).
+On the present RTL no block pin of the small build's top comes near the
+slew limit (Closure runs).
 
 Every routed netlist is proved equal to its RTL except one module of the
 lane. The small build's top is proved equal to the reference of the boxed
@@ -2001,11 +2050,12 @@ inputs and registers. A second run, with a budget
 of 9,000 s on four threads, was stopped after 3,840 s without a verdict,
 because the layouts and CI that ran beside it needed its memory. The
 module holds 5,355 registers and 192 products of 16 by 16 bits between
-them. No routed netlist with the predistorter is therefore fully proved
-equal to its RTL. The crossbar, a unit of its own in the large build, and
+them. No routed netlist of that RTL with the predistorter is therefore
+fully proved equal to it. The crossbar, a unit of its own in the large build, and
 the small build's top, which holds it, are proved in one check each. The
-per-sample modules, which split this proof into eight checks of one sample,
-have no recorded layout or proof yet (Not run).
+per-sample modules split this proof into a check for each of the two
+variants of one sample, and both ended equal in the lane's layout of the
+present RTL (Closure runs).
 
 The release's checks follow. Both synthesized netlists are proved equal to
 their RTL, module by module. The synthesized netlist of ``tmg_fetch``, which has clock gates on
@@ -2270,64 +2320,88 @@ ports, bit for bit. It also checks that the lane returns the same queue
 credits as the playing lane in every cycle, that it has no fault and that
 it drives a nonzero word in at least 90% of the window.
 
-``make power`` on commit c8f5c88 passed for both blocks in 8 min 52 s,
-with 5.8 GB in its largest process, on eight cores shared with a layout
-run. Every one of the 2,520 checked words met the sample rule, none had a
-clipped sample, and the timing report annotated every pin of each of the
-three instances. The identity-set lanes and the readout lane gave the
-figures of commit 3869597 at every digit recorded for that run. Powers are
-in mW.
+``make power`` on the RTL of commit 836a1d4 (run on commit 2e4149c)
+passed for both blocks in 6 min 20 s, with 5.7 GB in its largest process,
+on eight cores. Every one of the 2,518 checked words of the predistorting
+lane met the sample rule and none had a clipped sample, and the acquiring
+readout lane gave 10 results in the window, each within 1.8% of its
+expected magnitude. The lane has 34,273 flops and the readout lane 59,782.
+Against commit c8f5c88 the lanes' toggle counts moved by under 0.2 a
+cycle and their powers by up to 0.21 mW, and the readout lane, with 10,972 flops more than on commit 258c8f2, toggles 6,598.1
+flops a cycle while acquiring instead of 7,748.7. Powers are in mW.
 
 .. list-table::
    :header-rows: 1
 
    * - figure
-     - playing, identity set
-     - playing, predistorting
-     - idle
+     - lane playing, identity set
+     - lane playing, predistorting
+     - lane idle
+     - readout acquiring
+     - readout idle
    * - flop toggles per cycle
-     - 3,922.95
-     - 5,594.56
+     - 3,923.12
+     - 5,594.74
      - 5.25
+     - 6,598.07
+     - 3.25
    * - idle against busy (limit 3%)
      - 0.134%
      - 0.094%
      -
+     - 0.049%
+     -
    * - internal power
-     - 26.40
-     - 28.81
-     - 0.338
+     - 26.45
+     - 28.85
+     - 0.351
+     - 21.02
+     - 0.410
    * - switching power
-     - 13.95
-     - 16.66
-     - 0.036
+     - 14.12
+     - 16.82
+     - 0.054
+     - 13.51
+     - 0.047
    * - leakage power
      - 4.17
      - 4.17
      - 4.18
+     - 1.08
+     - 1.09
    * - total power
-     - 44.53
-     - 49.64
-     - 4.55
+     - 44.74
+     - 49.84
+     - 4.58
+     - 35.60
+     - 1.55
    * - of which sequential
-     - 13.56
-     - 14.34
-     - 0.317
+     - 13.61
+     - 14.39
+     - 0.318
+     - 13.55
+     - 0.390
    * - of which combinational
-     - 17.89
-     - 22.22
-     - 0.109
+     - 18.05
+     - 22.37
+     - 0.138
+     - 17.56
+     - 0.120
    * - of which clock network
      - 2.04
      - 2.04
-     - 0.0035
+     - 0.0036
+     - 1.74
+     - 0.0103
    * - of which memory macros
      - 11.04
      - 11.04
      - 4.12
+     - 2.75
+     - 1.03
 
-The set adds 1,671.6 flop toggles a cycle and 5.11 mW (11.5%) to a playing
-lane, all of it in the predistorter, whose registers toggle 2,104.8 times a
+The set adds 1,671.6 flop toggles a cycle and 5.10 mW (11.4%) to a playing
+lane, all of it in the predistorter, whose registers toggle 2,104.9 times a
 cycle instead of 433.2. Every register outside ``u_pd`` toggles exactly as
 in the identity-set lane. Most of the increase is in the product terms
 (``sum_term_q3``, 74.1 to 1,340.3) and the group sums (``sum_group_q4``,
@@ -2338,12 +2412,12 @@ network's part is the same. The extra power is in the multipliers and
 adders and in the flops' own toggles. A lane with both sources enabled was
 not measured and would draw more.
 
-Synthesized flat for this measurement, the lane misses the clock by 17 ps
-in synthesis's layout estimate, on the pre-cursor path from
-``xt_lane_precursor_i`` into the predistorter's sum. The toggle counts do
-not depend on it, because the simulation has no timing, and ``make
-synth-tmg_lane``, with its modules kept, met the estimate by 11 ps on
-commit 3869597 (Results, Synthesis).
+Synthesized flat for this measurement, the lane meets the clock with 0 ps
+to spare in synthesis's layout estimate, on the pre-cursor path from
+``xt_lane_precursor_i`` into the predistorter's sum, and the readout lane
+with 4 ps. The toggle counts do not depend on it, because the simulation
+has no timing, and ``make synth-tmg_lane``, with its modules kept, meets
+the estimate by 13 ps (Results, Synthesis).
 
 Register clock gates
 --------------------
@@ -2922,9 +2996,10 @@ the fakeram macros in ``rtl/macros``.
        after reset ``dac_data_o`` is zero.
      - pass
 
-Both passed on the netlist of ``make synth-small`` of commit 9f55fb3, the
-input commit of release 1.0, in 12 s together, as they did at commits
-ec8f408, eb70b13, cceb909 and 2eb61c4, and before the clock gates at commit
+Both passed on the netlist of ``make synth-small`` of the RTL of commit
+836a1d4 (run on commit 2e4149c), in 12 s together at 2.3 GB, as they did at
+commit 9f55fb3, the input commit of release 1.0, at commits ec8f408,
+eb70b13, cceb909 and 2eb61c4, and before the clock gates at commit
 cc58531. The netlist keeps no hierarchy, so the testbench's dispatch probe
 of the share measurement sees a stub that never issues. The chain case does
 not use it.
@@ -2939,7 +3014,7 @@ adds 5 cycles (``PD_LATENCY``) from the mixer to the DAC port. The
 synthesis and layout figures under Results hold both units, with
 ``tmg_pd`` as one module and the crossings of the lane's ports as they
 stood at commit 23877f8. The per-sample modules and the registered
-crossings below have no recorded synthesis or layout yet (Not run).
+crossings below are laid out in the closure runs (Layout, Closure runs).
 
 Lane and top
 ------------
@@ -3410,16 +3485,13 @@ Not run
      - reason
    * - layout of the large build whole
      - Not run. At about three million cells it is laid out unit by unit.
-   * - the small build's top with its tree balanced against the blocks
-       and its ports timed from its own tree, and the blocks with their
-       output limits
-     - Set in the flow (Flow, Small build, and Constraints), but not yet
-       laid out on the RTL whose figures are given above.
-   * - synthesis, layout, equivalence and power of the present RTL
-     - The figures above are of the commits named with them, which come
-       before the per-sample modules of the predistorter, the registered
-       crossings between the host, the lanes and the crossbar, the
-       registered memory answers and the load strobe formed in each unit.
+   * - layouts of the other units of the large build on the present RTL
+     - The layouts of ``tmg_fetch``, ``tmg_sched``, ``tmg_exec``,
+       ``tmg_host``, ``tmg_fb`` and ``tmg_xt`` are of the commits named
+       with them (Constraint checks), which come before the registered
+       memory answers and the fetch unit's present steering. Synthesis,
+       power, the netlist checks and the layouts of the lane, the readout
+       lane and the small build are of the present RTL (Results).
    * - routed netlist simulation
      - Not run. ``make netlist`` runs on the synthesized netlist of the
        small build.
@@ -3428,13 +3500,6 @@ Not run
    * - ``report_power`` with a clock tree and wire parasitics
      - Not run. The figures under Power are of the synthesized netlist with
        an ideal clock.
-   * - equivalence of the predistorter
-     - Undecided on commit 23877f8, where ``tmg_pd`` held all 192
-       products. Its proof ran out of its budget, and a longer run was
-       stopped (Equivalence). Every other module and every routed netlist
-       against its synthesized netlist is proved. No result of the checks
-       of the eight ``tmg_pd_sample`` instances and of ``tmg_pd`` around
-       them is recorded yet.
 
 The figures above are of the commit named with them, and those of the
 release sections of commit 9f55fb3. Units edited since must be measured again with ``make synth``
