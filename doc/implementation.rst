@@ -450,12 +450,12 @@ machine's 24 GB and must run alone.
      - -1,033.2
      - +13
    * - ``tmg_ro``
-     - ``make synth-tmg_ro``
-     - 450,946
+     - ``make synth-tmg_ro``, on commit 56b5626
+     - 451,681
      - 60,341
-     - 72,911
-     - -360.0
-     - +12
+     - 72,946
+     - -452.0
+     - +162
    * - ``tmg_fetch``
      - ``make synth-tmg_fetch``
      - 30,181
@@ -607,11 +607,11 @@ figure on either side. At 30 ps, 147 outputs of ``tmg_exec``, 536 of
 ``tmg_sched`` and 1,204 of ``tmg_fb`` would.
 
 ``make pnr-tmg_exec``, ``make pnr-tmg_host``, ``make pnr-tmg_fb`` and
-``make pnr-tmg_xt`` on commit 0aefcfb, and ``make pnr-tmg_fetch`` and
-``make pnr-tmg_sched`` on commit f62317b, passed as a whole. Commit f62317b
-holds the settings and constraints of commit 0aefcfb, and its RTL adds the
-fetch unit's reads for owed threads and the scheduler's registered owed
-port. The crossbar's run on commit 0aefcfb repeats every figure of its run
+``make pnr-tmg_xt`` on commit 0aefcfb, ``make pnr-tmg_sched`` on commit
+f62317b and ``make pnr-tmg_fetch`` on commit 836a1d4 passed as a whole.
+The two later commits hold the settings and constraints of commit 0aefcfb.
+Commit f62317b adds the scheduler's registered owed port, and commit
+836a1d4 the fetch unit's present reads and steering. The crossbar's run on commit 0aefcfb repeats every figure of its run
 on commit 33d5dab, whose constraints differ only in the way they find the
 design's name. Each run routed with no DRC violation, no unrouted net and
 no slew, capacitance or fanout violation, and each routed netlist was
@@ -646,21 +646,21 @@ corners-<run>``.
      - +44.9
      - grant +664.8
    * - ``tmg_fetch``
-     - f62317b
+     - 836a1d4
      - WC
-     - +98.4
-     - +66.1
-     - +1,797.7
-     - +289.5
-     - grant +98.4
+     - +99.0
+     - +49.5
+     - +2,049.8
+     - +103.8
+     - grant +99.0
    * - ``tmg_fetch``
-     - f62317b
+     - 836a1d4
      - BC
-     - +290.6
-     - +35.7
-     - +2,142.5
-     - +139.2
-     - grant +290.6
+     - +293.5
+     - +32.3
+     - +2,253.9
+     - +58.1
+     - grant +293.5
    * - ``tmg_exec``
      - 0aefcfb
      - WC
@@ -727,9 +727,7 @@ corners-<run>``.
      - pre-cursor +208.8, word and flags +363.4
 
 The worst setup path of every run is one of its shared budgets. In the
-fetch unit it runs from ``tbuf_pc_q[69]`` to ``fetch_sched_head_o[851]``,
-and the grant's input side, from ``sched_fetch_pop_i[5]`` to
-``urgent_q[4]``, meets its share by 345.6 ps at WC. In the scheduler it runs
+scheduler it runs
 from ``fetch_sched_head_i[646]`` to ``sched_fetch_pop_o[5]``. The synthesis
 step of each of these two runs gave the figures below.
 
@@ -743,11 +741,11 @@ step of each of these two runs gave the figures below.
      - layout estimate (ps)
      - latest path of the estimate
    * - ``tmg_fetch``
-     - f62317b
-     - 32,675
-     - 7,390
-     - +7
-     - ``win_bundle_q[3708]`` to an address pin of a bank 0 macro
+     - 836a1d4
+     - 30,181
+     - 7,185
+     - +12
+     - ``win_bundle_q[2687]`` to an address pin of a bank 1 macro
    * - ``tmg_sched``
      - f62317b
      - 18,322
@@ -782,14 +780,14 @@ that of the largest process, on eight cores.
      - 1 min 12 s, 16 s
      - 0.8 GB
    * - ``tmg_fetch``
-     - f62317b
-     - 52,266
-     - 7,533 (14.4%)
-     - 311.6 to 624.3
-     - 312.7
-     - equal, 7 s
-     - 1 min 44 s, 50 s
-     - 1.4 GB
+     - 836a1d4
+     - 47,952
+     - 6,094 (12.7%)
+     - 234.3 to 552.4
+     - 318.1
+     - equal, 12 s
+     - 2 min 18 s, 1 min 20 s
+     - 1.3 GB
    * - ``tmg_exec``
      - 0aefcfb
      - 30,096
@@ -854,12 +852,11 @@ Closure runs
 ~~~~~~~~~~~~
 
 The RTL of commit 836a1d4 was laid out run by run with ``make pnr-<run>``
-on eight cores shared with CI. The lane and readout lane blocks were laid
-out from commit d7a0947, whose RTL of the two blocks is that of 836a1d4,
-and the small build from commit e8c2517, whose RTL is that of 836a1d4, on
-the abstracts and timing models of those block runs. ``make pnr-tmg_ro`` was
-started once the lane's layout was done and its equivalence check alone was
-running, and ``make pnr-small`` once the readout lane's check had ended.
+on eight cores shared with CI and other runs. The lane block was laid out
+from commit d7a0947, whose lane RTL is that of 836a1d4. The readout lane
+block was laid out from commit 56b5626, which adds ``tmg_frame_mul`` to the
+modules that the readout lane's synthesis keeps, and the small build from
+commit 323c6c2 on the abstracts and timing models of those two block runs.
 Every run below routed with no DRC violation and no net left unrouted, and
 met setup, hold, recovery and removal at both corners with no slew,
 capacitance or fanout violation. The slacks are those of ``make
@@ -899,39 +896,39 @@ them.
      - +1,348.7
    * - ``tmg_ro``
      - WC
-     - +378.9
-     - +22.6
-     - +917.2
-     - +330.9
+     - +266.7
+     - +26.9
+     - +1,348.8
+     - +313.9
      -
      -
      -
    * - ``tmg_ro``
      - BC
-     - +1,471.5
-     - +12.0
-     - +1,720.6
-     - +152.0
+     - +1,475.7
+     - +12.9
+     - +1,908.6
+     - +161.9
      -
      -
      -
    * - small build
      - WC
-     - +165.5
-     - +59.0
-     - +1,403.0
-     - +154.6
-     - +776.1
-     - +1,916.1
+     - +229.7
+     - +28.7
+     - +1,722.2
+     - +274.0
+     - +784.6
+     - +1,907.0
      -
    * - small build
      - BC
-     - +1,172.2
-     - +35.0
-     - +2,227.6
-     - +76.9
-     - +1,978.6
-     - +2,533.1
+     - +1,206.4
+     - +18.3
+     - +2,352.2
+     - +152.9
+     - +1,980.0
+     - +2,532.8
      -
 
 The worst setup path of the lane is the word and flags from the crossbar,
@@ -953,51 +950,51 @@ the final report of the small build.
      - small build's top
    * - synthesized cells, layout estimate
      - 384,185, +13 ps
-     - 450,946, +12 ps
+     - 451,681, +162 ps
      - 89,407, +9 ps
    * - standard cells
      - 465,655
-     - 517,671
-     - 182,739
+     - 515,361
+     - 182,099
    * - macros
      - 32
      - 8
      - 7
    * - die (um2)
      - 215,522
-     - 243,937
-     - 1,265,830
+     - 244,056
+     - 1,266,043
    * - utilization
      - 32.8%
-     - 31.9%
-     - 55.4%
+     - 32%
+     - 55%
    * - DRC, unrouted, slew, capacitance, fanout
      - 0
      - 0
      - 0
    * - clock latency (ps)
      - 769.4 to 777.8
-     - 670.1 to 689.7
-     - 480.6 to 1,216.4
+     - 675.8 to 699.4
+     - 540.3 to 1,299.1
    * - skew (ps)
      - 8.5
-     - 19.6
-     - 735.8 (35.6)
+     - 23.6
+     - 758.8 (39.7)
    * - hold buffers
      - 13,882 (3.0%)
-     - 9,270 (1.8%)
-     - 4,802 (2.6%)
+     - 8,490 (1.6%)
+     - 4,968 (2.7%)
    * - flow
      - 15 min 24 s
-     - 20 min 15 s
-     - 7 min 27 s
+     - 12 min 28 s
+     - 6 min 32 s
    * - peak memory of the layout tool
      - 7.5 GB
-     - 8.8 GB
+     - 7.2 GB
      - 6.3 GB
    * - equivalence
      - 13 of 13 equal
-     - FAIL, 4 of 5 equal, ``tmg_frame`` undecided
+     - 6 of 6 equal
      - equal
 
 Every one of the lane's 13 equivalence jobs ended equal: the top,
@@ -1007,13 +1004,14 @@ Every one of the lane's 13 equivalence jobs ended equal: the top,
 against the synthesized one. The variant with ``LAST`` 0 took 3,331 s of
 its 3,600 s and the one with ``LAST`` 1 took 2,872 s, beside the readout
 lane's layout and check. ``make pnr-tmg_lane`` passed as a whole, with
-little of the budget to spare on a loaded machine. Of the readout lane's
-five jobs, the top, ``tmg_tq``, ``tmg_nco_table`` and the routed netlist
-against the synthesized one ended equal. The job of ``tmg_frame`` ran out
-of its hour (3,590 s) with 864 compare points undecided and 5,736
-registers without a partner, so ``make pnr-tmg_ro`` failed on its
-equivalence check. The frame unit's job had ended equal on commit 32f060f.
-``make pnr-small`` passed as a whole. Its routed top was proved equal to
+little of the budget to spare on a loaded machine. Every one of the
+readout lane's six jobs ended equal: the top (95 s), ``tmg_tq`` (72 s),
+``tmg_frame`` (46 s), ``tmg_frame_mul`` (7 s), ``tmg_nco_table`` and the
+routed netlist against the synthesized one. With the frame multipliers
+flat in ``tmg_frame``, a run from commit d7a0947 left that job without a
+verdict at the end of its hour (3,590 s), with 864 compare points open in
+the partial products of the tone multipliers, which sit behind the source
+selects of the tone frame unit. ``make pnr-small`` passed as a whole. Its routed top was proved equal to
 the reference of the boxed top in 29 s, with the three blocks and four
 memories compared at their pins.
 
@@ -1023,10 +1021,13 @@ than the lane's, about 464 um. The small build's core is 1,123 um square,
 with channels of 55.0 um across and 54.9 um up it. Every one of the 5,056
 block pins of the small build's top meets the slew limit of 320 ps and the
 capacitance limit at both corners (``make pins-small``). The slowest is
-``g_lane[0].u_lane/lane_dac_data_o[109]`` at 183.5 ps, and no pin's net
-has more than 14 loads. Counted with its two lanes and its readout lane,
-the small build holds 41,836 hold buffers in 1,631,720 standard cells
-(2.6%).
+``g_lane[0].u_lane/lane_dac_data_o[102]`` at 189.0 ps, and no pin's net
+has more than 13 loads. Counted with
+its two lanes and its readout lane, the small build holds 41,222 hold
+buffers in 1,628,770 standard cells (2.5%). The same floorplan on the
+readout block of the run from commit d7a0947 (``make pnr-small`` on
+commit e8c2517) also passed as a whole, with +165.5 ps of setup at WC,
++35.0 ps of hold at BC and 4,802 hold buffers.
 
 The small build's first run on this RTL (``make pnr-small`` on commit
 6b8da21) placed the blocks in a row along the bottom of a core of 1,674 by
@@ -1044,9 +1045,9 @@ layer. The placement script had put the second and third block off the
 track grid. The tree step reached its sinks at 892.4 to 1,650.5 ps (skew
 758.2 ps at the block pins, 29.4 ps counting the latency inside the
 blocks), and the repairs up to global routing inserted 6,822 hold buffers.
-The second run, in the table above, places the blocks in quadrants, turned
-toward the top's logic, and lets ``place_macro`` put their pins on the
-tracks (Flow, Small build).
+The run in the table above places the blocks in quadrants, turned toward
+the top's logic, and lets ``place_macro`` put their pins on the tracks
+(Flow, Small build).
 
 Commit 23877f8
 ~~~~~~~~~~~~~~
@@ -3485,13 +3486,12 @@ Not run
      - reason
    * - layout of the large build whole
      - Not run. At about three million cells it is laid out unit by unit.
-   * - layouts of the other units of the large build on the present RTL
-     - The layouts of ``tmg_fetch``, ``tmg_sched``, ``tmg_exec``,
-       ``tmg_host``, ``tmg_fb`` and ``tmg_xt`` are of the commits named
-       with them (Constraint checks), which come before the registered
-       memory answers and the fetch unit's present steering. Synthesis,
-       power, the netlist checks and the layouts of the lane, the readout
-       lane and the small build are of the present RTL (Results).
+   * - one ``make pnr`` on one commit
+     - Not run on the present RTL. Each layout was run alone, on the
+       commit named with it. The RTL of ``tmg_sched`` is unchanged since
+       commit f62317b and that of ``tmg_exec``, ``tmg_host``, ``tmg_fb``
+       and ``tmg_xt`` since commit 0aefcfb, so every run is of the
+       present RTL.
    * - routed netlist simulation
      - Not run. ``make netlist`` runs on the synthesized netlist of the
        small build.

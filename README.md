@@ -42,23 +42,22 @@ each (`tmg_pd_sample`). Every signal between the host, a lane and the
 crossbar leaves a register, so a `PD_COMMIT` write is taken a cycle after
 it is presented, with its effect on the DAC words unchanged. Every memory
 answers the host memory port from registers, a cycle later, and every
-output of the lane and readout lane blocks comes from a register. The
-tests pass on this RTL. Its layouts, equivalence checks, synthesis and
-power runs are not yet all repeated, so predistortion is not yet a release
-(Known issues).
+output of the lane and readout lane blocks comes from a register.
+Predistortion is not yet a release (Known issues).
 
 A review of the laid-out design against the interface manual and the
-constraints found faults that are now mended in the RTL and the
-constraints (Design review, Review of the laid-out design). A frame
-operation on a readout tone acts at its own sample inside a window's words,
-any number of them a word. The fetch unit serves threads in loops their
-shares. The queue checker counts identical entries. The synchronized reset,
-the unit ports and the paths that cross two units are timed in every
-layout run. The lane, the readout lane and the small build have not been
-laid out again on this RTL (Known issues).
-The measured results name the commit and
-the make target of each figure. Missed targets and other limits are listed
-under Known issues.
+constraints found faults that are mended in the RTL and the constraints
+(Design review, Review of the laid-out design). A frame operation on a
+readout tone acts at its own sample inside a window's words, any number of
+them a word, and a late one reaches only the plays and acquires that leave
+the queue after it. The fetch unit serves threads in loops their shares,
+with any number of taken branches a pass. The queue checker counts
+identical entries. The synchronized reset, the unit ports and the paths
+that cross two units are timed in every layout run. Every test of `make
+test` passes on this RTL but the one listed in `dv/known_failing.txt`,
+and its synthesis and layout runs are those of Measured results. Missed
+targets and other limits are listed under Known issues, and each measured
+figure names the make target that gave it.
 
 ## Builds
 
@@ -170,11 +169,11 @@ cells, is too large to lay out whole.
 | share, 100,000 saturated cycles | k issues in every window | met in every window (0 of 43,764 thread windows short) | `make share` (test `target/share`) |
 | share, threads in loops | k issues in every window | met in every window of 42 loop configurations a build (case A 50 of 50 and case B 64 of 64 at either alignment), and in a mix over 100,032 cycles with shares summing to 64 (0 of 12,484 thread windows short in the large build, 0 of 4,650 in the small) | `make share` (tests `target/share-loops`, `target/share-loops-small`) |
 | event to first dispatch | within 4 cycles | at most 2 cycles for up to two wakes at once, and 1 to 8 cycles for the first to eighth of eight at once (fifth to eighth missed, see Known issues) | `make share` (test `target/share`) |
-| idle to playing lane, flop toggles per cycle | at most 3% | 0.134% (5.25 against 3,922.9), identity coefficients | `make power` |
-| report_power, playing and idle lane, typical corner | recorded | 44.53 mW and 4.55 mW (release 1.0: 39.22 mW and 9.21 mW without the bank gates and the predistorter) | `make power` |
-| idle to predistorting lane, flop toggles per cycle, and its report_power at the typical corner | at most 3%, and recorded | 0.094% (5.25 against 5,594.6) and 49.64 mW, with a 16-tap line equalizer and one crosstalk source on a playing lane | `make power` |
-| idle to acquiring readout lane, flop toggles per cycle | at most 3% | 0.042% (3.25 against 7,748.7) | `make power` |
-| report_power, acquiring and idle readout lane, typical corner | recorded | 34.74 mW and 1.44 mW | `make power` |
+| idle to playing lane, flop toggles per cycle | at most 3% | 0.134% (5.25 against 3,923.1), identity coefficients | `make power` |
+| report_power, playing and idle lane, typical corner | recorded | 44.74 mW and 4.58 mW (release 1.0: 39.22 mW and 9.21 mW without the bank gates and the predistorter) | `make power` |
+| idle to predistorting lane, flop toggles per cycle, and its report_power at the typical corner | at most 3%, and recorded | 0.094% (5.25 against 5,594.7) and 49.84 mW, with a 16-tap line equalizer and one crosstalk source on a playing lane | `make power` |
+| idle to acquiring readout lane, flop toggles per cycle | at most 3% | 0.049% (3.25 against 6,598.1) | `make power` |
+| report_power, acquiring and idle readout lane, typical corner | recorded | 35.60 mW and 1.55 mW | `make power` |
 | host memory port, 256-beat bursts | one beat per cycle | 255 cycles from first to last beat, writes and reads, both builds | `make test` (tests `directed/mem_rate` and `directed-small/mem_rate`) |
 | predistortion, modelled line and coupling path (Verification manual, Predistorter) | none given | far-end error 32.3 dB lower with the own taps (1,038.9 to 25.2 LSB rms on DRAG-like pulses, 1,978.1 to 47.9 on 16 tones), aggressor at the victim 14.1 dB lower with the crosstalk term (111.5 to 21.9 and 213.0 to 41.9 LSB rms), in NumPy with the bit-exact model | `make pd-worth` |
 | line and branch coverage | 90% | 99.5% lines (4,261 of 4,281), 97.9% branches (1,006 of 1,028), 73 of 73 cover points, every random seed counted | `make coverage` |
@@ -184,45 +183,49 @@ measured by `bash .ci/run` on commit c92736d, whose RTL is that of the
 present main. In that run `make test` passed 344 of its 345 tests, the one
 failure being `target/feedback-spent-full` (listed), `make formal` proved
 16 of 16, and `make mutants` killed 32 of the 34 planted faults with the
-other two waived. The power figures were measured on commit c8f5c88,
-before the predistorter's closure (Known issues).
+other two waived. The power figures were measured by `make power` on
+commit 2e4149c, whose RTL is that of the present main.
 
-The synthesis and layout figures below, but for those of the closure
-runs, are of the RTL before the predistorter's closure.
+`make synth` synthesizes the large build whole, 3,956,908 cells meeting
+320 MHz in the layout estimate with 94 ps to spare, in 10 min 50 s with a
+peak of 21.0 GB, and `make synth-small` the small build, 1,251,693 cells
+with 14 ps to spare, in 2 min 44 s and 6.8 GB. Every unit meets the
+estimate, the crossbar by 1 ps. `make netlist` runs the chain case on the
+small build's synthesized netlist against the model and leaves reset with
+every control output known, and passes.
 
-On commit 71d956b `make synth` synthesizes the large build whole, 3,846,140
-cells meeting 320 MHz in the layout estimate with 38 ps to spare, in
-11 min 13 s and 9.8 GB, and `make synth-small` the small build, 1,195,296
-cells with 13 ps to spare. Every unit meets the estimate, the host by
-1 ps. `make netlist` runs the chain case on the small build's synthesized
-netlist against the model and leaves reset with every control output
-known, and passes.
+The present RTL was laid out run by run (`make pnr-<run>`), never two runs
+of more than 300,000 cells at once: the lane and readout lane blocks, the
+small build's top with two lane blocks and one readout block as macros,
+and the six other units of the large build. Every run routes with no DRC
+violation and no slew, capacitance or fanout violation, meets setup, hold,
+recovery and removal at the slow (WC) and the fast (BC) corner, and ends
+every equivalence job equal. Each row names the commit of the run. The
+RTL and the settings that each run reads are those of the present main.
 
-The RTL of commit 23877f8 was laid out run by run (`make pnr-<run>`): the
-lane and readout lane blocks, the small build from those blocks with the
-crossbar in its top, and the seven units of the large build with the
-crossbar among them. Every run routes with no DRC violation and meets
-setup and hold at the slow and the fast corner. Every run but the small
-build's top meets the slew, load and fanout limits. The blocks hold 2.9%
-(lane) and 1.6% (readout lane) hold buffers, against 16.2% and 16.8% in
-release 1.0. Every routed netlist is proved equal to its RTL, except the
-predistorter module inside the lane, whose check ends undecided (Known
-issues). The unit figures, the layout of each run and the power breakdown
-are in the Implementation manual (`doc/implementation.rst`), sections
-Results and Power.
+| run | commit | setup, WC (ps) | hold, worst corner (ps) | hold buffers | equivalence jobs |
+|---|---|---|---|---|---|
+| `make pnr-tmg_lane` | 1bebc47 | +185.9 | +33.6 (BC) | 13,882 (3.0%) | 13 of 13 equal |
+| `make pnr-tmg_ro` | 56b5626 | +266.7 | +12.9 (BC) | 8,490 (1.6%) | 6 of 6 equal |
+| `make pnr-small` | 323c6c2 | +229.7 | +18.3 (BC) | 4,968 (2.7%) | equal |
+| `make pnr-tmg_fetch` | 836a1d4 | +99.0 | +32.3 (BC) | 6,094 (12.7%) | equal |
+| `make pnr-tmg_sched` | f62317b | +158.1 | +33.0 (BC) | 877 (3.6%) | equal |
+| `make pnr-tmg_exec` | 0aefcfb | +239.7 | +36.0 (BC) | 5,769 (19.2%) | equal |
+| `make pnr-tmg_host` | 0aefcfb | +296.8 | +35.3 (BC) | 4,487 (10.4%) | equal |
+| `make pnr-tmg_fb` | 0aefcfb | +252.3 | +34.1 (BC) | 9,860 (11.5%) | equal |
+| `make pnr-tmg_xt` | 0aefcfb | +31.0 | +40.6 (BC) | 2,560 (9.7%) | equal |
 
-The present RTL (commit 32f060f, whose RTL and settings are those of main)
-was laid out as the lane block, the readout lane block and the crossbar
-unit (`make pnr-tmg_lane`, `make pnr-tmg_ro`, `make pnr-tmg_xt`). Each
-routes with no DRC violation and no slew, capacitance or fanout violation
-and meets setup and hold at both corners: the lane by +212.2 ps and
-+31.5 ps at the slow corner with 2.5% hold buffers, the readout lane by
-+415.6 ps and +28.1 ps with 1.6%, and the crossbar by +67.5 ps and
-+95.2 ps. The worst path of the lane and of the crossbar is the pre-cursor
-sample, within its budget. The readout lane's and the crossbar's
-equivalence checks ended equal in every job. Of the lane's twelve jobs ten
-ended equal, and the two per-sample predistorter jobs and the routed netlist
-against the synthesized one have no verdict yet (Known issues).
+The readout lane keeps its frame multipliers as modules of their own
+(`tmg_frame_mul`), which the row's commit adds to the synthesis settings.
+Without them its frame unit's job ran out of its hour with 864 compare
+points open. Every block pin of the small build's top meets the slew
+limit, the slowest at 189.0 ps of 320 (`make pins-small`). The lane's two
+per-sample predistorter jobs took 3,331 s and 2,872 s of their hour on a
+loaded machine. The worst path of
+the lane and of the crossbar is one of the shared budgets of the crossbar's
+select paths. The figures of each run, the clock trees and the power
+breakdown are in the Implementation manual (`doc/implementation.rst`),
+sections Results and Power.
 
 ## Known issues
 
@@ -248,34 +251,14 @@ against the synthesized one have no verdict yet (Known issues).
   wakes miss the 4-cycle figure of the share target (`make share`). Their
   conditional pulses still meet the 48-cycle feedback target (`make
   feedback`).
-- Predistortion is not yet a release. On the present RTL, `make
-  pnr-tmg_lane`, `make pnr-tmg_ro` and `make pnr-tmg_xt` laid out their runs
-  and every timing, DRC and electrical check passed, and `make pnr-tmg_ro`
-  and `make pnr-tmg_xt` passed as a whole. The lane's equivalence check has
-  no verdict for its two `tmg_pd_sample` variants and for its routed netlist
-  against the synthesized one. That check was cut after 45 minutes on the
-  first variant, when the build machine's disk filled beside CI. `make
-  pnr-small` on the same commit ended in global routing with congestion
-  beside the readout lane block, where 97 nets must cross an edge that
-  offers 102 tracks, so the small build is not laid out on the present RTL.
-  That was the first attempt, and the next changes the blocks' places or
-  the placement density. Each per-sample variant alone is proved equal to
-  its RTL in about 8 s, but inside the lane's netlist a variant took about
-  2,850 s of its 3,600 s budget in an
-  earlier trial, so the proof may run out on a loaded machine. The other
-  units of the large build, `make synth`, `make
-  synth-small`, `make netlist` and `make power` have not been run on the
-  present RTL. On commit 23877f8, before the closure, the small build's top
-  held 24,241 hold buffers (12.3%) and missed the 320 ps slew limit at four
-  lane pins (`lane_host_status_o[0]` at 468.3 ps, `lane_host_mem_o[116]` at
-  338.1 ps). The present RTL and settings answer both (registered block
-  outputs, limited output load and slew in the block runs, the top's tree
-  balanced against the blocks), and trial layouts of the settings on the
-  earlier RTL cleared the slew limit at every block pin (worst 190.7 ps) and
-  brought the top's hold buffers to 5.5%, but that run missed setup by
-  207 ps on the path from `sync_i` through the host into the lanes, which
-  the present RTL removes. None of these trial figures is of the present
-  RTL.
+- Predistortion is not yet a release. Its closure runs passed on the
+  present RTL run by run, on the commits of the layout table under Measured
+  results, and not as one `make pnr` on one commit. The lane's two
+  per-sample predistorter jobs took 3,331 s and 2,872 s of their 3,600 s
+  on a loaded machine, so they can run out of their hour, although each
+  variant synthesized alone is proved in about 8 s. `make synth` peaked at
+  21.0 GB of the build machine's 24 GB, against 9.8 GB on earlier RTL,
+  which leaves no room for another large run beside it.
 - The equivalence checks of the small build's top and of the lane's envelope
   slot and interpolator run with their check of clock and reset logic off,
   so glitches on their clocks and resets are not looked for, because the
@@ -291,9 +274,9 @@ against the synthesized one have no verdict yet (Known issues).
   because the stand-alone timing tool did not finish one report on the flat
   lane netlist in 40 minutes. The memories are fakeram macros. Their clock
   gates leave an idle lane no memory clock, but the library's leakage of the
-  32 macros, 4.12 mW, is 94% of the idle lane's 4.37 mW, and no clock gate
+  32 macros, 4.12 mW, is 90% of the idle lane's 4.58 mW, and no clock gate
   removes it. In the idle readout lane, the leakage of its eight weight
-  macros, 1.03 mW, is 72% of its 1.44 mW (commit 258c8f2). A figure per
+  macros, 1.03 mW, is 66% of its 1.55 mW (`make power`). A figure per
   qubit needs the real memories' library.
 - The elaboration check warns on the registers in each build whose values
   reach a clock-gate enable (195 lines a build), because the gate is
@@ -367,29 +350,18 @@ against the synthesized one have no verdict yet (Known issues).
 - Paths that cross two unit boundaries without a register, the crossbar's
   select paths and the scheduler's grant paths into the fetch window, are
   timed on split budgets that add up to the cycle in the unit runs, and
-  whole in the small build's top (Implementation manual, Constraints). The
-  six units of the large build outside the lane and readout lane pass their
-  layouts on them as a whole: `make pnr-tmg_exec`, `make pnr-tmg_host`,
-  `make pnr-tmg_fb` and `make pnr-tmg_xt` on commit 0aefcfb, and `make
-  pnr-tmg_fetch` and `make pnr-tmg_sched` on commit f62317b. The lane, the
-  readout lane and the small build have not been laid out on them.
-- The fetch unit's clock tree has 312.7 ps of skew (`make pnr-tmg_fetch`,
-  commit f62317b, against 71.4 ps on commit 23877f8), because the tree
-  clocks its memory macros behind their row gates 252 to 431 ps after the
-  port and its registers at 549 to 592 ps. The run meets every check, with
-  14.4% hold buffers. The five sequencer units end at 33.0 to 36.0 ps of
-  hold at the fast corner, under the 40 ps that the repair keeps in hand.
+  whole in the small build's top (Implementation manual, Constraints).
+- The fetch unit's clock tree has 318.1 ps of skew (`make pnr-tmg_fetch`),
+  because the tree clocks its memory macros behind their row gates well
+  before its registers. The run meets every check, with 12.7% hold buffers.
+  The sequencer units and the lane end at 32.3 to 36.0 ps of hold at the
+  fast corner and the readout lane at 12.9 ps, under the 40 ps that the
+  repair keeps in hand. The fetch unit's synthesis meets the layout
+  estimate by 12 ps, but its slack with ideal clocks is -60.8 ps, on the
+  unbuffered address nets of the instruction memory's eight macro rows.
 - Every unit and block run times its `rst_n`, which there carries the
   synchronizer's output, as data, and `make corners-<run>` reports recovery
-  and removal at both corners and fails the run on a violation. The layouts
-  of commits 23877f8 and 32f060f timed no recovery or removal, and the
-  blocks' timing models carried no check on `rst_n` into the small build's
-  top.
-- The readout lane and the output lane, which share the frame unit, are not
-  laid out on the present RTL, and neither is the small build. `make
-  synth-tmg_ro` meets the layout estimate by 12 ps on commit fb64287.
-  `make synth`, `make synth-small`, `make netlist` and `make power` have
-  not been run on the present RTL.
+  and removal at both corners and fails the run on a violation.
 - The rest of the requirements' later work is not built: baseband flux
   lanes, the link that shares results between chips, full-rate
   matched-filter readout and chirped frames.
