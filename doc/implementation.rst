@@ -842,8 +842,8 @@ a chain of hold buffers are reached from an input port, mostly
 ``sched_exec_start_i``, ``sched_exec_mload_i`` and ``sched_exec_issue_i``,
 and the others from its registers alone. A second run of ``make
 pnr-tmg_exec`` on commit 0aefcfb repeated every figure of the first.
-The lane, the readout lane and the small build have not been laid out on
-these constraints.
+The lane, the readout lane and the small build are laid out on these
+constraints in the closure runs (Layout, Closure runs).
 
 Layout
 ------
