@@ -536,6 +536,24 @@ Review of the laid-out design
        pre-cursor sample has, and the corners report gives their slack.
      - ``make corners-tmg_xt``, ``make corners-tmg_sched``, ``make
        corners-tmg_fetch``, ``make corners-tmg_lane``
+   * - With the mended readout frames, the readout lane's equivalence job of
+       ``tmg_frame`` ran out of its hour with 864 compare points open in
+       the partial products of the tone multipliers, which sit behind the
+       source selects of the tone frame unit.
+     - high
+     - The readout lane's synthesis keeps ``tmg_frame_mul``, so that each
+       multiplier is proved alone and the frame unit's job meets it at its
+       pins.
+     - ``make pnr-tmg_ro`` (jobs ``tmg_frame`` and ``tmg_frame_mul``)
+   * - An abort in the release cycle of a frame operation on a readout tone
+       failed the tone frame checker's ``a_base_state``, with every DAC word
+       and record right. The assertion looked one cycle on, and its disable
+       reads the abort only after the edge that acts on it.
+     - low
+     - The antecedents that look one cycle on leave the abort cycle out, in
+       the tone frame, readout and scheduler checkers.
+     - case ``ro_frame_abort_release``, seeds tagged ``frames`` and
+       ``tones`` with ``-abort``
 
 Flux lane review
 ================
