@@ -343,10 +343,11 @@ sections Results and Power.
   the flag reaches the port only after it has been loaded again. After rows
   were replaced, 16 of the first 30 rows are on control lines and 14 on
   datapath lines.
-- The host's unit synthesis meets the layout estimate by 1 ps, on the add
-  of the lane lead to a timebase load value written on the register port
-  (`make synth`, `tmg_host`). `make power` measures one non-identity
-  predistorter set, with one of the two crosstalk sources enabled.
+- The crossbar's unit synthesis meets the layout estimate by 1 ps, on the
+  path from `pd_xt_source_i` to the pre-cursor sample (`make synth`,
+  `tmg_xt`), and its layout meets setup by 31.0 ps on that path. `make
+  power` measures one non-identity predistorter set, with one of the two
+  crosstalk sources enabled.
 - Paths that cross two unit boundaries without a register, the crossbar's
   select paths and the scheduler's grant paths into the fetch window, are
   timed on split budgets that add up to the cycle in the unit runs, and
