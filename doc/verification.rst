@@ -80,9 +80,11 @@ Each folder of ``dv/unit`` holds the testbench of one unit, ``tmg_<folder>``,
 with its top ``tb`` and a ``tb.f`` that lists the unit's RTL files and bound checkers. A module that
 several units share is checked through the checker of each unit that holds
 it, as it is bound into that unit. The registered host answer
-``tmg_mem_answer`` is checked by the fetch, envelope and readout checkers,
-and the pending-collision buffer ``tmg_frame_collision`` by the checkers of
-the output and readout frame units. ``make unit UNIT=<folder>`` runs one
+``tmg_mem_answer`` has the clock gate check of its read data bound to the
+module itself, and its ready and error flags are checked at the ports by the
+fetch, envelope and readout checkers. The pending-collision buffer
+``tmg_frame_collision`` is checked by the checkers of the output and
+readout frame units. ``make unit UNIT=<folder>`` runs one
 testbench and prints its log.
 
 ``SEED`` (default 1) selects the random stimulus of every testbench that

@@ -9,6 +9,7 @@ rtl/tmg_frame_slot_chk.sv
 rtl/tmg_frame_tone_chk.sv
 rtl/tmg_frame_window_chk.sv
 rtl/tmg_gate_chk.sv
+rtl/tmg_mem_answer_chk.sv
 rtl/tmg_host_chk.sv
 rtl/tmg_host_mem_chk.sv
 rtl/tmg_host_pd_chk.sv

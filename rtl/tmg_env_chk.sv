@@ -24,7 +24,6 @@ module tmg_env_chk
     input logic             host_access,
     input logic             host_bank,
     input logic             host_read_answer,
-    input logic             host_rsp_clk_en,
     input logic             bank_active_q
 );
 
@@ -72,16 +71,6 @@ module tmg_env_chk
   assert property (host_read_answer |=> lane_host_mem_o.ready && !lane_host_mem_o.error);
   a_host_rdata_reset :
   assert property ($rose(rst_n) |-> lane_host_mem_o.rdata == '0);
-
-  tmg_gate_chk #(
-      .WIDTH(AXI_DATA_W)
-  ) u_host_rsp_gate_chk (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .gate_en_i   (host_rsp_clk_en),
-      .bank_write_i(host_read_answer),
-      .bank_i      (lane_host_mem_o.rdata)
-  );
 
   // banks
   a_swap_idle :
@@ -324,6 +313,5 @@ bind tmg_env tmg_env_chk u_tmg_env_chk (
     .host_access         (host_access),
     .host_bank           (host_bank),
     .host_read_answer    (host_read_answer),
-    .host_rsp_clk_en     (u_host_answer.clk_en),
     .bank_active_q       (bank_active_q)
 );

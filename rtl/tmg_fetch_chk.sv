@@ -16,7 +16,6 @@ module tmg_fetch_chk
     input logic                                                        host_rsp_error,
     input logic [AXI_DATA_W-1:0]                                       host_rsp_rdata,
     input logic                                                        host_read_q,
-    input logic                                                        host_rsp_clk_en,
     input logic                                                        sched_fetch_running_i,
     input logic [     N_THR-1:0]                                       head_valid,
     input logic [     N_THR-1:0]                                       sched_fetch_pop_i,
@@ -198,16 +197,6 @@ module tmg_fetch_chk
   assert property (@(posedge clk) disable iff (!rst_n) !host_read_q |=> $stable(host_rsp_rdata));
   a_host_rdata_reset :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(rst_n) |-> host_rsp_rdata == '0);
-
-  tmg_gate_chk #(
-      .WIDTH(AXI_DATA_W)
-  ) u_host_rsp_gate_chk (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .gate_en_i   (host_rsp_clk_en),
-      .bank_write_i(host_read_q),
-      .bank_i      (host_rsp_rdata)
-  );
   a_port_shared :
   assert property (@(posedge clk) disable iff (!rst_n) !(issue && host_go));
   a_host_stopped :
@@ -257,7 +246,6 @@ bind tmg_fetch tmg_fetch_chk #(
     .host_rsp_error       (fetch_host_mem_o.error),
     .host_rsp_rdata       (fetch_host_mem_o.rdata),
     .host_read_q          (host_read_q),
-    .host_rsp_clk_en      (u_host_answer.clk_en),
     .sched_fetch_running_i(sched_fetch_running_i),
     .head_valid           (head_valid),
     .sched_fetch_pop_i    (sched_fetch_pop_i),

@@ -30,7 +30,6 @@ module tmg_ro_chk
     input logic                                  host_error,
     input logic       [AXI_DATA_W-1:0]           host_rdata,
     input logic                                  host_read_q,
-    input logic                                  host_rsp_clk_en,
     input ro_result_t [    TONES-1:0]            ro_fb_result_o
 );
 
@@ -458,16 +457,6 @@ module tmg_ro_chk
     failures++;
   end
 
-  tmg_gate_chk #(
-      .WIDTH(AXI_DATA_W)
-  ) u_host_rsp_gate_chk (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .gate_en_i   (host_rsp_clk_en),
-      .bank_write_i(host_read_q),
-      .bank_i      (host_rdata)
-  );
-
 endmodule
 
 bind tmg_ro tmg_ro_chk #(
@@ -498,6 +487,5 @@ bind tmg_ro tmg_ro_chk #(
     .host_error      (ro_host_mem_o.error),
     .host_rdata      (ro_host_mem_o.rdata),
     .host_read_q     (host_read_q),
-    .host_rsp_clk_en (u_host_answer.clk_en),
     .ro_fb_result_o  (ro_fb_result_o)
 );

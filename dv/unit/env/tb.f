@@ -7,5 +7,6 @@ rtl/tmg_env_slot.sv
 rtl/tmg_env_interp.sv
 rtl/tmg_env.sv
 rtl/tmg_gate_chk.sv
+rtl/tmg_mem_answer_chk.sv
 rtl/tmg_env_chk.sv
 dv/unit/env/tb.sv

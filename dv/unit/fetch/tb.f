@@ -4,6 +4,7 @@ rtl/tmg_clk_gate.sv
 rtl/tmg_mem_answer.sv
 rtl/tmg_fetch.sv
 rtl/tmg_gate_chk.sv
+rtl/tmg_mem_answer_chk.sv
 rtl/tmg_fetch_chk.sv
 dv/unit/fetch/tb_share.sv
 dv/unit/fetch/tb.sv

@@ -16,5 +16,6 @@ rtl/tmg_nco.sv
 rtl/tmg_ro_tone.sv
 rtl/tmg_ro.sv
 rtl/tmg_gate_chk.sv
+rtl/tmg_mem_answer_chk.sv
 rtl/tmg_ro_chk.sv
 dv/unit/ro/tb.sv
